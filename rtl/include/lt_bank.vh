@@ -1,0 +1,68 @@
+// Bank-internal encodings
+
+// Pipeline operation kinds
+localparam OPK_W = 3;
+localparam [OPK_W-1:0] OPK_NONE = 3'd0;
+localparam [OPK_W-1:0] OPK_REQ = 3'd1;
+localparam [OPK_W-1:0] OPK_MSHR_CPL = 3'd2;
+localparam [OPK_W-1:0] OPK_SNP_LOOKUP = 3'd3;
+localparam [OPK_W-1:0] OPK_SNP_CPL = 3'd4;
+localparam [OPK_W-1:0] OPK_RECOVER = 3'd5;
+localparam [OPK_W-1:0] OPK_INIT = 3'd6;
+localparam [OPK_W-1:0] OPK_MAINT = 3'd7;
+
+// MSHR kinds
+localparam MSHR_KIND_W = 2;
+localparam [MSHR_KIND_W-1:0] MSHR_MISS = 2'd0;
+localparam [MSHR_KIND_W-1:0] MSHR_UPGRADE = 2'd1;
+localparam [MSHR_KIND_W-1:0] MSHR_HIT_PROBE = 2'd2;
+
+// MSHR states
+localparam MSHR_ST_W = 3;
+localparam [MSHR_ST_W-1:0] MSHR_IDLE = 3'd0;
+localparam [MSHR_ST_W-1:0] MSHR_WAIT_PROBE = 3'd1;
+localparam [MSHR_ST_W-1:0] MSHR_WAIT_FABRIC = 3'd2;
+localparam [MSHR_ST_W-1:0] MSHR_UPGRADE_WAIT = 3'd3;
+localparam [MSHR_ST_W-1:0] MSHR_HAS_DATA = 3'd4;
+localparam [MSHR_ST_W-1:0] MSHR_COMPLETING = 3'd5;
+
+// Stores merged into one MSHR at most
+localparam MERGE_MAX = 4;
+
+// Replay wake conditions
+localparam WAKE_W = 3;
+localparam [WAKE_W-1:0] WAKE_NOW = 3'd0;
+localparam [WAKE_W-1:0] WAKE_MSHR = 3'd1;
+localparam [WAKE_W-1:0] WAKE_WBB = 3'd2;
+localparam [WAKE_W-1:0] WAKE_ANY_MSHR = 3'd3;
+localparam [WAKE_W-1:0] WAKE_WAY = 3'd4;
+localparam [WAKE_W-1:0] WAKE_LINE = 3'd5;
+
+// Data-pipe operations
+localparam DOP_W = 3;
+localparam [DOP_W-1:0] DOP_RD_HIT = 3'd0;
+localparam [DOP_W-1:0] DOP_RMW = 3'd1;
+localparam [DOP_W-1:0] DOP_WR_LINE = 3'd2;
+localparam [DOP_W-1:0] DOP_RD_VICTIM = 3'd3;
+localparam [DOP_W-1:0] DOP_RD_MSHR = 3'd4;
+localparam [DOP_W-1:0] DOP_RD_SNOOP = 3'd5;
+localparam [DOP_W-1:0] DOP_ACK = 3'd6;
+localparam [DOP_W-1:0] DOP_UPG_GRANT = 3'd7;
+
+// WBB entry kinds
+localparam WBB_KIND_W = 2;
+localparam [WBB_KIND_W-1:0] WBB_VICTIM = 2'd0;
+localparam [WBB_KIND_W-1:0] WBB_RECOVER = 2'd1;
+localparam [WBB_KIND_W-1:0] WBB_CLEAN = 2'd2;
+
+// Snoop lookup results
+localparam SNP_RES_W = 2;
+localparam [SNP_RES_W-1:0] SNP_RES_DONE = 2'd0;
+localparam [SNP_RES_W-1:0] SNP_RES_PROBING = 2'd1;
+localparam [SNP_RES_W-1:0] SNP_RES_RETRY = 2'd2;
+localparam SNP_ENTRY_W = 3;
+localparam [0:0] SNP_KIND_LOOKUP = 1'b0;
+localparam [0:0] SNP_KIND_COMPLETE = 1'b1;
+
+// Probe issuers per bank
+localparam ISSUERS = 32;

@@ -1,0 +1,55 @@
+// Latur-L2 derived sizes
+// Every module that includes this file declares the six block parameters
+// NUM_CORES, NUM_WAYS, NUM_BANKS, SETS_PER_BANK, MSHRS_PER_BANK and PA_WIDTH.
+
+// Return SECDED check bits (Hamming plus overall parity) for a data width
+function integer lt_ecc_bits;
+  input integer data_bits;
+  integer r;
+  begin
+    r = 1;
+    while ((1 << r) < (data_bits + r + 1)) r = r + 1;
+    lt_ecc_bits = r + 1;
+  end
+endfunction
+
+// Return a width of at least one bit for an index range
+function integer lt_index_bits;
+  input integer count;
+  begin
+    lt_index_bits = (count > 1) ? $clog2(count) : 1;
+  end
+endfunction
+
+// Address split
+localparam LA_W = PA_WIDTH - OFFSET_W;
+localparam BANK_BITS = $clog2(NUM_BANKS);
+localparam BANK_W = lt_index_bits(NUM_BANKS);
+localparam SET_W = $clog2(SETS_PER_BANK);
+localparam TAG_W = LA_W - BANK_BITS - SET_W;
+
+// Index widths
+localparam CORE_W = lt_index_bits(NUM_CORES);
+localparam WAY_W = lt_index_bits(NUM_WAYS);
+localparam MSHR_W = lt_index_bits(MSHRS_PER_BANK);
+localparam SLOT_W = lt_index_bits(NUM_CORES * RB_SLOTS);
+localparam NUM_SLOTS = NUM_CORES * RB_SLOTS;
+
+// PLRU tree over the next power of two of the ways
+localparam PLRU_WAYS = 1 << WAY_W;
+localparam PLRU_W = PLRU_WAYS - 1;
+localparam PLRU_ECC_W = lt_ecc_bits(PLRU_W);
+localparam PLRU_CODE_W = PLRU_W + PLRU_ECC_W;
+
+// Tag entry per way: tag, state, partition ID
+localparam TAG_ENTRY_W = TAG_W + STATE_W + PART_W;
+localparam TAG_ECC_W = lt_ecc_bits(TAG_ENTRY_W);
+localparam TAG_CODE_W = TAG_ENTRY_W + TAG_ECC_W;
+
+// Directory entry per way: presence, exclusive flag, copy of the tag entry
+localparam DIR_ENTRY_W = NUM_CORES + 1 + TAG_ENTRY_W;
+localparam DIR_ECC_W = lt_ecc_bits(DIR_ENTRY_W);
+localparam DIR_CODE_W = DIR_ENTRY_W + DIR_ECC_W;
+
+// Data array addressing
+localparam DATA_ADDR_W = SET_W + WAY_W;
