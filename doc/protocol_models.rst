@@ -1,0 +1,226 @@
+Protocol models
+===============
+
+The coherence protocol of Latur-L2 is model-checked in Murphi with rumur before
+and beside its RTL. Two models are kept in ``dv/protocol``: a message-level
+model of the protocol between the L1s, the L2 and the home node
+(``lt_msg.m``), and a cycle-level model of the bank pipeline
+(``lt_pipe.m``). Both are run by ``make model``, which is not part of CI.
+
+Running the models
+------------------
+
+``make model`` calls ``dv/protocol/run_model.sh`` once per model. The script
+translates the model with rumur, compiles the verifier with ``gcc -O2
+-mcx16`` in a temporary folder, and runs it with two threads under a limit of
+300 s. It prints its progress every 10 s and ends with the model name, the
+state count and PASS or FAIL. It fails on a missing tool, a translation or
+compile error, any failed invariant, assertion, cover or liveness property, a
+deadlock and the time limit. On a failure the whole counterexample trace is
+printed. You can run one model alone:
+
+.. code-block:: sh
+
+   bash dv/protocol/run_model.sh dv/protocol/lt_msg.m
+
+The environment variables ``MODEL_BUILD_DIR`` (keep the build in that
+folder), ``MODEL_THREADS`` and ``MODEL_TIME_LIMIT`` change the defaults. The
+apt package ``rumur`` and gcc must be installed.
+
+Message model
+-------------
+
+Contents
+~~~~~~~~
+
+The message model contains two L1s, the L2 as one agent, and a home node
+with memory and one peer agent folded into it. The L2 holds one set with one
+way, its directory entry (presence bit per core and exclusive flag), one
+MSHR, one writeback buffer (WBB) entry and one snoop tracker entry per line.
+One MSHR and one WBB entry are enough at this size, because a second miss in
+a one-way set has no way to allocate and parks until the first completes.
+
+Two line addresses map to the set, so every miss evicts the other line. The
+peer, the maintenance clean, stores, partial stores, upgrades and silent
+drops of clean lines act on line 0 only. The cores read, evict and
+write back line 1, which keeps evictions of line 0 going in both directions.
+Each line carries a data value (two values), and a ghost copy of the last
+written value checks that no write is lost or applied twice. A store and a
+partial store add one to the value, so a fill that overwrites a merged store,
+or a store applied twice, leaves a wrong value.
+
+Each core may have one request outstanding. The L1 follows the rules of the
+specification (interface specification, "Duties of the L1s"), including the rule that
+an L1 with a WRITE_BACK outstanding answers the first probe of the line with
+prior state M and the data.
+
+.. list-table:: Channels
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Channel
+     - Modelled as
+   * - REQ
+     - Folded into the request buffer: one slot per core and line, taken in
+       any order, because the request buffer holds every request until it is
+       answered and takes them in any order across lines
+   * - RSP and PRB
+     - One queue per core. Responses leave in order, probes leave in order,
+       and a probe leaves only after every response to its core and line that
+       was queued before it
+   * - PACK
+     - FIFO per core, two beats as one message
+   * - FREQ, FSNP, FSRSP, FDAT_DN, FDAT_UP
+     - One FIFO each, a line as one message. The home node matches write and
+       snoop data on FDAT_DN to their request or response by line
+
+There is no ordering between channels other than the probe rule above and the
+home-node rules: the home node serializes each line, snoops only an agent it
+lists as a holder, sends no snoop for a line before the COMP_ACK of this L2's
+read of it, treats a read from a listed holder as a silent drop first, and
+drops the data of a WRITE_BACK or WRITE_CLEAN from a non-owner and answers
+COMP.
+
+A message that the receiving state does not expect stops the check with an
+error, for example a response with no request outstanding, an UPGRADE ack
+without data for a line that is no longer held, a probe ack that no issuer
+waits for, a fill or COMP with no MSHR or WBB entry, or a COMP_ACK that the
+home node does not wait for.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Meaning
+   * - one writer or many readers
+     - across both L1s, the L2 and the peer. An L1 in E or M is the only
+       valid copy. An L2 copy in E or M, or any valid L2 copy beside a peer
+       in E or M, is an error
+   * - inclusion
+     - every valid L1 line is listed in the tag array entry, or in the WBB
+       entry that still covers it, and an L1 in E or M is listed as the
+       exclusive holder alone
+   * - data
+     - every valid L1 and peer copy holds the last written value. Every
+       response, fill, peer grant and dirty probe ack carries it. A
+       line with nothing in flight has the last written value in its owner
+       (an L1 in M, the L2 copy, or memory)
+   * - one probe per core and line
+     - asserted at every probe
+   * - exactly one response
+     - a second response, or a response of the wrong kind, is an error. The
+       liveness property below requires the first
+   * - progress
+     - liveness: from every reachable state a state can be reached in which
+       every request is answered and the MSHR, WBB, snoop tracker and home
+       node are idle. Deadlock detection is on as well
+   * - covers
+     - each race below must be reached, or the check fails
+
+The covers name the races that the model must reach: a snoop meeting an
+eviction before and after its WRITE_BACK, a snoop waiting for a victim's
+probe phase, SNP_INV meeting an UPGRADE, an RD_UNIQUE and a WRITE_PARTIAL on
+an S line, an UPGRADE answered with data after its copy was invalidated, a
+fill held back by a victim probe, a snoop waiting for an MSHR that holds L1
+dirty data, a SNP_SHARED downgrade and a back-invalidation meeting a
+WRITE_BACK in flight, a WRITE_BACK dropped after a probe took its data, a
+store merging into a miss, a store parked behind a clean, and a snoop
+cancelling or crossing a WRITE_CLEAN.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Run time
+     - Result
+   * - ``lt_msg.m``
+     - 986,392
+     - 89 s
+     - pass
+
+The figures were measured by ``make model`` with two threads, and the run
+time includes the liveness proof, which takes about half of it.
+
+The model was also run with single faults put into a copy, to show that it
+catches the faults of the design review. Each copy failed within a few
+seconds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault
+     - Failed check
+   * - SNP_INV on the S copy of a pending upgrade answered I without
+       invalidating the copies
+     - one writer or many readers
+   * - COMP_ACK sent when the fill arrives, and a snoop not waiting for an
+       MSHR that holds data
+     - stale value granted to the peer
+   * - a snoop not waiting for an MSHR that holds L1 dirty data
+     - one writer or many readers
+   * - WRITE_BACK accepted from a core listed but not exclusive
+     - one writer or many readers
+   * - an L1 answering a probe I while its WRITE_BACK is outstanding
+     - stale value returned to RD_UNIQUE
+   * - a probe overtaking an earlier response to its line
+     - inclusion
+   * - the clean lock released when WRITE_CLEAN is sent instead of at COMP
+     - second L2 request to one line at the home node
+
+COMP_ACK sent at the fill alone does not fail: the snoop still waits for the
+completion pass of an MSHR that holds data.
+
+What it leaves out
+~~~~~~~~~~~~~~~~~~
+
+The model leaves out the pipeline and its timing, credits and response
+slots, the parking order of requests (a parked request is simply not taken
+until its line is free), more than one request per core, two beats per line,
+poison, ECC errors and their recovery, the "unknown" directory after a
+double-bit error, way disable, flush and set/way maintenance, reset and the
+coherency connect handshake, and partitions. The peer's data and the upgrade,
+store and silent-drop paths are exercised on one line only. Values wrap at
+two, so a copy two writes old is not told from the latest.
+
+Decisions
+~~~~~~~~~
+
+Writing the model needed these decisions, which the interface specification
+states:
+
+* An L1 that sends WRITE_BACK goes to I and keeps the data until the ack. The
+  first probe of the line before the ack is answered M with the data, and
+  later ones I. Without this the data is lost when a probe gets there first,
+  because the WRITE_BACK is then dropped.
+* A unique request on an S line sends READ_UNIQUE at once and invalidates the
+  other S holders only after the fill, so that only a snoop probes the line
+  while the fabric read is outstanding.
+* Every request, WRITE_BACK and EVICT included, waits while its line has an
+  MSHR, a WBB entry or a snoop in its probe phase. Only a partial store that
+  merges into a miss is taken.
+* A snoop answer carries data only when the line is dirty. A snoop that finds
+  an eviction answers I, also for SNP_SHARED.
+* A clean downgrades only an exclusive L1 holder, writes L1 dirty data into
+  the line, sends WRITE_CLEAN only when the line is dirty, and turns the line
+  from M to E at COMP.
+* RD_SHARED is granted E when the line is E or M and no other core is listed
+  after its probes. UPGRADE is answered without data only while its
+  requester is still listed.
+* A WRITE_PARTIAL requester's presence bit is cleared when its store is
+  applied.
+* At most one probe is outstanding per core and line, and every issuer waits
+  for the probe phase of another on its line.
+
+Pipeline model
+--------------
+
+The pipeline model is described below.
