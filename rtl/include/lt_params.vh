@@ -4,20 +4,20 @@
 
 // Return SECDED check bits (Hamming plus overall parity) for a data width
 function integer lt_ecc_bits;
-  input integer data_bits;
-  integer r;
+  input integer lt_ecc_data_bits;
+  integer lt_ecc_r;
   begin
-    r = 1;
-    while ((1 << r) < (data_bits + r + 1)) r = r + 1;
-    lt_ecc_bits = r + 1;
+    lt_ecc_r = 1;
+    while ((1 << lt_ecc_r) < (lt_ecc_data_bits + lt_ecc_r + 1)) lt_ecc_r = lt_ecc_r + 1;
+    lt_ecc_bits = lt_ecc_r + 1;
   end
 endfunction
 
 // Return a width of at least one bit for an index range
 function integer lt_index_bits;
-  input integer count;
+  input integer lt_index_count;
   begin
-    lt_index_bits = (count > 1) ? $clog2(count) : 1;
+    lt_index_bits = (lt_index_count > 1) ? $clog2(lt_index_count) : 1;
   end
 endfunction
 
