@@ -223,4 +223,5 @@ states:
 Pipeline model
 --------------
 
-The pipeline model is described below.
+The cycle-level model of one bank's tag pipeline is described in the Bank
+pipeline model document. Both models run from ``make model``.
