@@ -84,3 +84,122 @@ localparam [MAINT_OP_W-1:0] MAINT_CLEAN_SETWAY = 3'd2;
 localparam [MAINT_OP_W-1:0] MAINT_CLEAN_INV_SETWAY = 3'd3;
 localparam [MAINT_OP_W-1:0] MAINT_FLUSH_PART = 3'd4;
 localparam MAINT_START_BIT = 31;
+
+// Register strides
+localparam CORE_PART_STRIDE = 4;
+localparam PART_OVERRIDE_STRIDE = 4;
+localparam PART_FLOOR_STRIDE = 4;
+localparam EFF_MASK_STRIDE = 4;
+localparam EFF_MASK_BANK_STRIDE = 32;
+localparam WAY_ENABLE_STRIDE = 4;
+localparam PART_COUNTER_STRIDE = 16;
+localparam CE_COUNT_BANK_STRIDE = 16;
+
+// Counter kinds within a partition's block of four
+localparam [APB_ADDR_W-1:0] CNT_HITS = 12'h000;
+localparam [APB_ADDR_W-1:0] CNT_MISSES = 12'h004;
+localparam [APB_ADDR_W-1:0] CNT_EVICTED_BY_OTHERS = 12'h008;
+localparam [APB_ADDR_W-1:0] CNT_EVICTED_OTHERS = 12'h00C;
+
+// CONFIG fields
+localparam CONFIG_CORES_LSB = 0;
+localparam CONFIG_CORES_W = 4;
+localparam CONFIG_WAYS_LSB = 4;
+localparam CONFIG_WAYS_W = 5;
+localparam CONFIG_BANKS_LSB = 12;
+localparam CONFIG_BANKS_W = 3;
+localparam CONFIG_SETS_LOG2_LSB = 16;
+localparam CONFIG_SETS_LOG2_W = 4;
+localparam CONFIG_MSHRS_LSB = 20;
+localparam CONFIG_MSHRS_W = 5;
+localparam CONFIG_PA_WIDTH_LSB = 26;
+localparam CONFIG_PA_WIDTH_W = 6;
+
+// PROT_ERR_STATUS bits follow the PROT_* causes; PROT_ERR_INFO fields
+localparam PROT_INFO_ID_LSB = 0;
+localparam PROT_INFO_ID_W = 8;
+localparam PROT_INFO_CORE_LSB = 8;
+localparam PROT_INFO_CORE_W = 3;
+localparam PROT_INFO_CAUSE_LSB = 12;
+localparam PROT_INFO_CAUSE_W = 2;
+localparam PROT_INFO_VALID_BIT = 31;
+
+// CORE_PART, PART_OVERRIDE, PART_FLOOR fields
+localparam CORE_PART_LSB = 0;
+localparam CORE_PART_W = 3;
+localparam OVERRIDE_MASK_LSB = 0;
+localparam OVERRIDE_MASK_W = 16;
+localparam FLOOR_LSB = 0;
+localparam FLOOR_W = 5;
+localparam [4:0] FLOOR_RESET = 5'd1;
+
+// PART_EPOCH: length in cycles, with a floor
+localparam [31:0] EPOCH_RESET = 32'h0010_0000;
+localparam [31:0] EPOCH_MIN = 32'd1024;
+
+// PART_STATUS fields
+localparam PART_STATUS_FALLBACK_LSB = 0;
+localparam PART_STATUS_FALLBACK_W = 8;
+localparam PART_STATUS_EPOCHS_LSB = 16;
+localparam PART_STATUS_EPOCHS_W = 16;
+
+// EFF_MASK and WAY_ENABLE fields
+localparam WAY_MASK_LSB = 0;
+localparam WAY_MASK_W = 16;
+
+// SCRUB_CTRL fields
+localparam SCRUB_EN_BIT = 0;
+localparam SCRUB_INTERVAL_LSB = 16;
+localparam SCRUB_INTERVAL_W = 16;
+localparam [15:0] SCRUB_INTERVAL_RESET = 16'h0100;
+
+// Starvation bound at T0 for maintenance and scrub, in cycles
+localparam T0_STARVE_BOUND = 16;
+
+// CE_THRESHOLD and CE_COUNT fields
+localparam CE_THRESHOLD_LSB = 0;
+localparam CE_THRESHOLD_W = 8;
+localparam CE_COUNT_W = 8;
+localparam CE_COUNTS_PER_REG = 4;
+
+// Error log depth and fields
+localparam ERRLOG_DEPTH = 8;
+localparam ERRLOG_COUNT_LSB = 0;
+localparam ERRLOG_COUNT_W = 4;
+localparam ERRLOG_OVERFLOW_BIT = 8;
+localparam ERRLOG_CLASS_LSB = 0;
+localparam ERRLOG_ARRAY_LSB = 4;
+localparam ERRLOG_BANK_LSB = 8;
+localparam ERRLOG_BANK_W = 2;
+localparam ERRLOG_WAY_LSB = 12;
+localparam ERRLOG_WAY_W = 4;
+localparam ERRLOG_WORD_LSB = 16;
+localparam ERRLOG_WORD_W = 3;
+localparam ERRLOG_VALID_BIT = 31;
+localparam ERRLOG_SET_LSB = 0;
+localparam ERRLOG_SET_W = 9;
+localparam ERRLOG_SYNDROME_LSB = 16;
+localparam ERRLOG_SYNDROME_W = 8;
+
+// MAINT_CMD, MAINT_ADDR_HI and MAINT_SETWAY fields
+localparam MAINT_OP_LSB = 0;
+localparam MAINT_PART_LSB = 4;
+localparam MAINT_PART_W = 3;
+localparam MAINT_ADDR_HI_W = 16;
+localparam MAINT_SET_LSB = 0;
+localparam MAINT_SET_W = 9;
+localparam MAINT_WAY_LSB = 16;
+localparam MAINT_WAY_W = 4;
+localparam MAINT_BANK_LSB = 24;
+localparam MAINT_BANK_W = 2;
+
+// MAINT_STATUS fields
+localparam MAINT_STATUS_BUSY_BIT = 0;
+localparam MAINT_STATUS_DONE_BIT = 1;
+localparam MAINT_STATUS_REJECTED_BIT = 2;
+localparam MAINT_STATUS_WRITEBACKS_LSB = 16;
+localparam MAINT_STATUS_WRITEBACKS_W = 16;
+
+// COUNTER_CTRL bits
+localparam COUNTER_CLEAR_BIT = 0;
+localparam COUNTER_FREEZE_BIT = 1;

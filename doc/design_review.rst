@@ -1,0 +1,257 @@
+Design review
+=============
+
+The architecture was reviewed before its RTL was written, and again after
+the first round of fixes. The reviewers worked concrete cases through it and
+reported only faults they could show. Each row below gives the failing case,
+its severity, the fix now in the architecture and in the interface
+specification, and the test or run that covers it. Directed tests live in
+``dv/tests``. Their results are reported with the test results, and a test
+that does not pass yet is in the known issues of the README.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 31 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Core 0 holds X in S and sends UPGRADE, so an MSHR sends READ_UNIQUE.
+       A SNP_INV for X finds the MSHR and is answered I while the L2 and core
+       0 keep their S copies. Core 0 is later granted E without data and
+       writes stale data back over a peer's store.
+     - high
+     - The upgrade MSHR leaves the S copy in the tag array. SNP_INV
+       invalidates it, probes every listed L1 including the requester, and
+       answers I at once. Data or no data for the UPGRADE is decided at the
+       completion pass.
+     - ``review_r1_upgrade_snp_inv`` (UPGRADE, RD_UNIQUE and WRITE_PARTIAL
+       on an S line), ``model_cx1_upgrade_snp_inv``, message model
+   * - R2
+     - (a) COMP_ACK goes out with the fill while the completion pass waits
+       for a victim's probe ack. A snoop then finds only the MSHR and answers
+       I, and X is installed E, so two agents can write it. (b) An MSHR has
+       collected core 1's M data for X, and a snoop answers from the stale
+       tag-array copy.
+     - high
+     - COMP_ACK is sent from the completion pass. A snoop that finds an MSHR
+       holding the line's data waits for its completion pass. I is answered
+       only while the fabric read is outstanding.
+     - ``review_r2_snoop_slow_victim``, ``review_r2_snoop_dirty_collect``,
+       ``model_cx2_compack_early``, message and pipeline models
+   * - R3
+     - At 2 MSHRs per bank, misses A and B of core 0 hold both MSHRs, misses
+       C and D park holding both of core 0's response slots, and neither
+       fill can complete.
+     - high (deadlock)
+     - A request gives up its response slot when it parks or moves to an
+       MSHR and takes one again on replay. Completion passes are served
+       first and reserve the responses they owe.
+     - progress proof, ``review_r3_parked_slots``,
+       ``model_px4_parked_slots``, pipeline model
+   * - R4
+     - Core 0 hits clean X, the response is recorded in the egress queue,
+       then the data shows a double-bit error. The invalidate probe that
+       recovers X waits behind the withheld response, and the replay waits
+       for the probe.
+     - high (hang)
+     - A hit's response is queued only after its data passes the check, and
+       the set stays blocked at T0 until then.
+     - ``review_r4_clean_dbe_hit`` (with and without another L1 holding X
+       in E), ``review_r4_clean_dbe_hit_probe``
+   * - R5
+     - Core 1 holds X in M. A double-bit error in X's tag entry invalidates
+       the way, core 0 reads stale data from the home node, and core 1's
+       WRITE_BACK is dropped.
+     - high
+     - Each directory entry carries a copy of the tag entry under its own
+       code, and a tag error is recovered from it. Only a double error in
+       both entries of one way is uncontained, and it is logged.
+     - ``review_r5_tag_dbe``, ``review_r5_uncontained``
+   * - R6
+     - A READ is outstanding when ``rst_n`` pulses. After reset a new miss
+       reuses the MSHR, the stale fill lands in it, and the home node waits
+       for a COMP_ACK that never comes.
+     - high
+     - The FCOH connect handshake. The home node drops every transaction
+       with the L2 and forgets it as a holder before acknowledging the
+       disconnect, and the L2 uses the port only after reconnecting.
+     - ``review_r6_reset_outstanding`` (misses, writebacks and snoops
+       outstanding, access in the first cycle after reset)
+   * - R7
+     - An override gives partition 0 only way 0. Way 0 of bank 2 is
+       disabled by the error threshold, and core 0's misses in bank 2 park
+       forever. At 8 cores and 8 ways no disable was possible.
+     - high (hang)
+     - Masks are kept per bank and partition and recomputed before a
+       disable sweep. An override is intersected with the enabled ways and
+       falls back to the computed mask, with a flag, when that is empty.
+       Masks overlap when ways are fewer than partitions. The last way of a
+       bank stays enabled.
+     - ``review_r7_disable_override_way``, ``review_r7_disable_8c8w``
+   * - R8
+     - Every COMP took an FDAT_UP transfer, so with dirty victims fills used
+       at most two thirds of the channel, below the 80% target.
+     - high
+     - COMP rides in its own field beside a fill beat.
+     - ``perf_all_miss_dirty`` (fill-beat occupancy reported)
+   * - R9
+     - A WRITE_BACK held its WBB entry about 76 to 79 cycles, so four banks
+       of eight entries carried 0.41 lines per cycle against 0.40 needed.
+     - medium
+     - COMP frees the entry directly, and only dirty or L1-held victims take
+       one. The WBB stays at eight lines as the requirements fix. The 80%
+       target is measured with clean victims and the dirty-victim figure is
+       reported beside it.
+     - ``perf_all_miss``, ``perf_all_miss_dirty``
+   * - R10
+     - Each ack for an L1 EVICT or WRITE_BACK took an RSP transfer, so a
+       core port carried three transfers per line and random hits reached
+       at most 66.7% of the peak.
+     - high
+     - The ack rides in its own field beside a data beat and waits in a
+       per-core ack queue that takes no line slot.
+     - ``perf_random_hits_evict`` beside ``perf_random_hits``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 31 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A clean of X has sent WRITE_CLEAN, X stays valid in the tag array,
+       and core 1 holds X in M. A SNP_INV matches the WBB entry first and is
+       answered from the WBB's data, so the home node gets stale data while
+       the tag array and core 1 keep their copies.
+     - high
+     - The line stays locked in the tag array until COMP. A snoop that finds
+       it is handled as a tag-array hit, counts the line as dirty until
+       COMP, answers with the current data and cancels a WRITE_CLEAN not yet
+       sent.
+     - ``review2_c1_snoop_write_clean`` (WRITE_CLEAN sent and not sent,
+       SNP_SHARED and SNP_INV, L1 holding M), ``model_cx6_clean_lock``
+   * - C2
+     - A hit's response waits for the data array while a later operation on
+       the same set reaches T4 and queues a probe to the same core, so the
+       L1 sees the probe before its grant.
+     - high
+     - T0 selects no operation on a set while an earlier operation on it is
+       in T1 to T4 or its data access has not passed the check and been
+       queued or withheld. A probe is presented only after every earlier
+       response to that core and line has transferred.
+     - ``review2_c2_probe_after_hit``, ``model_cx5_probe_overtakes``,
+       ``model_px1_completion_probe``, message and pipeline models
+   * - C3
+     - Core 0 holds X in M and sends WRITE_BACK. A SNP_SHARED downgrades the
+       L2 to S and takes core 0's data by probe. The WRITE_BACK then writes
+       the line and marks it M while the home node counts the L2 as a
+       sharer.
+     - high
+     - A WRITE_BACK is accepted only when the directory lists its core as
+       the only holder with the exclusive flag. Otherwise its data is
+       dropped, the core's presence bit is cleared, the line state is kept
+       and the request is acked.
+     - ``review2_c3_wb_after_snp_shared``, ``model_cx3_wb_non_owner``
+   * - C4
+     - A WRITE_PARTIAL to a clean line finds a double-bit error in the
+       read-modify-write and writes the line back poisoned and dirty,
+       although a clean copy could have been refetched.
+     - high
+     - The store carries the line's pre-store state. On a clean line with a
+       double-bit error the store is not applied, the line is invalidated
+       through the WBB without a writeback, and the store replays as a miss.
+     - ``review2_c4_partial_clean_dbe``, ``model_px5_partial_dbe``,
+       pipeline model
+   * - C5
+     - A request parks on a WBB entry whose COMP frees it between the
+       request's T1 lookup and its T4 decision, so no wake event ever comes.
+     - high (hang)
+     - At T4 the wake condition is checked against the live state,
+       including releases since T1 and in the same cycle. A condition
+       already met parks the request as woken.
+     - ``review2_c5_park_freed_wbb``, ``model_px3_lost_wake``, pipeline
+       model
+   * - C6
+     - Stores merged into MSHRs owe more acks to one core than its ack queue
+       can hold, and the completion pass cannot deliver them.
+     - high (hang)
+     - Each core's ack queue has 32 places, one per transaction ID, so every
+       ack it can be owed fits and acks need no reservation. An MSHR merges
+       at most four stores, and a further store waits and runs as a hit.
+     - ``review2_c6_merged_acks`` (32 WRITE_PARTIALs from one core with RSP
+       held low)
+
+Protocol models
+---------------
+
+The protocol is model-checked by ``make model`` with a message model and a
+bank pipeline model. Their contents, what they leave out and their results
+are given in the Protocol models and Bank pipeline model documents. Each
+trace below is a counterexample that a model gave without the rule in
+question, either before the rule was added or in a copy with the rule
+removed. The traces are directed tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - Trace
+     - Message model fault
+     - Directed test
+   * - CX1
+     - SNP_INV on an upgrade's S copy answered I without invalidating it (R1)
+     - ``model_cx1_upgrade_snp_inv``
+   * - CX2
+     - COMP_ACK sent with the fill and a snoop not waiting for an MSHR that
+       holds data (R2)
+     - ``model_cx2_compack_early``
+   * - CX3
+     - WRITE_BACK accepted from any listed core (C3)
+     - ``model_cx3_wb_non_owner``
+   * - CX4
+     - L1 answers I to a probe while its WRITE_BACK is outstanding
+     - ``model_cx4_wb_probe_answer``
+   * - CX5
+     - probe presented before an earlier response to the same core and line
+       (C2)
+     - ``model_cx5_probe_overtakes``
+   * - CX6
+     - clean lock released when WRITE_CLEAN is sent (C1)
+     - ``model_cx6_clean_lock``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - Trace
+     - Pipeline model fault
+     - Directed test
+   * - PX1
+     - a completion pass's response is overtaken by a probe of a later pass
+       on the set (C2)
+     - ``model_px1_completion_probe``
+   * - PX2
+     - a miss picks as victim the line that a snoop is probing
+     - ``model_px2_snoop_victim``
+   * - PX3
+     - a request parks on a WBB entry freed between T1 and T4 (C5)
+     - ``model_px3_lost_wake``
+   * - PX4
+     - parked requests keep the response slots that completions need (R3)
+     - ``model_px4_parked_slots``
+   * - PX5
+     - a partial store merged into a clean line's corrupt word (C4)
+     - ``model_px5_partial_dbe``

@@ -1,0 +1,1760 @@
+Latur-L2 interface specification
+================================
+
+Latur-L2 (top module ``lt_l2``) is a 2 MiB, 16-way, inclusive L2 cache shared
+by four cores. It is split into four banks selected by an address hash. It
+keeps MESI coherence over the cores' L1 data caches, and it is one coherent
+agent on a fabric whose home node serializes every line. Each bank holds 12
+misses in flight, so the block holds 48. Ways are partitioned among the cores
+in hardware from utility monitors, and every array is protected by SECDED and
+a patrol scrubber.
+
+Each core has a port with request, response, probe and probe-acknowledge
+channels. One coherent fabric port leads to the home node, an APB port serves
+the registers, and ``irq_err`` signals errors.
+
+This page specifies what you can observe at those ports, fully enough to
+build a reference model and a testbench from it. The L1s, the home node and
+DRAM are testbench models, and their duties are part of this specification.
+
+The block runs on one clock, ``clk``, at 320 MHz (3.125 ns), and has one
+active-low asynchronous reset, ``rst_n``.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 30 38
+
+   * - Parameter
+     - Default
+     - Range
+     - Note
+   * - ``NUM_CORES``
+     - 4
+     - 2 to 8
+     - also the number of partitions
+   * - ``NUM_WAYS``
+     - 16
+     - 8 to 16, and 4 for proofs
+     -
+   * - ``NUM_BANKS``
+     - 4
+     - 1, 2 or 4
+     -
+   * - ``SETS_PER_BANK``
+     - 512
+     - power of two, 4 to 512
+     - 64 for layout, 4 for proofs
+   * - ``MSHRS_PER_BANK``
+     - 12
+     - 4 to 16, and 2 for proofs
+     -
+   * - ``PA_WIDTH``
+     - 44
+     - 16 to 48
+     - must leave a tag of at least one bit
+
+Lines are 64 bytes and travel as two 256-bit beats. Beat 0 holds bytes 0 to
+31 of the line and beat 1 bytes 32 to 63. Within a beat, byte *i* is
+``data[8i+7:8i]`` and 64-bit word *w* is ``data[64w+63:64w]``, and poison bit
+*w* belongs to word *w*. Fixed sizes used below:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Quantity
+     - Value
+     - Where it shows
+   * - core transaction IDs per core
+     - 32
+     - ``core_req_txn_id``, 5 bits
+   * - request-buffer slots per core and bank
+     - 4
+     - ``core_req_ready`` back-pressure
+   * - data responses queued per core and bank
+     - 2 lines
+     - RSP back-pressure only
+   * - ack queue places per core
+     - 32
+     - one per transaction ID, never full
+   * - stores merged into one MSHR
+     - at most 4
+     - timing only
+   * - writeback buffer (WBB) entries per bank
+     - 8
+     - fabric transaction IDs of kind WBB
+   * - snoop tracker entries
+     - 8
+     - ``fab_snp_ready``
+   * - sampled sets of the utility monitors
+     - 32
+     - partitioning only
+   * - error log entries
+     - 8
+     - ``ERRLOG_STATUS``
+
+Address map and bank hash
+-------------------------
+
+Every port carries line addresses, LA = PA[PA_WIDTH-1:6], ``LA_W`` =
+``PA_WIDTH`` - 6 bits wide. Let B = log2(``NUM_BANKS``) and S =
+log2(``SETS_PER_BANK``). Then:
+
+* set = LA[B+S-1:B].
+* tag = LA[LA_W-1:B+S].
+* bank = LA[B-1:0] XOR F, where F is the XOR of every B-bit chunk of
+  LA[LA_W-1:B]. Chunk *k* is LA[B+kB+B-1:B+kB], and the last chunk is padded
+  with zeros above LA[LA_W-1]. With one bank (B = 0) the bank is 0.
+
+For example, with four banks, LA = 0x34 has LA[1:0] = 0, chunks 1 and 3, so
+F = 2 and the line lives in bank 2, set 13. LA = 0x5 lives in bank 0, set 1.
+Because set and tag are plain bit fields, LA[B-1:0] is recovered from bank,
+set and tag. The bank shows at the ports in the bank field of probe IDs and
+fabric transaction IDs, in the error log and in the registers indexed by
+bank. Bank fields are two bits wide, with zeros above the bank number.
+
+The cache holds every address the fabric can name. There are no uncached or
+device regions.
+
+Channel rules
+-------------
+
+Every channel is valid/ready. A transfer happens in a cycle where valid and
+ready are both high. Valid never waits for ready, and the payload stays
+stable while valid is high and ready is low. Per-core buses are flattened, so
+core *c* owns bits ``[c*W +: W]`` of a bus whose per-core width is W.
+
+Each channel is in order by itself. There is no ordering between channels
+beyond the rules in `Duties of the L1s`_ and `Duties of the home node`_.
+
+Core port
+---------
+
+REQ channel (core to L2)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``core_req_valid``
+     - in
+     - 1
+     -
+   * - ``core_req_ready``
+     - out
+     - 1
+     - low while the core's input queue or its credit for the target bank is
+       exhausted
+   * - ``core_req_opcode``
+     - in
+     - 3
+     - see the opcode table
+   * - ``core_req_txn_id``
+     - in
+     - 5
+     - transaction ID, reused only after its response has fully transferred
+   * - ``core_req_addr``
+     - in
+     - LA_W
+     - line address
+   * - ``core_req_beat``
+     - in
+     - 1
+     - WRITE_BACK: beat number. WRITE_PARTIAL: the 32-byte half written.
+       Otherwise 0
+   * - ``core_req_data``
+     - in
+     - 256
+     - WRITE_BACK and WRITE_PARTIAL data
+   * - ``core_req_byte_mask``
+     - in
+     - 32
+     - WRITE_PARTIAL byte enables, bit *i* for byte *i* of the beat. Ignored
+       for other opcodes
+   * - ``core_req_poison``
+     - in
+     - 4
+     - poison per 64-bit word of the beat
+
+.. list-table:: Core request opcodes
+   :header-rows: 1
+   :widths: 22 8 14 56
+
+   * - Opcode
+     - Code
+     - Transfers
+     - Use
+   * - ``OP_RD_SHARED``
+     - 0
+     - 1
+     - read for a load, from I
+   * - ``OP_RD_UNIQUE``
+     - 1
+     - 1
+     - read for a store, from I
+   * - ``OP_UPGRADE``
+     - 2
+     - 1
+     - ask for E on a line held in S
+   * - ``OP_WRITE_BACK``
+     - 3
+     - 2
+     - give up a line held in M, with its data. Beat 0 then beat 1 on two
+       consecutive transfers of this core's REQ, with nothing in between
+   * - ``OP_EVICT``
+     - 4
+     - 1
+     - give up a clean line (S or E), without data
+   * - ``OP_WRITE_PARTIAL``
+     - 5
+     - 1
+     - store of the masked bytes of one 32-byte half into a line the L1
+       does not hold
+
+Codes 6 and 7 are reserved and must not be sent. The L1 never sends a
+WRITE_PARTIAL with an all-zero byte mask.
+
+RSP channel (L2 to core)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+One RSP transfer can carry a data beat, an ack, or both. The two fields
+belong to different transactions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``core_rsp_valid``
+     - out
+     - 1
+     - high when either field below is valid
+   * - ``core_rsp_ready``
+     - in
+     - 1
+     -
+   * - ``core_rsp_data_valid``
+     - out
+     - 1
+     - the transfer carries a data beat
+   * - ``core_rsp_txn_id``
+     - out
+     - 5
+     - the data beat's transaction ID
+   * - ``core_rsp_grant``
+     - out
+     - 1
+     - ``GRANT_S`` 0, ``GRANT_E`` 1, the same on both beats
+   * - ``core_rsp_beat``
+     - out
+     - 1
+     - beat 0, then beat 1
+   * - ``core_rsp_data``
+     - out
+     - 256
+     -
+   * - ``core_rsp_poison``
+     - out
+     - 4
+     - poison per 64-bit word
+   * - ``core_rsp_ack_valid``
+     - out
+     - 1
+     - the transfer carries an ack
+   * - ``core_rsp_ack_txn_id``
+     - out
+     - 5
+     - the acknowledged transaction ID
+
+A data response is exactly two data beats, beat 0 then beat 1, and no other
+data beat goes to that core between them. Transfers that carry only an ack
+can come between them. The ack field answers WRITE_BACK, EVICT and
+WRITE_PARTIAL, and an UPGRADE that is granted E without data. Responses to
+different transaction IDs can arrive in any order, and the L1 matches them by
+ID.
+
+PRB channel (L2 to core)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``core_prb_valid``
+     - out
+     - 1
+     -
+   * - ``core_prb_ready``
+     - in
+     - 1
+     -
+   * - ``core_prb_type``
+     - out
+     - 1
+     - ``PRB_DOWNGRADE`` 0 (leave at most S), ``PRB_INVALIDATE`` 1 (leave I)
+   * - ``core_prb_id``
+     - out
+     - 7
+     - {bank[1:0], issuer[4:0]}, echoed in PACK
+   * - ``core_prb_addr``
+     - out
+     - LA_W
+     - line address
+
+The issuer field names the bank resource that waits for the ack: 0 to 15 an
+MSHR, 16 to 23 a WBB entry, 24 to 31 a snoop tracker entry. One issuer can
+probe several cores at once with the same ID. At most one probe per core and
+line is outstanding, and a probe ID is reused for a core only after that
+core's ack has been received.
+
+PACK channel (core to L2)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``core_pack_valid``
+     - in
+     - 1
+     -
+   * - ``core_pack_ready``
+     - out
+     - 1
+     - high whenever the block is out of reset and the init sweep
+   * - ``core_pack_id``
+     - in
+     - 7
+     - the probe's ID
+   * - ``core_pack_state``
+     - in
+     - 2
+     - the L1 state before the probe: ``ST_I`` 0, ``ST_S`` 1, ``ST_E`` 2,
+       ``ST_M`` 3
+   * - ``core_pack_beat``
+     - in
+     - 1
+     - beat number
+   * - ``core_pack_data``
+     - in
+     - 256
+     - line data when the prior state is M
+   * - ``core_pack_poison``
+     - in
+     - 4
+     - poison per 64-bit word
+
+An ack with prior state M is two transfers, beat 0 then beat 1, each with
+data, and nothing else of that core's PACK between them. Any other prior
+state is one transfer with beat 0 and no data. The L2 keeps its own copy's
+data for S and E.
+
+Fabric port
+-----------
+
+FREQ channel (L2 to home node)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``fab_req_valid``
+     - out
+     - 1
+     -
+   * - ``fab_req_ready``
+     - in
+     - 1
+     -
+   * - ``fab_req_opcode``
+     - out
+     - 2
+     - ``FOP_READ_SHARED`` 0, ``FOP_READ_UNIQUE`` 1, ``FOP_WRITE_BACK`` 2,
+       ``FOP_WRITE_CLEAN`` 3
+   * - ``fab_req_txn_id``
+     - out
+     - 7
+     - {bank[1:0], kind, index[3:0]}. Kind 0 is an MSHR (reads, index 0 to
+       ``MSHRS_PER_BANK`` - 1), kind 1 a WBB entry (writes, index 0 to 7)
+   * - ``fab_req_addr``
+     - out
+     - LA_W
+     - line address
+
+A fabric transaction ID is not sent again until its previous use has
+completed. For a write that is its COMP. For a read it is the completion
+pass, which can be before the COMP_ACK has transferred, so the home node
+matches a COMP_ACK to the oldest fill it sent with that ID that is not yet
+acknowledged. The two data beats of a WRITE_BACK or WRITE_CLEAN go on FDAT_DN
+in the cycle of the FREQ transfer or later. WRITE_BACK gives up the line.
+WRITE_CLEAN sends dirty data and keeps the line.
+
+FSNP channel (home node to L2)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``fab_snp_valid``
+     - in
+     - 1
+     -
+   * - ``fab_snp_ready``
+     - out
+     - 1
+     - high only while the port is connected and one of the 8 snoop tracker
+       entries is free
+   * - ``fab_snp_type``
+     - in
+     - 1
+     - ``SNP_SHARED`` 0 (keep at most S), ``SNP_INV`` 1 (keep I)
+   * - ``fab_snp_id``
+     - in
+     - 8
+     - chosen by the home node, unique among this L2's open snoops. A snoop
+       is open until its response and its data beats have transferred
+   * - ``fab_snp_addr``
+     - in
+     - LA_W
+     - line address
+
+FSRSP channel (L2 to home node)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``fab_srsp_valid``
+     - out
+     - 1
+     -
+   * - ``fab_srsp_ready``
+     - in
+     - 1
+     -
+   * - ``fab_srsp_kind``
+     - out
+     - 1
+     - ``FSRSP_SNP_RESP`` 0, ``FSRSP_COMP_ACK`` 1
+   * - ``fab_srsp_id``
+     - out
+     - 8
+     - the snoop ID, or for COMP_ACK the fabric transaction ID of the read
+       with a zero above it
+   * - ``fab_srsp_state``
+     - out
+     - 1
+     - snoop response: the state this L2 keeps, I 0 or S 1. Zero for COMP_ACK
+   * - ``fab_srsp_data``
+     - out
+     - 1
+     - snoop response: two beats of data follow on FDAT_DN. Zero for COMP_ACK
+
+Every snoop gets exactly one response. The snoop's data beats and its
+response transfer can come in either order. Every READ_SHARED and
+READ_UNIQUE gets exactly one COMP_ACK, sent once the line is installed.
+
+FDAT_DN channel (L2 to home node)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``fab_dn_valid``
+     - out
+     - 1
+     -
+   * - ``fab_dn_ready``
+     - in
+     - 1
+     -
+   * - ``fab_dn_kind``
+     - out
+     - 1
+     - ``FDN_WRITE_DATA`` 0 (data of a WRITE_BACK or WRITE_CLEAN),
+       ``FDN_SNOOP_DATA`` 1 (data of a snoop response)
+   * - ``fab_dn_id``
+     - out
+     - 8
+     - the fabric transaction ID with a zero above it, or the snoop ID
+   * - ``fab_dn_beat``
+     - out
+     - 1
+     - beat 0 then beat 1 on consecutive transfers of FDAT_DN
+   * - ``fab_dn_data``
+     - out
+     - 256
+     -
+   * - ``fab_dn_poison``
+     - out
+     - 4
+     - poison per 64-bit word
+
+FDAT_UP channel (home node to L2)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One FDAT_UP transfer can carry a fill beat, a COMP, or both. The two fields
+belong to different transactions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``fab_up_valid``
+     - in
+     - 1
+     - high when either field below is valid
+   * - ``fab_up_ready``
+     - out
+     - 1
+     - high whenever the port is connected
+   * - ``fab_up_data_valid``
+     - in
+     - 1
+     - the transfer carries a fill beat
+   * - ``fab_up_resp``
+     - in
+     - 1
+     - ``FUP_DATA_S`` 0, ``FUP_DATA_E`` 1, the same on both beats of a fill
+   * - ``fab_up_txn_id``
+     - in
+     - 7
+     - the read's fabric transaction ID
+   * - ``fab_up_beat``
+     - in
+     - 1
+     - beat 0 then beat 1 of one fill. Beats of other fills may come between
+   * - ``fab_up_data``
+     - in
+     - 256
+     -
+   * - ``fab_up_poison``
+     - in
+     - 4
+     - poison per 64-bit word
+   * - ``fab_up_comp_valid``
+     - in
+     - 1
+     - the transfer carries a COMP
+   * - ``fab_up_comp_txn_id``
+     - in
+     - 7
+     - the fabric transaction ID of the WRITE_BACK or WRITE_CLEAN completed
+
+A READ_UNIQUE is always answered DATA_E. A READ_SHARED is answered DATA_S or
+DATA_E at the home node's choice, and DATA_E only when no other agent holds
+the line. Every WRITE_BACK and WRITE_CLEAN gets
+exactly one COMP, and reads get none.
+
+FCOH (coherency connect)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``fab_coh_req``
+     - out
+     - 1
+     - the L2 asks to be, or stays, a coherent agent
+   * - ``fab_coh_ack``
+     - in
+     - 1
+     - the home node treats this L2 as a coherent agent
+
+The port is connected while ``fab_coh_req`` and ``fab_coh_ack`` are both
+high. ``fab_up_ready`` is high, and ``fab_snp_ready`` can be, from the first
+cycle of the connection. The block can start sending on FREQ, FSRSP and
+FDAT_DN a few cycles later. The handshake is a four-phase one and is
+described under `Reset`_.
+
+APB port and interrupt
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1 each
+     - APB3
+   * - ``apb_paddr``
+     - in
+     - 12
+     - byte address of a 32-bit register
+   * - ``apb_pwdata``
+     - in
+     - 32
+     -
+   * - ``apb_prdata``
+     - out
+     - 32
+     -
+   * - ``apb_pready``
+     - out
+     - 1
+     - may be low for wait states in the access phase
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - the address is not in the register map, or ``apb_paddr[1:0]`` is not
+       zero
+   * - ``irq_err``
+     - out
+     - 1
+     - level, high while any bit of ``IRQ_STATUS`` AND ``IRQ_ENABLE`` is set
+
+An access that ends with PSLVERR writes nothing and reads zero. Reserved bits
+read zero and ignore writes, and a write to a read-only register is ignored
+without an error.
+
+Line states and grants
+----------------------
+
+Lines are in state I, S, E or M, both in the L1s and in the L2 toward the
+fabric. An L1 turns E into M on a store without telling the L2. The L2
+directory keeps, per line, a presence bit per core and an exclusive flag
+meaning that one listed L1 may hold the line in E or M. The L2 is inclusive:
+every line present in an L1 is present in the L2 or in one of its MSHRs or
+WBB entries.
+
+The table gives the response to each request and the L1 state it grants. In
+it, "other holders" are the cores other than the requester that the
+directory lists.
+
+.. list-table:: Core requests
+   :header-rows: 1
+   :widths: 18 32 25 25
+
+   * - Request
+     - L2 finds
+     - L2 action
+     - Response
+   * - RD_SHARED
+     - line E or M, no other holder
+     - data array read
+     - two beats, ``GRANT_E``
+   * - RD_SHARED
+     - line S, or other holders all in S
+     - data array read
+     - two beats, ``GRANT_S``
+   * - RD_SHARED
+     - line E or M, another core listed as exclusive
+     - downgrade probe to that core, its M data kept
+     - two beats, ``GRANT_S``, or ``GRANT_E`` when that core answered I and
+       no other core is listed
+   * - RD_SHARED
+     - miss
+     - READ_SHARED, fill, COMP_ACK
+     - two beats, ``GRANT_E`` after DATA_E, ``GRANT_S`` after DATA_S
+   * - RD_UNIQUE
+     - line E or M
+     - invalidate probes to other holders
+     - two beats, ``GRANT_E``
+   * - RD_UNIQUE
+     - line S, or miss
+     - READ_UNIQUE, fill, invalidate probes to other holders, COMP_ACK
+     - two beats, ``GRANT_E``
+   * - UPGRADE
+     - as RD_UNIQUE
+     - as RD_UNIQUE
+     - an ack when the requester is still listed at the completion, else two
+       beats, ``GRANT_E``
+   * - WRITE_PARTIAL
+     - line E or M
+     - invalidate probes to other holders, store applied
+     - ack
+   * - WRITE_PARTIAL
+     - line S, or miss
+     - READ_UNIQUE, fill, invalidate probes to other holders, store merged,
+       COMP_ACK
+     - ack
+   * - WRITE_BACK
+     - requester listed as the only holder, exclusive flag set
+     - data written, line M, requester no longer listed
+     - ack
+   * - WRITE_BACK
+     - any other directory state
+     - data dropped, requester's presence bit cleared, line state unchanged
+     - ack
+   * - EVICT
+     - any
+     - requester's presence bit cleared, and the exclusive flag when it was
+       the requester's
+     - ack
+
+After a response with data the requester is listed, with the exclusive flag
+set for ``GRANT_E``. After RD_UNIQUE and UPGRADE it is the only holder, and
+after a WRITE_PARTIAL no core is listed. A line that takes a store
+(WRITE_PARTIAL, or WRITE_BACK data) becomes M in the L2. An L1 ack with
+prior state M also leaves the L2 line M (by L1 duty 7 it comes only from a
+core that held the line in M).
+
+On an S line, an MSHR for RD_UNIQUE, UPGRADE or WRITE_PARTIAL sends
+READ_UNIQUE at once and sends its invalidate probes to the other holders
+only after the fill has arrived. Its completion pass follows the last probe
+ack. While the fabric read is outstanding only a snoop probes the line.
+
+The requester of a WRITE_PARTIAL holds the line in I, so when the directory
+still lists it (after a silent drop) its bit is cleared without a probe. A
+request from the core that the directory lists as the only holder never
+probes that core. The block can send a probe to a core that holds nothing,
+after a silent drop or a directory error, and the L1 answers it with I. A
+reference model checks that every needed probe is sent, not that no other
+probe is.
+
+A store writes exactly the masked bytes. The poison bit of a word that the
+store covers completely becomes the store's poison bit for that word. A word
+that the store covers in part keeps its other bytes, and its poison becomes
+the OR of its old poison and the store's. Words with no masked byte are
+unchanged. The same rule holds when stores merge into a miss, with the fill
+as the old value.
+
+A miss chooses its victim way from the requester's effective way mask (see
+`Partitioning`_). A victim that is dirty in the L2 leaves as WRITE_BACK with
+its data. A victim that an L1 may hold is first removed from the L1s by
+invalidate probes, and L1 dirty data from those probes replaces the L2's
+data. A clean victim that no L1 holds leaves silently. The fill of a miss
+completes, and its response is sent, only after its victim's L1 copies are
+invalidated.
+
+Duties of the L1s
+-----------------
+
+The L1 models of the testbench must behave as follows, and the block relies
+on it.
+
+1. An L1 answers every probe with exactly one ack, without waiting for any
+   of its own requests or responses.
+2. An L1 accepts RSP and PRB transfers without waiting for anything else.
+   ``core_rsp_ready`` and ``core_prb_ready`` can be held low for a while to
+   apply back-pressure, but never until some other transfer happens.
+3. An L1 takes RSP and PRB transfers in handshake order, and the RSP
+   transfer first when both happen in one cycle. The block presents a probe
+   to a core only after every response to that core and line that was queued
+   before the probe has fully transferred (both beats, or the ack), so an L1
+   sees a grant before any probe that the L2 issued after granting it. This
+   holds for responses from hits and from completion passes alike.
+4. An L1 keeps at most one request per line outstanding, with two
+   exceptions: a WRITE_BACK or EVICT can be followed by a read of the same
+   line before its ack, and several WRITE_PARTIALs to one line can be
+   outstanding.
+5. An L1 sends UPGRADE only from S, WRITE_BACK only from M, EVICT only from S
+   or E, and WRITE_PARTIAL only for a line it holds in I. It can drop a line
+   in S or E silently instead of sending EVICT. It never drops an M line
+   silently.
+6. A downgrade probe leaves the L1 in S (or I if it held nothing) and an
+   invalidate probe leaves it in I. The ack reports the state before the
+   probe, with the data when that state was M.
+7. An L1 that sends a WRITE_BACK puts the line in I at once and keeps the
+   data until the ack. The first probe of that line before the ack is
+   answered with prior state M and the data, whether it is a downgrade or an
+   invalidate. Any later probe before the ack is answered I. An L1 that has
+   sent an EVICT answers I.
+8. An L1 that has an UPGRADE outstanding and receives an invalidate probe
+   for that line answers with prior state S, goes to I, and then takes the
+   UPGRADE's response, which is then two data beats with ``GRANT_E``. The
+   L2 answers an UPGRADE with an ack only while the requester is still
+   listed, and the ack grants E on the data the L1 holds.
+9. Responses install as follows: ``GRANT_S`` in S, ``GRANT_E`` in E. An
+   L1 reuses a transaction ID only after its response has fully
+   transferred.
+10. The L1s are reset with the block.
+
+Duties of the home node
+-----------------------
+
+The home node model of the testbench must behave as follows.
+
+1. It serializes the transactions of each line, so at most one transaction
+   on a line is in progress at a time. It snoops this L2 only for a line it
+   lists this L2 as holding.
+2. After it sends a fill to this L2, it sends this L2 no snoop for that line
+   until it has received the COMP_ACK of that read.
+3. A READ from an agent that it lists as a holder of the line is treated as
+   if that agent had first dropped a clean copy silently.
+4. A WRITE_BACK or WRITE_CLEAN from an agent that does not own the line is
+   answered with COMP and its data is dropped. A WRITE_CLEAN from the owner
+   updates memory and leaves the agent the owner of a clean line.
+5. It always drains FSRSP and FDAT_DN. ``fab_srsp_ready`` and
+   ``fab_dn_ready`` can be held low for a while, but never until some other
+   transfer happens.
+6. It sends the COMP of a WRITE_BACK or WRITE_CLEAN only after it has
+   received both data beats.
+7. It keeps each channel in order, and orders nothing across channels beyond
+   these rules. It matches write data and snoop data to their request or
+   response by ID.
+8. It follows the connect sequence under `Reset`_.
+
+Ordering and meeting requests
+-----------------------------
+
+Requests from one core to one line take effect in the order the block
+accepted them. Requests to different lines complete in any order, and
+responses on RSP can come in any order across transaction IDs. The table
+lists every case in which two operations meet on one line or one resource,
+with the outcome you must check, or the statement that the order is free.
+
+.. list-table:: Meeting operations
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - two requests from one core to one line
+     - applied in acceptance order. A read after a WRITE_BACK returns the
+       written-back data. The responses can come in either order
+   * - WRITE_PARTIALs from several cores to one line
+     - each store is applied whole, one at a time. The order between cores is
+       free, and the stores of one core keep their own order. The final line
+       equals applying them one at a time in the chosen order
+   * - requests from different cores to one line
+     - served one at a time in an order that is free. Every read returns the
+       line as last written before it in that order, including stores made
+       in an L1 that held the line in M
+   * - WRITE_BACK racing a probe to the same core and line
+     - the L1 answers the probe with M and the data (L1 duty 7). The WRITE_BACK
+       then finds the core no longer listed as the only holder, and its data
+       is dropped and acked. The line keeps the data from the probe ack
+   * - EVICT racing a probe
+     - the probe is answered I, and the EVICT is acked. The L2 copy is
+       current
+   * - UPGRADE racing an invalidate probe or SNP_INV
+     - the L1 answers S. At the UPGRADE's completion the requester is no
+       longer listed, so it gets two beats with ``GRANT_E``. When the
+       requester is still listed at completion, it gets an ack
+   * - a store meeting a miss in flight to the same line
+     - it merges into the MSHR when every earlier request of that miss is a
+       WRITE_PARTIAL and the MSHR holds fewer than four stores. Fill bytes
+       never overwrite stored bytes. Every merged store is acked after the
+       fill, never before the line is owned. Otherwise the store waits for
+       the MSHR to complete and then runs as a hit
+   * - a read, WRITE_BACK or EVICT meeting a miss in flight to the same line
+     - it waits for the MSHR to complete and then runs as a hit
+   * - a request meeting a snoop in its probe phase on the same line
+     - it waits for the snoop to finish
+   * - a miss meeting a snoop in its probe phase on another line of the set
+     - the snoop's line is never chosen as the victim. The miss waits for the
+       snoop when no other way can be chosen
+   * - a request meeting an eviction of the same line in the WBB
+     - it waits until the WBB entry is freed (by the COMP of its WRITE_BACK,
+       or for a clean victim when its L1 copies are invalidated) and then
+       misses. Its read therefore reaches the home node after the WRITE_BACK
+       has completed. A WRITE_BACK or EVICT that finds the line gone is
+       acked and its data dropped
+   * - a request meeting a clean of the same line
+     - it waits until the clean's COMP has arrived (or the clean needed no
+       WRITE_CLEAN), then runs on the line as it stands
+   * - a snoop meeting the line in any phase
+     - see `Snoops`_
+   * - a maintenance operation meeting a miss on its line or way
+     - it waits until the MSHR completes, and covers every line that was valid
+       or being filled when the operation was accepted
+   * - requests from several cores on one bank, or on one fabric channel
+     - order free. Every request gets exactly one response
+
+Snoops
+------
+
+A snoop is answered by the first row of this table that matches. Every snoop
+leaves the L2 holding the line in at most S (SNP_SHARED) or I (SNP_INV), with
+every L1 copy downgraded or invalidated to match. A snoop that probes L1s
+answers only after all their acks have arrived. Apart from that, a snoop
+waits only for a probe phase of another issuer in progress on its line, or
+for an MSHR completion pass that needs nothing more from the fabric. It never
+waits for a fabric response or for a core request.
+
+.. list-table:: Snoop outcomes
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Snoop finds
+     - Answer
+   * - a WBB entry evicting the line
+     - waits for the victim's L1 invalidations, then answers I, with data
+       when the line is dirty (L1 dirty data first). The WRITE_BACK is
+       cancelled when it has not yet been handed to the fabric port, and the
+       entry is freed once the snoop data has left. Otherwise it still goes
+       out on FREQ, the home node drops its data (home-node duty 4), and
+       its COMP frees the entry. Which of the two happens is free
+   * - a line with a clean in flight (in the tag array and a WBB entry)
+     - handled as the next row, where the line counts as dirty until its
+       COMP. The WRITE_CLEAN is cancelled, or still sent and dropped by the
+       home node, as for a WRITE_BACK in the row above
+   * - the line in the tag array, no MSHR on it
+     - SNP_SHARED: a downgrade probe to a core listed as exclusive, answer S,
+       with data when the L2 line is M or the probe returned M, and the L2
+       line becomes S clean. SNP_INV: invalidate probes to every listed
+       core, answer I, with data when dirty, and the line is invalidated
+   * - the S copy of a line whose UPGRADE, RD_UNIQUE or WRITE_PARTIAL MSHR
+       is waiting for its READ_UNIQUE fill
+     - SNP_INV: the L2 copy is invalidated, every listed L1 is probed with
+       an invalidate, the requester included, and the answer is I without
+       data, without waiting for the MSHR. SNP_SHARED: answer S without
+       data, nothing changes
+   * - an MSHR that holds the line's data (fill received, or the probe acks
+       of a hit collected) and has not completed
+     - waits for the completion pass, then is answered as a tag-array hit
+   * - an MSHR whose fabric read is outstanding or not yet sent, with no L2
+       copy
+     - I without data
+   * - nothing
+     - I without data
+
+A snoop response carries data only for a dirty line. For a clean line it is
+S (SNP_SHARED) or I (SNP_INV) without data. L1 dirty data returned to a snoop
+is written into the data array when the L2 keeps the line.
+
+An MSHR on the snooped line meets the snoop in one of these phases:
+
+.. list-table:: Snoop against an MSHR on its line
+   :header-rows: 1
+   :widths: 40 60
+
+   * - MSHR phase
+     - Snoop
+   * - allocated for a miss, read not yet sent or outstanding
+     - I without data, at once
+   * - upgrading an S copy, fill outstanding
+     - the S-copy row of the table above, at once
+   * - probing other L1 holders for a hit
+     - waits for the probe phase to end, then goes on by the table above
+   * - probe acks of a hit collected, waiting for its completion pass
+     - waits for the completion pass, then is answered as a tag-array hit
+   * - completed
+     - the MSHR is gone and the line is in the tag array
+
+A snoop cannot meet an MSHR between its fill and its completion pass,
+because the home node sends no snoop for the line before the COMP_ACK. The
+block would still hold such a snoop until the completion pass.
+
+The victim of an MSHR is another line. A snoop for the victim finds its WBB
+entry, or the tag array when the victim has not left yet.
+
+Maintenance cleans
+~~~~~~~~~~~~~~~~~~
+
+A clean first sends a downgrade probe to an L1 listed as exclusive, so that
+L1 dirty data is included (S holders have none). L1 dirty data from the ack
+is written into the line, which becomes M. A line that is then M is sent as
+WRITE_CLEAN with its data, and it stays in the tag array, locked against
+every other operation except snoops, until the COMP arrives. At the COMP a
+line still M becomes E. A snoop in between can downgrade or invalidate it. A
+clean line needs no WRITE_CLEAN. Clean-invalidate and partition flush remove
+lines like a victim, through the WBB with WRITE_BACK for dirty lines.
+
+Errors and poison
+-----------------
+
+Every array is protected by SECDED: each tag entry (tag, state, partition
+ID), each directory entry (presence, exclusive flag, and a copy of the tag
+entry), each PLRU word, and each 64-bit data word together with its poison
+bit. A single-bit error (SBE) is corrected inline and the corrected entry is
+written back before any later access to that line. Poison received on any
+data channel is stored with its word and sent on with it. Poison is not an
+error of the block and is not logged.
+
+.. list-table:: Error handling
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Event
+     - Action
+     - Logged as
+   * - SBE in a tag, directory or PLRU entry
+     - corrected, entry written back
+     - correctable
+   * - SBE in a data word
+     - corrected, word written back
+     - correctable
+   * - DBE in a data word of a clean line, found by a hit (also one that
+       probes other holders) or a WRITE_PARTIAL
+     - the response or the store is withheld. The line is invalidated
+       through the WBB (L1 copies invalidated, L2 data discarded, never
+       written back) and the request replays as a miss that refetches. When
+       a probe of that hit returns M data, that data replaces the line and
+       nothing is refetched
+     - uncorrectable, recovered
+   * - DBE in a data word of a dirty line
+     - the word is sent and rewritten with poison set, so later readers and
+       the WRITE_BACK carry it
+     - uncorrectable, poisoned
+   * - DBE in a data word of a clean line, found by the scrubber or by a
+       victim read
+     - line invalidated through the WBB without refetch
+     - uncorrectable, recovered
+   * - DBE in a directory entry
+     - tag copy restored from the tag entry, presence set to every core with
+       the exclusive flag, every core probed (the requester included, and
+       with a downgrade when the operation needs nothing more), entry rebuilt
+       from the acks' prior states
+     - uncorrectable, recovered
+   * - DBE in a PLRU word
+     - word reset to zero
+     - uncorrectable, recovered
+   * - DBE in a tag entry
+     - tag, state and partition ID restored from the directory copy and
+       the entry rewritten
+     - uncorrectable, recovered
+   * - DBE in the tag entry and the directory entry of one way
+     - way invalidated, the line's address is lost, no probes
+     - uncorrectable, uncontained
+   * - correctable count of a bank and way reaches ``CE_THRESHOLD``
+     - way disable sweep of that way
+     - way disabled
+   * - FDAT_UP fill beat, COMP or PACK with no matching entry, a fill beat
+       out of order, or a PACK beat 1 with no beat 0 before it
+     - dropped
+     - protocol error (``PROT_ERR_STATUS``), not in the error log
+
+Each event of every row but the last writes one entry to the error log: its
+class, array, bank, set, way, word (data errors only, else 0) and syndrome.
+Each word in error is one event. A correctable event of a tag, directory or
+data entry also adds one to the correctable count of its bank and way
+(``CE_COUNT``). Every logged class sets its bit in ``IRQ_STATUS``.
+
+A DBE in a data word is judged clean or dirty by the line's L2 state before
+the access, so a WRITE_PARTIAL to a clean line that finds a DBE is not
+applied and replays. A hit that finds a clean-line DBE keeps its place in the
+request buffer, so the replay needs no new resource. After a directory DBE
+the acks restore the entry exactly. The test of a presence-vector DBE during
+a probe checks that every core gets a probe for that line, that every
+request completes and that the data stays correct.
+
+After a protocol error the affected transaction may never complete. The
+block's behaviour beyond the status bits is not specified.
+
+The behaviour of the patrol scrubber, the error log, the correctable counts
+and way disable is specified here for the release. Their RTL comes after the
+coherence and recovery paths, and until it is in, the known-issues list of
+the README names what is missing.
+
+Scrubbing and way disable
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When ``SCRUB_CTRL.EN`` is set, each bank issues one scrub pass every
+``SCRUB_CTRL.INTERVAL`` cycles at the lowest T0 priority. A maintenance or
+scrub operation waiting at T0 is selected within 16 cycles. Pass *k* of a
+bank reads set *k* mod ``SETS_PER_BANK`` (tags, directory and PLRU) and the
+data of way (*k* div ``SETS_PER_BANK``) mod ``NUM_WAYS`` when that way holds
+a valid line. Errors it finds are handled as in the table above.
+
+A way is disabled when its correctable count reaches ``CE_THRESHOLD``
+(non-zero), or when software clears its bit in ``WAY_ENABLE``. The way first
+leaves allocation. Every line in it is then removed as by clean-invalidate,
+with dirty lines written back once, and the way finally leaves lookup.
+Partition masks of that bank are recomputed before the sweep starts. The last
+enabled way of a bank is never disabled.
+
+Partitioning
+------------
+
+Each core's partition is its ``CORE_PART`` register, read when the request
+is accepted. Lookups search every way. Allocation uses the effective way mask
+of the bank and the requester's partition, so no partition allocates outside
+its mask. The victim is the masked tree-PLRU choice, which prefers an invalid
+way, skips ways locked by an MSHR and never leaves the mask. Masks change
+without a flush. Lines left outside their partition's new mask stay valid
+until they are evicted.
+
+The effective masks are as follows, for each bank with E enabled ways and P
+= ``NUM_CORES`` partitions:
+
+* With ``CTRL.PART_EN`` clear, every mask is the bank's enabled ways.
+* With ``CTRL.PART_EN`` set and ``PART_OVERRIDE.EN`` set for a partition,
+  its mask is the override AND the enabled ways. When that leaves no way, the
+  computed mask is used and ``PART_STATUS.FALLBACK`` is set for that
+  partition. The flag is clear whenever ``CTRL.PART_EN`` is clear.
+* Otherwise the mask is the one computed at the last epoch. Until the first
+  epoch ends it is the bank's enabled ways.
+
+At the end of each epoch (``PART_EPOCH`` cycles) with ``CTRL.PART_EN`` and
+``CTRL.UMON_EN`` set, the allocation runs per bank:
+
+1. When E < P, partition *p* gets the single enabled way of rank *p* mod E,
+   counting enabled ways from way 0.
+2. Otherwise each partition gets its floor (``PART_FLOOR``, at least 1).
+   When the floors add up to more than E, the largest floor is lowered by
+   one, the highest partition first among equals, until they fit.
+3. The remaining ways go one at a time to the partition with the largest
+   gain, the lowest partition first among equals. The gain of a partition
+   holding *a* ways is the sum, over the cores in that partition, of their
+   shadow-tag hits at LRU stack position *a* (zero when *a* is ``NUM_WAYS`` or
+   more).
+4. Partition 0 gets the lowest-ranked enabled ways, partition 1 the next,
+   and so on, so each mask is contiguous in rank.
+5. All stack-position hit counters are halved.
+
+A write to ``CTRL``, ``PART_OVERRIDE`` or ``WAY_ENABLE``, and the end of an
+epoch, change the effective masks within 64 cycles. An allocation in those
+cycles can use the old or the new mask. You can read every effective mask in
+``EFF_MASK``. The utility monitors
+sample 32 sets across the cache (all sets when there are fewer). A demand
+access to a sampled set updates its core's true-LRU shadow tags and hit
+counters. An event that finds the monitor's queue full is dropped and counted
+in ``UMON_DROPS``.
+
+Counters and the isolation measure
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each partition has four 32-bit counters, which stop at their maximum:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Counter
+     - Counts
+   * - HITS
+     - RD_SHARED, RD_UNIQUE, UPGRADE and WRITE_PARTIAL requests of the
+       partition whose first lookup finds the line in the tag array in a state
+       that serves them without a fabric read (any valid state for
+       RD_SHARED, E or M for the others)
+   * - MISSES
+     - the same requests whose first lookup does not. Replays are not
+       counted again
+   * - EVICTED_BY_OTHERS
+     - valid lines of this partition (by the partition ID stored with the
+       line) chosen as victims by an allocation of another partition
+   * - EVICTED_OTHERS
+     - victims chosen by this partition's allocations that belong to another
+       partition
+
+Evictions by maintenance, way disable and error recovery are not counted.
+
+Isolation is measured as in Equation 4.1 of the reference thesis
+(Understanding Cache Interference, Section 4.7.2): the victim's hit rate,
+HITS / (HITS + MISSES), when it shares the cache, divided by its hit rate
+when it runs alone. The requirement is a ratio of at least 0.98 with a
+streaming aggressor on core 3.
+
+Reset
+-----
+
+The block has one clock domain and one reset. Asserting ``rst_n`` resets all
+control state of the block at once. The L1 models are reset with it, and the
+home node is not. The release of ``rst_n`` is synchronized inside the block.
+Registers return to their reset values, the error log and the correctable
+counts are emptied, and every MSHR, WBB entry, snoop tracker entry and queue
+is emptied. The contents of the L2 and of the L1s are lost, including dirty
+data.
+
+After the release each bank runs an init sweep that writes every tag,
+directory and PLRU entry as invalid with a valid code. The data array is not
+written. ``STATUS.INIT_DONE`` is set when the sweep ends, at most
+``SETS_PER_BANK`` + 32 cycles after ``rst_n`` rises.
+
+No port accepts a transfer while the logic behind it is in reset or in the
+init sweep, so every ready output (``core_req_ready``, ``core_pack_ready``,
+``fab_snp_ready``, ``fab_up_ready`` and ``apb_pready``) is low then, and
+every valid output and ``fab_coh_req`` are low. Valid outputs fall as soon
+as ``rst_n`` is asserted, even while a transfer waits for ready, and the
+models drop that transfer. From the first cycle after
+the sweep the core ports and the APB port accept transfers. Requests that
+need the fabric wait until the port is connected.
+
+Connect sequence:
+
+1. ``fab_coh_req`` goes low as soon as ``rst_n`` is asserted and stays low
+   through the init sweep.
+2. While ``fab_coh_req`` is low, the home node drops every transaction with
+   this L2: pending fills and COMPs are discarded, open snoops count as
+   answered I without data, and this L2 is no longer listed as a holder of
+   any line. It then lowers ``fab_coh_ack``.
+3. After the sweep, the L2 raises ``fab_coh_req`` once ``fab_coh_ack`` is
+   low.
+4. The home node raises ``fab_coh_ack``. From then on the port is
+   connected, and the L2 sends and accepts fabric transfers only while it
+   is. The home
+   node never lowers ``fab_coh_ack`` while ``fab_coh_req`` is high.
+
+A WRITE_BACK or WRITE_CLEAN that was in flight at reset may or may not have
+reached memory, so until the line is next written a reference model must
+accept either value for it. Every other line reads as the home node's memory.
+
+Register map
+------------
+
+Registers are 32 bits wide at 32-bit aligned byte addresses. Access types: RO
+read only, RW read and write, W1C write 1 to clear, W1S write 1 to start
+(reads 0), WO write only (reads 0). Indexed registers exist for every core,
+partition and bank up to 8 cores and 4 banks. Entries for indices the
+configuration lacks read zero and ignore writes.
+
+.. list-table:: Register summary
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Offset
+     - Register
+     - Purpose
+   * - 0x000
+     - ``ID``
+     - block identifier
+   * - 0x004
+     - ``VERSION``
+     - register map version
+   * - 0x008
+     - ``CONFIG``
+     - build parameters
+   * - 0x00C
+     - ``CTRL``
+     - partitioning enables
+   * - 0x010
+     - ``STATUS``
+     - init, connect and busy flags
+   * - 0x014
+     - ``IRQ_STATUS``
+     - error and event flags
+   * - 0x018
+     - ``IRQ_ENABLE``
+     - enables for ``irq_err``
+   * - 0x01C
+     - ``PROT_ERR_STATUS``
+     - protocol error causes
+   * - 0x020
+     - ``PROT_ERR_INFO``
+     - first protocol error
+   * - 0x040 + 4c
+     - ``CORE_PART[c]``
+     - partition ID of core c
+   * - 0x060 + 4p
+     - ``PART_OVERRIDE[p]``
+     - software way mask of partition p
+   * - 0x080 + 4p
+     - ``PART_FLOOR[p]``
+     - minimum ways of partition p
+   * - 0x0A0
+     - ``PART_EPOCH``
+     - epoch length
+   * - 0x0A4
+     - ``PART_STATUS``
+     - override fallback flags, epoch count
+   * - 0x0A8
+     - ``UMON_DROPS``
+     - dropped monitor events
+   * - 0x100 + 4(8b + p)
+     - ``EFF_MASK[b][p]``
+     - effective way mask of bank b and partition p
+   * - 0x180
+     - ``SCRUB_CTRL``
+     - scrubber enable and interval
+   * - 0x184
+     - ``CE_THRESHOLD``
+     - correctable count that disables a way
+   * - 0x190 + 4b
+     - ``WAY_ENABLE[b]``
+     - enabled ways of bank b
+   * - 0x1A0
+     - ``ERRLOG_STATUS``
+     - log fill level and overflow
+   * - 0x1A4
+     - ``ERRLOG_DATA0``
+     - oldest log entry, first word
+   * - 0x1A8
+     - ``ERRLOG_DATA1``
+     - oldest log entry, second word
+   * - 0x1AC
+     - ``ERRLOG_POP``
+     - removes the oldest log entry
+   * - 0x1C0
+     - ``MAINT_CMD``
+     - maintenance command
+   * - 0x1C4
+     - ``MAINT_ADDR_LO``
+     - line address, low word
+   * - 0x1C8
+     - ``MAINT_ADDR_HI``
+     - line address, high word
+   * - 0x1CC
+     - ``MAINT_SETWAY``
+     - bank, set and way
+   * - 0x1D0
+     - ``MAINT_STATUS``
+     - maintenance progress
+   * - 0x200 + 16p + 4k
+     - ``PART_COUNTER[p][k]``
+     - counter k of partition p: 0 HITS, 1 MISSES, 2 EVICTED_BY_OTHERS,
+       3 EVICTED_OTHERS
+   * - 0x280
+     - ``COUNTER_CTRL``
+     - counter clear and freeze
+   * - 0x300 + 16b + 4g
+     - ``CE_COUNT[b][g]``
+     - correctable counts of ways 4g to 4g+3 of bank b
+
+Register fields
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 10 10 44
+
+   * - Register
+     - Field
+     - Bits
+     - Access, reset
+     - Meaning
+   * - ``ID``
+     - ID
+     - 31:0
+     - RO, 0x4C544C32
+     - "LTL2"
+   * - ``VERSION``
+     - VERSION
+     - 31:0
+     - RO, 0x00010000
+     - major 1, minor 0
+   * - ``CONFIG``
+     - CORES
+     - 3:0
+     - RO
+     - ``NUM_CORES``
+   * -
+     - WAYS
+     - 8:4
+     - RO
+     - ``NUM_WAYS``
+   * -
+     - BANKS
+     - 14:12
+     - RO
+     - ``NUM_BANKS``
+   * -
+     - SETS_LOG2
+     - 19:16
+     - RO
+     - log2(``SETS_PER_BANK``)
+   * -
+     - MSHRS
+     - 24:20
+     - RO
+     - ``MSHRS_PER_BANK``
+   * -
+     - PA_WIDTH
+     - 31:26
+     - RO
+     - ``PA_WIDTH``
+   * - ``CTRL``
+     - PART_EN
+     - 0
+     - RW, 0
+     - use partition masks for allocation
+   * -
+     - UMON_EN
+     - 1
+     - RW, 0
+     - run the utility monitors and the epoch allocation
+   * - ``STATUS``
+     - INIT_DONE
+     - 0
+     - RO, 0
+     - init sweep finished
+   * -
+     - FCOH_REQ
+     - 1
+     - RO, 0
+     - value of ``fab_coh_req``
+   * -
+     - FCOH_ACK
+     - 2
+     - RO
+     - value of ``fab_coh_ack``
+   * -
+     - MAINT_BUSY
+     - 3
+     - RO, 0
+     - a maintenance command or way-disable sweep is running
+   * -
+     - PART_BUSY
+     - 4
+     - RO, 0
+     - an epoch allocation is running
+   * - ``IRQ_STATUS``
+     - CORRECTABLE
+     - 0
+     - W1C, 0
+     - a correctable error was logged
+   * -
+     - UE_RECOVERED
+     - 1
+     - W1C, 0
+     - an uncorrectable, recovered error was logged
+   * -
+     - UE_POISONED
+     - 2
+     - W1C, 0
+     - an uncorrectable error was sent on with poison
+   * -
+     - UE_UNCONTAINED
+     - 3
+     - W1C, 0
+     - a line was lost
+   * -
+     - PROTOCOL
+     - 4
+     - W1C, 0
+     - a protocol error was seen
+   * -
+     - WAY_DISABLED
+     - 5
+     - W1C, 0
+     - a way was disabled by the threshold
+   * -
+     - LOG_OVERFLOW
+     - 6
+     - W1C, 0
+     - an event found the error log full and was not logged
+   * -
+     - MAINT_DONE
+     - 7
+     - W1C, 0
+     - a maintenance command finished
+   * - ``IRQ_ENABLE``
+     - same bits
+     - 7:0
+     - RW, 0
+     - ``irq_err`` is the OR of ``IRQ_STATUS`` AND ``IRQ_ENABLE``
+   * - ``PROT_ERR_STATUS``
+     - FUP_NO_ENTRY
+     - 0
+     - W1C, 0
+     - fill beat for no MSHR waiting for one
+   * -
+     - COMP_NO_ENTRY
+     - 1
+     - W1C, 0
+     - COMP for no WBB entry waiting for one
+   * -
+     - PACK_NO_ENTRY
+     - 2
+     - W1C, 0
+     - probe ack for no outstanding probe
+   * -
+     - FUP_BAD_BEAT
+     - 3
+     - W1C, 0
+     - fill beat out of order
+   * - ``PROT_ERR_INFO``
+     - ID
+     - 7:0
+     - RO, 0
+     - fabric transaction ID or probe ID of the first error
+   * -
+     - CORE
+     - 10:8
+     - RO, 0
+     - core of a PACK error
+   * -
+     - CAUSE
+     - 13:12
+     - RO, 0
+     - the recorded error's bit number in ``PROT_ERR_STATUS``
+   * -
+     - VALID
+     - 31
+     - RO, 0
+     - set by the first error while ``PROT_ERR_STATUS`` is zero, cleared
+       when ``PROT_ERR_STATUS`` returns to zero. When several errors come in
+       one cycle, the first of these is recorded: fill beat, COMP, PACK of
+       the lowest core
+   * - ``CORE_PART[c]``
+     - PART
+     - 2:0
+     - RW, c
+     - partition of core c. A write of ``NUM_CORES`` or more is ignored
+   * - ``PART_OVERRIDE[p]``
+     - MASK
+     - 15:0
+     - RW, 0
+     - ways of partition p. Bits at and above ``NUM_WAYS`` read zero
+   * -
+     - EN
+     - 31
+     - RW, 0
+     - use MASK instead of the computed mask
+   * - ``PART_FLOOR[p]``
+     - FLOOR
+     - 4:0
+     - RW, 1
+     - minimum ways of partition p, 0 acts as 1
+   * - ``PART_EPOCH``
+     - LENGTH
+     - 31:0
+     - RW, 0x00100000
+     - cycles per epoch, values below 1024 act as 1024. A write restarts the
+       epoch
+   * - ``PART_STATUS``
+     - FALLBACK
+     - 7:0
+     - RO, 0
+     - bit p: ``CTRL.PART_EN`` is set and the override of partition p leaves
+       no way in some bank, so the computed mask is used there
+   * -
+     - EPOCHS
+     - 31:16
+     - RO, 0
+     - epoch allocations completed, wrapping
+   * - ``UMON_DROPS``
+     - COUNT
+     - 31:0
+     - RO, 0
+     - monitor events dropped, stops at its maximum
+   * - ``EFF_MASK[b][p]``
+     - MASK
+     - 15:0
+     - RO, enabled ways
+     - ways partition p may allocate in bank b. Bits at and above
+       ``NUM_WAYS`` read zero
+   * - ``SCRUB_CTRL``
+     - EN
+     - 0
+     - RW, 0
+     - run the patrol scrubber
+   * -
+     - INTERVAL
+     - 31:16
+     - RW, 0x0100
+     - cycles between scrub passes of a bank, 0 acts as 1
+   * - ``CE_THRESHOLD``
+     - THRESHOLD
+     - 7:0
+     - RW, 0
+     - correctable count that disables a way, 0 never disables
+   * - ``WAY_ENABLE[b]``
+     - ENABLE
+     - 15:0
+     - RW, present ways
+     - enabled ways of bank b. Bits at and above ``NUM_WAYS`` read zero.
+       Clearing bits starts a way-disable sweep. Setting a bit enables an
+       empty way and clears its correctable count. A write while
+       ``STATUS.MAINT_BUSY`` is set is ignored, and a write that would
+       disable every way keeps the lowest enabled way
+   * - ``ERRLOG_STATUS``
+     - COUNT
+     - 3:0
+     - RO, 0
+     - entries held, 0 to 8
+   * -
+     - OVERFLOW
+     - 8
+     - W1C, 0
+     - an event found the log full
+   * - ``ERRLOG_DATA0``
+     - CLASS
+     - 2:0
+     - RO, 0
+     - 0 correctable, 1 uncorrectable recovered, 2 uncorrectable poisoned, 3
+       uncorrectable uncontained, 4 way disabled
+   * -
+     - ARRAY
+     - 6:4
+     - RO, 0
+     - 0 tag, 1 directory, 2 PLRU, 3 data, 4 tag and directory
+   * -
+     - BANK
+     - 9:8
+     - RO, 0
+     -
+   * -
+     - WAY
+     - 15:12
+     - RO, 0
+     -
+   * -
+     - WORD
+     - 18:16
+     - RO, 0
+     - data word within the line, 0 for other arrays
+   * -
+     - VALID
+     - 31
+     - RO, 0
+     - the log is not empty
+   * - ``ERRLOG_DATA1``
+     - SET
+     - 8:0
+     - RO, 0
+     -
+   * -
+     - SYNDROME
+     - 23:16
+     - RO, 0
+     - syndrome of the SECDED decode, 0 for a way-disable entry
+   * - ``ERRLOG_POP``
+     - POP
+     - 31:0
+     - WO
+     - any write removes the oldest entry, ignored when the log is empty
+   * - ``MAINT_CMD``
+     - OP
+     - 2:0
+     - RW, 0
+     - 0 clean by address, 1 clean-invalidate by address, 2 clean by
+       set/way, 3 clean-invalidate by set/way, 4 flush partition
+   * -
+     - PART
+     - 6:4
+     - RW, 0
+     - partition to flush
+   * -
+     - START
+     - 31
+     - W1S
+     - start the command. Ignored with ``MAINT_STATUS.REJECTED`` set when a
+       command or sweep is running or OP is above 4
+   * - ``MAINT_ADDR_LO``
+     - LA_LO
+     - 31:0
+     - RW, 0
+     - line address bits 31:0
+   * - ``MAINT_ADDR_HI``
+     - LA_HI
+     - 15:0
+     - RW, 0
+     - line address bits above 31, as far as ``LA_W``
+   * - ``MAINT_SETWAY``
+     - SET
+     - 8:0
+     - RW, 0
+     -
+   * -
+     - WAY
+     - 19:16
+     - RW, 0
+     -
+   * -
+     - BANK
+     - 25:24
+     - RW, 0
+     -
+   * - ``MAINT_STATUS``
+     - BUSY
+     - 0
+     - RO, 0
+     - same as ``STATUS.MAINT_BUSY``
+   * -
+     - DONE
+     - 1
+     - W1C, 0
+     - the last command finished
+   * -
+     - REJECTED
+     - 2
+     - W1C, 0
+     - a start was ignored
+   * -
+     - WRITEBACKS
+     - 31:16
+     - RO, 0
+     - lines sent as WRITE_BACK or WRITE_CLEAN by the last command or sweep,
+       stops at its maximum
+   * - ``PART_COUNTER[p][k]``
+     - COUNT
+     - 31:0
+     - RO, 0
+     - see `Counters and the isolation measure`_
+   * - ``COUNTER_CTRL``
+     - CLEAR
+     - 0
+     - W1S
+     - clears every partition counter and ``UMON_DROPS``
+   * -
+     - FREEZE
+     - 1
+     - RW, 0
+     - partition counters hold their values
+   * - ``CE_COUNT[b][g]``
+     - COUNT0 to COUNT3
+     - 7:0, 15:8, 23:16, 31:24
+     - RO, 0
+     - correctable count of way 4g+i of bank b, stops at 255. Any write
+       clears all four
+
+A maintenance command applies to one line (by address, or by bank, set and
+way) or to every line whose stored partition ID is ``MAINT_CMD.PART`` in
+every bank (flush). It covers every line that was valid or being filled when
+it was accepted, and it sets ``MAINT_STATUS.DONE`` and
+``IRQ_STATUS.MAINT_DONE`` once every WRITE_BACK it sent has had its COMP. A
+``CORE_PART`` write takes effect for requests accepted after the write.
+
+Performance
+-----------
+
+The block must meet these targets at the default parameters. ``make test``
+measures them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Measure
+     - Target
+   * - unloaded hit latency
+     - beat 0 of the response is valid on RSP no later than 14 cycles after
+       the cycle in which the request transferred
+   * - random-address hits from four cores
+     - at least 85% of the peak of two lines per cycle (one beat per cycle on
+       every core's RSP), with L1s that accept every cycle
+   * - all-miss loads
+     - fill beats on FDAT_UP in at least 80% of cycles, against a home node
+       that sends the first fill beat 64 cycles after it accepts the read.
+       The run with dirty victims is reported beside it
+
+Every request's response must also have fully transferred within 2,000
+cycles of its acceptance, and every snoop must be answered within 500 cycles,
+with the 64-cycle home node and models that follow their duties. These
+bounds are the specification's own, and the checkers of the testbench use
+them.
