@@ -1,0 +1,604 @@
+// Bank data unit
+
+module lt_data (
+    clk,
+    rst_n,
+    tp_dop_valid_t4,
+    tp_dop_kind_t4,
+    tp_dop_set_t4,
+    tp_dop_way_t4,
+    tp_dop_slot_t4,
+    tp_dop_core_t4,
+    tp_dop_txn_t4,
+    tp_dop_grant_t4,
+    tp_dop_respond_t4,
+    tp_dop_upgrade_t4,
+    tp_dop_ack_t4,
+    tp_dop_dirty_t4,
+    tp_dop_addr_t4,
+    tp_dop_idx_t4,
+    tp_dop_data_t4,
+    tp_dop_mask_t4,
+    tp_dop_poison_t4,
+    tp_dop_acks_t4,
+    dat_free,
+    dat_busy_valid,
+    dat_busy_set,
+    dat_done_valid,
+    dat_done_slot,
+    dat_recover_valid,
+    dat_recover_slot,
+    bk_rsp_valid,
+    bk_rsp_core,
+    bk_rsp_txn,
+    bk_rsp_upgrade,
+    bk_rsp_grant,
+    bk_rsp_addr,
+    bk_rsp_data,
+    bk_rsp_poison,
+    bk_ack_valid,
+    bk_ack_core,
+    bk_ack_txn,
+    dat_victim_valid,
+    dat_victim_idx,
+    dat_victim_data,
+    dat_victim_poison,
+    dat_mshr_valid,
+    dat_mshr_idx,
+    dat_mshr_data,
+    dat_mshr_poison,
+    ev_snp_data_valid,
+    ev_snp_data_entry,
+    ev_snp_data,
+    ev_snp_data_poison,
+    dat_ev_snp_ready,
+    bk_snp_rdata_valid,
+    bk_snp_rdata_entry,
+    bk_snp_rdata,
+    bk_snp_rdata_poison,
+    dat_err_valid,
+    dat_err_class,
+    dat_err_set,
+    dat_err_way,
+    dat_err_word,
+    dat_err_syndrome
+);
+  parameter NUM_CORES = 4;
+  parameter NUM_WAYS = 16;
+  parameter NUM_BANKS = 4;
+  parameter SETS_PER_BANK = 512;
+  parameter MSHRS_PER_BANK = 12;
+  parameter PA_WIDTH = 44;
+  /* verilator lint_off UNUSEDPARAM */
+  // Every bank unit takes its bank number, and the data unit has no use for it.
+  parameter BANK_ID = 0;
+  /* verilator lint_on UNUSEDPARAM */
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include files define more than the data unit uses.
+  `include "lt_defs.vh"
+  `include "lt_params.vh"
+  `include "lt_bank.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam IDX_W = FTXN_INDEX_W;
+  localparam ACK_ENTRY_W = 1 + CORE_W + TXN_W;
+  localparam ACK_LIST_W = MERGE_MAX * ACK_ENTRY_W;
+  localparam ACK_SOURCES = MERGE_MAX + 1;
+  localparam DAT_FREE_W = lt_index_bits(DQ_DEPTH + 1);
+  localparam DAT_BUSY_N = DQ_DEPTH + 3;
+  localparam QUEUE_PTR_W = lt_index_bits(DQ_DEPTH);
+  localparam RAM_DEPTH = SETS_PER_BANK * PLRU_WAYS;
+  localparam ACK_FIFO_DEPTH = 2;
+  localparam WORD_INDEX_W = 3;
+
+  // Operation record fields
+  localparam OPF_KIND = 0;
+  localparam OPF_SET = OPF_KIND + DOP_W;
+  localparam OPF_WAY = OPF_SET + SET_W;
+  localparam OPF_SLOT = OPF_WAY + WAY_W;
+  localparam OPF_CORE = OPF_SLOT + SLOT_W;
+  localparam OPF_TXN = OPF_CORE + CORE_W;
+  localparam OPF_GRANT = OPF_TXN + TXN_W;
+  localparam OPF_RESPOND = OPF_GRANT + 1;
+  localparam OPF_UPGRADE = OPF_RESPOND + 1;
+  localparam OPF_ACK = OPF_UPGRADE + 1;
+  localparam OPF_DIRTY = OPF_ACK + 1;
+  localparam OPF_IDX = OPF_DIRTY + 1;
+  localparam OPF_ADDR = OPF_IDX + IDX_W;
+  localparam OPF_ACKS = OPF_ADDR + LA_W;
+  localparam CTRL_W = OPF_ACKS + ACK_LIST_W;
+  localparam OPF_POISON = CTRL_W;
+  localparam OPF_MASK = OPF_POISON + LINE_WORDS;
+  localparam OPF_DATA = OPF_MASK + LINE_BYTES;
+  localparam OP_W = OPF_DATA + LINE_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire tp_dop_valid_t4;
+  input wire [DOP_W-1:0] tp_dop_kind_t4;
+  input wire [SET_W-1:0] tp_dop_set_t4;
+  input wire [WAY_W-1:0] tp_dop_way_t4;
+  input wire [SLOT_W-1:0] tp_dop_slot_t4;
+  input wire [CORE_W-1:0] tp_dop_core_t4;
+  input wire [TXN_W-1:0] tp_dop_txn_t4;
+  input wire tp_dop_grant_t4;
+  input wire tp_dop_respond_t4;
+  input wire tp_dop_upgrade_t4;
+  input wire tp_dop_ack_t4;
+  input wire tp_dop_dirty_t4;
+  input wire [LA_W-1:0] tp_dop_addr_t4;
+  input wire [IDX_W-1:0] tp_dop_idx_t4;
+  input wire [LINE_W-1:0] tp_dop_data_t4;
+  input wire [LINE_BYTES-1:0] tp_dop_mask_t4;
+  input wire [LINE_WORDS-1:0] tp_dop_poison_t4;
+  input wire [ACK_LIST_W-1:0] tp_dop_acks_t4;
+  output wire [DAT_FREE_W-1:0] dat_free;
+  output wire [DAT_BUSY_N-1:0] dat_busy_valid;
+  output wire [DAT_BUSY_N*SET_W-1:0] dat_busy_set;
+  output wire dat_done_valid;
+  output wire [SLOT_W-1:0] dat_done_slot;
+  output wire dat_recover_valid;
+  output wire [SLOT_W-1:0] dat_recover_slot;
+  output wire bk_rsp_valid;
+  output wire [CORE_W-1:0] bk_rsp_core;
+  output wire [TXN_W-1:0] bk_rsp_txn;
+  output wire bk_rsp_upgrade;
+  output wire bk_rsp_grant;
+  output wire [LA_W-1:0] bk_rsp_addr;
+  output wire [LINE_W-1:0] bk_rsp_data;
+  output wire [LINE_WORDS-1:0] bk_rsp_poison;
+  output wire bk_ack_valid;
+  output wire [CORE_W-1:0] bk_ack_core;
+  output wire [TXN_W-1:0] bk_ack_txn;
+  output wire dat_victim_valid;
+  output wire [WBB_IDX_W-1:0] dat_victim_idx;
+  output wire [LINE_W-1:0] dat_victim_data;
+  output wire [LINE_WORDS-1:0] dat_victim_poison;
+  output wire dat_mshr_valid;
+  output wire [MSHR_W-1:0] dat_mshr_idx;
+  output wire [LINE_W-1:0] dat_mshr_data;
+  output wire [LINE_WORDS-1:0] dat_mshr_poison;
+  input wire ev_snp_data_valid;
+  input wire [SNP_ENTRY_W-1:0] ev_snp_data_entry;
+  input wire [LINE_W-1:0] ev_snp_data;
+  input wire [LINE_WORDS-1:0] ev_snp_data_poison;
+  output wire dat_ev_snp_ready;
+  output wire bk_snp_rdata_valid;
+  output wire [SNP_ENTRY_W-1:0] bk_snp_rdata_entry;
+  output wire [LINE_W-1:0] bk_snp_rdata;
+  output wire [LINE_WORDS-1:0] bk_snp_rdata_poison;
+  output wire dat_err_valid;
+  output wire [ERR_CLASS_W-1:0] dat_err_class;
+  output wire [SET_W-1:0] dat_err_set;
+  output wire [WAY_W-1:0] dat_err_way;
+  output wire [WORD_INDEX_W-1:0] dat_err_word;
+  output wire [DATA_WORD_ECC_W-1:0] dat_err_syndrome;
+
+  // Return whether an operation reads the array
+  function is_read;
+    input [DOP_W-1:0] kind;
+    begin
+      is_read = (kind == DOP_RD_HIT) || (kind == DOP_RMW) || (kind == DOP_RD_VICTIM) ||
+          (kind == DOP_RD_MSHR) || (kind == DOP_RD_SNOOP);
+    end
+  endfunction
+
+  // Return whether an operation needs the array port
+  function uses_port;
+    input [DOP_W-1:0] kind;
+    begin
+      uses_port = (kind != DOP_ACK) && (kind != DOP_UPG_GRANT);
+    end
+  endfunction
+
+  // Return whether an operation keeps its set from T0 until it retires
+  function holds_set;
+    input [CTRL_W-1:0] ctrl;
+    begin
+      holds_set = is_read(ctrl[OPF_KIND+:DOP_W]) || ctrl[OPF_RESPOND] || ctrl[OPF_UPGRADE];
+    end
+  endfunction
+
+  // Return whether an operation holds a request-buffer slot
+  function holds_slot;
+    input [DOP_W-1:0] kind;
+    input ack;
+    begin
+      holds_slot = (kind == DOP_RD_HIT) || (kind == DOP_RMW) || (kind == DOP_ACK) ||
+          (kind == DOP_UPG_GRANT) || ((kind == DOP_WR_LINE) && ack);
+    end
+  endfunction
+
+  wire [OP_W-1:0] op_t4 = {
+    tp_dop_data_t4,
+    tp_dop_mask_t4,
+    tp_dop_poison_t4,
+    tp_dop_acks_t4,
+    tp_dop_addr_t4,
+    tp_dop_idx_t4,
+    tp_dop_dirty_t4,
+    tp_dop_ack_t4,
+    tp_dop_upgrade_t4,
+    tp_dop_respond_t4,
+    tp_dop_grant_t4,
+    tp_dop_txn_t4,
+    tp_dop_core_t4,
+    tp_dop_slot_t4,
+    tp_dop_way_t4,
+    tp_dop_set_t4,
+    tp_dop_kind_t4
+  };
+
+  // Operation queue
+  reg [OP_W-1:0] queue_op[0:DQ_DEPTH-1];
+  reg [DQ_DEPTH-1:0] queue_valid;
+  reg [QUEUE_PTR_W-1:0] queue_wr_ptr;
+  reg [QUEUE_PTR_W-1:0] queue_rd_ptr;
+  reg [DAT_FREE_W-1:0] queue_count;
+
+  // Pipeline stages
+  reg d1_valid;
+  reg [OP_W-1:0] op_d1;
+  reg d1_fresh;
+  reg [DATA_ENTRY_W-1:0] code_d1;
+  reg d2_valid;
+  reg [OP_W-1:0] op_d2;
+  reg [DATA_ENTRY_W-1:0] code_d2;
+  reg d3_valid;
+  reg [CTRL_W-1:0] ctrl_d3;
+  reg [LINE_W-1:0] data_d3;
+  reg [LINE_WORDS-1:0] poison_d3;
+  reg write_d3;
+  reg rsp_d3;
+  reg done_d3;
+  reg recover_d3;
+  reg [ACK_SOURCES-1:0] ack_pending_d3;
+  reg [LINE_WORDS-1:0] err_pending_d3;
+  reg [LINE_WORDS-1:0] err_dbe_d3;
+  reg err_recovered_d3;
+  reg [LINE_WORDS*DATA_WORD_ECC_W-1:0] syndrome_d3;
+
+  wire queue_empty = (queue_count == {DAT_FREE_W{1'b0}});
+  wire [OP_W-1:0] head_op = queue_op[queue_rd_ptr];
+  wire [DOP_W-1:0] head_kind = head_op[OPF_KIND+:DOP_W];
+  wire [DOP_W-1:0] kind_t4 = tp_dop_kind_t4;
+
+  wire d3_retire;
+  wire hold = d3_valid && !d3_retire;
+  wire port_taken = d3_valid && write_d3;
+
+  // Choose what to issue: the queue head, or a new read straight from T4
+  // A new line write always goes through the queue so that its encoder is fed from flops.
+  wire bypass_ok = tp_dop_valid_t4 && queue_empty && (kind_t4 != DOP_WR_LINE);
+  wire [OP_W-1:0] issue_op = queue_empty ? op_t4 : head_op;
+  wire [DOP_W-1:0] issue_kind = queue_empty ? kind_t4 : head_kind;
+  wire issue_ready = !hold && (!uses_port(issue_kind) || !port_taken);
+  wire issue_head = !queue_empty && issue_ready;
+  wire issue_bypass = bypass_ok && issue_ready;
+  wire issue = issue_head || issue_bypass;
+  wire push = tp_dop_valid_t4 && !issue_bypass;
+  wire pop = issue_head;
+
+  // Store operations that cannot issue at once
+  always @(posedge clk) begin
+    if (push) queue_op[queue_wr_ptr] <= op_t4;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_valid  <= {DQ_DEPTH{1'b0}};
+      queue_wr_ptr <= {QUEUE_PTR_W{1'b0}};
+      queue_rd_ptr <= {QUEUE_PTR_W{1'b0}};
+      queue_count  <= {DAT_FREE_W{1'b0}};
+    end else begin
+      if (push) begin
+        queue_valid[queue_wr_ptr] <= 1'b1;
+        if (queue_wr_ptr == DQ_DEPTH[QUEUE_PTR_W-1:0] - 1'b1) queue_wr_ptr <= {QUEUE_PTR_W{1'b0}};
+        else queue_wr_ptr <= queue_wr_ptr + 1'b1;
+      end
+      if (pop) begin
+        queue_valid[queue_rd_ptr] <= 1'b0;
+        if (queue_rd_ptr == DQ_DEPTH[QUEUE_PTR_W-1:0] - 1'b1) queue_rd_ptr <= {QUEUE_PTR_W{1'b0}};
+        else queue_rd_ptr <= queue_rd_ptr + 1'b1;
+      end
+      if (push && !pop) queue_count <= queue_count + 1'b1;
+      else if (pop && !push) queue_count <= queue_count - 1'b1;
+    end
+  end
+
+  assign dat_free = DQ_DEPTH[DAT_FREE_W-1:0] - queue_count;
+
+  // Drive the array port, the stage D3 write first
+  wire [LINE_W-1:0] wr_data = port_taken ? data_d3 : head_op[OPF_DATA+:LINE_W];
+  wire [LINE_WORDS-1:0] wr_poison = port_taken ? poison_d3 : head_op[OPF_POISON+:LINE_WORDS];
+  wire [DATA_ENTRY_W-1:0] wr_code;
+  wire ram_en = port_taken || (issue && uses_port(issue_kind));
+  wire ram_we = port_taken || (issue_kind == DOP_WR_LINE);
+  wire [DATA_ADDR_W-1:0] ram_addr = port_taken ?
+      {ctrl_d3[OPF_SET+:SET_W], ctrl_d3[OPF_WAY+:WAY_W]} :
+      {issue_op[OPF_SET+:SET_W], issue_op[OPF_WAY+:WAY_W]};
+  wire [DATA_ENTRY_W-1:0] ram_rdata;
+
+  lt_data_enc #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_enc (
+      .line_data  (wr_data),
+      .line_poison(wr_poison),
+      .line_code  (wr_code)
+  );
+
+  lt_ram_1p #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH),
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(DATA_ENTRY_W)
+  ) u_data_ram (
+      .clk(clk),
+      .en(ram_en),
+      .we(ram_we),
+      .addr(ram_addr),
+      .wdata(wr_code),
+      .rdata(ram_rdata)
+  );
+
+  // Advance stages D1 and D2 together unless D3 holds
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d1_valid <= 1'b0;
+      d1_fresh <= 1'b0;
+      d2_valid <= 1'b0;
+    end else begin
+      d1_fresh <= issue && is_read(issue_kind);
+      if (!hold) begin
+        d1_valid <= issue;
+        d2_valid <= d1_valid;
+      end
+    end
+  end
+
+  // Keep the read line in its first D1 cycle
+  // A held D3 still writes the array, and the array output is not trusted after a write.
+  always @(posedge clk) begin
+    if (d1_fresh) code_d1 <= ram_rdata;
+    if (!hold) begin
+      if (issue) op_d1 <= issue_op;
+      if (d1_valid) op_d2 <= op_d1;
+      if (d1_valid && is_read(op_d1[OPF_KIND+:DOP_W])) code_d2 <= d1_fresh ? ram_rdata : code_d1;
+    end
+  end
+
+  // Check and correct the line in D2
+  wire [DOP_W-1:0] kind_d2 = op_d2[OPF_KIND+:DOP_W];
+  wire read_d2 = is_read(kind_d2);
+  wire dirty_d2 = op_d2[OPF_DIRTY];
+  wire [LINE_W-1:0] fixed_data_d2;
+  wire [LINE_WORDS-1:0] fixed_poison_d2;
+  wire [LINE_WORDS-1:0] sbe_d2;
+  wire [LINE_WORDS-1:0] dbe_d2;
+  wire [LINE_WORDS*DATA_WORD_ECC_W-1:0] syndrome_d2;
+
+  lt_data_fix #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_fix (
+      .line_code(code_d2),
+      .merge(kind_d2 == DOP_RMW),
+      .store_data(op_d2[OPF_DATA+:LINE_W]),
+      .store_mask(op_d2[OPF_MASK+:LINE_BYTES]),
+      .store_poison(op_d2[OPF_POISON+:LINE_WORDS]),
+      .line_data(fixed_data_d2),
+      .line_poison(fixed_poison_d2),
+      .word_sbe(sbe_d2),
+      .word_dbe(dbe_d2),
+      .word_syndrome(syndrome_d2)
+  );
+
+  // Decide what the operation owes after the check
+  // A clean line with a double-bit error is dropped, never rewritten, because the home
+  // node still holds good data for it.
+  wire [LINE_WORDS-1:0] err_sbe_d2 = read_d2 ? sbe_d2 : {LINE_WORDS{1'b0}};
+  wire [LINE_WORDS-1:0] err_dbe_d2 = read_d2 ? dbe_d2 : {LINE_WORDS{1'b0}};
+  wire any_err_d2 = (err_sbe_d2 != {LINE_WORDS{1'b0}}) || (err_dbe_d2 != {LINE_WORDS{1'b0}});
+  wire discard_d2 = (err_dbe_d2 != {LINE_WORDS{1'b0}}) && !dirty_d2 &&
+      ((kind_d2 == DOP_RD_HIT) || (kind_d2 == DOP_RMW) || (kind_d2 == DOP_RD_VICTIM));
+  wire recover_d2 = discard_d2 && (kind_d2 != DOP_RD_VICTIM);
+  wire write_d2 = ((kind_d2 == DOP_RMW) || (read_d2 && any_err_d2)) && !discard_d2;
+  wire rsp_d2 = (op_d2[OPF_RESPOND] || op_d2[OPF_UPGRADE]) && !recover_d2;
+  wire slot_d2 = holds_slot(kind_d2, op_d2[OPF_ACK]);
+
+  wire [ACK_SOURCES-1:0] acks_d2;
+  genvar ack_index;
+  generate
+    for (ack_index = 0; ack_index < MERGE_MAX; ack_index = ack_index + 1) begin : g_ack_valid
+      assign acks_d2[ack_index+1] = op_d2[OPF_ACKS+ack_index*ACK_ENTRY_W+ACK_ENTRY_W-1];
+    end
+  endgenerate
+  assign acks_d2[0] = op_d2[OPF_ACK];
+
+  // Load D3, or drain its acks and error events while it holds
+  wire [ACK_SOURCES-1:0] ack_left;
+  wire [ LINE_WORDS-1:0] err_left;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d3_valid <= 1'b0;
+      ack_pending_d3 <= {ACK_SOURCES{1'b0}};
+      err_pending_d3 <= {LINE_WORDS{1'b0}};
+    end else if (!hold) begin
+      d3_valid <= d2_valid;
+      ack_pending_d3 <= (d2_valid && !recover_d2) ? acks_d2 : {ACK_SOURCES{1'b0}};
+      err_pending_d3 <= d2_valid ? (err_sbe_d2 | err_dbe_d2) : {LINE_WORDS{1'b0}};
+    end else begin
+      ack_pending_d3 <= ack_left;
+      err_pending_d3 <= err_left;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!hold && d2_valid) begin
+      ctrl_d3 <= op_d2[CTRL_W-1:0];
+      data_d3 <= read_d2 ? fixed_data_d2 : op_d2[OPF_DATA+:LINE_W];
+      poison_d3 <= read_d2 ? fixed_poison_d2 : op_d2[OPF_POISON+:LINE_WORDS];
+      write_d3 <= write_d2;
+      rsp_d3 <= rsp_d2;
+      done_d3 <= slot_d2 && !recover_d2;
+      recover_d3 <= recover_d2;
+      err_dbe_d3 <= err_dbe_d2;
+      err_recovered_d3 <= discard_d2;
+      syndrome_d3 <= syndrome_d2;
+    end
+  end
+
+  // Pick the next ack of D3
+  reg [ACK_SOURCES-1:0] ack_pick;
+  reg [CORE_W-1:0] ack_core;
+  reg [TXN_W-1:0] ack_txn;
+  integer source;
+
+  always @* begin
+    ack_pick = {ACK_SOURCES{1'b0}};
+    ack_core = ctrl_d3[OPF_CORE+:CORE_W];
+    ack_txn  = ctrl_d3[OPF_TXN+:TXN_W];
+    for (source = ACK_SOURCES - 1; source >= 0; source = source - 1) begin
+      if (ack_pending_d3[source]) begin
+        ack_pick = {ACK_SOURCES{1'b0}};
+        ack_pick[source] = 1'b1;
+        if (source == 0) begin
+          ack_core = ctrl_d3[OPF_CORE+:CORE_W];
+          ack_txn  = ctrl_d3[OPF_TXN+:TXN_W];
+        end else begin
+          ack_core = ctrl_d3[OPF_ACKS+(source-1)*ACK_ENTRY_W+TXN_W+:CORE_W];
+          ack_txn  = ctrl_d3[OPF_ACKS+(source-1)*ACK_ENTRY_W+:TXN_W];
+        end
+      end
+    end
+  end
+
+  // Pick the next error event of D3
+  reg [LINE_WORDS-1:0] err_pick;
+  reg [WORD_INDEX_W-1:0] err_word;
+  integer word;
+
+  always @* begin
+    err_pick = {LINE_WORDS{1'b0}};
+    err_word = {WORD_INDEX_W{1'b0}};
+    for (word = LINE_WORDS - 1; word >= 0; word = word - 1) begin
+      if (err_pending_d3[word]) begin
+        err_pick = {LINE_WORDS{1'b0}};
+        err_pick[word] = 1'b1;
+        err_word = word[WORD_INDEX_W-1:0];
+      end
+    end
+  end
+
+  // Queue acks one per cycle, holding D3 while the ack FIFO is full
+  wire ack_fifo_ready;
+  wire ack_push = d3_valid && (ack_pending_d3 != {ACK_SOURCES{1'b0}}) && ack_fifo_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The ack FIFO drains every cycle, so its fill level is not needed.
+  wire [$clog2(ACK_FIFO_DEPTH+1)-1:0] ack_fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ack_left = ack_pending_d3 & ~(ack_push ? ack_pick : {ACK_SOURCES{1'b0}});
+  assign err_left = err_pending_d3 & ~err_pick;
+  assign d3_retire = d3_valid && (ack_left == {ACK_SOURCES{1'b0}}) &&
+      (err_left == {LINE_WORDS{1'b0}});
+
+  lt_fifo #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH),
+      .WIDTH(CORE_W + TXN_W),
+      .DEPTH(ACK_FIFO_DEPTH)
+  ) u_ack_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(ack_push),
+      .in_ready(ack_fifo_ready),
+      .in_data({ack_core, ack_txn}),
+      .out_valid(bk_ack_valid),
+      .out_ready(1'b1),
+      .out_data({bk_ack_core, bk_ack_txn}),
+      .count(ack_fifo_count)
+  );
+
+  // Send the results when D3 retires
+  wire [DOP_W-1:0] kind_d3 = ctrl_d3[OPF_KIND+:DOP_W];
+  wire snoop_out = d3_retire && (kind_d3 == DOP_RD_SNOOP);
+
+  assign bk_rsp_valid = d3_retire && rsp_d3;
+  assign bk_rsp_core = ctrl_d3[OPF_CORE+:CORE_W];
+  assign bk_rsp_txn = ctrl_d3[OPF_TXN+:TXN_W];
+  assign bk_rsp_upgrade = ctrl_d3[OPF_UPGRADE];
+  assign bk_rsp_grant = ctrl_d3[OPF_GRANT];
+  assign bk_rsp_addr = ctrl_d3[OPF_ADDR+:LA_W];
+  assign bk_rsp_data = data_d3;
+  assign bk_rsp_poison = poison_d3;
+
+  assign dat_done_valid = d3_retire && done_d3;
+  assign dat_done_slot = ctrl_d3[OPF_SLOT+:SLOT_W];
+  assign dat_recover_valid = d3_retire && recover_d3;
+  assign dat_recover_slot = ctrl_d3[OPF_SLOT+:SLOT_W];
+
+  assign dat_victim_valid = d3_retire && (kind_d3 == DOP_RD_VICTIM);
+  assign dat_victim_idx = ctrl_d3[OPF_IDX+:WBB_IDX_W];
+  assign dat_victim_data = data_d3;
+  assign dat_victim_poison = poison_d3;
+
+  assign dat_mshr_valid = d3_retire && (kind_d3 == DOP_RD_MSHR);
+  assign dat_mshr_idx = ctrl_d3[OPF_IDX+:MSHR_W];
+  assign dat_mshr_data = data_d3;
+  assign dat_mshr_poison = poison_d3;
+
+  // Send snoop data, the data pipe's own first
+  assign dat_ev_snp_ready = !snoop_out;
+  assign bk_snp_rdata_valid = snoop_out || ev_snp_data_valid;
+  assign bk_snp_rdata_entry = snoop_out ? ctrl_d3[OPF_IDX+:SNP_ENTRY_W] : ev_snp_data_entry;
+  assign bk_snp_rdata = snoop_out ? data_d3 : ev_snp_data;
+  assign bk_snp_rdata_poison = snoop_out ? poison_d3 : ev_snp_data_poison;
+
+  // Report one word in error per cycle
+  assign dat_err_valid = d3_valid && (err_pending_d3 != {LINE_WORDS{1'b0}});
+  assign dat_err_class = ((err_pick & err_dbe_d3) == {LINE_WORDS{1'b0}}) ? ERR_CORRECTABLE :
+      err_recovered_d3 ? ERR_UE_RECOVERED : ERR_UE_POISONED;
+  assign dat_err_set = ctrl_d3[OPF_SET+:SET_W];
+  assign dat_err_way = ctrl_d3[OPF_WAY+:WAY_W];
+  assign dat_err_word = err_word;
+  assign dat_err_syndrome = syndrome_d3[err_word*DATA_WORD_ECC_W+:DATA_WORD_ECC_W];
+
+  // List the sets of reads and of answers until they retire
+  // An answer still in the queue must hold its set, or a later pass of that set could send a
+  // probe to the same core ahead of it. Acks need no such care.
+  genvar place;
+  generate
+    for (place = 0; place < DQ_DEPTH; place = place + 1) begin : g_busy_queue
+      assign dat_busy_valid[place] = queue_valid[place] && holds_set(queue_op[place][CTRL_W-1:0]);
+      assign dat_busy_set[place*SET_W+:SET_W] = queue_op[place][OPF_SET+:SET_W];
+    end
+  endgenerate
+
+  assign dat_busy_valid[DQ_DEPTH] = d1_valid && holds_set(op_d1[CTRL_W-1:0]);
+  assign dat_busy_set[DQ_DEPTH*SET_W+:SET_W] = op_d1[OPF_SET+:SET_W];
+  assign dat_busy_valid[DQ_DEPTH+1] = d2_valid && holds_set(op_d2[CTRL_W-1:0]);
+  assign dat_busy_set[(DQ_DEPTH+1)*SET_W+:SET_W] = op_d2[OPF_SET+:SET_W];
+  assign dat_busy_valid[DQ_DEPTH+2] = d3_valid && holds_set(ctrl_d3);
+  assign dat_busy_set[(DQ_DEPTH+2)*SET_W+:SET_W] = ctrl_d3[OPF_SET+:SET_W];
+
+endmodule

@@ -1,0 +1,128 @@
+// Data unit checker
+
+// The reset is asynchronous in the design and is only sampled here by disable iff.
+/* verilator lint_off SYNCASYNCNET */
+
+module lt_data_chk #(
+    parameter int DQ_DEPTH = 8,
+    parameter int SET_W = 9,
+    parameter int DAT_BUSY_N = 11,
+    parameter int FREE_W = 4,
+    parameter int RSP_W = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic tp_dop_valid_t4,
+    input logic [SET_W-1:0] tp_dop_set_t4,
+    input logic push,
+    input logic pop,
+    input logic issue,
+    input logic issue_bypass,
+    input logic [FREE_W-1:0] queue_count,
+    input logic port_taken,
+    input logic ram_en,
+    input logic ram_we,
+    input logic hold,
+    input logic [DAT_BUSY_N-1:0] dat_busy_valid,
+    input logic [DAT_BUSY_N*SET_W-1:0] dat_busy_set,
+    input logic dat_done_valid,
+    input logic dat_recover_valid,
+    input logic bk_rsp_valid,
+    input logic [RSP_W-1:0] bk_rsp_payload
+);
+
+  logic set_busy;
+
+  always_comb begin
+    set_busy = 1'b0;
+    for (int place = 0; place < DAT_BUSY_N; place++) begin
+      if (dat_busy_valid[place] && dat_busy_set[place*SET_W+:SET_W] == tp_dop_set_t4) begin
+        set_busy = 1'b1;
+      end
+    end
+  end
+
+  // Find a place for every operation from T4
+  a_no_push_full :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> int'(queue_count) < DQ_DEPTH || pop)
+  else $error("lt_data_chk: operation pushed into a full queue");
+
+  a_no_pop_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> queue_count != 0)
+  else $error("lt_data_chk: pop from an empty queue");
+
+  a_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_dop_valid_t4 |-> push || issue_bypass)
+  else $error("lt_data_chk: operation from T4 neither queued nor issued");
+
+  // Keep later operations off a set whose read has not retired
+  a_set_interlock :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_dop_valid_t4 |-> !set_busy)
+  else
+    $error(
+        "lt_data_chk: operation for set %0d arrived while a read of it is in the data pipe",
+        tp_dop_set_t4
+    );
+
+  // Give the D3 write the port and nothing else
+  a_port_single :
+  assert property (@(posedge clk) disable iff (!rst_n) port_taken |-> ram_en && ram_we)
+  else $error("lt_data_chk: correction or store write did not get the port");
+
+  a_no_issue_while_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |-> !issue)
+  else $error("lt_data_chk: issue while D3 holds");
+
+  // Answer or recover, never both
+  a_done_or_recover :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dat_done_valid && dat_recover_valid))
+  else $error("lt_data_chk: slot both freed and sent to recovery");
+
+  a_no_rsp_on_recover :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_recover_valid |-> !bk_rsp_valid)
+  else $error("lt_data_chk: response sent for a line being recovered");
+
+  a_rsp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) bk_rsp_valid |-> !$isunknown(bk_rsp_payload))
+  else $error("lt_data_chk: response with unknown fields");
+
+  c_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) hold);
+
+  c_recover :
+  cover property (@(posedge clk) disable iff (!rst_n) dat_recover_valid);
+
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(queue_count) == DQ_DEPTH);
+
+endmodule
+
+bind lt_data lt_data_chk #(
+    .DQ_DEPTH(DQ_DEPTH),
+    .SET_W(SET_W),
+    .DAT_BUSY_N(DAT_BUSY_N),
+    .FREE_W(DAT_FREE_W),
+    .RSP_W(CORE_W + TXN_W + 2 + LA_W)
+) u_lt_data_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tp_dop_valid_t4(tp_dop_valid_t4),
+    .tp_dop_set_t4(tp_dop_set_t4),
+    .push(push),
+    .pop(pop),
+    .issue(issue),
+    .issue_bypass(issue_bypass),
+    .queue_count(queue_count),
+    .port_taken(port_taken),
+    .ram_en(ram_en),
+    .ram_we(ram_we),
+    .hold(hold),
+    .dat_busy_valid(dat_busy_valid),
+    .dat_busy_set(dat_busy_set),
+    .dat_done_valid(dat_done_valid),
+    .dat_recover_valid(dat_recover_valid),
+    .bk_rsp_valid(bk_rsp_valid),
+    .bk_rsp_payload({bk_rsp_core, bk_rsp_txn, bk_rsp_upgrade, bk_rsp_grant, bk_rsp_addr})
+);
+
+/* verilator lint_on SYNCASYNCNET */
