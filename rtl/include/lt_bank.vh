@@ -66,3 +66,27 @@ localparam [0:0] SNP_KIND_COMPLETE = 1'b1;
 
 // Probe issuers per bank
 localparam ISSUERS = 32;
+
+// Request buffer slot states
+localparam RB_ST_W = 3;
+localparam [RB_ST_W-1:0] RB_FREE = 3'd0;
+localparam [RB_ST_W-1:0] RB_NEW = 3'd1;
+localparam [RB_ST_W-1:0] RB_PIPE = 3'd2;
+localparam [RB_ST_W-1:0] RB_PARKED = 3'd3;
+localparam [RB_ST_W-1:0] RB_DATA = 3'd4;
+localparam [RB_ST_W-1:0] RB_RECOVER = 3'd5;
+
+// Tag entry fields, {tag, state, partition ID}
+localparam TAG_PART_LSB = 0;
+localparam TAG_STATE_LSB = PART_W;
+localparam TAG_TAG_LSB = PART_W + STATE_W;
+
+// Directory entry fields, {presence, exclusive, tag entry copy}
+localparam DIR_COPY_LSB = 0;
+localparam DIR_EXCL_BIT = TAG_ENTRY_W;
+localparam DIR_PRES_LSB = TAG_ENTRY_W + 1;
+
+// Probe issuer index width inside one group
+localparam MSHR_ISSUERS = 16;
+localparam WBB_ISSUERS = 8;
+localparam SNP_ISSUERS = 8;

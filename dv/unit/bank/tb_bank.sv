@@ -1,0 +1,1338 @@
+// Bank testbench
+
+module tb_bank;
+  parameter NUM_CORES = 2;
+  parameter NUM_WAYS = 4;
+  parameter NUM_BANKS = 1;
+  parameter SETS_PER_BANK = 8;
+  parameter MSHRS_PER_BANK = 4;
+  parameter PA_WIDTH = 20;
+  parameter BANK_ID = 0;
+
+  `include "lt_defs.vh"
+  `include "lt_params.vh"
+  `include "lt_bank.vh"
+  `include "lt_hash.vh"
+
+  localparam FILL_LATENCY = 20;
+  localparam COMP_LATENCY = 12;
+  localparam PACK_LATENCY = 4;
+  localparam SLOT_LATENCY = 3;
+  localparam WATCHDOG = 20000;
+
+  // Clock and reset
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  // Ingress side
+  reg bk_req_valid;
+  reg [CORE_W-1:0] bk_req_core;
+  reg [REQ_OP_W-1:0] bk_req_opcode;
+  reg [TXN_W-1:0] bk_req_txn;
+  reg [LA_W-1:0] bk_req_addr;
+  reg [PART_W-1:0] bk_req_part;
+  reg [LINE_W-1:0] bk_req_data;
+  reg [LINE_W/8-1:0] bk_req_mask;
+  reg [LINE_WORDS-1:0] bk_req_poison;
+  wire [NUM_CORES*2-1:0] bk_credit_return;
+
+  reg [NUM_CORES-1:0] bk_pack_valid;
+  reg [NUM_CORES*PRB_ISSUER_W-1:0] bk_pack_issuer;
+  reg [NUM_CORES*STATE_W-1:0] bk_pack_state;
+  reg [NUM_CORES*LINE_W-1:0] bk_pack_data;
+  reg [NUM_CORES*LINE_WORDS-1:0] bk_pack_poison;
+
+  // Egress side
+  wire bk_rsp_valid;
+  wire [CORE_W-1:0] bk_rsp_core;
+  wire [TXN_W-1:0] bk_rsp_txn;
+  wire bk_rsp_upgrade;
+  wire bk_rsp_grant;
+  wire [LA_W-1:0] bk_rsp_addr;
+  wire [LINE_W-1:0] bk_rsp_data;
+  wire [LINE_WORDS-1:0] bk_rsp_poison;
+  reg [NUM_CORES-1:0] bk_slot_return;
+  wire bk_ack_valid;
+  wire [CORE_W-1:0] bk_ack_core;
+  wire [TXN_W-1:0] bk_ack_txn;
+
+  wire bk_prb_valid;
+  reg bk_prb_ready;
+  wire [NUM_CORES-1:0] bk_prb_cores;
+  wire bk_prb_type;
+  wire [PRB_ISSUER_W-1:0] bk_prb_issuer;
+  wire [LA_W-1:0] bk_prb_addr;
+
+  // Fabric side
+  wire bk_rd_valid;
+  reg bk_rd_ready;
+  wire [FREQ_OP_W-1:0] bk_rd_opcode;
+  wire [MSHR_W-1:0] bk_rd_mshr;
+  wire [LA_W-1:0] bk_rd_addr;
+  wire bk_wb_valid;
+  reg bk_wb_ready;
+  wire [FREQ_OP_W-1:0] bk_wb_opcode;
+  wire [WBB_IDX_W-1:0] bk_wb_entry;
+  wire [LA_W-1:0] bk_wb_addr;
+  wire [LINE_W-1:0] bk_wb_data;
+  wire [LINE_WORDS-1:0] bk_wb_poison;
+  reg bk_fill_valid;
+  reg [MSHR_W-1:0] bk_fill_mshr;
+  reg bk_fill_resp;
+  reg bk_fill_beat;
+  reg [BEAT_W-1:0] bk_fill_data;
+  reg [BEAT_WORDS-1:0] bk_fill_poison;
+  reg bk_comp_valid;
+  reg [WBB_IDX_W-1:0] bk_comp_entry;
+  wire bk_compack_valid;
+  reg bk_compack_ready;
+  wire [MSHR_W-1:0] bk_compack_mshr;
+  wire [PROT_ERR_W-1:0] bk_prot_err;
+
+  reg bk_snp_valid;
+  wire bk_snp_ready;
+  reg [SNP_ENTRY_W-1:0] bk_snp_entry;
+  reg bk_snp_kind;
+  reg bk_snp_type;
+  reg [LA_W-1:0] bk_snp_addr;
+  reg bk_snp_l1_dirty;
+  reg [LINE_W-1:0] bk_snp_data;
+  reg [LINE_WORDS-1:0] bk_snp_poison;
+  wire bk_snp_result_valid;
+  wire [SNP_ENTRY_W-1:0] bk_snp_result_entry;
+  wire [SNP_RES_W-1:0] bk_snp_result_code;
+  wire bk_snp_result_state;
+  wire bk_snp_result_data;
+  wire bk_snp_rdata_valid;
+  wire [SNP_ENTRY_W-1:0] bk_snp_rdata_entry;
+  wire [LINE_W-1:0] bk_snp_rdata;
+  wire [LINE_WORDS-1:0] bk_snp_rdata_poison;
+  wire [NUM_CORES-1:0] bk_snp_pack_valid;
+  wire [NUM_CORES*SNP_ENTRY_W-1:0] bk_snp_pack_entry;
+  wire [NUM_CORES*LINE_W-1:0] bk_snp_pack_data;
+  wire [NUM_CORES*LINE_WORDS-1:0] bk_snp_pack_poison;
+  wire [SNP_ENTRIES-1:0] bk_snp_probe_done;
+  wire bk_snp_wake;
+
+  // Configuration and events
+  reg [NUM_CORES*NUM_WAYS-1:0] bk_eff_mask;
+  wire bk_init_done;
+  wire bk_evt_valid;
+  wire [PART_W-1:0] bk_evt_part;
+  wire bk_evt_hit;
+  wire bk_evt_miss;
+  wire bk_err_valid;
+  wire [ERR_CLASS_W-1:0] bk_err_class;
+  wire [ERR_ARRAY_W-1:0] bk_err_array;
+  wire [SET_W-1:0] bk_err_set;
+  wire [WAY_W-1:0] bk_err_way;
+  wire [2:0] bk_err_word;
+  wire [7:0] bk_err_syndrome;
+  wire bk_err_dropped;
+
+  lt_bank #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH),
+      .BANK_ID(BANK_ID)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bk_req_valid(bk_req_valid),
+      .bk_req_core(bk_req_core),
+      .bk_req_opcode(bk_req_opcode),
+      .bk_req_txn(bk_req_txn),
+      .bk_req_addr(bk_req_addr),
+      .bk_req_part(bk_req_part),
+      .bk_req_data(bk_req_data),
+      .bk_req_mask(bk_req_mask),
+      .bk_req_poison(bk_req_poison),
+      .bk_credit_return(bk_credit_return),
+      .bk_pack_valid(bk_pack_valid),
+      .bk_pack_issuer(bk_pack_issuer),
+      .bk_pack_state(bk_pack_state),
+      .bk_pack_data(bk_pack_data),
+      .bk_pack_poison(bk_pack_poison),
+      .bk_rsp_valid(bk_rsp_valid),
+      .bk_rsp_core(bk_rsp_core),
+      .bk_rsp_txn(bk_rsp_txn),
+      .bk_rsp_upgrade(bk_rsp_upgrade),
+      .bk_rsp_grant(bk_rsp_grant),
+      .bk_rsp_addr(bk_rsp_addr),
+      .bk_rsp_data(bk_rsp_data),
+      .bk_rsp_poison(bk_rsp_poison),
+      .bk_slot_return(bk_slot_return),
+      .bk_ack_valid(bk_ack_valid),
+      .bk_ack_core(bk_ack_core),
+      .bk_ack_txn(bk_ack_txn),
+      .bk_prb_valid(bk_prb_valid),
+      .bk_prb_ready(bk_prb_ready),
+      .bk_prb_cores(bk_prb_cores),
+      .bk_prb_type(bk_prb_type),
+      .bk_prb_issuer(bk_prb_issuer),
+      .bk_prb_addr(bk_prb_addr),
+      .bk_rd_valid(bk_rd_valid),
+      .bk_rd_ready(bk_rd_ready),
+      .bk_rd_opcode(bk_rd_opcode),
+      .bk_rd_mshr(bk_rd_mshr),
+      .bk_rd_addr(bk_rd_addr),
+      .bk_wb_valid(bk_wb_valid),
+      .bk_wb_ready(bk_wb_ready),
+      .bk_wb_opcode(bk_wb_opcode),
+      .bk_wb_entry(bk_wb_entry),
+      .bk_wb_addr(bk_wb_addr),
+      .bk_wb_data(bk_wb_data),
+      .bk_wb_poison(bk_wb_poison),
+      .bk_fill_valid(bk_fill_valid),
+      .bk_fill_mshr(bk_fill_mshr),
+      .bk_fill_resp(bk_fill_resp),
+      .bk_fill_beat(bk_fill_beat),
+      .bk_fill_data(bk_fill_data),
+      .bk_fill_poison(bk_fill_poison),
+      .bk_comp_valid(bk_comp_valid),
+      .bk_comp_entry(bk_comp_entry),
+      .bk_compack_valid(bk_compack_valid),
+      .bk_compack_ready(bk_compack_ready),
+      .bk_compack_mshr(bk_compack_mshr),
+      .bk_prot_err(bk_prot_err),
+      .bk_snp_valid(bk_snp_valid),
+      .bk_snp_ready(bk_snp_ready),
+      .bk_snp_entry(bk_snp_entry),
+      .bk_snp_kind(bk_snp_kind),
+      .bk_snp_type(bk_snp_type),
+      .bk_snp_addr(bk_snp_addr),
+      .bk_snp_l1_dirty(bk_snp_l1_dirty),
+      .bk_snp_data(bk_snp_data),
+      .bk_snp_poison(bk_snp_poison),
+      .bk_snp_result_valid(bk_snp_result_valid),
+      .bk_snp_result_entry(bk_snp_result_entry),
+      .bk_snp_result_code(bk_snp_result_code),
+      .bk_snp_result_state(bk_snp_result_state),
+      .bk_snp_result_data(bk_snp_result_data),
+      .bk_snp_rdata_valid(bk_snp_rdata_valid),
+      .bk_snp_rdata_entry(bk_snp_rdata_entry),
+      .bk_snp_rdata(bk_snp_rdata),
+      .bk_snp_rdata_poison(bk_snp_rdata_poison),
+      .bk_snp_pack_valid(bk_snp_pack_valid),
+      .bk_snp_pack_entry(bk_snp_pack_entry),
+      .bk_snp_pack_data(bk_snp_pack_data),
+      .bk_snp_pack_poison(bk_snp_pack_poison),
+      .bk_snp_probe_done(bk_snp_probe_done),
+      .bk_snp_wake(bk_snp_wake),
+      .bk_eff_mask(bk_eff_mask),
+      .bk_init_done(bk_init_done),
+      .bk_evt_valid(bk_evt_valid),
+      .bk_evt_part(bk_evt_part),
+      .bk_evt_hit(bk_evt_hit),
+      .bk_evt_miss(bk_evt_miss),
+      .bk_err_valid(bk_err_valid),
+      .bk_err_class(bk_err_class),
+      .bk_err_array(bk_err_array),
+      .bk_err_set(bk_err_set),
+      .bk_err_way(bk_err_way),
+      .bk_err_word(bk_err_word),
+      .bk_err_syndrome(bk_err_syndrome),
+      .bk_err_dropped(bk_err_dropped)
+  );
+
+  // Reference state
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+
+  logic [LINE_W-1:0] memory[logic [LA_W-1:0]];
+  logic [LINE_W-1:0] golden[logic [LA_W-1:0]];
+  logic [STATE_W-1:0] l1_state[NUM_CORES][logic [LA_W-1:0]];
+  logic [LINE_W-1:0] l1_data[NUM_CORES][logic [LA_W-1:0]];
+
+  bit wb_pending[NUM_CORES][logic [LA_W-1:0]];
+  bit wb_probed[NUM_CORES][logic [LA_W-1:0]];
+  logic [LINE_W-1:0] wb_data[NUM_CORES][logic [LA_W-1:0]];
+  bit rd_outstanding[logic [LA_W-1:0]];
+  bit wb_outstanding[logic [LA_W-1:0]];
+  bit snoop_active[logic [LA_W-1:0]];
+  bit peer_shared[logic [LA_W-1:0]];
+  logic [LA_W-1:0] mshr_line[MSHRS_PER_BANK];
+  bit rsp_seen[NUM_CORES][NUM_TXN];
+  logic [LINE_W-1:0] rsp_data[NUM_CORES][NUM_TXN];
+  bit rsp_grant[NUM_CORES][NUM_TXN];
+  bit rsp_upgrade[NUM_CORES][NUM_TXN];
+  bit ack_seen[NUM_CORES][NUM_TXN];
+  logic [LA_W-1:0] ack_line[NUM_CORES][int];
+  int credits[NUM_CORES];
+  int fabric_reads = 0;
+  int fabric_writes = 0;
+  int probes_seen = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Return the memory content of a line, a fixed pattern until written
+  function automatic logic [LINE_W-1:0] mem_line(input logic [LA_W-1:0] line_addr);
+    logic [LINE_W-1:0] pattern;
+    if (memory.exists(line_addr)) return memory[line_addr];
+    for (int word = 0; word < LINE_WORDS; word++) begin
+      pattern[word*WORD_W+:WORD_W] = {16'hA5A5, 16'(line_addr), 16'(word), 16'h5A5A};
+    end
+    return pattern;
+  endfunction
+
+  // Return the value a reader must see
+  function automatic logic [LINE_W-1:0] expected_line(input logic [LA_W-1:0] line_addr);
+    if (golden.exists(line_addr)) return golden[line_addr];
+    return mem_line(line_addr);
+  endfunction
+
+  function automatic logic [STATE_W-1:0] l1_get(input int core, input logic [LA_W-1:0] addr);
+    if (l1_state[core].exists(addr)) return l1_state[core][addr];
+    return ST_I;
+  endfunction
+
+  // Record one check
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("[%0d] FAIL %s", cycle, what);
+    end
+  endtask
+
+  // Ingress credits and request driver
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        credits[core] += bk_credit_return[core*2+:2];
+      end
+    end
+  end
+
+  typedef struct {
+    int core;
+    logic [REQ_OP_W-1:0] opcode;
+    int txn;
+    logic [LA_W-1:0] addr;
+    logic [LINE_W-1:0] data;
+    logic [LINE_W/8-1:0] mask;
+  } req_t;
+  req_t req_queue[$];
+
+  // Queue a request for the driver below, which sends one per cycle as credits allow
+  task automatic send(input int core, input logic [REQ_OP_W-1:0] opcode, input int txn,
+                      input logic [LA_W-1:0] addr, input logic [LINE_W-1:0] data,
+                      input logic [LINE_W/8-1:0] mask);
+    req_t request;
+    rsp_seen[core][txn] = 1'b0;
+    ack_seen[core][txn] = 1'b0;
+    request.core = core;
+    request.opcode = opcode;
+    request.txn = txn;
+    request.addr = addr;
+    request.data = data;
+    request.mask = mask;
+    req_queue.push_back(request);
+  endtask
+
+  always @(posedge clk) begin
+    bk_req_valid <= 1'b0;
+    if (rst_n && req_queue.size() != 0 && credits[req_queue[0].core] > 0) begin
+      req_t request;
+      request = req_queue.pop_front();
+      credits[request.core]--;
+      bk_req_valid <= 1'b1;
+      bk_req_core <= CORE_W'(request.core);
+      bk_req_opcode <= request.opcode;
+      bk_req_txn <= TXN_W'(request.txn);
+      bk_req_addr <= request.addr;
+      bk_req_part <= PART_W'(request.core);
+      bk_req_data <= request.data;
+      bk_req_mask <= request.mask;
+      bk_req_poison <= '0;
+    end
+  end
+
+  // Take responses and give their slots back later
+  int slot_delay[NUM_CORES][$];
+  bit slot_hold = 1'b0;
+  always @(posedge clk) begin
+    bk_slot_return <= '0;
+    if (rst_n) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (slot_delay[core].size() != 0 && slot_delay[core][0] <= cycle && !slot_hold) begin
+          void'(slot_delay[core].pop_front());
+          bk_slot_return[core] <= 1'b1;
+        end
+      end
+      if (bk_rsp_valid) begin
+        rsp_seen[bk_rsp_core][bk_rsp_txn] = 1'b1;
+        rsp_data[bk_rsp_core][bk_rsp_txn] = bk_rsp_data;
+        rsp_grant[bk_rsp_core][bk_rsp_txn] = bk_rsp_grant;
+        rsp_upgrade[bk_rsp_core][bk_rsp_txn] = bk_rsp_upgrade;
+        slot_delay[bk_rsp_core].push_back(int'(cycle) + SLOT_LATENCY);
+        if (bk_rsp_upgrade) begin
+          l1_state[bk_rsp_core][bk_rsp_addr] = ST_E;
+        end else begin
+          l1_state[bk_rsp_core][bk_rsp_addr] = (bk_rsp_grant == GRANT_E) ? ST_E : ST_S;
+          l1_data[bk_rsp_core][bk_rsp_addr]  = bk_rsp_data;
+        end
+      end
+      if (bk_ack_valid) begin
+        ack_seen[bk_ack_core][bk_ack_txn] = 1'b1;
+        if (ack_line[bk_ack_core].exists(bk_ack_txn)) begin
+          wb_pending[bk_ack_core][ack_line[bk_ack_core][bk_ack_txn]] = 1'b0;
+          wb_probed[bk_ack_core][ack_line[bk_ack_core][bk_ack_txn]]  = 1'b0;
+        end
+      end
+    end
+  end
+
+  // L1 probe responder
+  typedef struct {
+    longint due;
+    logic [PRB_ISSUER_W-1:0] issuer;
+    logic [STATE_W-1:0] state;
+    logic [LINE_W-1:0] data;
+  } pack_t;
+  pack_t pack_queue[NUM_CORES][$];
+
+  always @(posedge clk) begin
+    bk_pack_valid <= '0;
+    if (rst_n) begin
+      if (bk_prb_valid && bk_prb_ready) begin
+        probes_seen++;
+        for (int core = 0; core < NUM_CORES; core++) begin
+          if (bk_prb_cores[core]) begin
+            pack_t ack;
+            ack.due = cycle + PACK_LATENCY;
+            ack.issuer = bk_prb_issuer;
+            ack.state = l1_get(core, bk_prb_addr);
+            ack.data = (ack.state == ST_M) ? l1_data[core][bk_prb_addr] : '0;
+            if (wb_pending[core].exists(
+                    bk_prb_addr
+                ) && wb_pending[core][bk_prb_addr] && !wb_probed[core][bk_prb_addr]) begin
+              ack.state = ST_M;
+              ack.data = wb_data[core][bk_prb_addr];
+              wb_probed[core][bk_prb_addr] = 1'b1;
+            end
+            pack_queue[core].push_back(ack);
+            if (bk_prb_type == PRB_INVALIDATE || l1_get(core, bk_prb_addr) == ST_I) begin
+              l1_state[core][bk_prb_addr] = ST_I;
+            end else begin
+              l1_state[core][bk_prb_addr] = ST_S;
+            end
+          end
+        end
+      end
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (pack_queue[core].size() != 0 && pack_queue[core][0].due <= cycle) begin
+          pack_t ack;
+          ack = pack_queue[core].pop_front();
+          bk_pack_valid[core] <= 1'b1;
+          bk_pack_issuer[core*PRB_ISSUER_W+:PRB_ISSUER_W] <= ack.issuer;
+          bk_pack_state[core*STATE_W+:STATE_W] <= ack.state;
+          bk_pack_data[core*LINE_W+:LINE_W] <= ack.data;
+          bk_pack_poison[core*LINE_WORDS+:LINE_WORDS] <= '0;
+        end
+      end
+    end
+  end
+
+  // Home node model
+  typedef struct {
+    longint due;
+    logic [MSHR_W-1:0] mshr;
+    logic [LA_W-1:0] addr;
+    bit exclusive;
+  } fill_t;
+  fill_t fill_queue[$];
+  typedef struct {
+    longint due;
+    logic [WBB_IDX_W-1:0] entry;
+  } comp_t;
+  comp_t comp_queue[$];
+  logic [LA_W-1:0] dut_wb_addr[WBB_ENTRIES];
+  bit fill_second;
+  fill_t fill_current;
+  bit fill_exclusive_next = 1'b1;
+  bit fill_hold = 1'b0;
+
+  always @(posedge clk) begin
+    bk_fill_valid <= 1'b0;
+    bk_comp_valid <= 1'b0;
+    if (rst_n) begin
+      if (bk_rd_valid && bk_rd_ready) begin
+        fill_t fill;
+        fabric_reads++;
+        fill.due = cycle + FILL_LATENCY;
+        fill.mshr = bk_rd_mshr;
+        fill.addr = bk_rd_addr;
+        fill.exclusive = (bk_rd_opcode == FOP_READ_UNIQUE) ||
+            (fill_exclusive_next && !(peer_shared.exists(bk_rd_addr) && peer_shared[bk_rd_addr]));
+        if (bk_rd_opcode == FOP_READ_UNIQUE) peer_shared[bk_rd_addr] = 1'b0;
+        rd_outstanding[bk_rd_addr] = 1'b1;
+        mshr_line[bk_rd_mshr] = bk_rd_addr;
+        fill_queue.push_back(fill);
+      end
+      if (bk_wb_valid && bk_wb_ready) begin
+        comp_t comp;
+        fabric_writes++;
+        memory[bk_wb_addr] = bk_wb_data;
+        wb_outstanding[bk_wb_addr] = 1'b1;
+        dut_wb_addr[bk_wb_entry] = bk_wb_addr;
+        comp.due = cycle + COMP_LATENCY;
+        comp.entry = bk_wb_entry;
+        comp_queue.push_back(comp);
+      end
+      if (fill_second) begin
+        bk_fill_valid <= 1'b1;
+        bk_fill_mshr <= fill_current.mshr;
+        bk_fill_resp <= fill_current.exclusive ? FUP_DATA_E : FUP_DATA_S;
+        bk_fill_beat <= 1'b1;
+        bk_fill_data <= mem_line(fill_current.addr) >> BEAT_W;
+        bk_fill_poison <= '0;
+        fill_second <= 1'b0;
+      end else if (fill_queue.size() != 0 && fill_queue[0].due <= cycle && !fill_hold &&
+                   !(snoop_active.exists(
+              fill_queue[0].addr
+          ) && snoop_active[fill_queue[0].addr])) begin
+        fill_current = fill_queue.pop_front();
+        bk_fill_valid <= 1'b1;
+        bk_fill_mshr <= fill_current.mshr;
+        bk_fill_resp <= fill_current.exclusive ? FUP_DATA_E : FUP_DATA_S;
+        bk_fill_beat <= 1'b0;
+        bk_fill_data <= mem_line(fill_current.addr);
+        bk_fill_poison <= '0;
+        fill_second <= 1'b1;
+      end
+      if (bk_compack_valid && bk_compack_ready) rd_outstanding[mshr_line[bk_compack_mshr]] = 1'b0;
+      if (comp_queue.size() != 0 && comp_queue[0].due <= cycle) begin
+        comp_t comp;
+        comp = comp_queue.pop_front();
+        wb_outstanding[dut_wb_addr[comp.entry]] = 1'b0;
+        bk_comp_valid <= 1'b1;
+        bk_comp_entry <= comp.entry;
+      end
+    end
+  end
+
+  // Snoop tracker model
+  bit snp_result_seen[SNP_ENTRIES];
+  logic [SNP_RES_W-1:0] snp_result_code[SNP_ENTRIES];
+  bit snp_result_state[SNP_ENTRIES];
+  bit snp_result_data[SNP_ENTRIES];
+  bit snp_rdata_seen[SNP_ENTRIES];
+  logic [LINE_W-1:0] snp_rdata[SNP_ENTRIES];
+  bit snp_l1_seen[SNP_ENTRIES];
+  logic [LINE_W-1:0] snp_l1_data[SNP_ENTRIES];
+  bit snp_done_seen[SNP_ENTRIES];
+  bit snp_wake_seen;
+  int errors_seen[ERR_ARRAY_W'(ARR_TAG_AND_DIR) + 1][ERR_CLASS_W'(ERR_WAY_DISABLED) + 1];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (bk_snp_result_valid) begin
+        snp_result_seen[bk_snp_result_entry]  = 1'b1;
+        snp_result_code[bk_snp_result_entry]  = bk_snp_result_code;
+        snp_result_state[bk_snp_result_entry] = bk_snp_result_state;
+        snp_result_data[bk_snp_result_entry]  = bk_snp_result_data;
+      end
+      if (bk_snp_rdata_valid) begin
+        snp_rdata_seen[bk_snp_rdata_entry] = 1'b1;
+        snp_rdata[bk_snp_rdata_entry] = bk_snp_rdata;
+      end
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (bk_snp_pack_valid[core]) begin
+          snp_l1_seen[bk_snp_pack_entry[core*SNP_ENTRY_W+:SNP_ENTRY_W]] = 1'b1;
+          snp_l1_data[bk_snp_pack_entry[core*SNP_ENTRY_W+:SNP_ENTRY_W]] =
+              bk_snp_pack_data[core*LINE_W+:LINE_W];
+        end
+      end
+      for (int entry = 0; entry < SNP_ENTRIES; entry++) begin
+        if (bk_snp_probe_done[entry]) snp_done_seen[entry] = 1'b1;
+      end
+      if (bk_snp_wake) snp_wake_seen = 1'b1;
+      if (bk_err_valid) errors_seen[bk_err_array][bk_err_class]++;
+    end
+  end
+
+  // Present one snoop pass until the bank takes it
+  task automatic snoop_pass(input int entry, input bit kind, input bit snoop_type,
+                            input logic [LA_W-1:0] addr);
+    snp_result_seen[entry] = 1'b0;
+    snp_wake_seen = 1'b0;
+    bk_snp_valid <= 1'b1;
+    bk_snp_entry <= SNP_ENTRY_W'(entry);
+    bk_snp_kind <= kind;
+    bk_snp_type <= snoop_type;
+    bk_snp_addr <= addr;
+    bk_snp_l1_dirty <= snp_l1_seen[entry];
+    bk_snp_data <= snp_l1_data[entry];
+    bk_snp_poison <= '0;
+    do @(posedge clk); while (!bk_snp_ready);
+    bk_snp_valid <= 1'b0;
+    while (!snp_result_seen[entry]) @(posedge clk);
+  endtask
+
+  // Run a snoop to its answer the way the tracker does
+  task automatic snoop(input int entry, input bit snoop_type, input logic [LA_W-1:0] addr,
+                       output bit state, output bit with_data, output logic [LINE_W-1:0] data);
+    bit kind = SNP_KIND_LOOKUP;
+    longint start = cycle;
+    snp_l1_seen[entry] = 1'b0;
+    snp_done_seen[entry] = 1'b0;
+    snp_rdata_seen[entry] = 1'b0;
+    forever begin
+      snoop_pass(entry, kind, snoop_type, addr);
+      if (snp_result_code[entry] == SNP_RES_DONE) break;
+      if (snp_result_code[entry] == SNP_RES_PROBING) begin
+        while (!snp_done_seen[entry]) @(posedge clk);
+        kind = SNP_KIND_COMPLETE;
+      end else begin
+        while (!snp_wake_seen) @(posedge clk);
+      end
+      if (cycle - start > WATCHDOG) begin
+        check(1'b0, $sformatf("snoop entry %0d timed out", entry));
+        return;
+      end
+    end
+    state = snp_result_state[entry];
+    with_data = snp_result_data[entry];
+    data = '0;
+    if (with_data) begin
+      if (snp_l1_seen[entry]) begin
+        data = snp_l1_data[entry];
+      end else begin
+        while (!snp_rdata_seen[entry]) @(posedge clk);
+        data = snp_rdata[entry];
+      end
+    end
+  endtask
+
+  // Waits
+  task automatic wait_rsp(input int core, input int txn);
+    longint start = cycle;
+    while (!rsp_seen[core][txn]) begin
+      @(posedge clk);
+      if (cycle - start > WATCHDOG) begin
+        check(1'b0, $sformatf("response for core %0d txn %0d timed out", core, txn));
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_ack(input int core, input int txn);
+    longint start = cycle;
+    while (!ack_seen[core][txn]) begin
+      @(posedge clk);
+      if (cycle - start > WATCHDOG) begin
+        check(1'b0, $sformatf("ack for core %0d txn %0d timed out", core, txn));
+        return;
+      end
+    end
+  endtask
+
+  // Read a line and check data and grant
+  task automatic read_line(input int core, input logic [REQ_OP_W-1:0] opcode, input int txn,
+                           input logic [LA_W-1:0] addr, input bit expect_exclusive);
+    send(core, opcode, txn, addr, '0, '0);
+    wait_rsp(core, txn);
+    if (rsp_seen[core][txn]) begin
+      check(rsp_data[core][txn] == expected_line(addr), $sformatf(
+            "core %0d line %h data", core, addr));
+      check(rsp_grant[core][txn] == expect_exclusive, $sformatf(
+            "core %0d line %h grant %0d", core, addr, rsp_grant[core][txn]));
+    end
+  endtask
+
+  // Write a modified line back from an L1
+  task automatic write_back(input int core, input int txn, input logic [LA_W-1:0] addr,
+                            input logic [LINE_W-1:0] data);
+    golden[addr] = data;
+    l1_state[core][addr] = ST_I;
+    send(core, OP_WRITE_BACK, txn, addr, data, '1);
+    wait_ack(core, txn);
+  endtask
+
+  // Give up a clean line
+  task automatic evict_line(input int core, input int txn, input logic [LA_W-1:0] addr);
+    l1_state[core][addr] = ST_I;
+    send(core, OP_EVICT, txn, addr, '0, '0);
+    wait_ack(core, txn);
+  endtask
+
+  // Build a line address in a given set
+  function automatic logic [LA_W-1:0] line_in_set(input int set, input int tag);
+    logic [LA_W-1:0] line_addr;
+    line_addr = LA_W'(((tag << SET_W) | (set % SETS_PER_BANK)) << BANK_BITS);
+    if (BANK_BITS > 0) line_addr[BANK_W-1:0] = BANK_W'(BANK_ID) ^ lt_bank_fold(line_addr);
+    return line_addr;
+  endfunction
+
+  // Tests
+  task automatic test_read_miss_hit;
+    logic [LA_W-1:0] addr = line_in_set(1, 5);
+    int reads_before;
+    $display("[%0d] test read miss, fill and hit", cycle);
+    reads_before = fabric_reads;
+    read_line(0, OP_RD_SHARED, 1, addr, GRANT_E);
+    check(fabric_reads == reads_before + 1, "miss sends one fabric read");
+    evict_line(0, 2, addr);
+    read_line(0, OP_RD_SHARED, 3, addr, GRANT_E);
+    check(fabric_reads == reads_before + 1, "hit sends no fabric read");
+  endtask
+
+  task automatic test_shared_hit_probe;
+    logic [LA_W-1:0] addr = line_in_set(2, 7);
+    int probes_before;
+    $display("[%0d] test shared read of an exclusive line", cycle);
+    read_line(0, OP_RD_SHARED, 4, addr, GRANT_E);
+    probes_before = probes_seen;
+    read_line(1, OP_RD_SHARED, 5, addr, GRANT_S);
+    check(probes_seen == probes_before + 1, "exclusive holder downgraded");
+    check(l1_get(0, addr) == ST_S, "holder left in S");
+  endtask
+
+  task automatic test_dirty_eviction;
+    logic [LA_W-1:0] addr = line_in_set(3, 9);
+    logic [LINE_W-1:0] dirty = {16{32'hDEAD_0000 | 32'(addr)}};
+    int writes_before;
+    $display("[%0d] test eviction of a dirty line", cycle);
+    read_line(0, OP_RD_UNIQUE, 6, addr, GRANT_E);
+    write_back(0, 7, addr, dirty);
+    writes_before = fabric_writes;
+    for (int tag = 20; tag < 20 + 4 * NUM_WAYS && fabric_writes == writes_before; tag++) begin
+      read_line(1, OP_RD_SHARED, 8, line_in_set(3, tag), GRANT_E);
+      evict_line(1, 30, line_in_set(3, tag));
+    end
+    repeat (4 * COMP_LATENCY) @(posedge clk);
+    check(fabric_writes == writes_before + 1, "dirty victim written back once");
+    check(memory.exists(addr) && memory[addr] == dirty, "written-back data reaches memory");
+    read_line(0, OP_RD_SHARED, 7, addr, GRANT_E);
+  endtask
+
+  task automatic test_shared_modified;
+    logic [  LA_W-1:0] addr = line_in_set(5, 11);
+    logic [LINE_W-1:0] dirty = {16{32'hCAFE_0000 | 32'(addr)}};
+    $display("[%0d] test shared read of a line modified in an L1", cycle);
+    read_line(0, OP_RD_UNIQUE, 16, addr, GRANT_E);
+    l1_state[0][addr] = ST_M;
+    l1_data[0][addr] = dirty;
+    golden[addr] = dirty;
+    read_line(1, OP_RD_SHARED, 17, addr, GRANT_S);
+    check(l1_get(0, addr) == ST_S, "modified holder left in S");
+  endtask
+
+  task automatic test_held_victim;
+    logic [LA_W-1:0] addr = line_in_set(4, 3);
+    logic [LINE_W-1:0] dirty = {16{32'hBEEF_0000 | 32'(addr)}};
+    int writes_before;
+    int tag;
+    $display("[%0d] test eviction of a line held modified by an L1", cycle);
+    read_line(0, OP_RD_UNIQUE, 12, addr, GRANT_E);
+    l1_state[0][addr] = ST_M;
+    l1_data[0][addr] = dirty;
+    golden[addr] = dirty;
+    writes_before = fabric_writes;
+    tag = 40;
+    while (l1_get(
+        0, addr
+    ) != ST_I && tag < 40 + 4 * NUM_WAYS) begin
+      read_line(1, OP_RD_SHARED, 13, line_in_set(4, tag), GRANT_E);
+      evict_line(1, 14, line_in_set(4, tag));
+      tag++;
+    end
+    repeat (4 * COMP_LATENCY) @(posedge clk);
+    check(l1_get(0, addr) == ST_I, "holder invalidated by the victim probe");
+    check(fabric_writes == writes_before + 1, "L1 dirty data written back");
+    check(memory.exists(addr) && memory[addr] == dirty, "L1 dirty data reaches memory");
+    read_line(1, OP_RD_SHARED, 15, addr, GRANT_E);
+  endtask
+
+  task automatic test_upgrade_shared_line;
+    logic [LA_W-1:0] addr = line_in_set(6, 13);
+    int reads_before;
+    $display("[%0d] test upgrade of a line shared in the L2", cycle);
+    fill_exclusive_next = 1'b0;
+    read_line(0, OP_RD_SHARED, 18, addr, GRANT_S);
+    read_line(1, OP_RD_SHARED, 19, addr, GRANT_S);
+    fill_exclusive_next = 1'b1;
+    reads_before = fabric_reads;
+    send(0, OP_UPGRADE, 20, addr, '0, '0);
+    wait_rsp(0, 20);
+    check(rsp_upgrade[0][20], "upgrade granted without data");
+    check(fabric_reads == reads_before + 1, "upgrade sends READ_UNIQUE");
+    check(l1_get(1, addr) == ST_I, "other sharer invalidated");
+  endtask
+
+  task automatic test_upgrade_owned_line;
+    logic [LA_W-1:0] addr = line_in_set(6, 14);
+    $display("[%0d] test upgrade of a line the L2 owns", cycle);
+    read_line(0, OP_RD_SHARED, 21, addr, GRANT_E);
+    read_line(1, OP_RD_SHARED, 22, addr, GRANT_S);
+    send(1, OP_UPGRADE, 23, addr, '0, '0);
+    wait_rsp(1, 23);
+    check(rsp_upgrade[1][23], "owned upgrade granted without data");
+    check(l1_get(0, addr) == ST_I, "other holder invalidated");
+    evict_line(1, 24, addr);
+  endtask
+
+  task automatic test_partial_store;
+    logic [LA_W-1:0] addr = line_in_set(7, 15);
+    logic [LINE_W-1:0] store = {16{32'h1234_5678}};
+    logic [LINE_W/8-1:0] mask = {{32{1'b0}}, {8{1'b0}}, {8{1'b1}}, {16{1'b0}}};
+    logic [LINE_W-1:0] merged;
+    $display("[%0d] test partial store to an owned line", cycle);
+    read_line(0, OP_RD_SHARED, 25, addr, GRANT_E);
+    evict_line(0, 26, addr);
+    merged = expected_line(addr);
+    for (int byte_index = 0; byte_index < LINE_W / 8; byte_index++) begin
+      if (mask[byte_index]) merged[byte_index*8+:8] = store[byte_index*8+:8];
+    end
+    golden[addr] = merged;
+    send(1, OP_WRITE_PARTIAL, 27, addr, store, mask);
+    wait_ack(1, 27);
+    read_line(0, OP_RD_SHARED, 28, addr, GRANT_E);
+  endtask
+
+  task automatic test_partial_miss_merge;
+    logic [LA_W-1:0] addr = line_in_set(0, 17);
+    logic [LINE_W-1:0] merged = expected_line(addr);
+    int reads_before = fabric_reads;
+    $display("[%0d] test partial stores merging into a miss", cycle);
+    for (int store = 0; store < 3; store++) begin
+      logic [  LINE_W-1:0] data = {16{32'hA000_0000 | 32'(store)}};
+      logic [LINE_W/8-1:0] mask = '0;
+      mask[store*4+:4] = '1;
+      for (int byte_index = 0; byte_index < LINE_W / 8; byte_index++) begin
+        if (mask[byte_index]) merged[byte_index*8+:8] = data[byte_index*8+:8];
+      end
+      send(1, OP_WRITE_PARTIAL, 29 + store, addr, data, mask);
+    end
+    golden[addr] = merged;
+    for (int store = 0; store < 3; store++) wait_ack(1, 29 + store);
+    check(fabric_reads == reads_before + 1, "merged stores share one fabric read");
+    read_line(0, OP_RD_SHARED, 0, addr, GRANT_E);
+  endtask
+
+  task automatic test_mshr_pressure;
+    int txn_base = 8;
+    int count = (3 * MSHRS_PER_BANK < 24) ? 3 * MSHRS_PER_BANK : 24;
+    $display("[%0d] test more misses than MSHRs", cycle);
+    for (int index = 0; index < count; index++) begin
+      send(index % NUM_CORES, OP_RD_SHARED, txn_base + index, line_in_set(
+           index % SETS_PER_BANK, 60 + index), '0, '0);
+    end
+    for (int index = 0; index < count; index++) begin
+      wait_rsp(index % NUM_CORES, txn_base + index);
+      check(rsp_data[index%NUM_CORES][txn_base+index] == expected_line(
+            line_in_set(index % SETS_PER_BANK, 60 + index)), $sformatf(
+            "pressure read %0d data", index));
+    end
+    for (int index = 0; index < count; index++) begin
+      evict_line(index % NUM_CORES, txn_base + index, line_in_set(index % SETS_PER_BANK, 60 + index
+                 ));
+    end
+  endtask
+
+  task automatic test_snoops;
+    logic [LA_W-1:0] clean_addr = line_in_set(1, 90);
+    logic [LA_W-1:0] dirty_addr = line_in_set(2, 91);
+    logic [LA_W-1:0] l2_dirty_addr = line_in_set(3, 92);
+    logic [LINE_W-1:0] dirty = {16{32'hF00D_0000}};
+    logic [LINE_W-1:0] l2_dirty = {16{32'hD1D1_0000}};
+    logic [LINE_W-1:0] data;
+    bit state;
+    bit with_data;
+    $display("[%0d] test snoops", cycle);
+    snoop(0, SNP_INV, line_in_set(5, 93), state, with_data, data);
+    check(state == FSRSP_STATE_I && !with_data, "snoop of an absent line answers I");
+
+    read_line(0, OP_RD_SHARED, 1, clean_addr, GRANT_E);
+    snoop(1, SNP_SHARED, clean_addr, state, with_data, data);
+    check(state == FSRSP_STATE_S && !with_data, "SNP_SHARED of a clean line answers S");
+    check(l1_get(0, clean_addr) == ST_S, "exclusive holder downgraded by the snoop");
+
+    read_line(1, OP_RD_UNIQUE, 2, dirty_addr, GRANT_E);
+    l1_state[1][dirty_addr] = ST_M;
+    l1_data[1][dirty_addr]  = dirty;
+    snoop(2, SNP_INV, dirty_addr, state, with_data, data);
+    check(state == FSRSP_STATE_I && with_data && data == dirty,
+          "SNP_INV returns the L1 dirty data");
+    check(l1_get(1, dirty_addr) == ST_I, "holder invalidated by the snoop");
+    memory[dirty_addr] = dirty;
+
+    read_line(0, OP_RD_UNIQUE, 3, l2_dirty_addr, GRANT_E);
+    write_back(0, 4, l2_dirty_addr, l2_dirty);
+    snoop(3, SNP_INV, l2_dirty_addr, state, with_data, data);
+    check(state == FSRSP_STATE_I && with_data && data == l2_dirty,
+          "SNP_INV returns the L2 dirty data");
+    memory[l2_dirty_addr] = l2_dirty;
+    golden.delete(l2_dirty_addr);
+    read_line(1, OP_RD_SHARED, 5, l2_dirty_addr, GRANT_E);
+  endtask
+
+  // Flip bits of one way's entry in the tag or directory array
+  task automatic flip_tag(input int set_index, input int way, input int bit_a, input int bit_b);
+    int code_w = TAG_CODE_W;
+    int set = set_index % SETS_PER_BANK;
+    dut.u_tagpipe.u_tag_ram.mem[set][way*code_w+bit_a] =
+        !dut.u_tagpipe.u_tag_ram.mem[set][way*code_w+bit_a];
+    if (bit_b >= 0) begin
+      dut.u_tagpipe.u_tag_ram.mem[set][way*code_w+bit_b] =
+          !dut.u_tagpipe.u_tag_ram.mem[set][way*code_w+bit_b];
+    end
+  endtask
+
+  task automatic flip_dir(input int set_index, input int way, input int bit_a, input int bit_b);
+    int code_w = DIR_CODE_W;
+    int set = set_index % SETS_PER_BANK;
+    dut.u_dir.u_dir_ram.mem[set][way*code_w+bit_a] =
+        !dut.u_dir.u_dir_ram.mem[set][way*code_w+bit_a];
+    if (bit_b >= 0) begin
+      dut.u_dir.u_dir_ram.mem[set][way*code_w+bit_b] =
+          !dut.u_dir.u_dir_ram.mem[set][way*code_w+bit_b];
+    end
+  endtask
+
+  task automatic test_tag_errors;
+    logic [LA_W-1:0] addr = line_in_set(4, 100);
+    int reads_before;
+    int correctable;
+    int recovered;
+    $display("[%0d] test tag and directory errors", cycle);
+    for (int way = 0; way < NUM_WAYS; way++) flip_tag(4, way, 3, -1);
+    correctable = errors_seen[ARR_TAG][ERR_CORRECTABLE];
+    read_line(0, OP_RD_SHARED, 6, addr, GRANT_E);
+    check(errors_seen[ARR_TAG][ERR_CORRECTABLE] > correctable, "tag SBE logged");
+    reads_before = fabric_reads;
+    for (int way = 0; way < NUM_WAYS; way++) flip_tag(4, way, 1, 6);
+    recovered = errors_seen[ARR_TAG][ERR_UE_RECOVERED];
+    read_line(1, OP_RD_SHARED, 7, addr, GRANT_S);
+    check(fabric_reads == reads_before, "tag DBE recovered from the directory copy");
+    check(errors_seen[ARR_TAG][ERR_UE_RECOVERED] > recovered, "tag DBE logged");
+    for (int way = 0; way < NUM_WAYS; way++) flip_dir(4, way, 2, 9);
+    recovered = errors_seen[ARR_DIR][ERR_UE_RECOVERED];
+    evict_line(0, 8, addr);
+    check(errors_seen[ARR_DIR][ERR_UE_RECOVERED] > recovered, "directory DBE logged");
+    read_line(0, OP_RD_UNIQUE, 9, addr, GRANT_E);
+    check(l1_get(1, addr) == ST_I, "holder invalidated after the directory DBE");
+  endtask
+
+  // Random traffic from every core with snoops, checked against the golden values
+  int rnd_busy[NUM_CORES][logic [LA_W-1:0]];
+  bit rnd_txn_busy[NUM_CORES][NUM_TXN];
+  logic [LA_W-1:0] rnd_txn_line[NUM_CORES][NUM_TXN];
+  logic [REQ_OP_W-1:0] rnd_txn_op[NUM_CORES][NUM_TXN];
+  int rnd_outstanding[NUM_CORES];
+  int rnd_done;
+  bit rnd_running;
+  bit swmr_reported[12];
+  int flips_done;
+
+  function automatic int rnd_busy_cores();
+    int busy = 0;
+    for (int core = 0; core < NUM_CORES; core++) if (rnd_outstanding[core] != 0) busy++;
+    return busy;
+  endfunction
+
+  function automatic logic [LA_W-1:0] rnd_line(input int index);
+    return line_in_set(index % 3, 200 + index);
+  endfunction
+
+  // Check that no line has a writer beside another holder
+  always @(posedge clk) begin
+    if (rst_n && rnd_running) begin
+      for (int index = 0; index < 12; index++) begin
+        int owners;
+        int holders;
+        owners  = 0;
+        holders = 0;
+        for (int core = 0; core < NUM_CORES; core++) begin
+          logic [STATE_W-1:0] state;
+          state = l1_get(core, rnd_line(index));
+          if (state == ST_E || state == ST_M) owners++;
+          if (state != ST_I) holders++;
+        end
+        if ((owners > 1 || (owners == 1 && holders > 1)) && !swmr_reported[index]) begin
+          check(1'b0, $sformatf("line %h has a writer and another holder", rnd_line(index)));
+          swmr_reported[index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Retire random requests as their responses arrive
+  always @(posedge clk) begin
+    if (rst_n && rnd_running) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        for (int txn = 0; txn < NUM_TXN; txn++) begin
+          if (rnd_txn_busy[core][txn] && (rsp_seen[core][txn] || ack_seen[core][txn])) begin
+            logic [LA_W-1:0] addr;
+            addr = rnd_txn_line[core][txn];
+            if (rsp_seen[core][txn]) begin
+              if (rsp_upgrade[core][txn]) begin
+                check(l1_data[core][addr] == expected_line(addr), $sformatf(
+                      "core %0d upgrade of %h kept stale data", core, addr));
+              end else begin
+                check(rsp_data[core][txn] == expected_line(addr), $sformatf(
+                      "core %0d read of %h data", core, addr));
+              end
+            end
+            rnd_txn_busy[core][txn] = 1'b0;
+            rnd_busy[core][addr] = 0;
+            rnd_outstanding[core]--;
+            rnd_done++;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic random_core(input int core, input int count);
+    for (int step = 0; step < count; step++) begin
+      int index = $urandom_range(11);
+      logic [LA_W-1:0] addr = rnd_line(index);
+      logic [STATE_W-1:0] state = l1_get(core, addr);
+      int txn = -1;
+      int choice = $urandom_range(99);
+      while (rnd_outstanding[core] >= 6) @(posedge clk);
+      repeat ($urandom_range(3)) @(posedge clk);
+      if (rnd_busy[core].exists(addr) && rnd_busy[core][addr] != 0) continue;
+      state = l1_get(core, addr);
+      for (int candidate = 0; candidate < NUM_TXN; candidate++) begin
+        if (txn < 0 && !rnd_txn_busy[core][candidate]) txn = candidate;
+      end
+      if (txn < 0) continue;
+      if ((state == ST_E || state == ST_M) && choice < 40) begin
+        l1_data[core][addr] = {16{$urandom}};
+        l1_state[core][addr] = ST_M;
+        golden[addr] = l1_data[core][addr];
+        continue;
+      end
+      rnd_busy[core][addr] = 1;
+      rnd_txn_busy[core][txn] = 1'b1;
+      rnd_txn_line[core][txn] = addr;
+      rnd_outstanding[core]++;
+      case (state)
+        ST_I: send(core, (choice < 60) ? OP_RD_SHARED : OP_RD_UNIQUE, txn, addr, '0, '0);
+        ST_S: begin
+          if (choice < 50) begin
+            send(core, OP_UPGRADE, txn, addr, '0, '0);
+          end else begin
+            l1_state[core][addr] = ST_I;
+            ack_line[core][txn]  = addr;
+            send(core, OP_EVICT, txn, addr, '0, '0);
+          end
+        end
+        ST_E: begin
+          l1_state[core][addr] = ST_I;
+          ack_line[core][txn]  = addr;
+          send(core, OP_EVICT, txn, addr, '0, '0);
+        end
+        default: begin
+          wb_pending[core][addr] = 1'b1;
+          wb_probed[core][addr] = 1'b0;
+          wb_data[core][addr] = l1_data[core][addr];
+          l1_state[core][addr] = ST_I;
+          ack_line[core][txn] = addr;
+          send(core, OP_WRITE_BACK, txn, addr, l1_data[core][addr], '1);
+        end
+      endcase
+    end
+  endtask
+
+  task automatic random_snoops(input int count);
+    for (int step = 0; step < count; step++) begin
+      int index = $urandom_range(11);
+      logic [LA_W-1:0] addr = rnd_line(index);
+      bit snoop_type = $urandom_range(1);
+      bit state;
+      bit with_data;
+      logic [LINE_W-1:0] data;
+      repeat ($urandom_range(40, 10)) @(posedge clk);
+      if ((rd_outstanding.exists(
+              addr
+          ) && rd_outstanding[addr]) || (wb_outstanding.exists(
+              addr
+          ) && wb_outstanding[addr]))
+        continue;
+      snoop_active[addr] = 1'b1;
+      snoop(step % SNP_ENTRIES, snoop_type, addr, state, with_data, data);
+      if (with_data) begin
+        check(data == expected_line(addr), $sformatf("snoop of %h data", addr));
+        memory[addr] = data;
+      end
+      for (int core = 0; core < NUM_CORES; core++) begin
+        logic [STATE_W-1:0] held = l1_get(core, addr);
+        if (snoop_type == SNP_INV)
+          check(held == ST_I, $sformatf("SNP_INV left %h in core %0d", addr, core));
+        else check(held == ST_I || held == ST_S, $sformatf("SNP_SHARED left %h owned", addr));
+      end
+      if (snoop_type == SNP_INV && state == FSRSP_STATE_I) begin
+        memory[addr] = {16{$urandom}};
+        golden[addr] = memory[addr];
+        peer_shared[addr] = 1'b0;
+      end else if (snoop_type == SNP_SHARED) begin
+        peer_shared[addr] = 1'b1;
+        golden[addr] = expected_line(addr);
+        memory[addr] = golden[addr];
+      end
+      snoop_active[addr] = 1'b0;
+    end
+  endtask
+
+  // Flip bits in the tag and directory arrays while traffic runs
+  task automatic random_flips(input int count);
+    for (int step = 0; step < count; step++) begin
+      int set = $urandom_range(2);
+      int way = $urandom_range(NUM_WAYS - 1);
+      int kind = $urandom_range(3);
+      int bit_a;
+      int bit_b;
+      repeat ($urandom_range(60, 30)) @(negedge clk);
+      if (kind < 2) begin
+        bit_a = $urandom_range(TAG_CODE_W - 1);
+        bit_b = (bit_a + 1 + $urandom_range(TAG_CODE_W - 2)) % TAG_CODE_W;
+        flip_tag(set, way, bit_a, (kind == 1) ? bit_b : -1);
+      end else begin
+        bit_a = $urandom_range(DIR_CODE_W - 1);
+        bit_b = (bit_a + 1 + $urandom_range(DIR_CODE_W - 2)) % DIR_CODE_W;
+        flip_dir(set, way, bit_a, (kind == 3) ? bit_b : -1);
+      end
+      flips_done++;
+    end
+  endtask
+
+  task automatic test_random(input int count, input bit with_flips);
+    longint start = cycle;
+    $display("[%0d] test random traffic, %0d requests per core, bit flips %0d", cycle, count,
+             with_flips);
+    for (int core = 0; core < NUM_CORES; core++) rnd_outstanding[core] = 0;
+    rnd_done = 0;
+    rnd_running = 1'b1;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      fork
+        automatic int driven = core;
+        random_core(driven, count);
+      join_none
+    end
+    fork
+      random_snoops(count / 8);
+      if (with_flips) random_flips(count / 20);
+    join
+    wait fork;
+    while (rnd_busy_cores() != 0 && cycle - start < 20 * WATCHDOG) @(posedge clk);
+    check(rnd_busy_cores() == 0, "every random request completed");
+    rnd_running = 1'b0;
+    $display("[%0d] random traffic done, %0d requests retired, %0d flips", cycle, rnd_done,
+             flips_done);
+  endtask
+
+  // Flip two bits of one data word in every way of a set
+  task automatic flip_data_words(input int set_index, input int word);
+    int set = set_index % SETS_PER_BANK;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      int entry = set * NUM_WAYS + way;
+      int base = word * DATA_WORD_CODE_W;
+      dut.u_data.u_data_ram.mem[entry][base+3]  = !dut.u_data.u_data_ram.mem[entry][base+3];
+      dut.u_data.u_data_ram.mem[entry][base+17] = !dut.u_data.u_data_ram.mem[entry][base+17];
+    end
+  endtask
+
+  task automatic test_clean_data_dbe;
+    logic [LA_W-1:0] addr = line_in_set(5, 120);
+    int reads_before;
+    int recovered;
+    $display("[%0d] test double-bit data error on a clean hit", cycle);
+    read_line(0, OP_RD_SHARED, 10, addr, GRANT_E);
+    evict_line(0, 11, addr);
+    flip_data_words(5, 2);
+    reads_before = fabric_reads;
+    recovered = errors_seen[ARR_DATA][ERR_UE_RECOVERED];
+    read_line(1, OP_RD_SHARED, 12, addr, GRANT_E);
+    check(fabric_reads == reads_before + 1, "clean line refetched after the data DBE");
+    check(errors_seen[ARR_DATA][ERR_UE_RECOVERED] > recovered, "data DBE logged as recovered");
+    evict_line(1, 13, addr);
+  endtask
+
+  task automatic test_clean_data_dbe_held;
+    logic [LA_W-1:0] addr = line_in_set(6, 121);
+    int reads_before;
+    $display("[%0d] test double-bit data error on a clean line another L1 holds", cycle);
+    fill_exclusive_next = 1'b0;
+    read_line(0, OP_RD_SHARED, 14, addr, GRANT_S);
+    fill_exclusive_next = 1'b1;
+    flip_data_words(6, 5);
+    reads_before = fabric_reads;
+    read_line(1, OP_RD_SHARED, 15, addr, GRANT_E);
+    check(l1_get(0, addr) == ST_I, "other holder invalidated by the recovery");
+    check(fabric_reads == reads_before + 1, "line refetched after the recovery");
+    evict_line(1, 16, addr);
+  endtask
+
+  // Reset the bank with traffic in flight, then use it in the first cycle after the sweep
+  task automatic test_reset_in_traffic;
+    logic [LA_W-1:0] addr = line_in_set(1, 130);
+    $display("[%0d] test reset with misses in flight", cycle);
+    for (int index = 0; index < 4; index++) begin
+      send(index % NUM_CORES, OP_RD_UNIQUE, 20 + index, line_in_set(
+           index % SETS_PER_BANK, 140 + index), '0, '0);
+    end
+    repeat (12) @(posedge clk);
+    rst_n = 1'b0;
+    req_queue.delete();
+    fill_queue.delete();
+    comp_queue.delete();
+    fill_second = 1'b0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      l1_state[core].delete();
+      l1_data[core].delete();
+      wb_pending[core].delete();
+      pack_queue[core].delete();
+      slot_delay[core].delete();
+      credits[core] = RB_SLOTS;
+    end
+    golden.delete();
+    repeat (3) @(posedge clk);
+    check(!bk_init_done && !bk_snp_ready, "bank quiet in reset");
+    rst_n = 1'b1;
+    @(posedge clk);
+    check(!bk_init_done, "init sweep runs after reset");
+    while (!bk_init_done) begin
+      check(!bk_snp_ready && !bk_rsp_valid && !bk_rd_valid && !bk_prb_valid,
+            "bank quiet during the sweep");
+      @(posedge clk);
+    end
+    read_line(0, OP_RD_SHARED, 24, addr, GRANT_E);
+  endtask
+
+  task automatic test_upgrade_snoop_race;
+    logic [LA_W-1:0] addr = line_in_set(7, 150);
+    logic [LINE_W-1:0] data;
+    bit state;
+    bit with_data;
+    $display("[%0d] test SNP_INV racing an upgrade of an S line", cycle);
+    fill_exclusive_next = 1'b0;
+    read_line(0, OP_RD_SHARED, 17, addr, GRANT_S);
+    read_line(1, OP_RD_SHARED, 18, addr, GRANT_S);
+    fill_exclusive_next = 1'b1;
+    fill_hold = 1'b1;
+    send(0, OP_UPGRADE, 19, addr, '0, '0);
+    repeat (FILL_LATENCY) @(posedge clk);
+    snoop(4, SNP_INV, addr, state, with_data, data);
+    check(state == FSRSP_STATE_I && !with_data, "SNP_INV on the S copy answers I without data");
+    check(l1_get(0, addr) == ST_I && l1_get(1, addr) == ST_I, "both S copies invalidated");
+    check(!rsp_seen[0][19], "upgrade still waits for its fill");
+    memory[addr] = {16{32'h5EE5_0000}};
+    golden[addr] = memory[addr];
+    fill_hold = 1'b0;
+    wait_rsp(0, 19);
+    check(!rsp_upgrade[0][19] && rsp_data[0][19] == expected_line(addr),
+          "upgrade answered with the peer's data");
+    evict_line(0, 20, addr);
+  endtask
+
+  // Park misses behind full MSHRs while the response slots are slow to come back
+  task automatic test_parked_slots;
+    int count = MSHRS_PER_BANK + 2;
+    $display("[%0d] test parked misses with response slots held", cycle);
+    slot_hold = 1'b1;
+    for (int index = 0; index < count; index++) begin
+      send(0, OP_RD_SHARED, index, line_in_set(index, 170 + index), '0, '0);
+    end
+    repeat (4 * FILL_LATENCY) @(posedge clk);
+    slot_hold = 1'b0;
+    for (int index = 0; index < count; index++) begin
+      wait_rsp(0, index);
+      check(rsp_data[0][index] == expected_line(line_in_set(index, 170 + index)), $sformatf(
+            "parked miss %0d data", index));
+    end
+    for (int index = 0; index < count; index++)
+      evict_line(0, index, line_in_set(index, 170 + index));
+  endtask
+
+  // Main sequence
+  initial begin
+    bk_req_valid = 1'b0;
+    bk_req_core = '0;
+    bk_req_opcode = '0;
+    bk_req_txn = '0;
+    bk_req_addr = '0;
+    bk_req_part = '0;
+    bk_req_data = '0;
+    bk_req_mask = '0;
+    bk_req_poison = '0;
+    bk_pack_valid = '0;
+    bk_pack_issuer = '0;
+    bk_pack_state = '0;
+    bk_pack_data = '0;
+    bk_pack_poison = '0;
+    bk_slot_return = '0;
+    bk_prb_ready = 1'b1;
+    bk_rd_ready = 1'b1;
+    bk_wb_ready = 1'b1;
+    bk_fill_valid = 1'b0;
+    bk_fill_mshr = '0;
+    bk_fill_resp = 1'b0;
+    bk_fill_beat = 1'b0;
+    bk_fill_data = '0;
+    bk_fill_poison = '0;
+    bk_comp_valid = 1'b0;
+    bk_comp_entry = '0;
+    bk_compack_ready = 1'b1;
+    bk_snp_valid = 1'b0;
+    bk_snp_entry = '0;
+    bk_snp_kind = 1'b0;
+    bk_snp_type = 1'b0;
+    bk_snp_addr = '0;
+    bk_snp_l1_dirty = 1'b0;
+    bk_snp_data = '0;
+    bk_snp_poison = '0;
+    bk_eff_mask = '1;
+    fill_second = 1'b0;
+    for (int core = 0; core < NUM_CORES; core++) credits[core] = RB_SLOTS;
+
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    $display("[%0d] reset released, waiting for the init sweep", cycle);
+    while (!bk_init_done) @(posedge clk);
+    $display("[%0d] init sweep done", cycle);
+
+    test_read_miss_hit;
+    test_shared_hit_probe;
+    test_dirty_eviction;
+    test_shared_modified;
+    test_held_victim;
+    test_upgrade_shared_line;
+    test_upgrade_owned_line;
+    test_partial_store;
+    test_partial_miss_merge;
+    test_mshr_pressure;
+    test_parked_slots;
+    test_snoops;
+    test_tag_errors;
+    test_upgrade_snoop_race;
+    test_clean_data_dbe;
+    test_clean_data_dbe_held;
+    test_random(1000, 1'b0);
+    test_random(1000, 1'b1);
+    test_reset_in_traffic;
+
+    repeat (20) @(posedge clk);
+    if (failed != 0) $error("bank testbench saw %0d failed checks", failed);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    #(10 * 200000);
+    $display("[%0d] FAIL global watchdog", cycle);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1195 @@
+// Tag and state pipeline
+
+module lt_tagpipe (
+    clk,
+    rst_n,
+    bk_req_valid,
+    bk_req_core,
+    bk_req_opcode,
+    bk_req_txn,
+    bk_req_addr,
+    bk_req_part,
+    bk_req_data,
+    bk_req_mask,
+    bk_req_poison,
+    bk_credit_return,
+    bk_slot_return,
+    bk_snp_valid,
+    bk_snp_ready,
+    bk_snp_entry,
+    bk_snp_kind,
+    bk_snp_type,
+    bk_snp_addr,
+    bk_snp_l1_dirty,
+    bk_snp_data,
+    bk_snp_poison,
+    bk_snp_result_valid,
+    bk_snp_result_entry,
+    bk_snp_result_code,
+    bk_snp_result_state,
+    bk_snp_result_data,
+    bk_snp_wake,
+    bk_eff_mask,
+    bk_init_done,
+    bk_evt_valid,
+    bk_evt_part,
+    bk_evt_hit,
+    bk_evt_miss,
+    tp_err_valid,
+    tp_err_class,
+    tp_err_array,
+    tp_err_set,
+    tp_err_way,
+    tp_err_syndrome,
+    tp_err_more,
+    tp_init_valid,
+    tp_init_set,
+    tp_rd_en_t0,
+    tp_rd_set_t0,
+    tp_cam_addr_t1,
+    mshr_cam_hit_t1,
+    ev_cam_hit_t1,
+    dir_entry_t3,
+    dir_sbe_t3,
+    dir_dbe_t3,
+    dir_syndrome_t3,
+    dir_probe_done,
+    dir_prior_state,
+    tp_dir_wr_t4,
+    tp_dir_wr_set_t4,
+    tp_dir_wr_row_t4,
+    tp_probe_t4,
+    tp_probe_issuer_t4,
+    tp_probe_cores_t4,
+    tp_probe_type_t4,
+    tp_probe_addr_t4,
+    mshr_state,
+    mshr_merge_ok,
+    mshr_free_any,
+    mshr_free_idx,
+    mshr_cpl_req,
+    mshr_cpl_data,
+    mshr_cpl_poison,
+    mshr_cpl_grant,
+    mshr_cpl_respond,
+    mshr_cpl_acks,
+    mshr_cpl_state,
+    mshr_wake_valid,
+    mshr_wake_slot,
+    tp_wake_take,
+    tp_mshr_alloc_t4,
+    tp_mshr_alloc_idx_t4,
+    tp_mshr_alloc_kind_t4,
+    tp_mshr_alloc_fetch_t4,
+    tp_mshr_alloc_fop_t4,
+    tp_mshr_alloc_core_t4,
+    tp_mshr_alloc_txn_t4,
+    tp_mshr_alloc_opcode_t4,
+    tp_mshr_alloc_slot_t4,
+    tp_mshr_alloc_part_t4,
+    tp_mshr_alloc_addr_t4,
+    tp_mshr_alloc_way_t4,
+    tp_mshr_alloc_victim_valid_t4,
+    tp_mshr_alloc_victim_idx_t4,
+    tp_mshr_alloc_probe_cores_t4,
+    tp_mshr_alloc_probe_type_t4,
+    tp_mshr_alloc_data_t4,
+    tp_mshr_alloc_mask_t4,
+    tp_mshr_alloc_poison_t4,
+    tp_mshr_alloc_pre_state_t4,
+    tp_mshr_alloc_grant_t4,
+    tp_mshr_merge_t4,
+    tp_mshr_merge_idx_t4,
+    tp_mshr_merge_core_t4,
+    tp_mshr_merge_txn_t4,
+    tp_mshr_merge_data_t4,
+    tp_mshr_merge_mask_t4,
+    tp_mshr_merge_poison_t4,
+    tp_mshr_snoop_inv_t4,
+    tp_mshr_snoop_inv_idx_t4,
+    tp_mshr_cpl_t0,
+    tp_mshr_cpl_idx_t0,
+    tp_mshr_cpl_t4,
+    tp_mshr_cpl_idx_t4,
+    tp_mshr_cpl_present_t4,
+    mshr_cpl_nodata,
+    tp_park_t4,
+    tp_park_slot_t4,
+    tp_park_addr_t4,
+    tp_park_wake_t4,
+    tp_park_mshr_t4,
+    tp_park_wbb_t4,
+    tp_replay_t4,
+    tp_replay_slot_t4,
+    tp_rb_busy,
+    dat_free,
+    dat_busy_valid,
+    dat_busy_set,
+    dat_done_valid,
+    dat_done_slot,
+    dat_recover_valid,
+    dat_recover_slot,
+    tp_dop_valid_t4,
+    tp_dop_kind_t4,
+    tp_dop_set_t4,
+    tp_dop_way_t4,
+    tp_dop_slot_t4,
+    tp_dop_core_t4,
+    tp_dop_txn_t4,
+    tp_dop_grant_t4,
+    tp_dop_respond_t4,
+    tp_dop_upgrade_t4,
+    tp_dop_ack_t4,
+    tp_dop_dirty_t4,
+    tp_dop_addr_t4,
+    tp_dop_idx_t4,
+    tp_dop_data_t4,
+    tp_dop_mask_t4,
+    tp_dop_poison_t4,
+    tp_dop_acks_t4,
+    tp_valid_ways_t3,
+    tp_locked_ways_t3,
+    tp_alloc_mask_t3,
+    ev_victim_way_t3,
+    ev_victim_ok_t3,
+    tp_plru_touch_t4,
+    tp_plru_set_t4,
+    tp_plru_way_t4,
+    ev_free_any,
+    ev_free_idx,
+    ev_probing,
+    ev_dirty,
+    ev_release_pulse,
+    tp_wbb_alloc_t4,
+    tp_wbb_alloc_idx_t4,
+    tp_wbb_alloc_addr_t4,
+    tp_wbb_alloc_dirty_t4,
+    tp_wbb_alloc_drop_t4,
+    tp_wbb_alloc_probe_cores_t4,
+    tp_wbb_alloc_kind_t4,
+    tp_wbb_snoop_t4,
+    tp_wbb_snoop_idx_t4,
+    tp_wbb_snoop_entry_t4,
+    tp_wbb_snoop_type_t4
+);
+  parameter NUM_CORES = 4;
+  parameter NUM_WAYS = 16;
+  parameter NUM_BANKS = 4;
+  parameter SETS_PER_BANK = 512;
+  parameter MSHRS_PER_BANK = 12;
+  parameter PA_WIDTH = 44;
+  parameter BANK_ID = 0;
+  parameter DAT_BUSY_N = 4;
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include files define more than the pipeline uses.
+  `include "lt_defs.vh"
+  `include "lt_params.vh"
+  `include "lt_bank.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam M = MSHRS_PER_BANK;
+  localparam IDX_W = FTXN_INDEX_W;
+  localparam ACK_LIST_W = MERGE_MAX * (1 + CORE_W + TXN_W);
+  localparam DAT_FREE_W = lt_index_bits(DQ_DEPTH + 1);
+  localparam PIPE_STAGES = 4;
+  localparam BUSY_N = PIPE_STAGES + DAT_BUSY_N;
+  localparam ROW_W = NUM_WAYS * TAG_CODE_W;
+  localparam SYN_W = 8;
+  localparam [SET_W-1:0] LAST_SET = {SET_W{1'b1}};
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire bk_req_valid;
+  input wire [CORE_W-1:0] bk_req_core;
+  input wire [REQ_OP_W-1:0] bk_req_opcode;
+  input wire [TXN_W-1:0] bk_req_txn;
+  input wire [LA_W-1:0] bk_req_addr;
+  input wire [PART_W-1:0] bk_req_part;
+  input wire [LINE_W-1:0] bk_req_data;
+  input wire [LINE_W/8-1:0] bk_req_mask;
+  input wire [LINE_WORDS-1:0] bk_req_poison;
+  output wire [NUM_CORES*2-1:0] bk_credit_return;
+  input wire [NUM_CORES-1:0] bk_slot_return;
+
+  input wire bk_snp_valid;
+  output wire bk_snp_ready;
+  input wire [SNP_ENTRY_W-1:0] bk_snp_entry;
+  input wire bk_snp_kind;
+  input wire bk_snp_type;
+  input wire [LA_W-1:0] bk_snp_addr;
+  input wire bk_snp_l1_dirty;
+  input wire [LINE_W-1:0] bk_snp_data;
+  input wire [LINE_WORDS-1:0] bk_snp_poison;
+  output wire bk_snp_result_valid;
+  output wire [SNP_ENTRY_W-1:0] bk_snp_result_entry;
+  output wire [SNP_RES_W-1:0] bk_snp_result_code;
+  output wire bk_snp_result_state;
+  output wire bk_snp_result_data;
+  output wire bk_snp_wake;
+
+  input wire [NUM_CORES*NUM_WAYS-1:0] bk_eff_mask;
+  output wire bk_init_done;
+  output wire bk_evt_valid;
+  output wire [PART_W-1:0] bk_evt_part;
+  output wire bk_evt_hit;
+  output wire bk_evt_miss;
+
+  output reg tp_err_valid;
+  output reg [ERR_CLASS_W-1:0] tp_err_class;
+  output reg [ERR_ARRAY_W-1:0] tp_err_array;
+  output wire [SET_W-1:0] tp_err_set;
+  output reg [WAY_W-1:0] tp_err_way;
+  output reg [SYN_W-1:0] tp_err_syndrome;
+  output reg tp_err_more;
+
+  output wire tp_init_valid;
+  output wire [SET_W-1:0] tp_init_set;
+  output wire tp_rd_en_t0;
+  output wire [SET_W-1:0] tp_rd_set_t0;
+  output wire [LA_W-1:0] tp_cam_addr_t1;
+  input wire [M-1:0] mshr_cam_hit_t1;
+  input wire [WBB_ENTRIES-1:0] ev_cam_hit_t1;
+
+  input wire [NUM_WAYS*DIR_ENTRY_W-1:0] dir_entry_t3;
+  input wire [NUM_WAYS-1:0] dir_sbe_t3;
+  input wire [NUM_WAYS-1:0] dir_dbe_t3;
+  input wire [NUM_WAYS*DIR_ECC_W-1:0] dir_syndrome_t3;
+  input wire [ISSUERS-1:0] dir_probe_done;
+  input wire [ISSUERS*NUM_CORES*STATE_W-1:0] dir_prior_state;
+  output wire tp_dir_wr_t4;
+  output wire [SET_W-1:0] tp_dir_wr_set_t4;
+  output wire [NUM_WAYS*DIR_ENTRY_W-1:0] tp_dir_wr_row_t4;
+  output wire tp_probe_t4;
+  output wire [PRB_ISSUER_W-1:0] tp_probe_issuer_t4;
+  output wire [NUM_CORES-1:0] tp_probe_cores_t4;
+  output wire tp_probe_type_t4;
+  output wire [LA_W-1:0] tp_probe_addr_t4;
+
+  input wire [M*MSHR_ST_W-1:0] mshr_state;
+  input wire [M-1:0] mshr_merge_ok;
+  input wire mshr_free_any;
+  input wire [MSHR_W-1:0] mshr_free_idx;
+  input wire [M-1:0] mshr_cpl_req;
+  input wire [LINE_W-1:0] mshr_cpl_data;
+  input wire [LINE_WORDS-1:0] mshr_cpl_poison;
+  input wire mshr_cpl_grant;
+  input wire mshr_cpl_respond;
+  input wire [ACK_LIST_W-1:0] mshr_cpl_acks;
+  input wire [STATE_W-1:0] mshr_cpl_state;
+  input wire mshr_wake_valid;
+  input wire [SLOT_W-1:0] mshr_wake_slot;
+  output wire tp_wake_take;
+
+  output wire tp_mshr_alloc_t4;
+  output wire [MSHR_W-1:0] tp_mshr_alloc_idx_t4;
+  output wire [MSHR_KIND_W-1:0] tp_mshr_alloc_kind_t4;
+  output wire tp_mshr_alloc_fetch_t4;
+  output wire [FREQ_OP_W-1:0] tp_mshr_alloc_fop_t4;
+  output wire [CORE_W-1:0] tp_mshr_alloc_core_t4;
+  output wire [TXN_W-1:0] tp_mshr_alloc_txn_t4;
+  output wire [REQ_OP_W-1:0] tp_mshr_alloc_opcode_t4;
+  output wire [SLOT_W-1:0] tp_mshr_alloc_slot_t4;
+  output wire [PART_W-1:0] tp_mshr_alloc_part_t4;
+  output wire [LA_W-1:0] tp_mshr_alloc_addr_t4;
+  output wire [WAY_W-1:0] tp_mshr_alloc_way_t4;
+  output wire tp_mshr_alloc_victim_valid_t4;
+  output wire [WBB_IDX_W-1:0] tp_mshr_alloc_victim_idx_t4;
+  output wire [NUM_CORES-1:0] tp_mshr_alloc_probe_cores_t4;
+  output wire tp_mshr_alloc_probe_type_t4;
+  output wire [LINE_W-1:0] tp_mshr_alloc_data_t4;
+  output wire [LINE_W/8-1:0] tp_mshr_alloc_mask_t4;
+  output wire [LINE_WORDS-1:0] tp_mshr_alloc_poison_t4;
+  output wire [STATE_W-1:0] tp_mshr_alloc_pre_state_t4;
+  output wire tp_mshr_alloc_grant_t4;
+  output wire tp_mshr_merge_t4;
+  output wire [MSHR_W-1:0] tp_mshr_merge_idx_t4;
+  output wire [CORE_W-1:0] tp_mshr_merge_core_t4;
+  output wire [TXN_W-1:0] tp_mshr_merge_txn_t4;
+  output wire [LINE_W-1:0] tp_mshr_merge_data_t4;
+  output wire [LINE_W/8-1:0] tp_mshr_merge_mask_t4;
+  output wire [LINE_WORDS-1:0] tp_mshr_merge_poison_t4;
+  output wire tp_mshr_snoop_inv_t4;
+  output wire [MSHR_W-1:0] tp_mshr_snoop_inv_idx_t4;
+  output wire tp_mshr_cpl_t0;
+  output wire [MSHR_W-1:0] tp_mshr_cpl_idx_t0;
+  output wire tp_mshr_cpl_t4;
+  output wire [MSHR_W-1:0] tp_mshr_cpl_idx_t4;
+  output wire tp_mshr_cpl_present_t4;
+  input wire mshr_cpl_nodata;
+  output wire tp_park_t4;
+  output wire [SLOT_W-1:0] tp_park_slot_t4;
+  output wire [LA_W-1:0] tp_park_addr_t4;
+  output wire [WAKE_W-1:0] tp_park_wake_t4;
+  output wire [MSHR_W-1:0] tp_park_mshr_t4;
+  output wire [WBB_IDX_W-1:0] tp_park_wbb_t4;
+  output wire tp_replay_t4;
+  output wire [SLOT_W-1:0] tp_replay_slot_t4;
+  output reg [NUM_SLOTS-1:0] tp_rb_busy;
+
+  input wire [DAT_FREE_W-1:0] dat_free;
+  input wire [DAT_BUSY_N-1:0] dat_busy_valid;
+  input wire [DAT_BUSY_N*SET_W-1:0] dat_busy_set;
+  input wire dat_done_valid;
+  input wire [SLOT_W-1:0] dat_done_slot;
+  input wire dat_recover_valid;
+  input wire [SLOT_W-1:0] dat_recover_slot;
+  output wire tp_dop_valid_t4;
+  output wire [DOP_W-1:0] tp_dop_kind_t4;
+  output wire [SET_W-1:0] tp_dop_set_t4;
+  output wire [WAY_W-1:0] tp_dop_way_t4;
+  output wire [SLOT_W-1:0] tp_dop_slot_t4;
+  output wire [CORE_W-1:0] tp_dop_core_t4;
+  output wire [TXN_W-1:0] tp_dop_txn_t4;
+  output wire tp_dop_grant_t4;
+  output wire tp_dop_respond_t4;
+  output wire tp_dop_upgrade_t4;
+  output wire tp_dop_ack_t4;
+  output wire tp_dop_dirty_t4;
+  output wire [LA_W-1:0] tp_dop_addr_t4;
+  output wire [IDX_W-1:0] tp_dop_idx_t4;
+  output wire [LINE_W-1:0] tp_dop_data_t4;
+  output wire [LINE_W/8-1:0] tp_dop_mask_t4;
+  output wire [LINE_WORDS-1:0] tp_dop_poison_t4;
+  output wire [ACK_LIST_W-1:0] tp_dop_acks_t4;
+
+  output wire [NUM_WAYS-1:0] tp_valid_ways_t3;
+  output wire [NUM_WAYS-1:0] tp_locked_ways_t3;
+  output wire [NUM_WAYS-1:0] tp_alloc_mask_t3;
+  input wire [WAY_W-1:0] ev_victim_way_t3;
+  input wire ev_victim_ok_t3;
+  output wire tp_plru_touch_t4;
+  output wire [SET_W-1:0] tp_plru_set_t4;
+  output wire [WAY_W-1:0] tp_plru_way_t4;
+  input wire ev_free_any;
+  input wire [WBB_IDX_W-1:0] ev_free_idx;
+  input wire [WBB_ENTRIES-1:0] ev_probing;
+  input wire [WBB_ENTRIES-1:0] ev_dirty;
+  input wire [WBB_ENTRIES-1:0] ev_release_pulse;
+  output wire tp_wbb_alloc_t4;
+  output wire [WBB_IDX_W-1:0] tp_wbb_alloc_idx_t4;
+  output wire [LA_W-1:0] tp_wbb_alloc_addr_t4;
+  output wire tp_wbb_alloc_dirty_t4;
+  output wire tp_wbb_alloc_drop_t4;
+  output wire [NUM_CORES-1:0] tp_wbb_alloc_probe_cores_t4;
+  output wire [WBB_KIND_W-1:0] tp_wbb_alloc_kind_t4;
+  output wire tp_wbb_snoop_t4;
+  output wire [WBB_IDX_W-1:0] tp_wbb_snoop_idx_t4;
+  output wire [SNP_ENTRY_W-1:0] tp_wbb_snoop_entry_t4;
+  output wire tp_wbb_snoop_type_t4;
+
+  // Return the set of a line address
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the set bits of the address are read.
+  function [SET_W-1:0] set_of;
+    input [LA_W-1:0] line_addr;
+    begin
+      set_of = line_addr[BANK_BITS+:SET_W];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Init sweep
+  reg init_active_q;
+  reg [SET_W-1:0] init_set_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_active_q <= 1'b1;
+      init_set_q <= {SET_W{1'b0}};
+    end else if (init_active_q) begin
+      init_set_q <= init_set_q + 1'b1;
+      if (init_set_q == LAST_SET) init_active_q <= 1'b0;
+    end
+  end
+
+  assign tp_init_valid = init_active_q;
+  assign tp_init_set   = init_set_q;
+  assign bk_init_done  = !init_active_q;
+
+  // Request buffer and T0 arbitration
+  wire [NUM_SLOTS*RB_ST_W-1:0] rb_state;
+  wire [NUM_SLOTS*LA_W-1:0] rb_addr;
+  wire [NUM_SLOTS*REQ_OP_W-1:0] rb_opcode;
+  wire [NUM_SLOTS*TXN_W-1:0] rb_txn;
+  wire [NUM_SLOTS*PART_W-1:0] rb_part;
+  wire [NUM_SLOTS*RB_SLOTS-1:0] rb_older;
+  wire rb_sel_valid_t0;
+  wire rb_upd_valid_t4;
+  wire [RB_ST_W-1:0] rb_upd_state_t4;
+  wire [LINE_W-1:0] req_data_t4;
+  wire [LINE_W/8-1:0] req_mask_t4;
+  wire [LINE_WORDS-1:0] req_poison_t4;
+
+  wire sel_valid_t0;
+  wire [OPK_W-1:0] sel_kind_t0;
+  wire [SLOT_W-1:0] sel_slot_t0;
+  wire [MSHR_W-1:0] sel_mshr_t0;
+  wire [LA_W-1:0] sel_addr_t0;
+  wire sel_rsp_t0;
+  wire [CORE_W-1:0] sel_core_t0;
+  wire rsp_release_valid_t4;
+  wire recover_release_valid;
+  wire [CORE_W-1:0] recover_release_core;
+
+  reg [M-1:0] sh_valid_q;
+  reg [LA_W-1:0] sh_addr_q[0:M-1];
+  reg [CORE_W-1:0] sh_core_q[0:M-1];
+  reg [TXN_W-1:0] sh_txn_q[0:M-1];
+  reg [REQ_OP_W-1:0] sh_opcode_q[0:M-1];
+  reg [PART_W-1:0] sh_part_q[0:M-1];
+  reg [WAY_W-1:0] sh_way_q[0:M-1];
+  reg [MSHR_KIND_W-1:0] sh_kind_q[0:M-1];
+  reg [NUM_CORES-1:0] sh_probed_q[0:M-1];
+  reg [M-1:0] sh_respond_q;
+  wire [M*LA_W-1:0] sh_addr_flat;
+  wire [M*CORE_W-1:0] sh_core_flat;
+
+  reg [SNP_ENTRIES-1:0] snp_busy_q;
+  reg [LA_W-1:0] snp_busy_addr_q[0:SNP_ENTRIES-1];
+  wire [SNP_ENTRIES*SET_W-1:0] snp_busy_set;
+
+  wire [BUSY_N-1:0] busy_valid;
+  wire [BUSY_N*SET_W-1:0] busy_set;
+  wire [2:0] pipe_count;
+
+  // Stage registers
+  reg valid_t1, valid_t2, valid_t3, valid_t4;
+  reg [OPK_W-1:0] kind_t1, kind_t2, kind_t3, kind_t4;
+  reg [SLOT_W-1:0] slot_t1, slot_t2, slot_t3, slot_t4;
+  reg [MSHR_W-1:0] mshr_t1, mshr_t2, mshr_t3, mshr_t4;
+  reg [LA_W-1:0] addr_t1, addr_t2, addr_t3, addr_t4;
+  reg [CORE_W-1:0] core_t1, core_t2, core_t3, core_t4;
+  reg rsp_t1, rsp_t2, rsp_t3, rsp_t4;
+  reg replay_t1, replay_t2, replay_t3, replay_t4;
+  reg [SNP_ENTRY_W-1:0] snp_entry_t1, snp_entry_t2, snp_entry_t3, snp_entry_t4;
+  reg snp_type_t1, snp_type_t2, snp_type_t3, snp_type_t4;
+  reg snp_l1_dirty_t1, snp_l1_dirty_t2, snp_l1_dirty_t3, snp_l1_dirty_t4;
+  reg [LINE_W-1:0] snp_data_t1, snp_data_t2, snp_data_t3, snp_data_t4;
+  reg [LINE_WORDS-1:0] snp_poison_t1, snp_poison_t2, snp_poison_t3, snp_poison_t4;
+
+  lt_tp_rbuf #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_rbuf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bk_req_valid(bk_req_valid),
+      .bk_req_core(bk_req_core),
+      .bk_req_opcode(bk_req_opcode),
+      .bk_req_txn(bk_req_txn),
+      .bk_req_addr(bk_req_addr),
+      .bk_req_part(bk_req_part),
+      .bk_req_data(bk_req_data),
+      .bk_req_mask(bk_req_mask),
+      .bk_req_poison(bk_req_poison),
+      .bk_credit_return(bk_credit_return),
+      .rb_sel_valid_t0(rb_sel_valid_t0 || (sel_valid_t0 && sel_kind_t0 == OPK_RECOVER)),
+      .rb_sel_slot_t0(sel_slot_t0),
+      .rb_upd_valid_t4(rb_upd_valid_t4),
+      .rb_upd_slot_t4(slot_t4),
+      .rb_upd_state_t4(rb_upd_state_t4),
+      .dat_done_valid(dat_done_valid),
+      .dat_done_slot(dat_done_slot),
+      .dat_recover_valid(dat_recover_valid),
+      .dat_recover_slot(dat_recover_slot),
+      .rb_state(rb_state),
+      .rb_addr(rb_addr),
+      .rb_opcode(rb_opcode),
+      .rb_txn(rb_txn),
+      .rb_part(rb_part),
+      .rb_older(rb_older),
+      .rb_rd_slot_t4(slot_t4),
+      .rb_rd_data_t4(req_data_t4),
+      .rb_rd_mask_t4(req_mask_t4),
+      .rb_rd_poison_t4(req_poison_t4)
+  );
+
+  lt_tp_arb #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH),
+      .BUSY_N(BUSY_N),
+      .DAT_FREE_W(DAT_FREE_W)
+  ) u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tp_init_done(bk_init_done),
+      .rb_state(rb_state),
+      .rb_addr(rb_addr),
+      .rb_opcode(rb_opcode),
+      .rb_older(rb_older),
+      .mshr_cpl_req(mshr_cpl_req),
+      .sh_valid(sh_valid_q),
+      .sh_addr(sh_addr_flat),
+      .sh_core(sh_core_flat),
+      .sh_respond(sh_respond_q),
+      .bk_snp_valid(bk_snp_valid),
+      .bk_snp_kind(bk_snp_kind),
+      .bk_snp_entry(bk_snp_entry),
+      .bk_snp_addr(bk_snp_addr),
+      .bk_snp_ready(bk_snp_ready),
+      .mshr_wake_valid(mshr_wake_valid),
+      .mshr_wake_slot(mshr_wake_slot),
+      .tp_wake_take(tp_wake_take),
+      .busy_valid(busy_valid),
+      .busy_set(busy_set),
+      .snp_busy_valid(snp_busy_q),
+      .snp_busy_set(snp_busy_set),
+      .dat_free(dat_free),
+      .pipe_count(pipe_count),
+      .bk_slot_return(bk_slot_return),
+      .rsp_release_valid_t4(rsp_release_valid_t4),
+      .rsp_release_core_t4(core_t4),
+      .recover_release_valid(recover_release_valid),
+      .recover_release_core(recover_release_core),
+      .sel_valid_t0(sel_valid_t0),
+      .sel_kind_t0(sel_kind_t0),
+      .sel_slot_t0(sel_slot_t0),
+      .sel_mshr_t0(sel_mshr_t0),
+      .sel_addr_t0(sel_addr_t0),
+      .sel_rsp_t0(sel_rsp_t0),
+      .sel_core_t0(sel_core_t0),
+      .rb_sel_valid_t0(rb_sel_valid_t0)
+  );
+
+  // A withheld hit response gives its response slot back
+  assign recover_release_valid = dat_recover_valid &&
+      (rb_opcode[dat_recover_slot*REQ_OP_W+:REQ_OP_W] != OP_WRITE_PARTIAL);
+  assign recover_release_core = dat_recover_slot[SLOT_W-1:SLOT_W-CORE_W];
+
+  assign tp_rd_en_t0 = sel_valid_t0;
+  assign tp_rd_set_t0 = set_of(sel_addr_t0);
+
+  wire snoop_sel_t0 = sel_valid_t0 && (sel_kind_t0 == OPK_SNP_LOOKUP || sel_kind_t0 == OPK_SNP_CPL);
+
+  // Advance the control fields
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_t1 <= 1'b0;
+      valid_t2 <= 1'b0;
+      valid_t3 <= 1'b0;
+      valid_t4 <= 1'b0;
+    end else begin
+      valid_t1 <= sel_valid_t0;
+      valid_t2 <= valid_t1;
+      valid_t3 <= valid_t2;
+      valid_t4 <= valid_t3;
+    end
+  end
+
+  // Advance the payload fields
+  always @(posedge clk) begin
+    kind_t1 <= sel_kind_t0;
+    slot_t1 <= sel_slot_t0;
+    mshr_t1 <= sel_mshr_t0;
+    addr_t1 <= sel_addr_t0;
+    core_t1 <= sel_core_t0;
+    rsp_t1 <= sel_rsp_t0;
+    replay_t1 <= tp_wake_take;
+    snp_entry_t1 <= bk_snp_entry;
+    snp_type_t1 <= bk_snp_type;
+    snp_l1_dirty_t1 <= bk_snp_l1_dirty;
+    if (snoop_sel_t0) begin
+      snp_data_t1   <= bk_snp_data;
+      snp_poison_t1 <= bk_snp_poison;
+    end
+
+    kind_t2 <= kind_t1;
+    slot_t2 <= slot_t1;
+    mshr_t2 <= mshr_t1;
+    addr_t2 <= addr_t1;
+    core_t2 <= core_t1;
+    rsp_t2 <= rsp_t1;
+    replay_t2 <= replay_t1;
+    snp_entry_t2 <= snp_entry_t1;
+    snp_type_t2 <= snp_type_t1;
+    snp_l1_dirty_t2 <= snp_l1_dirty_t1;
+    snp_data_t2 <= snp_data_t1;
+    snp_poison_t2 <= snp_poison_t1;
+
+    kind_t3 <= kind_t2;
+    slot_t3 <= slot_t2;
+    mshr_t3 <= mshr_t2;
+    addr_t3 <= addr_t2;
+    core_t3 <= core_t2;
+    rsp_t3 <= rsp_t2;
+    replay_t3 <= replay_t2;
+    snp_entry_t3 <= snp_entry_t2;
+    snp_type_t3 <= snp_type_t2;
+    snp_l1_dirty_t3 <= snp_l1_dirty_t2;
+    snp_data_t3 <= snp_data_t2;
+    snp_poison_t3 <= snp_poison_t2;
+
+    kind_t4 <= kind_t3;
+    slot_t4 <= slot_t3;
+    mshr_t4 <= mshr_t3;
+    addr_t4 <= addr_t3;
+    core_t4 <= core_t3;
+    rsp_t4 <= rsp_t3;
+    replay_t4 <= replay_t3;
+    snp_entry_t4 <= snp_entry_t3;
+    snp_type_t4 <= snp_type_t3;
+    snp_l1_dirty_t4 <= snp_l1_dirty_t3;
+    snp_data_t4 <= snp_data_t3;
+    snp_poison_t4 <= snp_poison_t3;
+  end
+
+  // Hold the sets of T1..T4 and of the data pipe
+  assign busy_valid = {dat_busy_valid, valid_t4, valid_t3, valid_t2, valid_t1};
+  assign busy_set = {
+    dat_busy_set, set_of(addr_t4), set_of(addr_t3), set_of(addr_t2), set_of(addr_t1)
+  };
+  assign pipe_count = {2'b00, valid_t1} + {2'b00, valid_t2} + {2'b00, valid_t3} + {2'b00, valid_t4};
+
+  // T1 tag array read and CAMs
+  wire [ROW_W-1:0] tag_rd_t1;
+  wire tag_wr_t4;
+  wire [NUM_WAYS*TAG_ENTRY_W-1:0] tag_wr_row_t4;
+  reg [ROW_W-1:0] tag_wr_code_t4;
+  integer way;
+  integer index;
+
+  // Encode the written row
+  wire [NUM_WAYS*TAG_ECC_W-1:0] tag_wr_ecc_t4;
+  genvar gway;
+  generate
+    for (gway = 0; gway < NUM_WAYS; gway = gway + 1) begin : g_enc
+      lt_secded_enc #(
+          .NUM_CORES(NUM_CORES),
+          .NUM_WAYS(NUM_WAYS),
+          .NUM_BANKS(NUM_BANKS),
+          .SETS_PER_BANK(SETS_PER_BANK),
+          .MSHRS_PER_BANK(MSHRS_PER_BANK),
+          .PA_WIDTH(PA_WIDTH),
+          .DATA_W(TAG_ENTRY_W)
+      ) u_enc (
+          .data_in(tag_wr_row_t4[gway*TAG_ENTRY_W+:TAG_ENTRY_W]),
+          .ecc_out(tag_wr_ecc_t4[gway*TAG_ECC_W+:TAG_ECC_W])
+      );
+    end
+  endgenerate
+
+  always @(*) begin
+    for (way = 0; way < NUM_WAYS; way = way + 1) begin
+      tag_wr_code_t4[way*TAG_CODE_W+:TAG_CODE_W] = {
+        tag_wr_ecc_t4[way*TAG_ECC_W+:TAG_ECC_W], tag_wr_row_t4[way*TAG_ENTRY_W+:TAG_ENTRY_W]
+      };
+    end
+  end
+
+  // An all-zero row is a valid code word holding invalid ways.
+  lt_ram_1r1w #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH),
+      .DEPTH(SETS_PER_BANK),
+      .WIDTH(ROW_W)
+  ) u_tag_ram (
+      .clk(clk),
+      .rd_en(tp_rd_en_t0),
+      .rd_addr(tp_rd_set_t0),
+      .rd_data(tag_rd_t1),
+      .wr_en(init_active_q || tag_wr_t4),
+      .wr_addr(init_active_q ? init_set_q : set_of(addr_t4)),
+      .wr_data(init_active_q ? {ROW_W{1'b0}} : tag_wr_code_t4)
+  );
+
+  assign tp_cam_addr_t1 = addr_t1;
+
+  // Report the slots that hold a request
+  always @(*) begin
+    for (index = 0; index < NUM_SLOTS; index = index + 1) begin
+      tp_rb_busy[index] = (rb_state[index*RB_ST_W+:RB_ST_W] != RB_FREE);
+    end
+  end
+
+  // Find older parked requests on the same line
+  reg parked_t1;
+  always @(*) begin
+    parked_t1 = 1'b0;
+    for (index = 0; index < NUM_SLOTS; index = index + 1) begin
+      if (rb_state[index*RB_ST_W+:RB_ST_W] == RB_PARKED && rb_addr[index*LA_W+:LA_W] == addr_t1)
+        parked_t1 = 1'b1;
+    end
+  end
+
+  reg [ROW_W-1:0] tag_code_t2;
+  reg [M-1:0] cam_mshr_t2, cam_mshr_t3, cam_mshr_t4;
+  reg [WBB_ENTRIES-1:0] cam_wbb_t2, cam_wbb_t3, cam_wbb_t4;
+  reg parked_t2, parked_t3, parked_t4;
+
+  // Register the array row and CAM results, dropping WBB entries as they free
+  always @(posedge clk) begin
+    tag_code_t2 <= tag_rd_t1;
+    cam_mshr_t2 <= mshr_cam_hit_t1;
+    cam_wbb_t2  <= ev_cam_hit_t1 & ~ev_release_pulse;
+    parked_t2   <= parked_t1;
+    cam_mshr_t3 <= cam_mshr_t2;
+    cam_wbb_t3  <= cam_wbb_t2 & ~ev_release_pulse;
+    parked_t3   <= parked_t2;
+    cam_mshr_t4 <= cam_mshr_t3;
+    cam_wbb_t4  <= cam_wbb_t3 & ~ev_release_pulse;
+    parked_t4   <= parked_t3;
+  end
+
+  // T2 SECDED correction of every way
+  wire [NUM_WAYS*TAG_ENTRY_W-1:0] tag_corr_t2;
+  wire [NUM_WAYS-1:0] tag_sbe_t2;
+  wire [NUM_WAYS-1:0] tag_dbe_t2;
+  wire [NUM_WAYS*TAG_ECC_W-1:0] tag_syn_t2;
+
+  generate
+    for (gway = 0; gway < NUM_WAYS; gway = gway + 1) begin : g_dec
+      lt_secded_dec #(
+          .NUM_CORES(NUM_CORES),
+          .NUM_WAYS(NUM_WAYS),
+          .NUM_BANKS(NUM_BANKS),
+          .SETS_PER_BANK(SETS_PER_BANK),
+          .MSHRS_PER_BANK(MSHRS_PER_BANK),
+          .PA_WIDTH(PA_WIDTH),
+          .DATA_W(TAG_ENTRY_W)
+      ) u_dec (
+          .data_in(tag_code_t2[gway*TAG_CODE_W+:TAG_ENTRY_W]),
+          .ecc_in(tag_code_t2[gway*TAG_CODE_W+TAG_ENTRY_W+:TAG_ECC_W]),
+          .data_out(tag_corr_t2[gway*TAG_ENTRY_W+:TAG_ENTRY_W]),
+          .sbe(tag_sbe_t2[gway]),
+          .dbe(tag_dbe_t2[gway]),
+          .syndrome(tag_syn_t2[gway*TAG_ECC_W+:TAG_ECC_W])
+      );
+    end
+  endgenerate
+
+  // Lock the target ways of MSHRs in this set
+  reg [NUM_WAYS-1:0] locked_t2;
+  always @(*) begin
+    locked_t2 = {NUM_WAYS{1'b0}};
+    for (index = 0; index < M; index = index + 1) begin
+      if (sh_valid_q[index] && set_of(sh_addr_q[index]) == set_of(addr_t2))
+        locked_t2[sh_way_q[index]] = 1'b1;
+    end
+  end
+
+  reg [NUM_WAYS*TAG_ENTRY_W-1:0] tag_corr_t3;
+  reg [NUM_WAYS-1:0] tag_sbe_t3;
+  reg [NUM_WAYS-1:0] tag_dbe_t3;
+  reg [NUM_WAYS*TAG_ECC_W-1:0] tag_syn_t3;
+  reg [NUM_WAYS-1:0] locked_t3;
+
+  always @(posedge clk) begin
+    tag_corr_t3 <= tag_corr_t2;
+    tag_sbe_t3  <= tag_sbe_t2;
+    tag_dbe_t3  <= tag_dbe_t2;
+    tag_syn_t3  <= tag_syn_t2;
+    locked_t3   <= locked_t2;
+  end
+
+  // T3 recovery from the other copy, compare and victim choice
+  reg [NUM_WAYS*TAG_ENTRY_W-1:0] tag_fixed_t3;
+  reg [NUM_WAYS*DIR_ENTRY_W-1:0] dir_fixed_t3;
+  reg [NUM_WAYS-1:0] valid_ways_t3;
+  reg [NUM_WAYS-1:0] hit_ways_t3;
+  reg hit_t3;
+  reg [WAY_W-1:0] hit_way_t3;
+  reg [TAG_ENTRY_W-1:0] tag_entry;
+  reg [DIR_ENTRY_W-1:0] dir_entry;
+
+  always @(*) begin
+    for (way = 0; way < NUM_WAYS; way = way + 1) begin
+      tag_entry = tag_corr_t3[way*TAG_ENTRY_W+:TAG_ENTRY_W];
+      dir_entry = dir_entry_t3[way*DIR_ENTRY_W+:DIR_ENTRY_W];
+      if (tag_dbe_t3[way]) begin
+        tag_entry = dir_dbe_t3[way] ? {TAG_ENTRY_W{1'b0}} : dir_entry[DIR_COPY_LSB+:TAG_ENTRY_W];
+      end
+      if (dir_dbe_t3[way]) begin
+        if (tag_entry[TAG_STATE_LSB+:STATE_W] == ST_I) dir_entry = {DIR_ENTRY_W{1'b0}};
+        else dir_entry = {{NUM_CORES{1'b1}}, 1'b1, tag_entry};
+      end
+      tag_fixed_t3[way*TAG_ENTRY_W+:TAG_ENTRY_W] = tag_entry;
+      dir_fixed_t3[way*DIR_ENTRY_W+:DIR_ENTRY_W] = dir_entry;
+      valid_ways_t3[way] = (tag_entry[TAG_STATE_LSB+:STATE_W] != ST_I);
+      hit_ways_t3[way] = valid_ways_t3[way] &&
+          (tag_entry[TAG_TAG_LSB+:TAG_W] == addr_t3[LA_W-1:BANK_BITS+SET_W]);
+    end
+    hit_t3 = 1'b0;
+    hit_way_t3 = {WAY_W{1'b0}};
+    for (way = 0; way < NUM_WAYS; way = way + 1) begin
+      if (hit_ways_t3[way]) begin
+        hit_t3 = 1'b1;
+        hit_way_t3 = way[WAY_W-1:0];
+      end
+    end
+  end
+
+  wire [PART_W-1:0] part_t3 = rb_part[slot_t3*PART_W+:PART_W];
+  assign tp_valid_ways_t3  = valid_ways_t3;
+  assign tp_locked_ways_t3 = locked_t3;
+  assign tp_alloc_mask_t3  = bk_eff_mask[part_t3*NUM_WAYS+:NUM_WAYS];
+
+  reg [NUM_WAYS*TAG_ENTRY_W-1:0] tag_row_t4;
+  reg [NUM_WAYS*DIR_ENTRY_W-1:0] dir_row_t4;
+  reg fix_t4;
+  reg hit_t4;
+  reg [WAY_W-1:0] hit_way_t4;
+  reg [WAY_W-1:0] victim_way_t4;
+  reg victim_ok_t4;
+  reg [NUM_WAYS-1:0] tag_sbe_t4;
+  reg [NUM_WAYS-1:0] tag_dbe_t4;
+  reg [NUM_WAYS-1:0] dir_sbe_t4;
+  reg [NUM_WAYS-1:0] dir_dbe_t4;
+  reg [NUM_WAYS*TAG_ECC_W-1:0] tag_syn_t4;
+  reg [NUM_WAYS*DIR_ECC_W-1:0] dir_syn_t4;
+
+  always @(posedge clk) begin
+    tag_row_t4 <= tag_fixed_t3;
+    dir_row_t4 <= dir_fixed_t3;
+    fix_t4 <= (|tag_sbe_t3) || (|tag_dbe_t3) || (|dir_sbe_t3) || (|dir_dbe_t3);
+    hit_t4 <= hit_t3;
+    hit_way_t4 <= hit_way_t3;
+    victim_way_t4 <= ev_victim_way_t3;
+    victim_ok_t4 <= ev_victim_ok_t3;
+    tag_sbe_t4 <= tag_sbe_t3;
+    tag_dbe_t4 <= tag_dbe_t3;
+    dir_sbe_t4 <= dir_sbe_t3;
+    dir_dbe_t4 <= dir_dbe_t3;
+    tag_syn_t4 <= tag_syn_t3;
+    dir_syn_t4 <= dir_syndrome_t3;
+  end
+
+  // T4 decision
+  wire snp_probing_t4;
+  wire snp_done_t4;
+  wire [MSHR_W-1:0] alloc_idx_t4;
+  wire alloc_t4;
+  wire [WAY_W-1:0] alloc_way_t4;
+  wire [MSHR_KIND_W-1:0] alloc_kind_t4;
+  wire [NUM_CORES-1:0] alloc_probe_cores_t4;
+  wire cpl_t4;
+  wire [WAY_W-1:0] dop_way_t4;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The wake index is cut to the MSHR or WBB index width, whichever the wake kind uses.
+  wire [IDX_W-1:0] park_idx_t4;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lt_tp_decide #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH),
+      .BANK_ID(BANK_ID)
+  ) u_decide (
+      .valid_t4(valid_t4),
+      .kind_t4(kind_t4),
+      .slot_t4(slot_t4),
+      .mshr_t4(mshr_t4),
+      .addr_t4(addr_t4),
+      .core_t4(core_t4),
+      .rsp_t4(rsp_t4),
+      .replay_t4(replay_t4),
+      .snp_entry_t4(snp_entry_t4),
+      .snp_type_t4(snp_type_t4),
+      .snp_l1_dirty_t4(snp_l1_dirty_t4),
+      .snp_data_t4(snp_data_t4),
+      .snp_poison_t4(snp_poison_t4),
+      .opcode_t4(rb_opcode[slot_t4*REQ_OP_W+:REQ_OP_W]),
+      .txn_t4(rb_txn[slot_t4*TXN_W+:TXN_W]),
+      .part_t4(rb_part[slot_t4*PART_W+:PART_W]),
+      .req_data_t4(req_data_t4),
+      .req_mask_t4(req_mask_t4),
+      .req_poison_t4(req_poison_t4),
+      .sh_kind_t4(sh_kind_q[mshr_t4]),
+      .sh_core_t4(sh_core_q[mshr_t4]),
+      .sh_txn_t4(sh_txn_q[mshr_t4]),
+      .sh_opcode_t4(sh_opcode_q[mshr_t4]),
+      .sh_part_t4(sh_part_q[mshr_t4]),
+      .sh_way_t4(sh_way_q[mshr_t4]),
+      .sh_probed_t4(sh_probed_q[mshr_t4]),
+      .tag_row_t4(tag_row_t4),
+      .dir_row_t4(dir_row_t4),
+      .fix_t4(fix_t4),
+      .hit_t4(hit_t4),
+      .hit_way_t4(hit_way_t4),
+      .victim_way_t4(victim_way_t4),
+      .victim_ok_t4(victim_ok_t4),
+      .cam_mshr_t4(cam_mshr_t4),
+      .cam_wbb_t4(cam_wbb_t4 & ~ev_release_pulse),
+      .parked_t4(parked_t4),
+      .mshr_state(mshr_state),
+      .mshr_merge_ok(mshr_merge_ok),
+      .mshr_free_any(mshr_free_any),
+      .mshr_free_idx(mshr_free_idx),
+      .ev_free_any(ev_free_any),
+      .ev_free_idx(ev_free_idx),
+      .ev_probing(ev_probing),
+      .ev_dirty(ev_dirty),
+      .ev_release_pulse(ev_release_pulse),
+      .dir_prior_state(dir_prior_state),
+      .mshr_cpl_data(mshr_cpl_data),
+      .mshr_cpl_poison(mshr_cpl_poison),
+      .mshr_cpl_grant(mshr_cpl_grant),
+      .mshr_cpl_respond(mshr_cpl_respond),
+      .mshr_cpl_acks(mshr_cpl_acks),
+      .mshr_cpl_state(mshr_cpl_state),
+      .mshr_cpl_nodata(mshr_cpl_nodata),
+      .tp_mshr_cpl_present_t4(tp_mshr_cpl_present_t4),
+      .tag_wr_t4(tag_wr_t4),
+      .tag_wr_row_t4(tag_wr_row_t4),
+      .tp_dir_wr_t4(tp_dir_wr_t4),
+      .tp_dir_wr_row_t4(tp_dir_wr_row_t4),
+      .rb_upd_valid_t4(rb_upd_valid_t4),
+      .rb_upd_state_t4(rb_upd_state_t4),
+      .rsp_release_valid_t4(rsp_release_valid_t4),
+      .tp_mshr_alloc_t4(alloc_t4),
+      .tp_mshr_alloc_idx_t4(alloc_idx_t4),
+      .tp_mshr_alloc_kind_t4(alloc_kind_t4),
+      .tp_mshr_alloc_fetch_t4(tp_mshr_alloc_fetch_t4),
+      .tp_mshr_alloc_fop_t4(tp_mshr_alloc_fop_t4),
+      .tp_mshr_alloc_core_t4(tp_mshr_alloc_core_t4),
+      .tp_mshr_alloc_txn_t4(tp_mshr_alloc_txn_t4),
+      .tp_mshr_alloc_opcode_t4(tp_mshr_alloc_opcode_t4),
+      .tp_mshr_alloc_slot_t4(tp_mshr_alloc_slot_t4),
+      .tp_mshr_alloc_part_t4(tp_mshr_alloc_part_t4),
+      .tp_mshr_alloc_addr_t4(tp_mshr_alloc_addr_t4),
+      .tp_mshr_alloc_way_t4(alloc_way_t4),
+      .tp_mshr_alloc_victim_valid_t4(tp_mshr_alloc_victim_valid_t4),
+      .tp_mshr_alloc_victim_idx_t4(tp_mshr_alloc_victim_idx_t4),
+      .tp_mshr_alloc_probe_cores_t4(alloc_probe_cores_t4),
+      .tp_mshr_alloc_probe_type_t4(tp_mshr_alloc_probe_type_t4),
+      .tp_mshr_alloc_data_t4(tp_mshr_alloc_data_t4),
+      .tp_mshr_alloc_mask_t4(tp_mshr_alloc_mask_t4),
+      .tp_mshr_alloc_poison_t4(tp_mshr_alloc_poison_t4),
+      .tp_mshr_alloc_pre_state_t4(tp_mshr_alloc_pre_state_t4),
+      .tp_mshr_alloc_grant_t4(tp_mshr_alloc_grant_t4),
+      .tp_mshr_merge_t4(tp_mshr_merge_t4),
+      .tp_mshr_merge_idx_t4(tp_mshr_merge_idx_t4),
+      .tp_mshr_snoop_inv_t4(tp_mshr_snoop_inv_t4),
+      .tp_mshr_snoop_inv_idx_t4(tp_mshr_snoop_inv_idx_t4),
+      .tp_mshr_cpl_t4(cpl_t4),
+      .tp_mshr_cpl_idx_t4(tp_mshr_cpl_idx_t4),
+      .tp_park_t4(tp_park_t4),
+      .tp_park_wake_t4(tp_park_wake_t4),
+      .tp_park_idx_t4(park_idx_t4),
+      .tp_dop_valid_t4(tp_dop_valid_t4),
+      .tp_dop_kind_t4(tp_dop_kind_t4),
+      .tp_dop_way_t4(dop_way_t4),
+      .tp_dop_core_t4(tp_dop_core_t4),
+      .tp_dop_txn_t4(tp_dop_txn_t4),
+      .tp_dop_grant_t4(tp_dop_grant_t4),
+      .tp_dop_respond_t4(tp_dop_respond_t4),
+      .tp_dop_upgrade_t4(tp_dop_upgrade_t4),
+      .tp_dop_ack_t4(tp_dop_ack_t4),
+      .tp_dop_dirty_t4(tp_dop_dirty_t4),
+      .tp_dop_idx_t4(tp_dop_idx_t4),
+      .tp_dop_data_t4(tp_dop_data_t4),
+      .tp_dop_mask_t4(tp_dop_mask_t4),
+      .tp_dop_poison_t4(tp_dop_poison_t4),
+      .tp_dop_acks_t4(tp_dop_acks_t4),
+      .tp_wbb_alloc_t4(tp_wbb_alloc_t4),
+      .tp_wbb_alloc_idx_t4(tp_wbb_alloc_idx_t4),
+      .tp_wbb_alloc_addr_t4(tp_wbb_alloc_addr_t4),
+      .tp_wbb_alloc_dirty_t4(tp_wbb_alloc_dirty_t4),
+      .tp_wbb_alloc_drop_t4(tp_wbb_alloc_drop_t4),
+      .tp_wbb_alloc_probe_cores_t4(tp_wbb_alloc_probe_cores_t4),
+      .tp_wbb_snoop_t4(tp_wbb_snoop_t4),
+      .tp_wbb_snoop_idx_t4(tp_wbb_snoop_idx_t4),
+      .tp_probe_t4(tp_probe_t4),
+      .tp_probe_issuer_t4(tp_probe_issuer_t4),
+      .tp_probe_cores_t4(tp_probe_cores_t4),
+      .tp_probe_type_t4(tp_probe_type_t4),
+      .tp_probe_addr_t4(tp_probe_addr_t4),
+      .tp_plru_touch_t4(tp_plru_touch_t4),
+      .tp_plru_way_t4(tp_plru_way_t4),
+      .snp_probing_t4(snp_probing_t4),
+      .snp_done_t4(snp_done_t4),
+      .bk_snp_result_valid(bk_snp_result_valid),
+      .bk_snp_result_code(bk_snp_result_code),
+      .bk_snp_result_state(bk_snp_result_state),
+      .bk_snp_result_data(bk_snp_result_data),
+      .bk_evt_valid(bk_evt_valid),
+      .bk_evt_hit(bk_evt_hit),
+      .bk_evt_miss(bk_evt_miss)
+  );
+
+  assign tp_mshr_alloc_t4 = alloc_t4;
+  assign tp_mshr_alloc_idx_t4 = alloc_idx_t4;
+  assign tp_mshr_alloc_kind_t4 = alloc_kind_t4;
+  assign tp_mshr_alloc_way_t4 = alloc_way_t4;
+  assign tp_mshr_alloc_probe_cores_t4 = alloc_probe_cores_t4;
+  assign tp_mshr_cpl_t4 = cpl_t4;
+  assign tp_mshr_merge_core_t4 = core_t4;
+  assign tp_mshr_merge_txn_t4 = rb_txn[slot_t4*TXN_W+:TXN_W];
+  assign tp_mshr_merge_data_t4 = req_data_t4;
+  assign tp_mshr_merge_mask_t4 = req_mask_t4;
+  assign tp_mshr_merge_poison_t4 = req_poison_t4;
+  assign tp_park_slot_t4 = slot_t4;
+  assign tp_park_mshr_t4 = park_idx_t4[MSHR_W-1:0];
+  assign tp_park_wbb_t4 = park_idx_t4[WBB_IDX_W-1:0];
+  assign tp_replay_t4 = valid_t4 && (kind_t4 == OPK_REQ) && replay_t4;
+  assign tp_replay_slot_t4 = slot_t4;
+  assign tp_mshr_cpl_t0 = sel_valid_t0 && (sel_kind_t0 == OPK_MSHR_CPL);
+  assign tp_mshr_cpl_idx_t0 = sel_mshr_t0;
+  assign tp_park_addr_t4 = addr_t4;
+  assign tp_dir_wr_set_t4 = set_of(addr_t4);
+  assign tp_dop_set_t4 = set_of(addr_t4);
+  assign tp_dop_way_t4 = dop_way_t4;
+  assign tp_dop_slot_t4 = slot_t4;
+  assign tp_dop_addr_t4 = (kind_t4 == OPK_MSHR_CPL) ? sh_addr_q[mshr_t4] : addr_t4;
+  assign tp_plru_set_t4 = set_of(addr_t4);
+  assign tp_wbb_alloc_kind_t4 = tp_wbb_alloc_drop_t4 ? WBB_RECOVER : WBB_VICTIM;
+  assign tp_wbb_snoop_entry_t4 = snp_entry_t4;
+  assign tp_wbb_snoop_type_t4 = snp_type_t4;
+  assign bk_snp_result_entry = snp_entry_t4;
+  assign bk_evt_part = (kind_t4 == OPK_MSHR_CPL) ? sh_part_q[mshr_t4] :
+      rb_part[slot_t4*PART_W+:PART_W];
+  // Hold each wake for a second cycle, because a RETRY answered in the cycle of the wake must
+  // still see one afterwards.
+  wire snp_wake_now = cpl_t4 || (|dir_probe_done) || (|ev_release_pulse);
+  reg  snp_wake_last_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snp_wake_last_q <= 1'b0;
+    else snp_wake_last_q <= snp_wake_now;
+  end
+
+  assign bk_snp_wake = snp_wake_now || snp_wake_last_q;
+
+  // MSHR shadow table
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sh_valid_q   <= {M{1'b0}};
+      sh_respond_q <= {M{1'b0}};
+    end else begin
+      if (cpl_t4) sh_valid_q[mshr_t4] <= 1'b0;
+      if (alloc_t4) begin
+        sh_valid_q[alloc_idx_t4]   <= 1'b1;
+        sh_respond_q[alloc_idx_t4] <= (tp_mshr_alloc_opcode_t4 != OP_WRITE_PARTIAL);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (alloc_t4) begin
+      sh_addr_q[alloc_idx_t4] <= addr_t4;
+      sh_core_q[alloc_idx_t4] <= core_t4;
+      sh_txn_q[alloc_idx_t4] <= tp_mshr_alloc_txn_t4;
+      sh_opcode_q[alloc_idx_t4] <= tp_mshr_alloc_opcode_t4;
+      sh_part_q[alloc_idx_t4] <= tp_mshr_alloc_part_t4;
+      sh_way_q[alloc_idx_t4] <= alloc_way_t4;
+      sh_kind_q[alloc_idx_t4] <= alloc_kind_t4;
+      sh_probed_q[alloc_idx_t4] <= alloc_probe_cores_t4;
+    end
+  end
+
+  generate
+    for (gway = 0; gway < M; gway = gway + 1) begin : g_sh_flat
+      assign sh_addr_flat[gway*LA_W+:LA_W] = sh_addr_q[gway];
+      assign sh_core_flat[gway*CORE_W+:CORE_W] = sh_core_q[gway];
+    end
+  endgenerate
+
+  // Snoop probe phases
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_busy_q <= {SNP_ENTRIES{1'b0}};
+    end else begin
+      if (snp_done_t4) snp_busy_q[snp_entry_t4] <= 1'b0;
+      if (snp_probing_t4) snp_busy_q[snp_entry_t4] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (snp_probing_t4) snp_busy_addr_q[snp_entry_t4] <= addr_t4;
+  end
+
+  generate
+    for (gway = 0; gway < SNP_ENTRIES; gway = gway + 1) begin : g_snp_flat
+      assign snp_busy_set[gway*SET_W+:SET_W] = set_of(snp_busy_addr_q[gway]);
+    end
+  endgenerate
+
+  // Error events
+  assign tp_err_set = set_of(addr_t4);
+
+  // Count the ways in error beyond the one reported
+  reg [NUM_WAYS-1:0] err_ways_t4;
+  always @(*) begin
+    err_ways_t4 = tag_sbe_t4 | tag_dbe_t4 | dir_sbe_t4 | dir_dbe_t4;
+    tp_err_more = valid_t4 && ((err_ways_t4 & (err_ways_t4 - 1'b1)) != {NUM_WAYS{1'b0}});
+    for (way = 0; way < NUM_WAYS; way = way + 1) begin
+      if ((tag_sbe_t4[way] || tag_dbe_t4[way]) && (dir_sbe_t4[way] || dir_dbe_t4[way]) &&
+          !(tag_dbe_t4[way] && dir_dbe_t4[way])) begin
+        tp_err_more = tp_err_more || valid_t4;
+      end
+    end
+  end
+
+  // Report one array error per pass, the most severe first
+  always @(*) begin
+    tp_err_valid = 1'b0;
+    tp_err_class = ERR_CORRECTABLE;
+    tp_err_array = ARR_TAG;
+    tp_err_way = {WAY_W{1'b0}};
+    tp_err_syndrome = {SYN_W{1'b0}};
+    if (valid_t4) begin
+      for (way = NUM_WAYS - 1; way >= 0; way = way - 1) begin
+        if (dir_sbe_t4[way]) begin
+          tp_err_valid = 1'b1;
+          tp_err_class = ERR_CORRECTABLE;
+          tp_err_array = ARR_DIR;
+          tp_err_way = way[WAY_W-1:0];
+          tp_err_syndrome = {{(SYN_W - DIR_ECC_W) {1'b0}}, dir_syn_t4[way*DIR_ECC_W+:DIR_ECC_W]};
+        end
+      end
+      for (way = NUM_WAYS - 1; way >= 0; way = way - 1) begin
+        if (tag_sbe_t4[way]) begin
+          tp_err_valid = 1'b1;
+          tp_err_class = ERR_CORRECTABLE;
+          tp_err_array = ARR_TAG;
+          tp_err_way = way[WAY_W-1:0];
+          tp_err_syndrome = {{(SYN_W - TAG_ECC_W) {1'b0}}, tag_syn_t4[way*TAG_ECC_W+:TAG_ECC_W]};
+        end
+      end
+      for (way = NUM_WAYS - 1; way >= 0; way = way - 1) begin
+        if (dir_dbe_t4[way]) begin
+          tp_err_valid = 1'b1;
+          tp_err_class = ERR_UE_RECOVERED;
+          tp_err_array = ARR_DIR;
+          tp_err_way = way[WAY_W-1:0];
+          tp_err_syndrome = {{(SYN_W - DIR_ECC_W) {1'b0}}, dir_syn_t4[way*DIR_ECC_W+:DIR_ECC_W]};
+        end
+      end
+      for (way = NUM_WAYS - 1; way >= 0; way = way - 1) begin
+        if (tag_dbe_t4[way]) begin
+          tp_err_valid = 1'b1;
+          tp_err_class = ERR_UE_RECOVERED;
+          tp_err_array = ARR_TAG;
+          tp_err_way = way[WAY_W-1:0];
+          tp_err_syndrome = {{(SYN_W - TAG_ECC_W) {1'b0}}, tag_syn_t4[way*TAG_ECC_W+:TAG_ECC_W]};
+        end
+      end
+      for (way = NUM_WAYS - 1; way >= 0; way = way - 1) begin
+        if (tag_dbe_t4[way] && dir_dbe_t4[way]) begin
+          tp_err_valid = 1'b1;
+          tp_err_class = ERR_UE_UNCONTAINED;
+          tp_err_array = ARR_TAG_AND_DIR;
+          tp_err_way = way[WAY_W-1:0];
+          tp_err_syndrome = {{(SYN_W - TAG_ECC_W) {1'b0}}, tag_syn_t4[way*TAG_ECC_W+:TAG_ECC_W]};
+        end
+      end
+    end
+  end
+
+endmodule

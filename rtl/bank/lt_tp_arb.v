@@ -1,0 +1,404 @@
+// Tag pipeline T0 arbiter
+
+module lt_tp_arb (
+    clk,
+    rst_n,
+    tp_init_done,
+    rb_state,
+    rb_addr,
+    rb_opcode,
+    rb_older,
+    mshr_cpl_req,
+    sh_valid,
+    sh_addr,
+    sh_core,
+    sh_respond,
+    bk_snp_valid,
+    bk_snp_kind,
+    bk_snp_entry,
+    bk_snp_addr,
+    bk_snp_ready,
+    mshr_wake_valid,
+    mshr_wake_slot,
+    tp_wake_take,
+    busy_valid,
+    busy_set,
+    snp_busy_valid,
+    snp_busy_set,
+    dat_free,
+    pipe_count,
+    bk_slot_return,
+    rsp_release_valid_t4,
+    rsp_release_core_t4,
+    recover_release_valid,
+    recover_release_core,
+    sel_valid_t0,
+    sel_kind_t0,
+    sel_slot_t0,
+    sel_mshr_t0,
+    sel_addr_t0,
+    sel_rsp_t0,
+    sel_core_t0,
+    rb_sel_valid_t0
+);
+  parameter NUM_CORES = 4;
+  parameter NUM_WAYS = 16;
+  parameter NUM_BANKS = 4;
+  parameter SETS_PER_BANK = 512;
+  parameter MSHRS_PER_BANK = 12;
+  parameter PA_WIDTH = 44;
+  parameter BUSY_N = 4;
+  parameter DAT_FREE_W = 4;
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include files define more than the arbiter uses.
+  `include "lt_defs.vh"
+  `include "lt_params.vh"
+  `include "lt_bank.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam M = MSHRS_PER_BANK;
+  localparam RSP_CNT_W = 3;
+  localparam PIPE_CNT_W = 3;
+  localparam RB_SLOT_BITS = $clog2(RB_SLOTS);
+
+  input wire clk;
+  input wire rst_n;
+  input wire tp_init_done;
+
+  input wire [NUM_SLOTS*RB_ST_W-1:0] rb_state;
+  input wire [NUM_SLOTS*LA_W-1:0] rb_addr;
+  input wire [NUM_SLOTS*REQ_OP_W-1:0] rb_opcode;
+  input wire [NUM_SLOTS*RB_SLOTS-1:0] rb_older;
+
+  input wire [M-1:0] mshr_cpl_req;
+  input wire [M-1:0] sh_valid;
+  input wire [M*LA_W-1:0] sh_addr;
+  input wire [M*CORE_W-1:0] sh_core;
+  input wire [M-1:0] sh_respond;
+
+  input wire bk_snp_valid;
+  input wire bk_snp_kind;
+  input wire [SNP_ENTRY_W-1:0] bk_snp_entry;
+  input wire [LA_W-1:0] bk_snp_addr;
+  output wire bk_snp_ready;
+
+  input wire mshr_wake_valid;
+  input wire [SLOT_W-1:0] mshr_wake_slot;
+  output wire tp_wake_take;
+
+  input wire [BUSY_N-1:0] busy_valid;
+  input wire [BUSY_N*SET_W-1:0] busy_set;
+  input wire [SNP_ENTRIES-1:0] snp_busy_valid;
+  input wire [SNP_ENTRIES*SET_W-1:0] snp_busy_set;
+  input wire [DAT_FREE_W-1:0] dat_free;
+  input wire [PIPE_CNT_W-1:0] pipe_count;
+
+  input wire [NUM_CORES-1:0] bk_slot_return;
+  input wire rsp_release_valid_t4;
+  input wire [CORE_W-1:0] rsp_release_core_t4;
+  input wire recover_release_valid;
+  input wire [CORE_W-1:0] recover_release_core;
+
+  output reg sel_valid_t0;
+  output reg [OPK_W-1:0] sel_kind_t0;
+  output reg [SLOT_W-1:0] sel_slot_t0;
+  output reg [MSHR_W-1:0] sel_mshr_t0;
+  output reg [LA_W-1:0] sel_addr_t0;
+  output reg sel_rsp_t0;
+  output reg [CORE_W-1:0] sel_core_t0;
+  output wire rb_sel_valid_t0;
+
+  reg [NUM_CORES*RSP_CNT_W-1:0] rsp_count_q;
+  reg [NUM_CORES-1:0] rsp_ok;
+  reg [MSHR_W-1:0] cpl_ptr_q;
+  reg [CORE_W-1:0] core_ptr_q;
+
+  reg [SET_W-1:0] candidate_set;
+  reg [M-1:0] cpl_held;
+  reg [NUM_SLOTS-1:0] slot_held;
+  reg [NUM_SLOTS-1:0] slot_recovering;
+  reg [NUM_SLOTS-1:0] slot_responds;
+  reg snp_held;
+  reg [M-1:0] cpl_elig;
+  reg [NUM_SLOTS-1:0] recover_elig;
+  reg [NUM_SLOTS-1:0] new_elig;
+  reg [NUM_SLOTS-1:0] new_pick;
+  reg [NUM_CORES-1:0] core_has;
+  reg [SLOT_W-1:0] core_slot[0:NUM_CORES-1];
+  reg wake_elig;
+  reg snp_elig;
+  reg dat_room;
+
+  reg cpl_found;
+  reg [MSHR_W-1:0] cpl_idx;
+  reg recover_found;
+  reg [SLOT_W-1:0] recover_idx;
+  reg new_found;
+  reg [CORE_W-1:0] new_core;
+
+  integer core;
+  integer index;
+  integer other;
+  integer step;
+  integer candidate;
+
+  // Return whether a set is held by an operation in flight
+  function set_busy;
+    input [SET_W-1:0] set;
+    input [BUSY_N-1:0] held_valid;
+    input [BUSY_N*SET_W-1:0] held_set;
+    integer busy_index;
+    begin
+      set_busy = 1'b0;
+      for (busy_index = 0; busy_index < BUSY_N; busy_index = busy_index + 1) begin
+        if (held_valid[busy_index] && held_set[busy_index*SET_W+:SET_W] == set) set_busy = 1'b1;
+      end
+    end
+  endfunction
+
+  // Return whether a set is held by a snoop probe phase other than the given entry
+  function snoop_busy;
+    input [SET_W-1:0] set;
+    input exempt_valid;
+    input [SNP_ENTRY_W-1:0] exempt_entry;
+    input [SNP_ENTRIES-1:0] held_valid;
+    input [SNP_ENTRIES*SET_W-1:0] held_set;
+    integer entry;
+    begin
+      snoop_busy = 1'b0;
+      for (entry = 0; entry < SNP_ENTRIES; entry = entry + 1) begin
+        if (held_valid[entry] && held_set[entry*SET_W+:SET_W] == set &&
+            !(exempt_valid && exempt_entry == entry[SNP_ENTRY_W-1:0]))
+          snoop_busy = 1'b1;
+      end
+    end
+  endfunction
+
+  // Return whether a slot's opcode is answered with a response
+  function op_responds;
+    input [REQ_OP_W-1:0] opcode;
+    begin
+      op_responds = (opcode == OP_RD_SHARED) || (opcode == OP_RD_UNIQUE) || (opcode == OP_UPGRADE);
+    end
+  endfunction
+
+  // Return the set of a line address
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the set bits of the address are read.
+  function [SET_W-1:0] set_of;
+    input [LA_W-1:0] line_addr;
+    begin
+      set_of = line_addr[BANK_BITS+:SET_W];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Recover-pass sets stay held until the pass has run
+  reg [NUM_SLOTS-1:0] recover_hold;
+  function recover_busy;
+    input [SET_W-1:0] set;
+    input exempt_valid;
+    input [SLOT_W-1:0] exempt_slot;
+    input [NUM_SLOTS-1:0] held_valid;
+    input [NUM_SLOTS*LA_W-1:0] held_addr;
+    integer hold;
+    begin
+      recover_busy = 1'b0;
+      for (hold = 0; hold < NUM_SLOTS; hold = hold + 1) begin
+        if (held_valid[hold] && set_of(
+                held_addr[hold*LA_W+:LA_W]
+            ) == set && !(exempt_valid && exempt_slot == hold[SLOT_W-1:0]))
+          recover_busy = 1'b1;
+      end
+    end
+  endfunction
+
+  // Check response slots and data-pipe room
+  always @(*) begin
+    for (core = 0; core < NUM_CORES; core = core + 1) begin
+      rsp_ok[core] = (rsp_count_q[core*RSP_CNT_W+:RSP_CNT_W] != {RSP_CNT_W{1'b0}});
+    end
+    dat_room = ({{(32 - DAT_FREE_W) {1'b0}}, dat_free} > {{(32 - PIPE_CNT_W) {1'b0}}, pipe_count});
+    for (index = 0; index < NUM_SLOTS; index = index + 1) begin
+      recover_hold[index] = (rb_state[index*RB_ST_W+:RB_ST_W] == RB_RECOVER);
+    end
+  end
+
+  // Find the sets held against each candidate
+  always @(*) begin
+    for (index = 0; index < M; index = index + 1) begin
+      candidate_set = set_of(sh_addr[index*LA_W+:LA_W]);
+      cpl_held[index] = set_busy(candidate_set, busy_valid, busy_set) ||
+          snoop_busy(candidate_set, 1'b0, {SNP_ENTRY_W{1'b0}}, snp_busy_valid, snp_busy_set);
+    end
+    for (index = 0; index < NUM_SLOTS; index = index + 1) begin
+      candidate_set = set_of(rb_addr[index*LA_W+:LA_W]);
+      slot_held[index] = set_busy(candidate_set, busy_valid, busy_set) ||
+          snoop_busy(candidate_set, 1'b0, {SNP_ENTRY_W{1'b0}}, snp_busy_valid, snp_busy_set);
+      slot_recovering[index] =
+          recover_busy(candidate_set, 1'b0, {SLOT_W{1'b0}}, recover_hold, rb_addr);
+      slot_responds[index] = op_responds(rb_opcode[index*REQ_OP_W+:REQ_OP_W]);
+    end
+    candidate_set = set_of(bk_snp_addr);
+    snp_held = set_busy(candidate_set, busy_valid, busy_set) || snoop_busy(
+        candidate_set, bk_snp_kind == SNP_KIND_COMPLETE, bk_snp_entry, snp_busy_valid, snp_busy_set)
+        || recover_busy(candidate_set, 1'b0, {SLOT_W{1'b0}}, recover_hold, rb_addr);
+  end
+
+  // Mark eligible candidates
+  always @(*) begin
+    for (index = 0; index < M; index = index + 1) begin
+      cpl_elig[index] = mshr_cpl_req[index] && sh_valid[index] && !cpl_held[index] &&
+          (!sh_respond[index] || rsp_ok[sh_core[index*CORE_W+:CORE_W]]);
+    end
+    snp_elig = bk_snp_valid && !snp_held;
+    for (index = 0; index < NUM_SLOTS; index = index + 1) begin
+      recover_elig[index] = recover_hold[index] && !slot_held[index];
+      new_elig[index] = (rb_state[index*RB_ST_W+:RB_ST_W] == RB_NEW) && !slot_held[index] &&
+          !slot_recovering[index] && (!slot_responds[index] || rsp_ok[index/RB_SLOTS]);
+    end
+    wake_elig = mshr_wake_valid && (rb_state[mshr_wake_slot*RB_ST_W+:RB_ST_W] == RB_PARKED) &&
+        !slot_held[mshr_wake_slot] && !slot_recovering[mshr_wake_slot] &&
+        (!slot_responds[mshr_wake_slot] || rsp_ok[mshr_wake_slot[SLOT_W-1:RB_SLOT_BITS]]);
+  end
+
+  // Pick the oldest eligible new request of each core
+  always @(*) begin
+    new_pick = {NUM_SLOTS{1'b0}};
+    for (index = 0; index < NUM_SLOTS; index = index + 1) begin
+      new_pick[index] = new_elig[index];
+      for (other = 0; other < RB_SLOTS; other = other + 1) begin
+        if (rb_older[index*RB_SLOTS+other] && new_elig[(index/RB_SLOTS)*RB_SLOTS+other])
+          new_pick[index] = 1'b0;
+      end
+    end
+    for (core = 0; core < NUM_CORES; core = core + 1) begin
+      core_has[core]  = 1'b0;
+      core_slot[core] = {SLOT_W{1'b0}};
+      for (other = 0; other < RB_SLOTS; other = other + 1) begin
+        if (new_pick[core*RB_SLOTS+other]) begin
+          core_has[core]  = 1'b1;
+          core_slot[core] = {core[CORE_W-1:0], other[RB_SLOT_BITS-1:0]};
+        end
+      end
+    end
+  end
+
+  // Rotate over completions, recoveries and cores
+  always @(*) begin
+    cpl_found = 1'b0;
+    cpl_idx   = {MSHR_W{1'b0}};
+    for (step = M - 1; step >= 0; step = step - 1) begin
+      candidate = {{(32 - MSHR_W) {1'b0}}, cpl_ptr_q} + step;
+      if (candidate >= M) candidate = candidate - M;
+      if (cpl_elig[candidate]) begin
+        cpl_found = 1'b1;
+        cpl_idx   = candidate[MSHR_W-1:0];
+      end
+    end
+
+    recover_found = 1'b0;
+    recover_idx   = {SLOT_W{1'b0}};
+    for (step = NUM_SLOTS - 1; step >= 0; step = step - 1) begin
+      if (recover_elig[step]) begin
+        recover_found = 1'b1;
+        recover_idx   = step[SLOT_W-1:0];
+      end
+    end
+
+    new_found = 1'b0;
+    new_core  = {CORE_W{1'b0}};
+    for (step = NUM_CORES - 1; step >= 0; step = step - 1) begin
+      candidate = {{(32 - CORE_W) {1'b0}}, core_ptr_q} + step;
+      if (candidate >= NUM_CORES) candidate = candidate - NUM_CORES;
+      if (core_has[candidate]) begin
+        new_found = 1'b1;
+        new_core  = candidate[CORE_W-1:0];
+      end
+    end
+  end
+
+  // Select by priority
+  always @(*) begin
+    sel_valid_t0 = 1'b0;
+    sel_kind_t0  = OPK_NONE;
+    sel_slot_t0  = {SLOT_W{1'b0}};
+    sel_mshr_t0  = {MSHR_W{1'b0}};
+    sel_addr_t0  = {LA_W{1'b0}};
+    sel_rsp_t0   = 1'b0;
+    sel_core_t0  = {CORE_W{1'b0}};
+    if (tp_init_done && dat_room) begin
+      if (cpl_found) begin
+        sel_valid_t0 = 1'b1;
+        sel_kind_t0  = OPK_MSHR_CPL;
+        sel_mshr_t0  = cpl_idx;
+        sel_addr_t0  = sh_addr[cpl_idx*LA_W+:LA_W];
+        sel_rsp_t0   = sh_respond[cpl_idx];
+        sel_core_t0  = sh_core[cpl_idx*CORE_W+:CORE_W];
+      end else if (snp_elig) begin
+        sel_valid_t0 = 1'b1;
+        sel_kind_t0  = (bk_snp_kind == SNP_KIND_COMPLETE) ? OPK_SNP_CPL : OPK_SNP_LOOKUP;
+        sel_addr_t0  = bk_snp_addr;
+      end else if (recover_found) begin
+        sel_valid_t0 = 1'b1;
+        sel_kind_t0  = OPK_RECOVER;
+        sel_slot_t0  = recover_idx;
+        sel_addr_t0  = rb_addr[recover_idx*LA_W+:LA_W];
+        sel_core_t0  = recover_idx[SLOT_W-1:RB_SLOT_BITS];
+      end else if (wake_elig) begin
+        sel_valid_t0 = 1'b1;
+        sel_kind_t0  = OPK_REQ;
+        sel_slot_t0  = mshr_wake_slot;
+        sel_addr_t0  = rb_addr[mshr_wake_slot*LA_W+:LA_W];
+        sel_rsp_t0   = op_responds(rb_opcode[mshr_wake_slot*REQ_OP_W+:REQ_OP_W]);
+        sel_core_t0  = mshr_wake_slot[SLOT_W-1:RB_SLOT_BITS];
+      end else if (new_found) begin
+        sel_valid_t0 = 1'b1;
+        sel_kind_t0  = OPK_REQ;
+        sel_slot_t0  = core_slot[new_core];
+        sel_addr_t0  = rb_addr[core_slot[new_core]*LA_W+:LA_W];
+        sel_rsp_t0   = op_responds(rb_opcode[core_slot[new_core]*REQ_OP_W+:REQ_OP_W]);
+        sel_core_t0  = new_core;
+      end
+    end
+  end
+
+  assign bk_snp_ready = tp_init_done && dat_room && !cpl_found && snp_elig;
+  assign tp_wake_take = tp_init_done && dat_room && !cpl_found && !snp_elig && !recover_found &&
+      wake_elig;
+  assign rb_sel_valid_t0 = sel_valid_t0 && (sel_kind_t0 == OPK_REQ);
+
+  // Advance the rotation pointers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_ptr_q  <= {MSHR_W{1'b0}};
+      core_ptr_q <= {CORE_W{1'b0}};
+    end else begin
+      if (sel_valid_t0 && sel_kind_t0 == OPK_MSHR_CPL) begin
+        cpl_ptr_q <= ({{(32 - MSHR_W) {1'b0}}, cpl_idx} == M - 1) ? {MSHR_W{1'b0}} : cpl_idx + 1'b1;
+      end
+      if (sel_valid_t0 && sel_kind_t0 == OPK_REQ && !tp_wake_take) begin
+        core_ptr_q <= ({{(32 - CORE_W) {1'b0}}, new_core} == NUM_CORES - 1) ? {CORE_W{1'b0}} : new_core + 1'b1;
+      end
+    end
+  end
+
+  // Count response slots per core
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (core = 0; core < NUM_CORES; core = core + 1) begin
+        rsp_count_q[core*RSP_CNT_W+:RSP_CNT_W] <= RSP_LINES[RSP_CNT_W-1:0];
+      end
+    end else begin
+      for (core = 0; core < NUM_CORES; core = core + 1) begin
+        rsp_count_q[core*RSP_CNT_W+:RSP_CNT_W] <= rsp_count_q[core*RSP_CNT_W+:RSP_CNT_W] +
+            {{(RSP_CNT_W - 1) {1'b0}}, bk_slot_return[core]} +
+            {{(RSP_CNT_W - 1) {1'b0}}, rsp_release_valid_t4 && rsp_release_core_t4 == core[CORE_W-1:0]} +
+            {{(RSP_CNT_W - 1) {1'b0}}, recover_release_valid && recover_release_core == core[CORE_W-1:0]} -
+            {{(RSP_CNT_W - 1) {1'b0}}, sel_valid_t0 && sel_rsp_t0 && sel_core_t0 == core[CORE_W-1:0]};
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,176 @@
+// Tag pipeline checker
+
+// The reset is asynchronous in the design and is only sampled here by disable iff.
+/* verilator lint_off SYNCASYNCNET */
+
+module lt_tagpipe_chk #(
+    parameter int NUM_CORES = 4,
+    parameter int NUM_WAYS = 16,
+    parameter int MSHRS = 12,
+    parameter int SET_W = 9,
+    parameter int MSHR_W = 4,
+    parameter int WAY_W = 4,
+    parameter int BUSY_N = 4,
+    parameter int RSP_CNT_W = 3,
+    parameter int RSP_LINES = 2,
+    parameter int SNP_ENTRIES = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic bk_init_done,
+    input logic sel_valid_t0,
+    input logic [SET_W-1:0] sel_set_t0,
+    input logic [BUSY_N-1:0] busy_valid,
+    input logic [BUSY_N*SET_W-1:0] busy_set,
+    input logic [NUM_CORES*RSP_CNT_W-1:0] rsp_count,
+    input logic bk_req_valid,
+    input logic req_slot_found,
+    input logic bk_snp_valid,
+    input logic bk_snp_ready,
+    input logic mshr_wake_valid,
+    input logic tp_wake_take,
+    input logic tp_mshr_alloc_t4,
+    input logic [MSHR_W-1:0] tp_mshr_alloc_idx_t4,
+    input logic mshr_free_any,
+    input logic [MSHRS-1:0] sh_valid,
+    input logic tp_mshr_cpl_t4,
+    input logic [MSHR_W-1:0] tp_mshr_cpl_idx_t4,
+    input logic valid_t3,
+    input logic [NUM_WAYS-1:0] hit_ways_t3,
+    input logic ev_victim_ok_t3,
+    input logic [WAY_W-1:0] ev_victim_way_t3,
+    input logic [NUM_WAYS-1:0] tp_locked_ways_t3,
+    input logic [NUM_WAYS-1:0] tp_alloc_mask_t3,
+    input logic tp_wbb_alloc_t4,
+    input logic ev_free_any,
+    input logic [SNP_ENTRIES-1:0] snp_busy
+);
+
+  // Select nothing before the init sweep ends
+  a_no_select_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_valid_t0 |-> bk_init_done)
+  else $error("lt_tagpipe_chk: operation selected during the init sweep in %m");
+
+  a_no_snoop_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) bk_snp_ready |-> bk_init_done)
+  else $error("lt_tagpipe_chk: snoop taken during the init sweep in %m");
+
+  // Keep the same-set interlock
+  generate
+    for (genvar stage = 0; stage < BUSY_N; stage++) begin : g_interlock
+      a_set_interlock :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sel_valid_t0 && busy_valid[stage] |-> busy_set[stage*SET_W+:SET_W] != sel_set_t0)
+      else
+        $error("lt_tagpipe_chk: set %0d selected while held by place %0d in %m", sel_set_t0, stage);
+    end
+  endgenerate
+
+  // Keep every response-slot count between zero and its start value
+  generate
+    for (genvar core = 0; core < NUM_CORES; core++) begin : g_slots
+      a_rsp_count_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          int'(rsp_count[core*RSP_CNT_W+:RSP_CNT_W]) <= RSP_LINES)
+      else $error("lt_tagpipe_chk: response slots of core %0d out of range in %m", core);
+    end
+  endgenerate
+
+  // Accept a request only into a free slot of its core
+  a_req_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) bk_req_valid |-> req_slot_found)
+  else $error("lt_tagpipe_chk: request without a free request-buffer slot in %m");
+
+  // Take only what is offered
+  a_snoop_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) bk_snp_ready |-> bk_snp_valid)
+  else $error("lt_tagpipe_chk: snoop ready without valid in %m");
+
+  a_wake_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_wake_take |-> mshr_wake_valid)
+  else $error("lt_tagpipe_chk: woken slot taken without an offer in %m");
+
+  // Never allocate a busy MSHR or WBB entry, never complete a free MSHR
+  a_mshr_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_mshr_alloc_t4 |-> mshr_free_any && !sh_valid[tp_mshr_alloc_idx_t4])
+  else $error("lt_tagpipe_chk: MSHR %0d allocated twice in %m", tp_mshr_alloc_idx_t4);
+
+  a_mshr_cpl_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_mshr_cpl_t4 |-> sh_valid[tp_mshr_cpl_idx_t4])
+  else $error("lt_tagpipe_chk: completion pass for free MSHR %0d in %m", tp_mshr_cpl_idx_t4);
+
+  a_wbb_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_wbb_alloc_t4 |-> ev_free_any)
+  else $error("lt_tagpipe_chk: WBB allocated with no free entry in %m");
+
+  // Hold a line in at most one way of a set
+  a_one_hit_way :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_t3 |-> $onehot0(hit_ways_t3))
+  else $error("lt_tagpipe_chk: line found in two ways in %m");
+
+  // Choose a victim inside the mask and never a locked way
+  a_victim_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_t3 && ev_victim_ok_t3 |-> !tp_locked_ways_t3[ev_victim_way_t3])
+  else $error("lt_tagpipe_chk: locked way %0d chosen as victim in %m", ev_victim_way_t3);
+
+  a_victim_in_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_t3 && ev_victim_ok_t3 |-> tp_alloc_mask_t3[ev_victim_way_t3])
+  else $error("lt_tagpipe_chk: victim way %0d outside the mask in %m", ev_victim_way_t3);
+
+  // Cover the interesting arbitration cases
+  c_wake_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_wake_take);
+
+  c_snoop_probing :
+  cover property (@(posedge clk) disable iff (!rst_n) snp_busy != '0);
+
+endmodule
+
+bind lt_tagpipe lt_tagpipe_chk #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_WAYS(NUM_WAYS),
+    .MSHRS(MSHRS_PER_BANK),
+    .SET_W(SET_W),
+    .MSHR_W(MSHR_W),
+    .WAY_W(WAY_W),
+    .BUSY_N(BUSY_N),
+    .RSP_CNT_W(3),
+    .RSP_LINES(RSP_LINES),
+    .SNP_ENTRIES(SNP_ENTRIES)
+) u_lt_tagpipe_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bk_init_done(bk_init_done),
+    .sel_valid_t0(sel_valid_t0),
+    .sel_set_t0(tp_rd_set_t0),
+    .busy_valid(busy_valid),
+    .busy_set(busy_set),
+    .rsp_count(u_arb.rsp_count_q),
+    .bk_req_valid(bk_req_valid),
+    .req_slot_found(u_rbuf.alloc_found),
+    .bk_snp_valid(bk_snp_valid),
+    .bk_snp_ready(bk_snp_ready),
+    .mshr_wake_valid(mshr_wake_valid),
+    .tp_wake_take(tp_wake_take),
+    .tp_mshr_alloc_t4(tp_mshr_alloc_t4),
+    .tp_mshr_alloc_idx_t4(tp_mshr_alloc_idx_t4),
+    .mshr_free_any(mshr_free_any),
+    .sh_valid(sh_valid_q),
+    .tp_mshr_cpl_t4(tp_mshr_cpl_t4),
+    .tp_mshr_cpl_idx_t4(tp_mshr_cpl_idx_t4),
+    .valid_t3(valid_t3),
+    .hit_ways_t3(hit_ways_t3),
+    .ev_victim_ok_t3(ev_victim_ok_t3),
+    .ev_victim_way_t3(ev_victim_way_t3),
+    .tp_locked_ways_t3(tp_locked_ways_t3),
+    .tp_alloc_mask_t3(tp_alloc_mask_t3),
+    .tp_wbb_alloc_t4(tp_wbb_alloc_t4),
+    .ev_free_any(ev_free_any),
+    .snp_busy(snp_busy_q)
+);
+
+/* verilator lint_on SYNCASYNCNET */
