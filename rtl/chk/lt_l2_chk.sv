@@ -1,0 +1,99 @@
+// Top-level port checker
+
+// The reset is asynchronous in the design and is only sampled here by disable iff.
+/* verilator lint_off SYNCASYNCNET */
+
+module lt_l2_chk #(
+    parameter int NUM_CORES = 4,
+    parameter int NUM_WAYS = 16,
+    parameter int NUM_BANKS = 4,
+    parameter int SETS_PER_BANK = 512,
+    parameter int MSHRS_PER_BANK = 12,
+    parameter int PA_WIDTH = 44
+) (
+    clk,
+    rst_n,
+    l2_rst_n,
+    l2_init_done,
+    core_req_ready,
+    core_pack_ready,
+    core_rsp_valid,
+    core_prb_valid,
+    fab_req_valid,
+    fab_snp_ready,
+    fab_srsp_valid,
+    fab_dn_valid,
+    fab_up_ready,
+    fab_coh_req,
+    apb_pready,
+    irq_err
+);
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lt_defs.vh"
+  `include "lt_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input logic clk;
+  input logic rst_n;
+  input logic l2_rst_n;
+  input logic l2_init_done;
+  input logic [NUM_CORES-1:0] core_req_ready;
+  input logic [NUM_CORES-1:0] core_pack_ready;
+  input logic [NUM_CORES-1:0] core_rsp_valid;
+  input logic [NUM_CORES-1:0] core_prb_valid;
+  input logic fab_req_valid;
+  input logic fab_snp_ready;
+  input logic fab_srsp_valid;
+  input logic fab_dn_valid;
+  input logic fab_up_ready;
+  input logic fab_coh_req;
+  input logic apb_pready;
+  input logic irq_err;
+
+  // Check from the second edge on, since the design holds no known value before its first edge
+  logic clocked;
+  initial clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
+  logic closed;
+  assign closed = !rst_n || !l2_rst_n || !l2_init_done;
+
+  // Every ready and valid output is low in reset and the init sweep
+  a_ready_low :
+  assert property (@(posedge clk)
+      clocked && closed |-> core_req_ready == '0 && core_pack_ready == '0 && !fab_snp_ready && !fab_up_ready && !apb_pready)
+  else $error("lt_l2_chk: ready output high in reset or the init sweep");
+
+  a_valid_low :
+  assert property (@(posedge clk)
+      clocked && closed |-> core_rsp_valid == '0 && core_prb_valid == '0 && !fab_req_valid && !fab_srsp_valid && !fab_dn_valid
+      && !fab_coh_req)
+  else $error("lt_l2_chk: valid output or FCOH request high in reset or the init sweep");
+
+  a_irq_reset :
+  assert property (@(posedge clk) clocked && !l2_rst_n |-> !irq_err)
+  else $error("lt_l2_chk: irq_err high in reset");
+
+  // The sweep ends within the specified bound after reset
+  int sweep_cycles;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sweep_cycles <= 0;
+    else if (!l2_init_done) sweep_cycles <= sweep_cycles + 1;
+  end
+
+  a_sweep_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) sweep_cycles <= SETS_PER_BANK + 32)
+  else $error("lt_l2_chk: init sweep longer than SETS_PER_BANK + 32 cycles");
+
+endmodule
+
+bind lt_l2 lt_l2_chk #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_WAYS(NUM_WAYS),
+    .NUM_BANKS(NUM_BANKS),
+    .SETS_PER_BANK(SETS_PER_BANK),
+    .MSHRS_PER_BANK(MSHRS_PER_BANK),
+    .PA_WIDTH(PA_WIDTH)
+) u_l2_chk (.*);
+
+/* verilator lint_on SYNCASYNCNET */

@@ -1,0 +1,31 @@
++incdir+rtl/include
+rtl/common/lt_rst_sync.v
+rtl/common/lt_fifo.v
+rtl/common/lt_rr_arb.v
+rtl/common/lt_secded_enc.v
+rtl/common/lt_secded_dec.v
+rtl/common/lt_ram_1p.v
+rtl/common/lt_ram_1r1w.v
+rtl/bank/lt_tp_rbuf.v
+rtl/bank/lt_tp_arb.v
+rtl/bank/lt_tp_decide.v
+rtl/bank/lt_tagpipe.v
+rtl/bank/lt_dir_probe.v
+rtl/bank/lt_dir.v
+rtl/bank/lt_mshr_entry.v
+rtl/bank/lt_mshr_fabric.v
+rtl/bank/lt_replay.v
+rtl/bank/lt_mshr.v
+rtl/bank/lt_data_enc.v
+rtl/bank/lt_data_fix.v
+rtl/bank/lt_data.v
+rtl/bank/lt_plru.v
+rtl/bank/lt_wbb.v
+rtl/bank/lt_evict.v
+rtl/bank/lt_bank.v
+rtl/cluster/lt_csr.v
+rtl/cluster/lt_ingress.v
+rtl/cluster/lt_egress.v
+rtl/cluster/lt_snoop_tracker.v
+rtl/cluster/lt_fabric.v
+rtl/lt_l2.v
