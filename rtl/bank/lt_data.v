@@ -176,7 +176,7 @@ module lt_data (
   output wire [DATA_WORD_ECC_W-1:0] dat_err_syndrome;
 
   // Return whether an operation reads the array
-  function is_read;
+  function automatic is_read;
     input [DOP_W-1:0] kind;
     begin
       is_read = (kind == DOP_RD_HIT) || (kind == DOP_RMW) || (kind == DOP_RD_VICTIM) ||
@@ -185,7 +185,7 @@ module lt_data (
   endfunction
 
   // Return whether an operation needs the array port
-  function uses_port;
+  function automatic uses_port;
     input [DOP_W-1:0] kind;
     begin
       uses_port = (kind != DOP_ACK) && (kind != DOP_UPG_GRANT);
@@ -193,7 +193,7 @@ module lt_data (
   endfunction
 
   // Return whether an operation keeps its set from T0 until it retires
-  function holds_set;
+  function automatic holds_set;
     input [CTRL_W-1:0] ctrl;
     begin
       holds_set = is_read(ctrl[OPF_KIND+:DOP_W]) || ctrl[OPF_RESPOND] || ctrl[OPF_UPGRADE];
@@ -201,7 +201,7 @@ module lt_data (
   endfunction
 
   // Return whether an operation holds a request-buffer slot
-  function holds_slot;
+  function automatic holds_slot;
     input [DOP_W-1:0] kind;
     input ack;
     begin

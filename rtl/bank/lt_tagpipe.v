@@ -382,7 +382,7 @@ module lt_tagpipe (
   // Return the set of a line address
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the set bits of the address are read.
-  function [SET_W-1:0] set_of;
+  function automatic [SET_W-1:0] set_of;
     input [LA_W-1:0] line_addr;
     begin
       set_of = line_addr[BANK_BITS+:SET_W];

@@ -144,7 +144,7 @@ module lt_tp_arb (
   integer candidate;
 
   // Return whether a set is held by an operation in flight
-  function set_busy;
+  function automatic set_busy;
     input [SET_W-1:0] set;
     input [BUSY_N-1:0] held_valid;
     input [BUSY_N*SET_W-1:0] held_set;
@@ -158,7 +158,7 @@ module lt_tp_arb (
   endfunction
 
   // Return whether a set is held by a snoop probe phase other than the given entry
-  function snoop_busy;
+  function automatic snoop_busy;
     input [SET_W-1:0] set;
     input exempt_valid;
     input [SNP_ENTRY_W-1:0] exempt_entry;
@@ -176,7 +176,7 @@ module lt_tp_arb (
   endfunction
 
   // Return whether a slot's opcode is answered with a response
-  function op_responds;
+  function automatic op_responds;
     input [REQ_OP_W-1:0] opcode;
     begin
       op_responds = (opcode == OP_RD_SHARED) || (opcode == OP_RD_UNIQUE) || (opcode == OP_UPGRADE);
@@ -186,7 +186,7 @@ module lt_tp_arb (
   // Return the set of a line address
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the set bits of the address are read.
-  function [SET_W-1:0] set_of;
+  function automatic [SET_W-1:0] set_of;
     input [LA_W-1:0] line_addr;
     begin
       set_of = line_addr[BANK_BITS+:SET_W];
@@ -196,7 +196,7 @@ module lt_tp_arb (
 
   // Recover-pass sets stay held until the pass has run
   reg [NUM_SLOTS-1:0] recover_hold;
-  function recover_busy;
+  function automatic recover_busy;
     input [SET_W-1:0] set;
     input exempt_valid;
     input [SLOT_W-1:0] exempt_slot;

@@ -298,7 +298,7 @@ module lt_tp_decide (
   // Build a tag entry for this bank's line address
   /* verilator lint_off UNUSEDSIGNAL */
   // The set and bank bits of the address are implied by the row.
-  function [TAG_ENTRY_W-1:0] make_tag;
+  function automatic [TAG_ENTRY_W-1:0] make_tag;
     input [LA_W-1:0] line_addr;
     input [STATE_W-1:0] state;
     input [PART_W-1:0] part;
@@ -309,7 +309,7 @@ module lt_tp_decide (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Build a directory entry
-  function [DIR_ENTRY_W-1:0] make_dir;
+  function automatic [DIR_ENTRY_W-1:0] make_dir;
     input [NUM_CORES-1:0] presence;
     input exclusive;
     input [TAG_ENTRY_W-1:0] copy;
@@ -321,7 +321,7 @@ module lt_tp_decide (
   // Rebuild the line address of a way in this set
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the tag field of the entry and the set bits of the address are read.
-  function [LA_W-1:0] line_of_way;
+  function automatic [LA_W-1:0] line_of_way;
     input [TAG_ENTRY_W-1:0] entry;
     input [LA_W-1:0] set_addr;
     reg [LA_W-1:0] upper;
@@ -338,7 +338,7 @@ module lt_tp_decide (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Return the cores whose prior state was I in an issuer's last acks
-  function [NUM_CORES-1:0] gone_cores;
+  function automatic [NUM_CORES-1:0] gone_cores;
     input [PRB_ISSUER_W-1:0] issuer;
     input [ISSUERS*NUM_CORES*STATE_W-1:0] prior;
     integer core;

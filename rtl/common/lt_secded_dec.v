@@ -34,7 +34,7 @@ module lt_secded_dec (
   output wire [ECC_W-1:0] syndrome;
 
   // Return the codeword position of a data bit, skipping powers of two
-  function integer secded_position;
+  function automatic integer secded_position;
     input integer data_index;
     integer position;
     integer count;
@@ -50,7 +50,7 @@ module lt_secded_dec (
   endfunction
 
   // Return the data bits covered by one Hamming check bit
-  function [DATA_W-1:0] secded_mask;
+  function automatic [DATA_W-1:0] secded_mask;
     input integer check_index;
     integer data_index;
     begin

@@ -25,7 +25,7 @@ module lt_secded_enc (
   output wire [ECC_W-1:0] ecc_out;
 
   // Return the codeword position of a data bit, skipping powers of two
-  function integer secded_position;
+  function automatic integer secded_position;
     input integer data_index;
     integer position;
     integer count;
@@ -41,7 +41,7 @@ module lt_secded_enc (
   endfunction
 
   // Return the data bits covered by one Hamming check bit
-  function [DATA_W-1:0] secded_mask;
+  function automatic [DATA_W-1:0] secded_mask;
     input integer check_index;
     integer data_index;
     begin

@@ -1,7 +1,7 @@
 // Bank hash fold
 
 // Fold LA[LA_W-1:BANK_BITS] into BANK_BITS bits by XOR of its chunks
-function [BANK_W-1:0] lt_bank_fold;
+function automatic [BANK_W-1:0] lt_bank_fold;
   input [LA_W-1:0] lt_fold_addr;
   integer lt_fold_bit;
   reg [BANK_W-1:0] lt_fold_acc;
@@ -18,7 +18,7 @@ function [BANK_W-1:0] lt_bank_fold;
 endfunction
 
 // Return the bank of a line address
-function [BANK_W-1:0] lt_bank_of;
+function automatic [BANK_W-1:0] lt_bank_of;
   input [LA_W-1:0] lt_bank_addr;
   begin
     if (BANK_BITS > 0) lt_bank_of = lt_bank_addr[BANK_W-1:0] ^ lt_bank_fold(lt_bank_addr);

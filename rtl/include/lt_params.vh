@@ -3,7 +3,7 @@
 // NUM_CORES, NUM_WAYS, NUM_BANKS, SETS_PER_BANK, MSHRS_PER_BANK and PA_WIDTH.
 
 // Return SECDED check bits (Hamming plus overall parity) for a data width
-function integer lt_ecc_bits;
+function automatic integer lt_ecc_bits;
   input integer lt_ecc_data_bits;
   integer lt_ecc_r;
   begin
@@ -14,7 +14,7 @@ function integer lt_ecc_bits;
 endfunction
 
 // Return a width of at least one bit for an index range
-function integer lt_index_bits;
+function automatic integer lt_index_bits;
   input integer lt_index_count;
   begin
     lt_index_bits = (lt_index_count > 1) ? $clog2(lt_index_count) : 1;

@@ -28,7 +28,7 @@ module lt_ram_1r1w_macro (
   localparam CANDIDATES = 3;
 
   // Return the depth of a candidate macro
-  function integer macro_depth;
+  function automatic integer macro_depth;
     input integer select;
     begin
       case (select)
@@ -40,7 +40,7 @@ module lt_ram_1r1w_macro (
   endfunction
 
   // Return the width of a candidate macro
-  function integer macro_width;
+  function automatic integer macro_width;
     input integer select;
     begin
       case (select)
@@ -52,7 +52,7 @@ module lt_ram_1r1w_macro (
   endfunction
 
   // Pick the candidate with the fewest bits, counting 2,048 bits of overhead per macro
-  function integer macro_select;
+  function automatic integer macro_select;
     input integer depth;
     input integer width;
     integer select;
