@@ -1,0 +1,325 @@
+Formal verification
+===================
+
+The proofs run ``lt_l2`` at the proof configuration against an abstract L1
+per core and an abstract home node, and check coherence, inclusion, exactly
+one response per request, progress and allocation inside the way mask. They
+are bounded model checks (BMC) with SymbiYosys. The same properties run as
+concurrent SVA in the top-level testbench, from the checker ``lt_coh_chk``.
+
+Running the proofs
+------------------
+
+``make formal`` runs ``bash dv/formal/run_formal.sh``. The script checks that
+the tools are on the path and that the harness uses the parameters of
+``rtl/lt_l2_proof.f``, stages a copy of the sources in the build folder, runs
+every task of ``dv/formal/lt_coh.sby`` and prints one line per property. It
+exits non-zero when a property fails, when a run errors or times out, or when
+a tool is missing. A run that times out counts as a failure, never as a pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Variable
+     - Meaning
+   * - ``FORMAL_BUILD``
+     - build folder, ``build/formal`` in the repository by default. The sby
+       work folders, logs and failing traces (``engine_0/trace*.vcd``) are
+       placed there
+   * - ``FORMAL_TIMEOUT``
+     - wall-clock limit of each run in seconds, 1100 by default
+
+Every function of the RTL is declared ``automatic``, because Yosys refuses a
+static function that is called from two always blocks.
+
+Harness
+-------
+
+The top of the harness is ``lt_fv_top`` in ``dv/formal``. It holds the design,
+two abstract L1s (``lt_fv_l1``), the abstract home node (``lt_fv_home``), an
+APB writer for the partition registers, and the properties.
+
+.. list-table:: Proof configuration
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Parameter
+     - Value
+     - Note
+   * - ``NUM_CORES``
+     - 2
+     -
+   * - ``NUM_BANKS``
+     - 1
+     -
+   * - ``SETS_PER_BANK``
+     - 4
+     -
+   * - ``NUM_WAYS``
+     - 4
+     -
+   * - ``MSHRS_PER_BANK``
+     - 2
+     -
+   * - ``PA_WIDTH``
+     - 16
+     - line addresses of 10 bits
+   * - line addresses
+     - 0x000, 0x004, 0x008, 0x001
+     - three lines of set 0 and one of set 1
+   * - transaction IDs per core
+     - 0 to 3
+     -
+
+Reset is asserted in the first cycle and never again. In that cycle the
+prover also picks the partition set-up. Either no register is written, or
+``CTRL.PART_EN`` is set and one ``PART_OVERRIDE`` is written with ``EN`` and a
+mask of the prover's choice, after which the cores start.
+
+Every data, byte-mask and poison input is constant (data and poison zero,
+byte masks all ones), because no property reads data. The memories and the
+registers without reset start at zero, so the data array holds valid
+codewords. Undriven nets of the RTL are tied to zero.
+
+Abstract L1
+~~~~~~~~~~~
+
+Each L1 keeps its MESI state per line, its outstanding requests by
+transaction ID, and the probes it has still to answer. Each cycle it can do
+what the duties of the L1s in the interface specification allow:
+
+* send RD_SHARED or RD_UNIQUE from I, UPGRADE from S, WRITE_BACK from M (two
+  back-to-back beats, the line goes to I at once), EVICT from S or E, and up
+  to three WRITE_PARTIALs to a line it holds in I, with at most one request
+  per line otherwise (a read can follow a WRITE_BACK or EVICT);
+* drop an S or E line silently, or store into an E line (E to M), on a line
+  with no request outstanding;
+* hold ``core_rsp_ready`` and ``core_prb_ready`` low, for at most 2 cycles;
+* answer each probe within 3 cycles, in any order across lines, with the
+  state before the probe (M with two data beats). The first probe after a
+  WRITE_BACK and before its ack is answered M, a later one I, and an
+  invalidate during an UPGRADE is answered S.
+
+Responses install in S or E on the second data beat. An ack of an UPGRADE
+turns S into E. A response and a probe in one cycle are taken in that order.
+
+Abstract home node
+~~~~~~~~~~~~~~~~~~
+
+The home node keeps its view of this L2 per line (I, S or E) and serializes
+each line. It follows the duties of the home node, with these choices:
+
+* It accepts a FREQ request only when no transaction of that line is open
+  and the fabric transaction ID is free, and then within 2 cycles.
+* It sends each fill beat within 3 cycles of the previous step, beats of two
+  fills in any interleaving. READ_UNIQUE is answered DATA_E, READ_SHARED with
+  DATA_S or DATA_E at the prover's choice.
+* It sends the COMP of a write within 3 cycles of the second data beat.
+* It holds ``fab_srsp_ready`` and ``fab_dn_ready`` low for at most 2 cycles.
+* It snoops a line, with SNP_SHARED or SNP_INV, whenever it lists this L2 as
+  a holder, no transaction of the line is open, and the line is not the
+  address of the waiting FREQ request. This last rule keeps the home node from
+  starving the L2.
+* It raises ``fab_coh_ack`` within 3 cycles of ``fab_coh_req``.
+
+Its view of the L2 becomes the fill's state on the first fill beat, the
+answer's state on a snoop answer, and I when the last data beat of a
+WRITE_BACK from the owner arrives.
+
+Properties
+----------
+
+Every property is a clocked ``assert property`` of one expression, as the
+prover takes it. The expression is computed in the harness from the tracking
+state. The allocation property reads the MSHR allocation of a miss at T4
+(``tp_mshr_alloc_t4`` with kind ``MSHR_MISS``, ``tp_mshr_alloc_way_t4`` and
+``tp_mshr_alloc_core_t4`` of ``lt_bank``) by hierarchical reference. Every
+other property observes only the ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Property
+     - Meaning
+   * - ``p_single_writer``
+     - for every line, at most one L1 holds it in E or M, and then no other
+       L1 holds it
+   * - ``p_home_view``
+     - an L1 holds a line in E or M only while the home node lists this L2
+       as E, and in S only while it lists this L2 at all. A snoop answered
+       without probing a holder, or a WRITE_BACK that leaves an L1 copy,
+       fails here
+   * - ``p_inclusion``
+     - the L2 never reads a line from the fabric (READ_SHARED) that an L1
+       still holds, nor READ_UNIQUE a line that an L1 holds in E or M. This
+       is the observable form of "every L1 line is present in the L2"
+   * - ``p_one_response``
+     - every data beat and ack answers an outstanding request that has been
+       accepted, of a kind that takes that answer, with beats in order and
+       no other data beat between them. A second response finds the ID idle
+   * - ``p_upgrade_ack``
+     - an UPGRADE is acked without data only while the L1 still holds S
+   * - ``p_probe_legal``
+     - a probe names a line of the harness, and at most one probe per core
+       and line is outstanding
+   * - ``p_progress``
+     - while any accepted request is open, some request gets its last
+       response transfer at least every 48 cycles. A deadlock fails it 48
+       cycles after the last response. With a prompt home node the first
+       miss after reset takes 32 cycles, so the bound has room for one miss
+       behind another
+   * - ``p_txn_bound``
+     - every accepted request gets its last response transfer within 96
+       cycles. The bound covers a request queued behind the other seven
+       requests of the two cores on two MSHRs
+   * - ``p_snoop_progress``
+     - every snoop is answered, data included, within 24 cycles of its
+       valid
+   * - ``p_way_mask``
+     - every miss allocates a way of the requester's effective way mask, as
+       computed from the registers written (the override, or all four ways)
+   * - ``p_fabric_legal``
+     - COMP_ACK, snoop answers and FDAT_DN beats match an open transaction,
+       and the L2 reads only lines of the harness
+   * - ``p_snoop_answer``
+     - SNP_INV is never answered S
+   * - ``p_connect``
+     - FREQ, FSRSP and FDAT_DN are valid only while the port is connected
+   * - ``p_fill_ready``
+     - ``fab_up_ready`` is high whenever the port is connected
+   * - ``p_config_write``
+     - the register writes of the harness get no PSLVERR
+
+Runs
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Task
+     - Environment
+     - Purpose
+   * - ``bmc``
+     - both cores, every choice above, snoops and the partition set-up
+     - every property
+   * - ``progress``
+     - core 0 reads alone, every ready high and every fill and COMP as early
+       as allowed, no snoops (``DIRECTED``)
+     - a depth past the 48-cycle bound of ``p_progress``. Only
+       ``p_progress`` and ``p_txn_bound`` are checked in this environment
+   * - ``r3_copy``
+     - as ``progress``, on a copy of the RTL without the response-slot fix of
+       review R3
+     - ``p_progress`` must fail
+
+A fourth task, ``cover``, looks for traces of an L1 line in E or M, a line
+shared by both cores, a snoop answer, a WRITE_BACK and an allocation under a
+restricting override. It is not part of ``make formal``.
+
+The ``r3_copy`` task edits three lines of the staged copy
+(``dv/formal/r3_unfix.py``): a parked request keeps its response slot, and a
+woken request neither needs nor takes one. This is the design before the fix
+of review R3, which the task must catch.
+
+Results
+-------
+
+The table gives the results of one run of ``run_formal.sh``, the script that
+``make formal`` calls, on two threads, with the RTL as it stood when the run
+staged it. The run took 23 min 27 s and ended in FAIL, because the ``progress`` task
+reached its 1,100-second limit. Every result is a
+bounded model check, with no unbounded proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Property
+     - Result
+     - Task, depth, solver and run time
+   * - ``p_single_writer``, ``p_home_view``, ``p_inclusion``,
+       ``p_one_response``, ``p_upgrade_ack``, ``p_probe_legal``,
+       ``p_way_mask``, ``p_fabric_legal``, ``p_snoop_answer``,
+       ``p_connect``, ``p_fill_ready``, ``p_config_write``
+     - bounded to depth 28
+     - ``bmc``, Bitwuzla, 5 min 4 s for every property together
+   * - ``p_progress``, ``p_txn_bound``, ``p_snoop_progress``
+     - bounded to depth 28, vacuously
+     - ``bmc``. The first request is accepted about 7 cycles after reset,
+       so none of the three counters can reach its bound within 28 cycles
+   * - ``p_progress``
+     - undecided, counted as a failure
+     - ``progress`` at depth 60, Yices. Steps 0 to 58 were checked without a
+       failure in 15 min 2 s, and the run timed out in step 59. The task is
+       now set to depth 59, which covers a deadlock that starts by step 10,
+       but that setting has not been run as a whole
+   * - ``p_txn_bound``
+     - undecided
+     - ``progress``, as above. The 96-cycle bound is out of reach at this
+       depth in any case
+   * - ``p_progress`` on the copy without the R3 fix
+     - failed at step 57, as required
+     - ``r3_copy`` at depth 60 (now 58), Yices, 7 min 27 s. Core 0 sends four reads to four lines,
+       two take the MSHRs and two park holding both response slots. The fills
+       of both MSHRs arrive, no completion pass can take a slot, and no
+       response is sent after acceptance
+
+Earlier runs found one fault, since fixed: ``fab_up_ready`` followed the
+port's connection two cycles late, which failed ``p_fill_ready`` at step 11.
+A separate run of the ``cover`` task reached ``c_masked_alloc`` at step 19.
+The other covers were not run to their end, so the reachability of the
+other cases within depth 28 is not shown.
+
+What is left out
+----------------
+
+* Unbounded proofs. abc pdr was not run on this harness, because the design
+  at the proof configuration has about 16,000 word-level cells and BMC alone
+  slows past depth 30. Every result above is bounded.
+* Data values, SECDED errors and poison. Data is constant, so neither the
+  value a read returns nor any error path is covered. The testbench and the
+  reference model cover them.
+* Mid-run reset, maintenance operations, the scrubber, way disable, the
+  utility monitors and the epoch allocation.
+* More than one bank, and more than four lines or four transaction IDs per
+  core.
+* Register writes while the cores run. The partition set-up is written before
+  the first request, so the mask property does not cover a mask change under
+  traffic.
+* A home node that accepts a FREQ request for a busy line and queues it.
+
+SVA checker
+-----------
+
+``rtl/chk/lt_coh_chk.sv`` holds the same properties as concurrent SVA
+(``a_single_writer``, ``a_home_view``, ``a_inclusion``, ``a_one_response``,
+``a_upgrade_ack``, ``a_probe_legal``, ``a_progress``, ``a_snoop_progress``,
+``a_snoop_answer``, ``a_way_mask``, ``a_connect`` and ``a_fill_ready``). It is
+bound to ``lt_l2`` and listed in ``rtl/lt_chk.f`` for the top-level tests. It
+has no abstract models of its own. It infers each L1's state from the core
+port and the home node's view from the fabric port, at every address, so it
+works with any testbench that follows the duties of the L1s and the home
+node. A silent drop is not visible at the port, so the checker may still list
+a dropped line until the next probe of it, which the L2 must send.
+
+.. list-table:: Checker parameters
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``PROGRESS_BOUND``
+     - 2000
+     - cycles from acceptance to the last response transfer
+   * - ``SNOOP_BOUND``
+     - 500
+     - cycles from a snoop's acceptance to its answer
+   * - ``MASK_SETTLE``
+     - 64
+     - cycles after a register write during which allocations are not
+       checked against the mask, because an allocation past its mask lookup
+       can still use the old mask

@@ -1,0 +1,40 @@
+[tasks]
+bmc
+progress
+r3_copy
+cover
+
+[options]
+bmc: mode bmc
+progress: mode bmc
+r3_copy: mode bmc
+cover: mode cover
+bmc: depth 28
+progress: depth 59
+r3_copy: depth 58
+cover: depth 28
+multiclock off
+
+[engines]
+bmc: smtbmc --keep-going bitwuzla
+cover: smtbmc bitwuzla
+progress: smtbmc --keep-going yices
+r3_copy: smtbmc --keep-going yices
+
+[script]
+bmc: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top
+cover: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top
+progress: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G DIRECTED=1
+r3_copy: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G DIRECTED=1
+prep -top lt_fv_top
+memory_map
+opt -fast
+setundef -undriven -zero
+setundef -zero -init
+opt_clean
+
+[files]
+rtl ../../rtl
+dv/formal/lt_fv_l1.sv lt_fv_l1.sv
+dv/formal/lt_fv_home.sv lt_fv_home.sv
+dv/formal/lt_fv_top.sv lt_fv_top.sv

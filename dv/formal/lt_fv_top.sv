@@ -1,0 +1,551 @@
+// Proof harness for lt_l2
+
+module lt_fv_top #(
+    parameter int PROGRESS_BOUND = 48,
+    parameter int TXN_BOUND = 96,
+    parameter int SNOOP_BOUND = 24,
+    // Core 0 reads alone against a prompt environment, for the deep runs
+    parameter bit DIRECTED = 1'b0
+) (
+    input logic clk,
+
+    // Free choices of the prover, per core
+    input logic [1:0] pick_req,
+    input logic [5:0] pick_op,
+    input logic [3:0] pick_line,
+    input logic [3:0] pick_id,
+    input logic [1:0] pick_rsp_ready,
+    input logic [1:0] pick_prb_ready,
+    input logic [1:0] pick_pack,
+    input logic [3:0] pick_pack_line,
+    input logic [1:0] pick_silent,
+    input logic [1:0] pick_silent_store,
+    input logic [3:0] pick_silent_line,
+
+    // Free choices of the prover, home node
+    input logic       pick_req_ready,
+    input logic       pick_resp_e,
+    input logic       pick_srsp_ready,
+    input logic       pick_dn_ready,
+    input logic       pick_fill,
+    input logic [0:0] pick_fill_idx,
+    input logic       pick_comp,
+    input logic [2:0] pick_comp_idx,
+    input logic       pick_snoop,
+    input logic       pick_snoop_type,
+    input logic [1:0] pick_snoop_line,
+    input logic       pick_connect,
+
+    // Partition override, taken in the reset cycle
+    input logic       pick_cfg_on,
+    input logic       pick_cfg_part,
+    input logic [3:0] pick_cfg_mask
+);
+  // Proof configuration, as in the proof file list
+  localparam int NUM_CORES = 2;
+  localparam int NUM_WAYS = 4;
+  localparam int NUM_BANKS = 1;
+  localparam int SETS_PER_BANK = 4;
+  localparam int MSHRS_PER_BANK = 2;
+  localparam int PA_WIDTH = 16;
+
+  `include "lt_defs.vh"
+  `include "lt_regs.vh"
+
+  localparam int LA_W = PA_WIDTH - OFFSET_W;
+  localparam int NUM_LINES = 4;
+  localparam int NUM_IDS = 4;
+  localparam int AGE_W = 8;
+
+  // Three lines of set 0 and one of set 1
+  localparam logic [4*LA_W-1:0] LINE_ADDR = {10'h001, 10'h008, 10'h004, 10'h000};
+
+  // Reset in the first cycle only
+  logic rst_done = 1'b0;
+  wire  rst_n = rst_done;
+
+  always_ff @(posedge clk) rst_done <= 1'b1;
+
+  // Partition override chosen once per trace
+  logic cfg_on;
+  logic cfg_part;
+  logic [NUM_WAYS-1:0] cfg_mask;
+
+  always_ff @(posedge clk) begin
+    if (!rst_done) begin
+      cfg_on   <= pick_cfg_on && !DIRECTED;
+      cfg_part <= pick_cfg_part;
+      cfg_mask <= pick_cfg_mask;
+    end
+  end
+
+  // Write CTRL.PART_EN and one PART_OVERRIDE before the cores start
+  localparam logic [2:0] CFG_SETUP0 = 3'd0;
+  localparam logic [2:0] CFG_ACCESS0 = 3'd1;
+  localparam logic [2:0] CFG_SETUP1 = 3'd2;
+  localparam logic [2:0] CFG_ACCESS1 = 3'd3;
+  localparam logic [2:0] CFG_DONE = 3'd4;
+
+  logic [2:0] cfg_state_q;
+  logic apb_psel;
+  logic apb_penable;
+  logic [APB_ADDR_W-1:0] apb_paddr;
+  logic [APB_DATA_W-1:0] apb_pwdata;
+  logic [APB_DATA_W-1:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+  logic irq_err;
+  logic cfg_done;
+
+  assign apb_psel = cfg_state_q != CFG_DONE && cfg_on;
+  assign apb_penable = cfg_state_q == CFG_ACCESS0 || cfg_state_q == CFG_ACCESS1;
+  assign apb_paddr = (cfg_state_q == CFG_SETUP0 || cfg_state_q == CFG_ACCESS0) ? REG_CTRL :
+      REG_PART_OVERRIDE_BASE + {11'd0, cfg_part} * PART_OVERRIDE_STRIDE;
+  assign apb_pwdata = (cfg_state_q == CFG_SETUP0 || cfg_state_q == CFG_ACCESS0) ?
+      (32'd1 << CTRL_PART_EN) : ((32'd1 << OVERRIDE_EN_BIT) | {28'd0, cfg_mask});
+  assign cfg_done = cfg_state_q == CFG_DONE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_state_q <= CFG_SETUP0;
+    end else begin
+      case (cfg_state_q)
+        CFG_SETUP0: cfg_state_q <= cfg_on ? CFG_ACCESS0 : CFG_DONE;
+        CFG_ACCESS0: if (apb_pready) cfg_state_q <= CFG_SETUP1;
+        CFG_SETUP1: cfg_state_q <= CFG_ACCESS1;
+        CFG_ACCESS1: if (apb_pready) cfg_state_q <= CFG_DONE;
+        default: cfg_state_q <= CFG_DONE;
+      endcase
+    end
+  end
+
+  // Expected allocation mask of a partition
+  function automatic logic [NUM_WAYS-1:0] expected_mask(input logic part);
+    if (cfg_on && part == cfg_part && cfg_mask != '0) expected_mask = cfg_mask;
+    else expected_mask = {NUM_WAYS{1'b1}};
+  endfunction
+
+  // Core port wires
+  logic [NUM_CORES-1:0] core_req_valid;
+  logic [NUM_CORES-1:0] core_req_ready;
+  logic [NUM_CORES*3-1:0] core_req_opcode;
+  logic [NUM_CORES*5-1:0] core_req_txn_id;
+  logic [NUM_CORES*LA_W-1:0] core_req_addr;
+  logic [NUM_CORES-1:0] core_req_beat;
+  logic [NUM_CORES-1:0] core_rsp_valid;
+  logic [NUM_CORES-1:0] core_rsp_ready;
+  logic [NUM_CORES-1:0] core_rsp_data_valid;
+  logic [NUM_CORES*5-1:0] core_rsp_txn_id;
+  logic [NUM_CORES-1:0] core_rsp_grant;
+  logic [NUM_CORES-1:0] core_rsp_beat;
+  logic [NUM_CORES*BEAT_W-1:0] core_rsp_data;
+  logic [NUM_CORES*BEAT_WORDS-1:0] core_rsp_poison;
+  logic [NUM_CORES-1:0] core_rsp_ack_valid;
+  logic [NUM_CORES*5-1:0] core_rsp_ack_txn_id;
+  logic [NUM_CORES-1:0] core_prb_valid;
+  logic [NUM_CORES-1:0] core_prb_ready;
+  logic [NUM_CORES-1:0] core_prb_type;
+  logic [NUM_CORES*7-1:0] core_prb_id;
+  logic [NUM_CORES*LA_W-1:0] core_prb_addr;
+  logic [NUM_CORES-1:0] core_pack_valid;
+  logic [NUM_CORES-1:0] core_pack_ready;
+  logic [NUM_CORES*7-1:0] core_pack_id;
+  logic [NUM_CORES*2-1:0] core_pack_state;
+  logic [NUM_CORES-1:0] core_pack_beat;
+
+  // Fabric port wires
+  logic fab_req_valid;
+  logic fab_req_ready;
+  logic [1:0] fab_req_opcode;
+  logic [6:0] fab_req_txn_id;
+  logic [LA_W-1:0] fab_req_addr;
+  logic fab_snp_valid;
+  logic fab_snp_ready;
+  logic fab_snp_type;
+  logic [7:0] fab_snp_id;
+  logic [LA_W-1:0] fab_snp_addr;
+  logic fab_srsp_valid;
+  logic fab_srsp_ready;
+  logic fab_srsp_kind;
+  logic [7:0] fab_srsp_id;
+  logic fab_srsp_state;
+  logic fab_srsp_data;
+  logic fab_dn_valid;
+  logic fab_dn_ready;
+  logic fab_dn_kind;
+  logic [7:0] fab_dn_id;
+  logic fab_dn_beat;
+  logic [BEAT_W-1:0] fab_dn_data;
+  logic [BEAT_WORDS-1:0] fab_dn_poison;
+  logic fab_up_valid;
+  logic fab_up_ready;
+  logic fab_up_data_valid;
+  logic fab_up_resp;
+  logic [6:0] fab_up_txn_id;
+  logic fab_up_beat;
+  logic fab_up_comp_valid;
+  logic [6:0] fab_up_comp_txn_id;
+  logic fab_coh_req;
+  logic fab_coh_ack;
+
+  // Design under proof; every data value is zero because no property reads data
+  lt_l2 #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_l2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .core_req_valid(core_req_valid),
+      .core_req_ready(core_req_ready),
+      .core_req_opcode(core_req_opcode),
+      .core_req_txn_id(core_req_txn_id),
+      .core_req_addr(core_req_addr),
+      .core_req_beat(core_req_beat),
+      .core_req_data('0),
+      .core_req_byte_mask({NUM_CORES * BEAT_BYTES{1'b1}}),
+      .core_req_poison('0),
+      .core_rsp_valid(core_rsp_valid),
+      .core_rsp_ready(core_rsp_ready),
+      .core_rsp_data_valid(core_rsp_data_valid),
+      .core_rsp_txn_id(core_rsp_txn_id),
+      .core_rsp_grant(core_rsp_grant),
+      .core_rsp_beat(core_rsp_beat),
+      .core_rsp_data(core_rsp_data),
+      .core_rsp_poison(core_rsp_poison),
+      .core_rsp_ack_valid(core_rsp_ack_valid),
+      .core_rsp_ack_txn_id(core_rsp_ack_txn_id),
+      .core_prb_valid(core_prb_valid),
+      .core_prb_ready(core_prb_ready),
+      .core_prb_type(core_prb_type),
+      .core_prb_id(core_prb_id),
+      .core_prb_addr(core_prb_addr),
+      .core_pack_valid(core_pack_valid),
+      .core_pack_ready(core_pack_ready),
+      .core_pack_id(core_pack_id),
+      .core_pack_state(core_pack_state),
+      .core_pack_beat(core_pack_beat),
+      .core_pack_data('0),
+      .core_pack_poison('0),
+      .fab_req_valid(fab_req_valid),
+      .fab_req_ready(fab_req_ready),
+      .fab_req_opcode(fab_req_opcode),
+      .fab_req_txn_id(fab_req_txn_id),
+      .fab_req_addr(fab_req_addr),
+      .fab_snp_valid(fab_snp_valid),
+      .fab_snp_ready(fab_snp_ready),
+      .fab_snp_type(fab_snp_type),
+      .fab_snp_id(fab_snp_id),
+      .fab_snp_addr(fab_snp_addr),
+      .fab_srsp_valid(fab_srsp_valid),
+      .fab_srsp_ready(fab_srsp_ready),
+      .fab_srsp_kind(fab_srsp_kind),
+      .fab_srsp_id(fab_srsp_id),
+      .fab_srsp_state(fab_srsp_state),
+      .fab_srsp_data(fab_srsp_data),
+      .fab_dn_valid(fab_dn_valid),
+      .fab_dn_ready(fab_dn_ready),
+      .fab_dn_kind(fab_dn_kind),
+      .fab_dn_id(fab_dn_id),
+      .fab_dn_beat(fab_dn_beat),
+      .fab_dn_data(fab_dn_data),
+      .fab_dn_poison(fab_dn_poison),
+      .fab_up_valid(fab_up_valid),
+      .fab_up_ready(fab_up_ready),
+      .fab_up_data_valid(fab_up_data_valid),
+      .fab_up_resp(fab_up_resp),
+      .fab_up_txn_id(fab_up_txn_id),
+      .fab_up_beat(fab_up_beat),
+      .fab_up_data('0),
+      .fab_up_poison('0),
+      .fab_up_comp_valid(fab_up_comp_valid),
+      .fab_up_comp_txn_id(fab_up_comp_txn_id),
+      .fab_coh_req(fab_coh_req),
+      .fab_coh_ack(fab_coh_ack),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(1'b1),
+      .apb_paddr(apb_paddr),
+      .apb_pwdata(apb_pwdata),
+      .apb_prdata(apb_prdata),
+      .apb_pready(apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .irq_err(irq_err)
+  );
+
+  // Abstract L1s
+  logic [NUM_CORES*2*NUM_LINES-1:0] l1_state;
+  logic [NUM_CORES*NUM_IDS*AGE_W-1:0] l1_age;
+  logic [NUM_CORES*NUM_IDS-1:0] l1_open;
+  logic [NUM_CORES-1:0] l1_bad_rsp;
+  logic [NUM_CORES-1:0] l1_bad_upgrade_ack;
+  logic [NUM_CORES-1:0] l1_bad_probe;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_l1
+    lt_fv_l1 #(
+        .LA_W(LA_W),
+        .NUM_LINES(NUM_LINES),
+        .LINE_ADDR(LINE_ADDR),
+        .NUM_IDS(NUM_IDS),
+        .AGE_W(AGE_W)
+    ) u_l1 (
+        .clk(clk),
+        .rst_n(rst_n),
+        .start_ok(cfg_done),
+        .pick_req(pick_req[core] && !(DIRECTED && core != 0)),
+        .pick_op(DIRECTED ? OP_RD_SHARED : pick_op[core*3+:3]),
+        .pick_line(pick_line[core*2+:2]),
+        .pick_id(pick_id[core*2+:2]),
+        .pick_rsp_ready(pick_rsp_ready[core] || DIRECTED),
+        .pick_prb_ready(pick_prb_ready[core] || DIRECTED),
+        .pick_pack(pick_pack[core] || DIRECTED),
+        .pick_pack_line(pick_pack_line[core*2+:2]),
+        .pick_silent(pick_silent[core] && !DIRECTED),
+        .pick_silent_store(pick_silent_store[core]),
+        .pick_silent_line(pick_silent_line[core*2+:2]),
+        .req_valid(core_req_valid[core]),
+        .req_ready(core_req_ready[core]),
+        .req_opcode(core_req_opcode[core*3+:3]),
+        .req_txn_id(core_req_txn_id[core*5+:5]),
+        .req_addr(core_req_addr[core*LA_W+:LA_W]),
+        .req_beat(core_req_beat[core]),
+        .rsp_valid(core_rsp_valid[core]),
+        .rsp_ready(core_rsp_ready[core]),
+        .rsp_data_valid(core_rsp_data_valid[core]),
+        .rsp_txn_id(core_rsp_txn_id[core*5+:5]),
+        .rsp_grant(core_rsp_grant[core]),
+        .rsp_beat(core_rsp_beat[core]),
+        .rsp_ack_valid(core_rsp_ack_valid[core]),
+        .rsp_ack_txn_id(core_rsp_ack_txn_id[core*5+:5]),
+        .prb_valid(core_prb_valid[core]),
+        .prb_ready(core_prb_ready[core]),
+        .prb_type(core_prb_type[core]),
+        .prb_id(core_prb_id[core*7+:7]),
+        .prb_addr(core_prb_addr[core*LA_W+:LA_W]),
+        .pack_valid(core_pack_valid[core]),
+        .pack_ready(core_pack_ready[core]),
+        .pack_id(core_pack_id[core*7+:7]),
+        .pack_state(core_pack_state[core*2+:2]),
+        .pack_beat(core_pack_beat[core]),
+        .line_state(l1_state[core*2*NUM_LINES+:2*NUM_LINES]),
+        .txn_age(l1_age[core*NUM_IDS*AGE_W+:NUM_IDS*AGE_W]),
+        .txn_open(l1_open[core*NUM_IDS+:NUM_IDS]),
+        .bad_rsp(l1_bad_rsp[core]),
+        .bad_upgrade_ack(l1_bad_upgrade_ack[core]),
+        .bad_probe(l1_bad_probe[core])
+    );
+  end
+
+  // Abstract home node
+  logic connected;
+  logic [2*NUM_LINES-1:0] home_view;
+  logic [NUM_LINES*AGE_W-1:0] snoop_age;
+  logic [NUM_LINES-1:0] snoop_open;
+  logic home_bad_fabric;
+  logic home_bad_snoop_answer;
+  logic home_bad_unconnected;
+
+  lt_fv_home #(
+      .LA_W(LA_W),
+      .NUM_LINES(NUM_LINES),
+      .LINE_ADDR(LINE_ADDR),
+      .NUM_MSHRS(MSHRS_PER_BANK),
+      .AGE_W(AGE_W)
+  ) u_home (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pick_req_ready(pick_req_ready || DIRECTED),
+      .pick_resp_e(pick_resp_e),
+      .pick_srsp_ready(pick_srsp_ready || DIRECTED),
+      .pick_dn_ready(pick_dn_ready || DIRECTED),
+      .pick_fill(pick_fill || DIRECTED),
+      .pick_fill_idx(pick_fill_idx),
+      .pick_comp(pick_comp || DIRECTED),
+      .pick_comp_idx(pick_comp_idx),
+      .pick_snoop(pick_snoop && !DIRECTED),
+      .pick_snoop_type(pick_snoop_type),
+      .pick_snoop_line(pick_snoop_line),
+      .pick_connect(pick_connect || DIRECTED),
+      .fab_req_valid(fab_req_valid),
+      .fab_req_ready(fab_req_ready),
+      .fab_req_opcode(fab_req_opcode),
+      .fab_req_txn_id(fab_req_txn_id),
+      .fab_req_addr(fab_req_addr),
+      .fab_snp_valid(fab_snp_valid),
+      .fab_snp_ready(fab_snp_ready),
+      .fab_snp_type(fab_snp_type),
+      .fab_snp_id(fab_snp_id),
+      .fab_snp_addr(fab_snp_addr),
+      .fab_srsp_valid(fab_srsp_valid),
+      .fab_srsp_ready(fab_srsp_ready),
+      .fab_srsp_kind(fab_srsp_kind),
+      .fab_srsp_id(fab_srsp_id),
+      .fab_srsp_state(fab_srsp_state),
+      .fab_srsp_data(fab_srsp_data),
+      .fab_dn_valid(fab_dn_valid),
+      .fab_dn_ready(fab_dn_ready),
+      .fab_dn_kind(fab_dn_kind),
+      .fab_dn_id(fab_dn_id),
+      .fab_dn_beat(fab_dn_beat),
+      .fab_up_valid(fab_up_valid),
+      .fab_up_ready(fab_up_ready),
+      .fab_up_data_valid(fab_up_data_valid),
+      .fab_up_resp(fab_up_resp),
+      .fab_up_txn_id(fab_up_txn_id),
+      .fab_up_beat(fab_up_beat),
+      .fab_up_comp_valid(fab_up_comp_valid),
+      .fab_up_comp_txn_id(fab_up_comp_txn_id),
+      .fab_coh_req(fab_coh_req),
+      .fab_coh_ack(fab_coh_ack),
+      .connected(connected),
+      .l2_state(home_view),
+      .snoop_age(snoop_age),
+      .snoop_open(snoop_open),
+      .bad_fabric(home_bad_fabric),
+      .bad_snoop_answer(home_bad_snoop_answer),
+      .bad_unconnected(home_bad_unconnected)
+  );
+
+  // Fold the L1 states into per-line holder counts
+  logic single_writer_ok;
+  logic home_view_ok;
+  logic inclusion_ok;
+  logic progress_ok;
+  logic snoop_progress_ok;
+  logic way_mask_ok;
+  logic [NUM_LINES-1:0] held_any;
+  logic [NUM_LINES-1:0] held_owned;
+  logic [1:0] state_of;
+  logic [1:0] owners;
+  logic [1:0] holders;
+  logic [LA_W-1:0] freq_addr;
+
+  always_comb begin
+    single_writer_ok = 1'b1;
+    home_view_ok = 1'b1;
+    held_any = '0;
+    held_owned = '0;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      owners  = 2'd0;
+      holders = 2'd0;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        state_of = l1_state[core*2*NUM_LINES+2*line+:2];
+        if (state_of == ST_E || state_of == ST_M) owners = owners + 2'd1;
+        if (state_of != ST_I) holders = holders + 2'd1;
+      end
+      held_any[line]   = holders != 2'd0;
+      held_owned[line] = owners != 2'd0;
+      if (owners > 2'd1 || (owners == 2'd1 && holders > 2'd1)) single_writer_ok = 1'b0;
+      if (owners != 2'd0 && home_view[2*line+:2] != 2'd2) home_view_ok = 1'b0;
+      if (holders != 2'd0 && home_view[2*line+:2] == 2'd0) home_view_ok = 1'b0;
+    end
+  end
+
+  // A read leaves for the fabric only for a line no L1 can still hold that way
+  always_comb begin
+    inclusion_ok = 1'b1;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      freq_addr = LINE_ADDR[line*LA_W+:LA_W];
+      if (fab_req_valid && fab_req_ready && fab_req_addr == freq_addr) begin
+        if (fab_req_opcode == FOP_READ_SHARED && held_any[line]) inclusion_ok = 1'b0;
+        if (fab_req_opcode == FOP_READ_UNIQUE && held_owned[line]) inclusion_ok = 1'b0;
+      end
+    end
+  end
+
+  // Count cycles without a finished request while any is open
+  logic [NUM_CORES*NUM_IDS-1:0] l1_open_q;
+  logic [AGE_W-1:0] stall_q;
+  logic txn_bound_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l1_open_q <= '0;
+      stall_q   <= '0;
+    end else begin
+      l1_open_q <= l1_open;
+      if (l1_open == '0 || (l1_open_q & ~l1_open) != '0) stall_q <= '0;
+      else if (stall_q != {AGE_W{1'b1}}) stall_q <= stall_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    progress_ok  = stall_q < PROGRESS_BOUND;
+    txn_bound_ok = 1'b1;
+    for (int index = 0; index < NUM_CORES * NUM_IDS; index++) begin
+      if (l1_open[index] && l1_age[index*AGE_W+:AGE_W] >= TXN_BOUND) txn_bound_ok = 1'b0;
+    end
+    snoop_progress_ok = 1'b1;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      if (snoop_open[line] && snoop_age[line*AGE_W+:AGE_W] >= SNOOP_BOUND) snoop_progress_ok = 1'b0;
+    end
+  end
+
+  // Allocation point: the MSHR allocation of a miss at T4 names the target way
+  wire alloc_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_t4;
+  wire [1:0] alloc_kind_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_kind_t4;
+  wire [1:0] alloc_way_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_way_t4;
+  wire alloc_core_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_core_t4;
+
+  always_comb begin
+    way_mask_ok = 1'b1;
+    if (alloc_t4 && alloc_kind_t4 == 2'd0 && cfg_done) begin
+      way_mask_ok = expected_mask(alloc_core_t4) [alloc_way_t4];
+    end
+  end
+
+  // Properties; the directed runs check progress only
+  localparam bit CHECK_ALL = !DIRECTED;
+
+  p_single_writer :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || single_writer_ok);
+  p_home_view :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || home_view_ok);
+  p_inclusion :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || inclusion_ok);
+  p_one_response :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || l1_bad_rsp == '0);
+  p_upgrade_ack :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || l1_bad_upgrade_ack == '0);
+  p_probe_legal :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || l1_bad_probe == '0);
+  p_progress :
+  assert property (@(posedge clk) !rst_n || progress_ok);
+  p_txn_bound :
+  assert property (@(posedge clk) !rst_n || txn_bound_ok);
+  p_snoop_progress :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || snoop_progress_ok);
+  p_way_mask :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || way_mask_ok);
+  p_fabric_legal :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || !home_bad_fabric);
+  p_snoop_answer :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || !home_bad_snoop_answer);
+  p_connect :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || !home_bad_unconnected);
+  p_fill_ready :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || !connected || fab_up_ready);
+  p_config_write :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || !(apb_penable && apb_pready && apb_pslverr));
+
+  // Reachability of the cases the properties are about
+  c_owned :
+  cover property (@(posedge clk) rst_n && held_owned != '0);
+  c_shared_by_two :
+  cover property (@(posedge clk) rst_n && l1_state[1:0] == ST_S &&
+                  l1_state[2*NUM_LINES+:2] == ST_S);
+  c_snoop_answered :
+  cover property (@(posedge clk) rst_n && fab_srsp_valid && fab_srsp_ready &&
+                  fab_srsp_kind == FSRSP_SNP_RESP);
+  c_write_back :
+  cover property (@(posedge clk) rst_n && fab_req_valid && fab_req_ready &&
+                  fab_req_opcode == FOP_WRITE_BACK);
+  c_masked_alloc :
+  cover property (@(posedge clk) rst_n && cfg_done && alloc_t4 && alloc_kind_t4 == 2'd0 &&
+                  expected_mask(
+      alloc_core_t4
+  ) != {NUM_WAYS{1'b1}});
+endmodule
