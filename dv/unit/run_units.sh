@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+# Build and run the unit testbenches
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+build=${LT_BUILD_DIR:-$root/build}/unit
+jobs=${LT_JOBS:-2}
+mkdir -p "$build"
+
+# name, top module, file list
+benches="data:tb_lt_data:dv/unit/data/lt_data_tb.f
+mshr:tb_lt_mshr:dv/unit/mshr/tb_lt_mshr.f
+bank:tb_bank:dv/unit/bank/tb_bank.f"
+
+passed=0
+failed=0
+for bench in $benches; do
+  IFS=: read -r name top list <<< "$bench"
+  echo "unit $name: building"
+  if ! timeout 1200 verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
+      --top-module "$top" -Mdir "$build/$name" -o sim -f "$list" > "$build/$name.build.log" 2>&1; then
+    echo "unit $name: FAIL (build, see $build/$name.build.log)"
+    tail -n 20 "$build/$name.build.log"
+    failed=$((failed + 1))
+    continue
+  fi
+
+  # Run it: the bench must finish and report no failure
+  echo "unit $name: running"
+  timeout 900 "$build/$name/sim" > "$build/$name.run.log" 2>&1
+  status=$?
+  if [ $status -eq 0 ] && ! grep -qE "FAIL|ERROR|Error|[1-9][0-9]* failed" "$build/$name.run.log" \
+      && grep -qE "PASS|[0-9]+ passed, 0 failed" "$build/$name.run.log"; then
+    echo "unit $name: PASS"
+    passed=$((passed + 1))
+  else
+    echo "unit $name: FAIL (exit $status, see $build/$name.run.log)"
+    grep -m 10 -E "FAIL|ERROR|Error" "$build/$name.run.log"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
