@@ -32,7 +32,7 @@ First review
        answers I at once. Data or no data for the UPGRADE is decided at the
        completion pass.
      - ``review_r1_upgrade_snp_inv`` (UPGRADE, RD_UNIQUE and WRITE_PARTIAL
-       on an S line), ``model_cx1_upgrade_snp_inv``, message model
+       on an S line), message model
    * - R2
      - (a) COMP_ACK goes out with the fill while the completion pass waits
        for a victim's probe ack. A snoop then finds only the MSHR and answers
@@ -44,7 +44,7 @@ First review
        holding the line's data waits for its completion pass. I is answered
        only while the fabric read is outstanding.
      - ``review_r2_snoop_slow_victim``, ``review_r2_snoop_dirty_collect``,
-       ``model_cx2_compack_early``, message and pipeline models
+       message and pipeline models
    * - R3
      - At 2 MSHRs per bank, misses A and B of core 0 hold both MSHRs, misses
        C and D park holding both of core 0's response slots, and neither
@@ -53,8 +53,7 @@ First review
      - A request gives up its response slot when it parks or moves to an
        MSHR and takes one again on replay. Completion passes are served
        first and reserve the responses they owe.
-     - progress proof, ``review_r3_parked_slots``,
-       ``model_px4_parked_slots``, pipeline model
+     - progress proof, ``review_r3_parked_slots``, pipeline model
    * - R4
      - Core 0 hits clean X, the response is recorded in the egress queue,
        then the data shows a double-bit error. The invalidate probe that
@@ -73,7 +72,10 @@ First review
      - Each directory entry carries a copy of the tag entry under its own
        code, and a tag error is recovered from it. Only a double error in
        both entries of one way is uncontained, and it is logged.
-     - ``review_r5_tag_dbe``, ``review_r5_uncontained``
+     - tag and directory double-bit errors in the bank testbench
+       (``dv/unit/bank``). The top-level tests ``review_r5_tag_dbe`` and
+       ``review_r5_uncontained`` are not written yet, because the testbench
+       injects errors into the data array only
    * - R6
      - A READ is outstanding when ``rst_n`` pulses. After reset a new miss
        reuses the MSHR, the stale fill lands in it, and the home node waits
@@ -141,8 +143,9 @@ Second review
        it is handled as a tag-array hit, counts the line as dirty until
        COMP, answers with the current data and cancels a WRITE_CLEAN not yet
        sent.
-     - ``review2_c1_snoop_write_clean`` (WRITE_CLEAN sent and not sent,
-       SNP_SHARED and SNP_INV, L1 holding M), ``model_cx6_clean_lock``
+     - ``model_clean_snp_unsent``, ``model_clean_snp_sent``,
+       ``model_clean_store`` (known failures until maintenance is built),
+       message model
    * - C2
      - A hit's response waits for the data array while a later operation on
        the same set reaches T4 and queues a probe to the same core, so the
@@ -152,8 +155,8 @@ Second review
        in T1 to T4 or its data access has not passed the check and been
        queued or withheld. A probe is presented only after every earlier
        response to that core and line has transferred.
-     - ``review2_c2_probe_after_hit``, ``model_cx5_probe_overtakes``,
-       ``model_px1_completion_probe``, message and pipeline models
+     - ``review2_c2_probe_after_hit``, ``model_px1_completion_probe``,
+       message and pipeline models
    * - C3
      - Core 0 holds X in M and sends WRITE_BACK. A SNP_SHARED downgrades the
        L2 to S and takes core 0's data by probe. The WRITE_BACK then writes
@@ -164,7 +167,8 @@ Second review
        the only holder with the exclusive flag. Otherwise its data is
        dropped, the core's presence bit is cleared, the line state is kept
        and the request is acked.
-     - ``review2_c3_wb_after_snp_shared``, ``model_cx3_wb_non_owner``
+     - ``review2_c3_wb_after_snp_shared``, ``model_wb_cross_snp_shared``,
+       ``model_wb_cross_snp_inv``
    * - C4
      - A WRITE_PARTIAL to a clean line finds a double-bit error in the
        read-modify-write and writes the line back poisoned and dirty,
@@ -173,8 +177,8 @@ Second review
      - The store carries the line's pre-store state. On a clean line with a
        double-bit error the store is not applied, the line is invalidated
        through the WBB without a writeback, and the store replays as a miss.
-     - ``review2_c4_partial_clean_dbe``, ``model_px5_partial_dbe``,
-       pipeline model
+     - ``review2_c4_partial_clean_dbe``, ``review2_c4_partial_clean_dbe_probe``
+       (known failure, see the README), pipeline model
    * - C5
      - A request parks on a WBB entry whose COMP frees it between the
        request's T1 lookup and its T4 decision, so no wake event ever comes.
@@ -182,8 +186,7 @@ Second review
      - At T4 the wake condition is checked against the live state,
        including releases since T1 and in the same cycle. A condition
        already met parks the request as woken.
-     - ``review2_c5_park_freed_wbb``, ``model_px3_lost_wake``, pipeline
-       model
+     - ``review2_c5_park_freed_wbb``, pipeline model
    * - C6
      - Stores merged into MSHRs owe more acks to one core than its ack queue
        can hold, and the completion pass cannot deliver them.
@@ -202,7 +205,7 @@ bank pipeline model. Their contents, what they leave out and their results
 are given in the Protocol models and Bank pipeline model documents. Each
 trace below is a counterexample that a model gave without the rule in
 question, either before the rule was added or in a copy with the rule
-removed. The traces are directed tests.
+removed. The last column names the directed test that covers each trace.
 
 .. list-table::
    :header-rows: 1
@@ -213,24 +216,24 @@ removed. The traces are directed tests.
      - Directed test
    * - CX1
      - SNP_INV on an upgrade's S copy answered I without invalidating it (R1)
-     - ``model_cx1_upgrade_snp_inv``
+     - ``review_r1_upgrade_snp_inv``
    * - CX2
      - COMP_ACK sent with the fill and a snoop not waiting for an MSHR that
        holds data (R2)
-     - ``model_cx2_compack_early``
+     - ``review_r2_snoop_slow_victim``
    * - CX3
      - WRITE_BACK accepted from any listed core (C3)
-     - ``model_cx3_wb_non_owner``
+     - ``review2_c3_wb_after_snp_shared``, ``model_snp_wbb_sent``
    * - CX4
      - L1 answers I to a probe while its WRITE_BACK is outstanding
-     - ``model_cx4_wb_probe_answer``
+     - ``model_wb_cross_downgrade``, ``model_wb_cross_back_inval``
    * - CX5
      - probe presented before an earlier response to the same core and line
        (C2)
-     - ``model_cx5_probe_overtakes``
+     - ``review2_c2_probe_after_hit``
    * - CX6
      - clean lock released when WRITE_CLEAN is sent (C1)
-     - ``model_cx6_clean_lock``
+     - ``model_clean_store`` (known failure until maintenance is built)
 
 .. list-table::
    :header-rows: 1
@@ -248,10 +251,10 @@ removed. The traces are directed tests.
      - ``model_px2_snoop_victim``
    * - PX3
      - a request parks on a WBB entry freed between T1 and T4 (C5)
-     - ``model_px3_lost_wake``
+     - ``review2_c5_park_freed_wbb``
    * - PX4
      - parked requests keep the response slots that completions need (R3)
-     - ``model_px4_parked_slots``
+     - ``review_r3_parked_slots``
    * - PX5
      - a partial store merged into a clean line's corrupt word (C4)
-     - ``model_px5_partial_dbe``
+     - ``review2_c4_partial_clean_dbe``
