@@ -277,6 +277,8 @@ module lt_mshr (
   wire [M*PART_W-1:0] entry_part;
   wire [M*NUM_CORES-1:0] entry_probe_cores;
   wire [M-1:0] entry_probe_type;
+  wire [M*NUM_CORES-1:0] entry_send_cores;
+  wire [M-1:0] entry_send_type;
   wire [M*FREQ_OP_W-1:0] entry_fop;
   wire [M-1:0] entry_fop_valid;
   wire [M-1:0] entry_freq_pending;
@@ -420,6 +422,8 @@ module lt_mshr (
           .mshr_part(entry_part[index*PART_W+:PART_W]),
           .mshr_probe_cores(entry_probe_cores[index*NUM_CORES+:NUM_CORES]),
           .mshr_probe_type(entry_probe_type[index]),
+          .mshr_send_cores(entry_send_cores[index*NUM_CORES+:NUM_CORES]),
+          .mshr_send_type(entry_send_type[index]),
           .mshr_fop(entry_fop[index*FREQ_OP_W+:FREQ_OP_W]),
           .mshr_fop_valid(entry_fop_valid[index]),
           .mshr_freq_pending(entry_freq_pending[index]),
@@ -475,7 +479,7 @@ module lt_mshr (
   assign mshr_cpl_ack_core = entry_ack_core[tp_mshr_cpl_idx_t4*MERGE_MAX*CORE_W+:MERGE_MAX*CORE_W];
   assign mshr_cpl_ack_txn = entry_ack_txn[tp_mshr_cpl_idx_t4*MERGE_MAX*TXN_W+:MERGE_MAX*TXN_W];
 
-  // Send the deferred probes of upgrades one at a time
+  // Send the deferred probes of upgrades and refetches one at a time
   wire probe_free = !mshr_probe_valid || mshr_probe_ready;
   wire probe_load = probe_free && (entry_probe_want != {M{1'b0}});
 
@@ -517,8 +521,8 @@ module lt_mshr (
       if (probe_load) begin
         mshr_probe_issuer <= ISSUER_MSHR_BASE[PRB_ISSUER_W-1:0] |
             {{(PRB_ISSUER_W - MSHR_W) {1'b0}}, probe_grant_idx};
-        mshr_probe_cores <= entry_probe_cores[probe_grant_idx*NUM_CORES+:NUM_CORES];
-        mshr_probe_type <= entry_probe_type[probe_grant_idx];
+        mshr_probe_cores <= entry_send_cores[probe_grant_idx*NUM_CORES+:NUM_CORES];
+        mshr_probe_type <= entry_send_type[probe_grant_idx];
         mshr_probe_addr <= mshr_addr[probe_grant_idx*LA_W+:LA_W];
       end
     end

@@ -60,6 +60,8 @@ module lt_mshr_entry (
     mshr_part,
     mshr_probe_cores,
     mshr_probe_type,
+    mshr_send_cores,
+    mshr_send_type,
     mshr_fop,
     mshr_fop_valid,
     mshr_freq_pending,
@@ -162,6 +164,8 @@ module lt_mshr_entry (
   output wire [PART_W-1:0] mshr_part;
   output wire [NUM_CORES-1:0] mshr_probe_cores;
   output wire mshr_probe_type;
+  output reg [NUM_CORES-1:0] mshr_send_cores;
+  output reg mshr_send_type;
   output wire [FREQ_OP_W-1:0] mshr_fop;
   output wire mshr_fop_valid;
   output wire mshr_freq_pending;
@@ -230,7 +234,7 @@ module lt_mshr_entry (
   wire is_hit_probe = (kind_q == MSHR_HIT_PROBE);
   wire is_store = (opcode_q == OP_WRITE_PARTIAL);
   wire fill_done = (fill_beats_q == 2'b11);
-  wire fetched = fill_done || !fop_valid_q;
+  wire fetched = fill_done || (!fop_valid_q && !refetch_q);
   wire data_done = is_hit_probe ?
       (l2_written_q && !probe_wait_q && (!l2_bad_q || l1_written_q || refetch_q) && fetched) :
       fill_done;
@@ -244,6 +248,15 @@ module lt_mshr_entry (
   // and refetch.
   wire refetch_start = valid_q && is_hit_probe && !refetch_q && l2_written_q && l2_bad_q &&
       !probe_wait_q && !l1_written_q;
+
+  // Invalidate every L1 copy left by the hit before the read goes out, because the home node
+  // takes the read as a drop of this cluster's copy. A downgrade leaves the probed cores in S,
+  // and an UPGRADE requester still holds S.
+  wire [NUM_CORES-1:0] requester_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << core_q;
+  wire [NUM_CORES-1:0] refetch_cores =
+      ((probe_type_q == PRB_DOWNGRADE) ? probe_cores_q : {NUM_CORES{1'b0}}) |
+      ((opcode_q == OP_UPGRADE) ? requester_bit : {NUM_CORES{1'b0}});
+  wire refetch_read = valid_q && refetch_q && !fop_valid_q && !probe_defer_q && !probe_wait_q;
   wire dirty = (is_hit_probe && pre_state_q == ST_M) || (store_count_q != {COUNT_W{1'b0}}) ||
       l1_written_q;
 
@@ -268,11 +281,12 @@ module lt_mshr_entry (
 
   // An upgrade probes the other S holders only once its fill is in, so that its probe phase never
   // meets a snoop probe of the same line
-  assign mshr_probe_want = valid_q && probe_defer_q && fill_done;
+  assign mshr_probe_want = valid_q && probe_defer_q && (fill_done || refetch_q);
   assign mshr_respond = !is_store;
-  // An UPGRADE that hit S or E/M keeps the requester's copy unless a snoop took it, and a miss
-  // never has one
-  assign mshr_upgrade_only = (kind_q != MSHR_MISS) && (opcode_q == OP_UPGRADE) && !snoop_inv_q;
+  // An UPGRADE that hit S or E/M keeps the requester's copy unless a snoop or a refetch took
+  // it, and a miss never has one
+  assign mshr_upgrade_only = (kind_q != MSHR_MISS) && (opcode_q == OP_UPGRADE) && !snoop_inv_q &&
+      !refetch_q;
   // A downgrade hit may still grant E when every probed core answered I. The allocation hint is
   // E only when no other core is listed.
   assign mshr_grant = !is_hit_probe ? (exclusive ? GRANT_E : GRANT_S) :
@@ -287,7 +301,8 @@ module lt_mshr_entry (
     if (!valid_q) mshr_state = MSHR_IDLE;
     else if (completing_q) mshr_state = MSHR_COMPLETING;
     else if (data_done) mshr_state = MSHR_HAS_DATA;
-    else if (is_hit_probe && refetch_q) mshr_state = MSHR_UPGRADE_WAIT;
+    else if (is_hit_probe && refetch_q && !probe_defer_q && !probe_wait_q)
+      mshr_state = MSHR_UPGRADE_WAIT;
     else if (is_hit_probe) mshr_state = MSHR_WAIT_PROBE;
     else if (kind_q == MSHR_UPGRADE) mshr_state = MSHR_UPGRADE_WAIT;
     else mshr_state = MSHR_WAIT_FABRIC;
@@ -396,22 +411,39 @@ module lt_mshr_entry (
         l2_written_q <= 1'b1;
         l2_bad_q <= mshr_l2_dbe;
       end
-      if (refetch_start) begin
-        refetch_q <= 1'b1;
-        fop_valid_q <= 1'b1;
-        fop_q <= (opcode_q == OP_RD_SHARED) ? FOP_READ_SHARED : FOP_READ_UNIQUE;
-      end
       if (mshr_probe_issue) begin
         probe_defer_q <= 1'b0;
         probe_wait_q  <= 1'b1;
       end else if (mshr_probe_done) begin
         probe_wait_q <= 1'b0;
       end
+
+      // Start the refetch, then send its read once the L1 copies are gone
+      if (refetch_start) begin
+        refetch_q <= 1'b1;
+        fop_q <= (opcode_q == OP_RD_SHARED) ? FOP_READ_SHARED : FOP_READ_UNIQUE;
+        probe_defer_q <= (refetch_cores != {NUM_CORES{1'b0}});
+      end
+      if (refetch_read) fop_valid_q <= 1'b1;
       if (mshr_snoop_inv) snoop_inv_q <= 1'b1;
 
       // Sample the victim probe status only from the cycle after allocation. In the allocation
       // cycle the WBB entry still shows its previous life.
       if (valid_q && victim_valid_q && ev_probe_done[victim_idx_q]) victim_done_q <= 1'b1;
+    end
+  end
+
+  // Choose the probe to send
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mshr_send_cores <= {NUM_CORES{1'b0}};
+      mshr_send_type  <= PRB_INVALIDATE;
+    end else if (mshr_alloc) begin
+      mshr_send_cores <= mshr_alloc_probe_cores;
+      mshr_send_type  <= mshr_alloc_probe_type;
+    end else if (refetch_start) begin
+      mshr_send_cores <= refetch_cores;
+      mshr_send_type  <= PRB_INVALIDATE;
     end
   end
 

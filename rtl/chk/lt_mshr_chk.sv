@@ -152,8 +152,15 @@ module lt_mshr_chk (
   input logic [S-1:0] rq_met;
   input logic [$clog2(M+1)-1:0] rq_reserved;
 
+  // Start checking after the first clock edge, because with random start values the flops behind
+  // a reset that starts low take their reset only at that edge
+  logic clocked;
+  initial clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   // MSHR model built from the ports
   logic [M-1:0] model_busy;
+  logic [M-1:0] model_refetch;
   logic [M-1:0] model_fabric;
   logic [M-1:0] model_sent;
   logic [M-1:0] model_owed;
@@ -179,6 +186,7 @@ module lt_mshr_chk (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_busy <= '0;
+      model_refetch <= '0;
       model_fabric <= '0;
       model_sent <= '0;
       model_owed <= '0;
@@ -190,6 +198,7 @@ module lt_mshr_chk (
     end else begin
       if (tp_mshr_alloc_t4) begin
         model_busy[tp_mshr_alloc_idx_t4] <= 1'b1;
+        model_refetch[tp_mshr_alloc_idx_t4] <= 1'b0;
         model_fabric[tp_mshr_alloc_idx_t4] <= tp_mshr_alloc_fop_valid_t4;
         model_sent[tp_mshr_alloc_idx_t4] <= 1'b0;
         model_beats[tp_mshr_alloc_idx_t4] <= 2'd0;
@@ -198,7 +207,10 @@ module lt_mshr_chk (
       if (tp_mshr_merge_t4)
         model_stores[tp_mshr_merge_idx_t4] <= model_stores[tp_mshr_merge_idx_t4] + 1;
       if (rd_fire) model_sent[bk_rd_mshr] <= 1'b1;
-      if (dat_mshr_valid && dat_mshr_dbe) model_fabric[dat_mshr_idx] <= 1'b1;
+      if (dat_mshr_valid && dat_mshr_dbe) begin
+        model_fabric[dat_mshr_idx]  <= 1'b1;
+        model_refetch[dat_mshr_idx] <= 1'b1;
+      end
       if (bk_fill_valid && fill_expected) begin
         model_beats[bk_fill_mshr] <= model_beats[bk_fill_mshr] + 2'd1;
       end
@@ -218,123 +230,135 @@ module lt_mshr_chk (
 
   // Allocate only a free MSHR, merge only where allowed
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
       tp_mshr_alloc_t4 |-> int'(tp_mshr_alloc_idx_t4) < M && !model_busy[tp_mshr_alloc_idx_t4] &&
       !mshr_valid[tp_mshr_alloc_idx_t4])
   else $error("lt_mshr_chk: allocation of a busy MSHR in %m");
 
   a_alloc_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) tp_mshr_alloc_t4 |-> free_count > 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      tp_mshr_alloc_t4 |-> free_count > 0)
   else $error("lt_mshr_chk: allocation with no MSHR free in %m");
 
   a_merge_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tp_mshr_merge_t4 |-> model_busy[tp_mshr_merge_idx_t4] && mshr_merge_ok[tp_mshr_merge_idx_t4] &&
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      tp_mshr_merge_t4 |-> model_busy[tp_mshr_merge_idx_t4] &&
+      mshr_merge_ok[tp_mshr_merge_idx_t4] &&
       model_stores[tp_mshr_merge_idx_t4] < MERGE_MAX)
   else $error("lt_mshr_chk: store merged into an MSHR that cannot take it in %m");
 
   a_one_t4_command :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) $onehot0(
       {tp_mshr_alloc_t4, tp_mshr_merge_t4, tp_mshr_cpl_t4, tp_park_t4 && !tp_replay_t4}
   ))
   else $error("lt_mshr_chk: two T4 commands in one cycle in %m");
 
   a_snoop_inv_upgrade :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
       tp_mshr_snoop_inv_t4 |-> model_busy[tp_mshr_snoop_inv_idx_t4] &&
       mshr_state[tp_mshr_snoop_inv_idx_t4*MSHR_ST_W+:MSHR_ST_W] == MSHR_UPGRADE_WAIT)
   else $error("lt_mshr_chk: snoop invalidate for an MSHR that is no upgrade in %m");
 
   // Send each read once, never while its COMP_ACK is owed
   a_read_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
       rd_fire |-> model_busy[bk_rd_mshr] && model_fabric[bk_rd_mshr] && !model_sent[bk_rd_mshr] &&
       !model_owed[bk_rd_mshr])
   else $error("lt_mshr_chk: unexpected fabric read in %m");
 
   a_read_opcode :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
       bk_rd_valid |-> bk_rd_opcode == FOP_READ_SHARED || bk_rd_opcode == FOP_READ_UNIQUE)
   else $error("lt_mshr_chk: fabric read with a write opcode in %m");
 
   a_read_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
       bk_rd_valid && !bk_rd_ready |=> bk_rd_valid && $stable(
       {bk_rd_opcode, bk_rd_mshr, bk_rd_addr}
   ))
   else $error("lt_mshr_chk: fabric read changed before ready in %m");
 
   a_compack_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) compack_fire |-> model_owed[bk_compack_mshr])
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      compack_fire |-> model_owed[bk_compack_mshr])
   else $error("lt_mshr_chk: COMP_ACK not owed in %m");
 
   a_compack_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
       bk_compack_valid && !bk_compack_ready |=> bk_compack_valid && $stable(
       bk_compack_mshr
   ))
   else $error("lt_mshr_chk: COMP_ACK changed before ready in %m");
 
-  // Probe the other S holders of an upgrade only after its fill, and complete after the acks
+  // Probe the other S holders of an upgrade only after its fill, the L1 copies of a refetch
+  // before its read, and complete after the acks
   a_probe_after_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
       mshr_probe_valid |-> int'(mshr_probe_issuer) - ISSUER_MSHR_BASE < M &&
       model_busy[mshr_probe_issuer-ISSUER_MSHR_BASE] &&
-      model_beats[mshr_probe_issuer-ISSUER_MSHR_BASE] == 2'd2)
-  else $error("lt_mshr_chk: upgrade probe before its fill in %m");
+      (model_beats[mshr_probe_issuer-ISSUER_MSHR_BASE] == 2'd2 ||
+       (model_refetch[mshr_probe_issuer-ISSUER_MSHR_BASE] &&
+        !model_sent[mshr_probe_issuer-ISSUER_MSHR_BASE])))
+  else $error("lt_mshr_chk: deferred probe at the wrong time in %m");
+
+  a_refetch_after_probes :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      rd_fire && model_refetch[bk_rd_mshr] |-> !model_probing[bk_rd_mshr] &&
+      !(mshr_probe_valid && int'(mshr_probe_issuer) == ISSUER_MSHR_BASE + int'(bk_rd_mshr)))
+  else $error("lt_mshr_chk: refetch read while L1 copies may remain in %m");
 
   a_probe_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
       mshr_probe_valid && !mshr_probe_ready |=> mshr_probe_valid && $stable(
       mshr_probe_issuer
   ))
   else $error("lt_mshr_chk: probe request changed before ready in %m");
 
   a_cpl_after_probes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
       tp_mshr_cpl_t0 |-> !model_probing[tp_mshr_cpl_idx_t0])
   else $error("lt_mshr_chk: completion pass while the MSHR's probes are open in %m");
 
   // Take fill beats only into an MSHR that waits for them, in order
   a_fill_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
       bk_fill_valid && fill_expected |=> !mshr_prot_err[PROT_FUP_NO_ENTRY] &&
       !mshr_prot_err[PROT_FUP_BAD_BEAT])
   else $error("lt_mshr_chk: expected fill beat flagged in %m");
 
   a_fill_refused :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
       bk_fill_valid && !fill_expected |=> mshr_prot_err[PROT_FUP_NO_ENTRY] ||
       mshr_prot_err[PROT_FUP_BAD_BEAT])
   else $error("lt_mshr_chk: unexpected fill beat taken in %m");
 
   // Complete only an MSHR whose data is in
   a_cpl_select :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
       tp_mshr_cpl_t0 |-> model_busy[tp_mshr_cpl_idx_t0] && mshr_cpl_req[tp_mshr_cpl_idx_t0])
   else $error("lt_mshr_chk: completion pass for an MSHR not ready in %m");
 
   a_cpl_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
       tp_mshr_cpl_t4 |-> model_busy[tp_mshr_cpl_idx_t4] &&
       (!model_sent[tp_mshr_cpl_idx_t4] || model_beats[tp_mshr_cpl_idx_t4] == 2'd2) &&
       mshr_state[tp_mshr_cpl_idx_t4*MSHR_ST_W+:MSHR_ST_W] == MSHR_COMPLETING)
   else $error("lt_mshr_chk: completion before the line is complete in %m");
 
   a_cpl_acks :
-  assert property (@(posedge clk) disable iff (!rst_n) tp_mshr_cpl_t4 |-> $countones(
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) tp_mshr_cpl_t4 |-> $countones(
       mshr_cpl_ack_valid
   ) == model_stores[tp_mshr_cpl_idx_t4] && mshr_cpl_compack == model_sent[tp_mshr_cpl_idx_t4])
   else $error("lt_mshr_chk: completion acks or COMP_ACK do not match in %m");
 
   a_cpl_known :
-  assert property (@(posedge clk) disable iff (!rst_n) tp_mshr_cpl_t4 |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) tp_mshr_cpl_t4 |-> !$isunknown(
       {mshr_cpl_grant, mshr_cpl_respond, mshr_cpl_nodata, mshr_cpl_state, mshr_cpl_data}
   ))
   else $error("lt_mshr_chk: unknown completion outputs in %m");
 
   a_cpl_nodata_reads :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
       tp_mshr_cpl_t4 && mshr_cpl_nodata |-> mshr_cpl_respond && mshr_cpl_grant == GRANT_E)
   else $error("lt_mshr_chk: upgrade grant without data on a store in %m");
 
@@ -449,36 +473,36 @@ module lt_mshr_chk (
 
   // Park a slot once, and replay only slots that were taken
   a_park_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
       tp_park_t4 |-> !queue_in[tp_park_slot_t4] ||
       (tp_replay_t4 && tp_replay_slot_t4 == tp_park_slot_t4))
   else $error("lt_mshr_chk: parking a slot that is already parked in %m");
 
   a_replay_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
       tp_replay_t4 |-> queue_in[tp_replay_slot_t4] && queue_inflight[tp_replay_slot_t4])
   else $error("lt_mshr_chk: replay of a slot that was not taken in %m");
 
   a_take_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) tp_wake_take |-> mshr_wake_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) tp_wake_take |-> mshr_wake_valid)
   else $error("lt_mshr_chk: take without an offer in %m");
 
   // Offer only woken slots, and per line in arrival order
   a_offer_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
       mshr_wake_valid |-> queue_ready[mshr_wake_slot])
   else $error("lt_mshr_chk: offered slot is not woken or not first of its line in %m");
 
   a_cam_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) mshr_rq_cam_hit_t1 == cam_model)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) mshr_rq_cam_hit_t1 == cam_model)
   else $error("lt_mshr_chk: replay queue lookup disagrees with the queue in %m");
 
   a_reserved_free :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(rq_reserved) <= free_count)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) int'(rq_reserved) <= free_count)
   else $error("lt_mshr_chk: more MSHRs reserved than free in %m");
 
   a_free_any :
-  assert property (@(posedge clk) disable iff (!rst_n) mshr_free_any |-> free_count > 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) mshr_free_any |-> free_count > 0)
   else $error("lt_mshr_chk: free MSHR reported with none free in %m");
 
   // Offer every woken slot within the bound
@@ -486,7 +510,8 @@ module lt_mshr_chk (
   generate
     for (slot_index = 0; slot_index < S; slot_index = slot_index + 1) begin : g_slot
       a_wake_bounded :
-      assert property (@(posedge clk) disable iff (!rst_n) wait_cycles[slot_index] < WAKE_BOUND)
+      assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+          wait_cycles[slot_index] < WAKE_BOUND)
       else
         $error(
             "lt_mshr_chk: woken slot %0d not offered within %0d cycles in %m",

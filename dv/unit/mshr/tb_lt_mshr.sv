@@ -1165,7 +1165,9 @@ module tb_lt_mshr;
     step(4);
   endtask
 
-  // Clean-line double-bit error on the L2 read of a hit: refetch unless an L1 returns the line
+  // Clean-line double-bit error on the L2 read of a hit: refetch unless an L1 returns the line.
+  // Variants: 0 read after an invalidating probe, 1 L1 dirty data, 2 partial store, 3 read after
+  // a downgrade, 4 UPGRADE. The last two must invalidate the remaining L1 copies first.
   task automatic test_hit_refetch();
     logic [LINE_W-1:0] l1_line;
     logic [LINE_W-1:0] l2_line;
@@ -1173,20 +1175,28 @@ module tb_lt_mshr;
     logic [LINE_WORDS-1:0] poison;
     logic [LINE_W-1:0] store_line;
     logic [LINE_BYTES-1:0] store_mask;
+    logic [NUM_CORES-1:0] left_cores;
     int waited;
     $display("tb_lt_mshr: test_hit_refetch");
-    for (int variant = 0; variant < 3; variant++) begin
+    for (int variant = 0; variant < 5; variant++) begin
+      $display("tb_lt_mshr: test_hit_refetch variant %0d", variant);
       l1_line = random_line();
       l2_line = random_line();
       store_line = random_line();
       store_mask = 64'h00ff_0000_0000_f00f;
+      left_cores = (variant == 3) ? 4'b0001 : (variant == 4) ? 4'b0100 : 4'b0000;
+      tp_mshr_alloc_probe_type_t4 = (variant == 3) ? PRB_DOWNGRADE : PRB_INVALIDATE;
       if (variant == 2) begin
         alloc(1, MSHR_HIT_PROBE, 1'b0, FOP_READ_SHARED, 2, 14, OP_WRITE_PARTIAL, 38'he000, 3, 1'b0,
               0, 4'b0001, ST_E, GRANT_E, store_line, store_mask, 8'h00);
+      end else if (variant == 4) begin
+        alloc(1, MSHR_HIT_PROBE, 1'b0, FOP_READ_SHARED, 2, 14, OP_UPGRADE, 38'he000, 3, 1'b0, 0,
+              4'b0001, ST_E, GRANT_E);
       end else begin
         alloc(1, MSHR_HIT_PROBE, 1'b0, FOP_READ_SHARED, 2, 14, OP_RD_SHARED, 38'he000, 3, 1'b0, 0,
               4'b0001, ST_E, GRANT_E);
       end
+      tp_mshr_alloc_probe_type_t4 = PRB_INVALIDATE;
       dat_mshr_valid = 1'b1;
       dat_mshr_idx = 1;
       dat_mshr_data = l2_line;
@@ -1211,7 +1221,30 @@ module tb_lt_mshr;
         check(got_data == l1_line && !got_compack && got_grant == GRANT_S,
               "hit completes with the L1 line");
       end else begin
-        expect_read(1, (variant == 2) ? FOP_READ_UNIQUE : FOP_READ_SHARED, 38'he000, 4, waited);
+        if (left_cores != '0) begin
+          waited = 0;
+          while (!mshr_probe_valid && waited < 4) begin
+            check(!bk_rd_valid, "no refetch read before the L1 copies are invalidated");
+            step();
+            waited++;
+          end
+          check(mshr_probe_valid && mshr_probe_issuer == ISSUER_MSHR_BASE + 1 &&
+                mshr_probe_cores == left_cores && mshr_probe_type == PRB_INVALIDATE &&
+                mshr_probe_addr == 38'he000, $sformatf(
+                "refetch first invalidates the L1 copies (variant %0d)", variant));
+          check(mshr_state[1*MSHR_ST_W+:MSHR_ST_W] == MSHR_WAIT_PROBE && !mshr_cpl_req[1],
+                "refetch waits for its invalidation acks");
+          step();
+          repeat (3) begin
+            check(!bk_rd_valid && !mshr_cpl_req[1], "no refetch read while the acks are out");
+            step();
+          end
+          dir_probe_done[1] = 1'b1;
+          step();
+          dir_probe_done = '0;
+        end
+        expect_read(1, (variant == 2 || variant == 4) ? FOP_READ_UNIQUE : FOP_READ_SHARED,
+                    38'he000, 4, waited);
         check(mshr_state[1*MSHR_ST_W+:MSHR_ST_W] == MSHR_UPGRADE_WAIT && !mshr_cpl_req[1],
               "refetch waits for the fabric with the copy still in the tag array");
         line = random_line();
@@ -1219,10 +1252,11 @@ module tb_lt_mshr;
         fill(1, 1, FUP_DATA_E, line[LINE_W-1:BEAT_W]);
         poison = 8'h00;
         if (variant == 2) apply_store(line, poison, store_line, store_mask, 8'h00);
-        complete(1);
-        check(got_data == line && got_poison == poison && got_compack, $sformatf(
-              "refetched line replaces the bad copy (variant %0d)", variant));
-        check(got_grant == ((variant == 2) ? GRANT_E : GRANT_S), "refetch keeps the hint's grant");
+        complete(1, variant == 4);
+        check(got_data == line && got_poison == poison && got_compack && !got_nodata,
+              $sformatf("refetched line replaces the bad copy (variant %0d)", variant));
+        check(got_grant == ((variant == 2 || variant == 4) ? GRANT_E : GRANT_S),
+              "refetch keeps the hint's grant");
         check(got_state == ((variant == 2) ? ST_M : ST_E), "refetch installs from the fill");
         step(3);
       end
