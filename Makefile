@@ -1,0 +1,65 @@
+# Latur-L2 build and test
+
+BUILD ?= build
+BUILDS := lt_l2 lt_l2_layout lt_l2_proof
+VERILATOR ?= verilator
+SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+RUMUR_MODELS := dv/protocol/lt_msg.m dv/protocol/lt_pipe.m
+
+.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top test-top-verilator elab model formal mutants clean
+
+all: lint test elab
+
+# Lint every shipped build
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	@for build in $(BUILDS); do \
+	  echo "lint: verilator -Wall on $$build"; \
+	  $(VERILATOR) --lint-only -Wall --top-module lt_l2 rtl/lint/verilator.vlt -f rtl/$$build.f || exit 1; \
+	done
+
+lint-slang:
+	@for build in $(BUILDS); do \
+	  echo "lint: slang on $$build"; \
+	  $(SLANG) --top lt_l2 -Wextra -Werror -f rtl/$$build.f || exit 1; \
+	done
+
+lint-format:
+	@echo "lint: format check"
+	@status=0; for file in $$(git ls-files 'rtl/*.v' 'rtl/*.sv' 'rtl/*.vh'); do \
+	  $(VERIBLE_FORMAT) --verify $$file > /dev/null 2>&1 || { echo "needs formatting: $$file"; status=1; }; \
+	done; exit $$status
+
+# Unit and top-level tests
+# The top-level list runs in the team's simulator (wrapper in tools/), and a
+# short list runs in Verilator, which also measures coverage.
+test: test-unit test-top test-top-verilator
+
+test-unit:
+	bash dv/unit/run_units.sh
+
+test-top:
+	LT_SIM=$(TB_SIM) bash dv/run_tests.sh
+
+test-top-verilator:
+	LT_BUILD_DIR=$(BUILD)/verilator LT_TEST_LIST=dv/tests/verilator.list bash dv/run_tests.sh
+
+# Protocol models, outside CI
+model:
+	@for model in $(RUMUR_MODELS); do bash dv/protocol/run_model.sh $$model || exit 1; done
+
+# Proofs at the proof configuration, outside CI for now
+formal:
+	bash dv/formal/run_formal.sh
+
+# Deliberate test bugs of the units in CI, each applied to a copy
+mutants:
+	LT_SIM=$(abspath $(TB_SIM)) bash dv/mutants/run.sh --ci
+
+clean:
+	rm -rf $(BUILD)
+
+# Tool-specific targets (synthesis read-in, simulator runs)
+include tools/tools.mk
