@@ -303,7 +303,10 @@ has no abstract models of its own. It infers each L1's state from the core
 port and the home node's view from the fabric port, at every address, so it
 works with any testbench that follows the duties of the L1s and the home
 node. A silent drop is not visible at the port, so the checker may still list
-a dropped line until the next probe of it, which the L2 must send.
+a dropped line until the next probe of it, which the L2 must send. A
+downgrade probe therefore leaves the line S only provisionally: when the ack
+reports a prior state of I and no request or grant of that core and line came
+in between, the checker sets the line to I.
 
 .. list-table:: Checker parameters
    :header-rows: 1
@@ -314,7 +317,9 @@ a dropped line until the next probe of it, which the L2 must send.
      - Meaning
    * - ``PROGRESS_BOUND``
      - 2000
-     - cycles from acceptance to the last response transfer
+     - cycles from acceptance to the last response transfer, not counting
+       cycles in which the core holds ``core_rsp_ready`` low while the L2
+       offers it a response
    * - ``SNOOP_BOUND``
      - 500
      - cycles from a snoop's acceptance to its answer
