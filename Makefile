@@ -48,6 +48,7 @@ test-top-verilator:
 
 # Protocol models, outside CI
 model:
+	@command -v rumur > /dev/null 2>&1 || { apt-get update -qq && DEBIAN_FRONTEND=noninteractive apt-get install -y -qq rumur; }
 	@for model in $(RUMUR_MODELS); do bash dv/protocol/run_model.sh $$model || exit 1; done
 
 # Proofs at the proof configuration, outside CI for now

@@ -1,0 +1,131 @@
+# Latur-L2
+
+Latur-L2 is a 2 MiB, 16-way, inclusive L2 cache shared by a cluster of four
+cores. It is split into four banks selected by an address hash, keeps MESI
+coherence over the cores' L1 data caches, holds 48 misses in flight (12 MSHRs
+per bank) and is one coherent agent on a fabric whose home node serializes
+every line. Every array carries SECDED. The RTL is Verilog-2005 (`rtl/`), and
+the checkers and the testbench are SystemVerilog (`rtl/chk/`, `dv/`). The
+block runs on one clock at 320 MHz with one active-low asynchronous reset.
+
+```
+           core ports 0..3: REQ, PACK in                RSP, PRB out
+                  |                                        ^
+                  v                                        |
+          +---------------+                        +---------------+
+          |  lt_ingress   |                        |   lt_egress   |
+          | queues, bank  |                        | response, ack |     APB
+          | hash, credits |                        | and probe     |      |
+          +---------------+                        | queues        |      v
+              |   |   |   |                        +---------------+  +--------+
+              v   v   v   v                          ^   ^   ^   ^    | lt_csr |--> irq_err
+        +---------+---------+---------+---------+    |   |   |   |    +--------+
+        | lt_bank | lt_bank | lt_bank | lt_bank |----+---+---+---+
+        |    0    |    1    |    2    |    3    |   each bank: lt_tagpipe (T0-T4),
+        +---------+---------+---------+---------+   lt_dir, lt_mshr, lt_data, lt_evict
+              |   |   |   |
+              v   v   v   v
+          +-------------------------------------+
+          | lt_fabric: request and data arbiter, |
+          | fill and COMP steering, snoop        |
+          | tracker, coherency connect           |
+          +-------------------------------------+
+                              |
+       fabric port: FREQ, FSNP, FSRSP, FDAT_DN, FDAT_UP, FCOH to the home node
+```
+
+## Documents
+
+| Document | Contents |
+| --- | --- |
+| `doc/interface.rst` | the specification: ports, channels, encodings, duties of the L1s and the home node, ordering, errors, reset, register map, targets |
+| `doc/design_review.rst` | the faults found in the plan, their fixes and the tests that cover them |
+| `doc/protocol_models.rst`, `doc/pipeline_model.rst` | the two Murphi models of the protocol and of one bank's pipeline |
+| `doc/formal.rst` | the proof harness and the proof results |
+| `dv/mutants/README.rst` | the table of deliberate test bugs and how they are run |
+| `sw/lt_l2_regs.h` | register offsets and fields for software |
+| `tools/README.rst` | the team tools, their versions and which step each runs |
+
+## Features that work
+
+- Four banks (1, 2 or 4), each with a five-stage tag pipeline taking one lookup per cycle, a same-set interlock that covers the data pipe, and an init sweep after reset.
+- MESI over 2 to 8 L1s with an inclusive directory (presence and exclusive flag per line, with its own SECDED and a copy of the tag entry), probes for every issuer (MSHR, writeback buffer, snoop), and back-invalidation.
+- 4 to 16 MSHRs per bank running concurrently, secondary-miss merge, store merge into a pending miss, same-line ordering and a replay queue; the response-slot rule that keeps parked requests from blocking completions.
+- Masked tree PLRU under a per-partition way mask, an eight-line writeback buffer, WRITE_BACK with COMP freeing the entry directly.
+- A snoop tracker that never takes an MSHR, with the snoop table of the specification, and the coherency connect handshake.
+- SECDED on tag, directory, PLRU and every 64-bit data word; single-bit errors corrected inline and written back; poison carried on every data channel; clean-line double-bit errors on a hit or a partial store recovered by invalidation and refetch; dirty-line double-bit errors sent poisoned.
+- The register block with the full register map of the release, per-core partition IDs and per-partition way-mask overrides feeding the banks' effective masks.
+
+Units of the release that are not built yet are listed under known issues.
+
+## Build and test
+
+You need Verilator 5.052, slang, Verible, GNU make and a C++ compiler, and the team tools named in `tools/README.rst`. `bash .ci/run` runs what CI runs.
+
+| Target | What it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the default, layout (64 sets) and proof builds, and Verible's format check on every RTL file |
+| `make elab` | reads each build into synthesis and refuses latches, combinational loops, undriven and multiply driven nets |
+| `make test` | the unit testbenches, the top-level test list in the team's simulator, and a short top-level list in Verilator |
+| `make model` | checks both Murphi models with rumur (outside CI) |
+| `make formal` | the bounded proofs at the proof configuration (outside CI) |
+| `make mutants` | runs the deliberate test bugs of the units that have joined CI |
+
+The top-level tests are listed in `dv/tests/tests.list` with the configuration of each (`dv/tests/configs.list`). One test runs by hand with `LT_TEST_LIST=<file> bash dv/run_tests.sh`.
+
+## Verification
+
+The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification; a scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. The protocol models were checked with rumur (`make model`) while the coherence RTL was being written, and the RTL follows their findings. The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank; their results are in `doc/formal.rst` and below.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| unloaded hit, request transfer to first response beat | at most 14 cycles | 11 cycles | `make test` (`perf_hit_latency`) |
+| random-address hits from four cores, L1s dropping clean lines silently | at least 0.85 of two lines per cycle | 0.918 | `make test` (`perf_random_hits`) |
+| the same with L1s that send EVICT | reported | 0.631 | `make test` (`perf_random_hits_evict`) |
+| all-miss loads, FDAT_UP cycles with a fill beat, 64-cycle home node | at least 0.80 | 0.980 | `make test` (`perf_all_miss`) |
+| the same with dirty victims | reported | 0.912 | `make test` (`perf_all_miss_dirty`) |
+| message model | no error, under 5 minutes | 986,392 states, no error | `make model` |
+| pipeline model | no error, under 5 minutes | 1,094,238 states, no error | `make model` |
+
+The figures are from the default configuration, seed 1, in the team's simulator.
+
+In `make test` the three unit testbenches pass (lt_data, lt_mshr, and the bank with all five bank units), and the top-level list gives 58 passed, 0 failed, with the six known failures below run and reported but not counted. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration.
+
+## Known issues
+
+Each line is a failing test, a missed or unmeasured target, a feature not yet built, or a weakness found by a run or by reading, with its reason.
+
+Failing tests (run by `make test`, reported and not counted):
+
+- `review_r4_clean_dbe_hit_probe` and `review2_c4_partial_clean_dbe_probe`: a double-bit error in a clean line, found while the MSHR of a hit probes another holder, is returned and kept poisoned instead of being refetched, which the specification forbids. lt_mshr has a refetch path, but it sends the fabric read while an L1 may still hold the line in S, which could leave two writers across clusters, so it is not connected.
+- `errlog_clean_dbe`: the error log is not built.
+- `model_clean_snp_unsent`, `model_clean_snp_sent`, `model_clean_store`: clean operations (lt_maint) are not built.
+
+Not built yet (specified in `doc/interface.rst` for the release):
+
+- lt_umon and lt_part: shadow tags, hit counters and epoch allocation. Effective masks are all enabled ways, or the software override where it leaves at least one way.
+- lt_ras: patrol scrubber, error log, correctable-error counts per way, way disable at the threshold. The error interrupt status bits are set from the banks' error events.
+- lt_maint: clean and clean-invalidate by address and by set/way, partition flush, and the way-disable sweep. Writing `WAY_ENABLE` changes only the allocation masks.
+- Per-partition counters: `PART_COUNTER`, `UMON_DROPS`, `ERRLOG_*`, `MAINT_STATUS` and `CE_COUNT` read 0, and `MAINT_CMD.START`, `COUNTER_CTRL.CLEAR`, `ERRLOG_POP` and writes to `CE_COUNT` have no effect.
+- `make synth`, `make pnr`, the equivalence check and the gate-level test: not scripted, so timing at 320 MHz, the layout of one bank reduced to 64 sets with the shared units, and the netlist checks have not been run.
+- `make coverage`: not set up.
+
+Targets and checks not yet met or not yet measured:
+
+- Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) and requirement 6 (reconfiguration under traffic) have no test yet.
+- Error injection at the top level covers the data array only. Tag, directory and PLRU errors, the uncontained tag-and-directory case and a presence-vector error during a probe are tested in the bank testbench only.
+- `make formal` does not pass: the safety properties hold to depth 28, but the progress property at depth 59 ran out of time and counts as a failure. The proofs keep data at zero, so no value or error path is covered (see `doc/formal.rst`).
+- The protocol models are cut down to fit five minutes: the message model acts on one line with stores, the pipeline model covers one set, and the response-slot deadlock shows only in a separate larger run of the pipeline model.
+- The top-level tests run in Verilator on a short list (`dv/tests/verilator.list`), because a Verilator build of the whole design takes 5 to 8 minutes per configuration.
+- `perf_random_hits_evict` (0.631) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
+
+Weaknesses found by reading or by runs:
+
+- The design read-in (`make elab`) passes, but still warns about indexes that can pass the end of a vector (lt_tagpipe, lt_tp_arb, lt_tp_decide, lt_mshr_fabric, lt_replay, lt_dir_probe) and about tasks that read module signals (lt_tp_decide).
+- A snoop in its probe phase blocks its whole set at T0, which is safe but costs throughput under snoop load.
+- A WRITE_BACK is accepted into a directory entry rebuilt after a double-bit error, which is wrong only if a stale WRITE_BACK meets a directory error.
+- A pass that finds errors in several ways logs one of them and counts the rest as dropped events.
+- An MSHR that was hit by a SNP_INV during an upgrade sends a second, redundant invalidate probe after its fill.
+- A WRITE_BACK offered to the fabric unit can no longer be cancelled by a snoop, so the home node drops its data as coming from a non-owner (the specification allows both outcomes).
