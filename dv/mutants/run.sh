@@ -166,7 +166,7 @@ run_test() {
 classify() {
   local status=$1 log=$2 pass=$3
   local failure
-  failure=$(grep -m 1 -E 'FAIL|%Error|Assertion failed|watchdog|[1-9][0-9]* (checks )?failed|test failed' "$log" \
+  failure=$(grep -m 1 -E 'FAIL|^ERROR|%Error|Assertion failed|watchdog|[1-9][0-9]* (checks )?failed|test failed' "$log" \
     | cut -c1-160)
   if [ "$status" -eq 124 ]; then
     echo "time-out"$'\t'"no result within the wall-clock limit"
