@@ -7,18 +7,16 @@ build=${LT_BUILD_DIR:-$root/build}/unit
 jobs=${LT_JOBS:-2}
 mkdir -p "$build"
 
-# name, top module, file list
-benches="data:tb_lt_data:dv/unit/data/lt_data_tb.f
-mshr:tb_lt_mshr:dv/unit/mshr/tb_lt_mshr.f
-bank:tb_bank:dv/unit/bank/tb_bank.f"
+# The benches and their pass lines are listed once, for this runner and the mutant runner
+benches=dv/mutants/benches.list
 
 passed=0
 failed=0
-for bench in $benches; do
-  IFS=: read -r name top list <<< "$bench"
+while read -r name top list pass; do
+  case "$name" in ''|'#'*) continue ;; esac
   echo "unit $name: building"
   if ! timeout 1200 verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
-      --top-module "$top" -Mdir "$build/$name" -o sim -f "$list" > "$build/$name.build.log" 2>&1; then
+      --top-module "$top" -Mdir "$build/$name" -o sim -f "$list" < /dev/null > "$build/$name.build.log" 2>&1; then
     echo "unit $name: FAIL (build, see $build/$name.build.log)"
     tail -n 20 "$build/$name.build.log"
     failed=$((failed + 1))
@@ -27,10 +25,10 @@ for bench in $benches; do
 
   # Run it: the bench must finish and report no failure
   echo "unit $name: running"
-  timeout 900 "$build/$name/sim" > "$build/$name.run.log" 2>&1
+  timeout 900 "$build/$name/sim" < /dev/null > "$build/$name.run.log" 2>&1
   status=$?
   if [ $status -eq 0 ] && ! grep -qE "FAIL|ERROR|Error|[1-9][0-9]* failed" "$build/$name.run.log" \
-      && grep -qE "PASS|[0-9]+ passed, 0 failed" "$build/$name.run.log"; then
+      && grep -qE "$pass" "$build/$name.run.log"; then
     echo "unit $name: PASS"
     passed=$((passed + 1))
   else
@@ -38,7 +36,7 @@ for bench in $benches; do
     grep -m 10 -E "FAIL|ERROR|Error" "$build/$name.run.log"
     failed=$((failed + 1))
   fi
-done
+done < "$benches"
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
