@@ -34,7 +34,7 @@ lint-format:
 
 # Unit and top-level tests
 # The top-level list runs in the team's simulator (wrapper in tools/), and a
-# short list runs in Verilator, which also measures coverage.
+# short list runs in Verilator so that the testbench keeps building there.
 test: test-unit test-top test-top-verilator
 
 test-unit:
