@@ -68,6 +68,14 @@ total=$(wc -l < "$rows")
 echo "mutants: $total rows from $table, $jobs at once, work folder $work"
 echo "mutants: units in CI:${ci_units% }"
 
+# Name a test set by its first test
+label() {
+  case "$1" in
+    *+*) echo "${1%%+*} and $(tr -cd + <<< "$1" | wc -c) more" ;;
+    *) echo "$1" ;;
+  esac
+}
+
 # Copy the sources into a fresh folder
 fresh_copy() {
   rm -rf "$1"
@@ -193,7 +201,7 @@ run_baseline() {
   run_seconds=$(cat "$copy/run.seconds" 2> /dev/null)
   limit=${LT_MUTANT_RUN_LIMIT:-$(( ${run_seconds:-60} * 10 + 120 ))}
   printf '%s\t%s\t%s\n' "$outcome" "$limit" "$detail" > "$copy.result"
-  echo "mutants: baseline $test $outcome in ${seconds}s, run limit ${limit}s ($detail)"
+  echo "mutants: baseline $(label "$test") $outcome in ${seconds}s, run limit ${limit}s ($detail)"
   [ $keep -eq 1 ] || rm -rf "$copy/obj" "$copy/build" "$copy/rtl" "$copy/dv"
 }
 
@@ -201,7 +209,7 @@ declare -A base_result base_limit
 tests=$(awk -F'\t' 'NR == FNR { want[$1] = 1; next } ($1 in want) { print $7 }' "$rows" "$rows.all" | sort -u)
 for test in $tests; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-  echo "mutants: baseline $test"
+  echo "mutants: baseline $(label "$test")"
   rm -f "$work/base/${test//\//_}.result"
   run_baseline "$test" &
 done
@@ -258,15 +266,15 @@ run_mutant() {
       passed)
         outcome=survived
         case "$notes" in
-          *equivalent*) outcome="survived, equivalent" ;;
-          *waived*) outcome="survived, waived" ;;
+          *"Equivalent:"*) outcome="survived, equivalent" ;;
+          *"Waived:"*) outcome="survived, waived" ;;
         esac
         ;;
     esac
   fi
   local seconds=$(( $(date +%s) - start ))
   printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$test" "$outcome" "$seconds" "$detail" > "$work/$id.result"
-  echo "mutants: $id $unit $test: $outcome in ${seconds}s ($detail)"
+  echo "mutants: $id $unit $(label "$test"): $outcome in ${seconds}s ($detail)"
   [ $keep -eq 1 ] || rm -rf "$copy/obj" "$copy/build" "$copy/rtl" "$copy/dv"
 }
 
@@ -309,6 +317,14 @@ while read -r id; do
       ;;
   esac
 done < "$rows"
+
+# Allow two waivers in the whole table
+waivers=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ && $9 ~ /Waived:/' "$table" | wc -l)
+if [ "$waivers" -gt 2 ]; then
+  echo "mutants: $waivers rows are waived, two at most are allowed"
+  failed=$((failed + 1))
+  blocking=$((blocking + 1))
+fi
 
 # Write the outcomes into the table's result column
 if [ $update -eq 1 ]; then
