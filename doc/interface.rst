@@ -1140,11 +1140,33 @@ At the end of each epoch (``PART_EPOCH`` cycles) with ``CTRL.PART_EN`` and
 A write to ``CTRL``, ``PART_OVERRIDE`` or ``WAY_ENABLE``, and the end of an
 epoch, change the effective masks within 64 cycles. An allocation in those
 cycles can use the old or the new mask. You can read every effective mask in
-``EFF_MASK``. The utility monitors
-sample 32 sets across the cache (all sets when there are fewer). A demand
-access to a sampled set updates its core's true-LRU shadow tags and hit
-counters. An event that finds the monitor's queue full is dropped and counted
-in ``UMON_DROPS``.
+``EFF_MASK``.
+
+When the enabled ways of a bank change (a ``WAY_ENABLE`` write or a way
+disable by the threshold) while ``CTRL.PART_EN`` and ``CTRL.UMON_EN`` are set
+and at least one epoch has ended, steps 1 to 4 run again for that bank with
+the counters as they stand. The counters are not halved and ``EPOCHS`` does
+not count it.
+
+The utility monitors sample 32 sets across the cache, or all sets when the
+cache has fewer. With T = ``NUM_BANKS`` x ``SETS_PER_BANK`` sets in all and
+T > 32, set *s* of every bank is sampled when *s* mod (T / 32) is 0, so each
+bank has 32 / ``NUM_BANKS`` sampled sets.
+
+A demand access is a request counted in ``HITS`` or ``MISSES`` (see below),
+at its first lookup, while ``CTRL.UMON_EN`` is set. A demand access to a
+sampled set updates its core's shadow tags of that set. These are a true-LRU
+stack of ``NUM_WAYS`` entries, each a valid bit and the low 12 bits of the
+line's tag field (LA bits B+S+11 to B+S, or the whole tag field when it is
+shorter). When a valid entry matches, the core's hit counter of that entry's
+stack position (0 is the most recently used) adds one, stopping at 65,535,
+and the entry moves to position 0. When none matches, the access goes in at
+position 0, every entry moves down one, and the entry at the last position
+is dropped. After reset every entry is invalid and every counter is zero.
+
+Events of the four banks reach the monitors through a queue. An event that
+finds the queue full is dropped and counted in ``UMON_DROPS``. Events of one
+core to one sampled set are applied in the order of their first lookups.
 
 Counters and the isolation measure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -373,6 +373,9 @@ module lt_tb;
   end
 
 `include "lt_tb_tasks.svh"
+`include "lt_tests_err.svh"
+`include "lt_tests_part.svh"
+`include "lt_tests_maint.svh"
 `include "lt_tests.svh"
 
   initial begin

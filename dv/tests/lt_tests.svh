@@ -1024,6 +1024,12 @@
       "model_wb_cross_rd_unique": test_model_wb_cross_rd_unique();
       "model_clean_snp_sent": test_model_clean_snp_sent();
       "model_clean_store": test_model_clean_store();
-      default: fail($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        run_test_err(name, found);
+        if (!found) run_test_part(name, found);
+        if (!found) run_test_maint(name, found);
+        if (!found) fail($sformatf("unknown test %s", name));
+      end
     endcase
   endtask

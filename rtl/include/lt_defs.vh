@@ -98,6 +98,10 @@ localparam WBB_ENTRIES = 8;
 localparam WBB_IDX_W = 3;
 localparam DQ_DEPTH = 8;
 localparam UMON_SETS = 32;
+localparam UMON_TAG_W = 12;
+localparam UMON_CNT_W = 16;
+localparam PART_CNT_W = 32;
+localparam PART_CNT_KINDS = 4;
 
 // APB
 localparam APB_ADDR_W = 12;
@@ -123,3 +127,12 @@ localparam PROT_FUP_NO_ENTRY = 0;
 localparam PROT_COMP_NO_ENTRY = 1;
 localparam PROT_PACK_NO_ENTRY = 2;
 localparam PROT_FUP_BAD_BEAT = 3;
+
+// Maintenance passes into a bank
+localparam MNT_OP_W = 1;
+localparam [MNT_OP_W-1:0] MNT_CLEAN = 1'b0;
+localparam [MNT_OP_W-1:0] MNT_CLEAN_INV = 1'b1;
+localparam MNT_RES_W = 2;
+localparam [MNT_RES_W-1:0] MNT_RES_DONE = 2'd0;
+localparam [MNT_RES_W-1:0] MNT_RES_STARTED = 2'd1;
+localparam [MNT_RES_W-1:0] MNT_RES_RETRY = 2'd2;

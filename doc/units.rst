@@ -1,0 +1,323 @@
+Unit interfaces
+===============
+
+This page gives the signals that pass between the cluster units and the
+banks for reliability, maintenance and partitioning. What is visible at the
+block's ports is in the interface specification. Widths use the names of the
+include files (``LA_W``, ``SET_W``, ``WAY_W``, ``PART_W``, ``CORE_W``), and
+every bus of per-bank signals is flattened with bank *b* in bits
+``[b*W +: W]``. Every channel here is valid/ready in the sense of the
+specification's channel rules unless the table says it is a pulse or a level.
+
+Maintenance passes
+------------------
+
+lt_maint sends each bank one pass per line to be cleaned or removed. A pass
+names a line either by address (looked up in every way, like a request) or
+by set and way. The bank takes it at T0 at the lowest priority, shared
+round-robin with scrub passes, and selects a waiting pass within 16 cycles.
+Its result comes back at T4 of that pass, in the order the bank took the
+passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 14 52
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``bk_mnt_valid``, ``bk_mnt_ready``
+     - in, out
+     - 1
+     - a pass is offered, and taken at T0
+   * - ``bk_mnt_op``
+     - in
+     - ``MNT_OP_W``
+     - ``MNT_CLEAN`` or ``MNT_CLEAN_INV``
+   * - ``bk_mnt_by_addr``
+     - in
+     - 1
+     - 1: find ``bk_mnt_addr`` in any way. 0: act on ``bk_mnt_set`` and
+       ``bk_mnt_way``
+   * - ``bk_mnt_addr``
+     - in
+     - ``LA_W``
+     - line address
+   * - ``bk_mnt_set``, ``bk_mnt_way``
+     - in
+     - ``SET_W``, ``WAY_W``
+     - set and way
+   * - ``bk_mnt_part_en``, ``bk_mnt_part``
+     - in
+     - 1, ``PART_W``
+     - act only when the line's stored partition ID equals ``bk_mnt_part``
+       (partition flush)
+   * - ``bk_mnt_res_valid``
+     - out
+     - 1
+     - pulse, one per pass taken, at its T4
+   * - ``bk_mnt_res_code``
+     - out
+     - ``MNT_RES_W``
+     - ``MNT_RES_DONE``: nothing to do (invalid way, no match, partition
+       differs, or a clean line that needs no WRITE_CLEAN and no probe).
+       ``MNT_RES_STARTED``: the line went to a WBB entry (or, for a clean,
+       is locked with a WBB entry) and finishes on its own.
+       ``MNT_RES_RETRY``: the line or way is held by an MSHR, a probing snoop,
+       a WBB entry or a clean in flight, or the WBB is full. lt_maint offers
+       the same pass again later
+   * - ``bk_mnt_wb_sent``
+     - out
+     - 1
+     - pulse: a WBB entry started by a maintenance pass handed its
+       WRITE_BACK or WRITE_CLEAN to the fabric port (counted in
+       ``MAINT_STATUS.WRITEBACKS``)
+   * - ``bk_mnt_pending``
+     - out
+     - 1
+     - level: a pass is in T0 to T4, or a WBB entry or lock started by a
+       maintenance pass has not yet been freed (probe acks, COMP)
+   * - ``bk_way_enable``
+     - in
+     - ``NUM_WAYS``
+     - level: ways that take part in lookup, scrubbing and error counting.
+       A way leaves it only after its disable sweep has ended, and its
+       lines are then all invalid
+
+A clean-invalidate pass on a valid line evicts it like a victim: L1 copies
+are invalidated, dirty data (L2 or L1) leaves as WRITE_BACK, and the entry is
+freed at COMP. It counts in no partition counter. A clean pass follows the
+specification's Maintenance cleans section.
+
+A line that is being filled counts as held by its MSHR, so a pass on it
+returns ``MNT_RES_RETRY`` until the MSHR completes. This is how an operation
+covers every line that was valid or being filled when it was accepted.
+
+Scrub passes
+------------
+
+lt_ras keeps the scrub position of each bank and offers one pass per
+``SCRUB_CTRL.INTERVAL`` cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 14 52
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``bk_scrub_valid``, ``bk_scrub_ready``
+     - in, out
+     - 1
+     - a scrub pass is offered, and taken at T0
+   * - ``bk_scrub_set``, ``bk_scrub_way``
+     - in
+     - ``SET_W``, ``WAY_W``
+     - set to read, and way whose data is read when it holds a valid line
+
+A scrub pass reads and corrects the set's tag, directory and PLRU entries
+like any lookup, and writes back what it corrected. When the way is valid,
+enabled and not held by an MSHR, WBB entry or clean, its data goes through
+the data pipe. A single-bit error is written back corrected. A clean line
+with a double-bit error is invalidated through the WBB without a refetch,
+and a dirty line is rewritten poisoned.
+
+Bank events
+-----------
+
+Each bank reports at T4, as pulses, the events that the counters and the
+utility monitors take.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 14 52
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``bk_evt_valid``
+     - out
+     - 1
+     - first lookup of RD_SHARED, RD_UNIQUE, UPGRADE or WRITE_PARTIAL
+   * - ``bk_evt_hit``, ``bk_evt_miss``
+     - out
+     - 1
+     - exactly one is set with ``bk_evt_valid``, as the ``HITS`` and
+       ``MISSES`` counters define them
+   * - ``bk_evt_part``, ``bk_evt_core``
+     - out
+     - ``PART_W``, ``CORE_W``
+     - partition and core of the request
+   * - ``bk_evt_addr``
+     - out
+     - ``LA_W``
+     - line address of the request
+   * - ``bk_evt_evict_valid``
+     - out
+     - 1
+     - an allocation of a core request chose a valid victim line
+   * - ``bk_evt_evict_owner``, ``bk_evt_evict_part``
+     - out
+     - ``PART_W``
+     - stored partition ID of the victim, and partition of the allocating
+       request. lt_csr counts only when they differ
+
+Error events
+------------
+
+Each bank sends one event per entry or data word in error to lt_ras,
+through a valid/ready channel. lt_ras takes at most one event per cycle over
+all banks, round-robin, and is ready whenever it is not taking another
+bank's event. A bank never drops an event. It keeps the errors found by a
+pass and by the data pipe in its own queue and holds new passes at T0 while
+that queue could overflow, which costs nothing while errors are rare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 14 52
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``bk_err_valid``, ``bk_err_ready``
+     - out, in
+     - 1
+     - one error event
+   * - ``bk_err_class``
+     - out
+     - ``ERR_CLASS_W``
+     - log class (``ERR_CORRECTABLE`` to ``ERR_UE_UNCONTAINED``)
+   * - ``bk_err_array``
+     - out
+     - ``ERR_ARRAY_W``
+     - ``ARR_TAG``, ``ARR_DIR``, ``ARR_PLRU``, ``ARR_DATA`` or
+       ``ARR_TAG_AND_DIR``
+   * - ``bk_err_set``, ``bk_err_way``, ``bk_err_word``
+     - out
+     - ``SET_W``, ``WAY_W``, 3
+     - location. Way and word are 0 where the array has none
+   * - ``bk_err_syndrome``
+     - out
+     - 8
+     - syndrome of the decode, zero-extended
+
+Every correctable event of the tag, directory or data array adds one to the
+``CE_COUNT`` of its bank and way, also when the log is full.
+
+Reliability, maintenance and partitioning
+-----------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``ras_disable_valid``, ``mnt_disable_ready``, ``ras_disable_bank``,
+       ``ras_disable_way``
+     - lt_ras, lt_maint
+     - a way whose correctable count reached ``CE_THRESHOLD`` asks for its
+       disable sweep. lt_maint takes it when no command or sweep is running
+   * - ``mnt_disable_started``
+     - lt_maint, lt_ras
+     - with the handshake: 1 when the sweep starts, 0 when it is refused
+       (last enabled way, or the way is already disabled). lt_ras logs a
+       way-disabled entry and sets ``IRQ_STATUS.WAY_DISABLED`` only for 1
+   * - ``mnt_alloc_ways``
+     - lt_maint, lt_part
+     - per bank, the ways allocation may use: the enabled ways less any way
+       whose disable has started. It changes before a sweep starts
+   * - ``mnt_way_enable``
+     - lt_maint, banks and lt_csr
+     - per bank, ``bk_way_enable`` and the value ``WAY_ENABLE`` reads
+   * - ``part_eff_mask``
+     - lt_part, banks and lt_csr
+     - per bank and partition, ``NUM_WAYS`` bits each, partition *p* of bank
+       *b* at ``[(b*NUM_CORES+p)*NUM_WAYS +: NUM_WAYS]``
+
+lt_maint waits 64 cycles after changing ``mnt_alloc_ways`` before the first
+pass of a disable sweep, so that no allocation with the old mask is still in
+a pipeline. An MSHR that chose the way before that holds it, and the sweep's
+pass on it retries until the MSHR completes.
+
+Register block
+--------------
+
+lt_csr decodes APB, keeps the read-write registers and drives their values
+to the units as levels. Writes that start something reach the units as
+one-cycle pulses. The units keep their own state and counters and lt_csr
+reads them back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Signal
+     - To, from
+     - Meaning
+   * - ``csr_part_en``, ``csr_umon_en``
+     - lt_part, lt_umon
+     - ``CTRL`` bits
+   * - ``csr_override_en``, ``csr_override_mask``
+     - lt_part
+     - ``PART_OVERRIDE`` per partition
+   * - ``csr_floor``
+     - lt_part
+     - ``PART_FLOOR`` per partition, ``FLOOR_W`` each
+   * - ``csr_epoch_len``, ``csr_epoch_restart``
+     - lt_part
+     - ``PART_EPOCH``, and a pulse on each write to it
+   * - ``part_fallback``, ``part_epochs``, ``part_busy``
+     - from lt_part
+     - ``PART_STATUS`` fields and ``STATUS.PART_BUSY``
+   * - ``umon_drops``
+     - from lt_umon
+     - ``UMON_DROPS``. lt_umon clears it on ``csr_counter_clear``
+   * - ``csr_counter_clear``, ``csr_counter_freeze``
+     - lt_csr_counters, lt_umon
+     - ``COUNTER_CTRL.CLEAR`` pulse and ``FREEZE`` level
+   * - ``cnt_value``
+     - from lt_csr_counters
+     - ``PART_CNT_KINDS`` counters of ``PART_CNT_W`` bits per partition,
+       counter *k* of partition *p* at ``[(p*4+k)*32 +: 32]``
+   * - ``csr_scrub_en``, ``csr_scrub_interval``, ``csr_ce_threshold``
+     - lt_ras
+     - ``SCRUB_CTRL`` and ``CE_THRESHOLD``
+   * - ``csr_errlog_pop``, ``csr_errlog_ovf_clear``
+     - lt_ras
+     - pulses: a write to ``ERRLOG_POP``, a write of 1 to
+       ``ERRLOG_STATUS.OVERFLOW``
+   * - ``csr_ce_clear``, ``csr_ce_clear_bank``, ``csr_ce_clear_group``
+     - lt_ras
+     - pulse on a write to ``CE_COUNT[b][g]``, with b and g
+   * - ``ras_errlog_count``, ``ras_errlog_overflow``, ``ras_errlog_data0``,
+       ``ras_errlog_data1``, ``ras_ce_count``
+     - from lt_ras
+     - ``ERRLOG_*`` read values, and the counts, 8 bits per bank and way
+   * - ``ras_irq_set``
+     - from lt_ras
+     - ``IRQ_W`` pulses for the bits lt_ras owns (``CORRECTABLE`` to
+       ``UE_UNCONTAINED``, ``WAY_DISABLED``, ``LOG_OVERFLOW``)
+   * - ``csr_way_enable_wr``, ``csr_way_enable_bank``,
+       ``csr_way_enable_data``
+     - lt_maint
+     - pulse on a ``WAY_ENABLE`` write, with bank and value
+   * - ``csr_maint_start``, ``csr_maint_op``, ``csr_maint_part``,
+       ``csr_maint_addr``, ``csr_maint_set``, ``csr_maint_way``,
+       ``csr_maint_bank``
+     - lt_maint
+     - pulse on a write with ``MAINT_CMD.START``, with the command registers
+       as they stand after that write
+   * - ``csr_maint_done_clear``, ``csr_maint_rej_clear``
+     - lt_maint
+     - W1C pulses of ``MAINT_STATUS``
+   * - ``mnt_busy``, ``mnt_done``, ``mnt_rejected``, ``mnt_writebacks``,
+       ``mnt_done_set``
+     - from lt_maint
+     - ``MAINT_STATUS`` fields, and a pulse that sets
+       ``IRQ_STATUS.MAINT_DONE``
