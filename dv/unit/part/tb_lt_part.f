@@ -1,0 +1,11 @@
++incdir+rtl/include
+rtl/common/lt_fifo.v
+rtl/common/lt_rr_arb.v
+rtl/common/lt_ram_1r1w.v
+rtl/cluster/lt_umon.v
+rtl/cluster/lt_part_alloc.v
+rtl/cluster/lt_part.v
+rtl/cluster/lt_csr_counters.v
+rtl/chk/lt_fifo_chk.sv
+rtl/chk/lt_rr_arb_chk.sv
+dv/unit/part/tb_lt_part.sv
