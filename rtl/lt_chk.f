@@ -15,3 +15,7 @@ rtl/chk/lt_csr_chk.sv
 rtl/chk/lt_l2_chk.sv
 rtl/chk/lt_snoop_tracker_chk.sv
 rtl/chk/lt_coh_chk.sv
+rtl/chk/lt_alloc_chk.sv
+rtl/chk/lt_umon_chk.sv
+rtl/chk/lt_part_chk.sv
+rtl/chk/lt_part_alloc_chk.sv

@@ -54,10 +54,11 @@ module lt_part_alloc (
   // Return the number of set bits
   function automatic [COUNT_W-1:0] count_ways;
     input [NUM_WAYS-1:0] ways;
-    integer way;
+    integer bit_index;
     begin
       count_ways = {COUNT_W{1'b0}};
-      for (way = 0; way < NUM_WAYS; way = way + 1) count_ways = count_ways + ways[way];
+      for (bit_index = 0; bit_index < NUM_WAYS; bit_index = bit_index + 1)
+      count_ways = count_ways + ways[bit_index];
     end
   endfunction
 
@@ -101,13 +102,13 @@ module lt_part_alloc (
 
   // Return p mod E by subtraction, for a partition number below MAX_CORES
   function automatic [COUNT_W-1:0] rank_of_single;
-    input [PART_W-1:0] part;
+    input [PART_W-1:0] part_id;
     input [COUNT_W-1:0] enabled;
     integer step;
     reg [COUNT_W-1:0] rank;
     begin
       rank = {COUNT_W{1'b0}};
-      rank[PART_W-1:0] = part;
+      rank[PART_W-1:0] = part_id;
       for (step = 0; step < MAX_CORES; step = step + 1) begin
         if (rank >= enabled) rank = rank - enabled;
       end

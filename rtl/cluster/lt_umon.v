@@ -61,7 +61,7 @@ module lt_umon (
   // Return the shadow row after an access at a stack position, the new entry going on top
   function automatic [LINE_ROW_W-1:0] stack_update;
     input [LINE_ROW_W-1:0] old_row;
-    input [POS_W-1:0] pos;
+    input [POS_W-1:0] position;
     input [PTAG_W-1:0] ptag;
     integer slot;
     reg [LINE_ROW_W-1:0] new_row;
@@ -69,7 +69,7 @@ module lt_umon (
       new_row = old_row;
       new_row[0+:ENTRY_W] = {1'b1, ptag};
       for (slot = 1; slot < NUM_WAYS; slot = slot + 1) begin
-        if (slot <= pos) new_row[slot*ENTRY_W+:ENTRY_W] = old_row[(slot-1)*ENTRY_W+:ENTRY_W];
+        if (slot <= position) new_row[slot*ENTRY_W+:ENTRY_W] = old_row[(slot-1)*ENTRY_W+:ENTRY_W];
       end
       stack_update = new_row;
     end
@@ -91,13 +91,13 @@ module lt_umon (
   function automatic [POS_W-1:0] match_position;
     input [NUM_WAYS-1:0] match;
     integer slot;
-    reg [POS_W-1:0] pos;
+    reg [POS_W-1:0] found;
     begin
-      pos = (match == {NUM_WAYS{1'b0}}) ? NUM_WAYS[POS_W-1:0] - 1'b1 : {POS_W{1'b0}};
+      found = (match == {NUM_WAYS{1'b0}}) ? NUM_WAYS[POS_W-1:0] - 1'b1 : {POS_W{1'b0}};
       for (slot = 0; slot < NUM_WAYS; slot = slot + 1) begin
-        if (match[slot]) pos = pos | slot[POS_W-1:0];
+        if (match[slot]) found = found | slot[POS_W-1:0];
       end
-      match_position = pos;
+      match_position = found;
     end
   endfunction
 

@@ -8,4 +8,7 @@ rtl/cluster/lt_part.v
 rtl/cluster/lt_csr_counters.v
 rtl/chk/lt_fifo_chk.sv
 rtl/chk/lt_rr_arb_chk.sv
+rtl/chk/lt_umon_chk.sv
+rtl/chk/lt_part_chk.sv
+rtl/chk/lt_part_alloc_chk.sv
 dv/unit/part/tb_lt_part.sv

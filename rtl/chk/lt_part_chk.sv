@@ -1,0 +1,119 @@
+// Partitioning checker
+
+// The reset is asynchronous in the design and is only sampled here by disable iff.
+/* verilator lint_off SYNCASYNCNET */
+
+module lt_part_chk #(
+    parameter int NUM_CORES = 4,
+    parameter int NUM_WAYS  = 16,
+    parameter int NUM_BANKS = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic csr_part_en,
+    input logic part_epoch_end,
+    input logic [NUM_BANKS-1:0] part_rerun,
+    input logic part_run_q,
+    input logic part_run_epoch_q,
+    input logic part_halve,
+    input logic [NUM_BANKS*NUM_WAYS-1:0] mnt_alloc_ways,
+    input logic [NUM_BANKS*NUM_CORES*NUM_WAYS-1:0] part_eff_mask
+);
+  // Bound on the cycles from the last start of a run to its end, below the 64 the masks may take
+  localparam int RUN_BOUND = 60;
+
+  // Check from the second edge on, since the design holds no known value before its first edge
+  logic clocked;
+  initial clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
+  logic [NUM_BANKS*NUM_WAYS-1:0] ways_last;
+  always_ff @(posedge clk) ways_last <= mnt_alloc_ways;
+
+  // Masks are never empty and never hold a way that allocation may not use
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    for (genvar part = 0; part < NUM_CORES; part++) begin : g_part
+      logic [NUM_WAYS-1:0] mask;
+      assign mask = part_eff_mask[(bank*NUM_CORES+part)*NUM_WAYS+:NUM_WAYS];
+
+      a_mask_nonempty :
+      assert property (@(posedge clk) disable iff (!rst_n || !clocked) mask != '0)
+      else $error("lt_part_chk: bank %0d partition %0d has an empty mask", bank, part);
+
+      a_mask_in_ways :
+      assert property (@(posedge clk) disable iff (!rst_n || !clocked) $past(
+          rst_n
+      ) |-> (mask & ~ways_last[bank*NUM_WAYS+:NUM_WAYS]) == '0)
+      else
+        $error(
+            "lt_part_chk: bank %0d partition %0d mask holds a way allocation may not use",
+            bank,
+            part
+        );
+
+      a_mask_off :
+      assert property (@(posedge clk) disable iff (!rst_n || !clocked) $past(
+          rst_n
+      ) && $past(
+          !csr_part_en
+      ) |-> mask == ways_last[bank*NUM_WAYS+:NUM_WAYS])
+      else
+        $error(
+            "lt_part_chk: bank %0d partition %0d mask differs from the ways with partitioning off",
+            bank,
+            part
+        );
+    end
+
+    // Allocation always has a way to use
+    a_ways_nonempty :
+    assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+        mnt_alloc_ways[bank*NUM_WAYS+:NUM_WAYS] != '0)
+    else $error("lt_part_chk: bank %0d has no way allocation may use", bank);
+  end
+
+  // A run ends within the bound after its last start
+  int run_cycles;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) run_cycles <= 0;
+    else if (part_epoch_end || (part_rerun != '0)) run_cycles <= 0;
+    else if (part_run_q) run_cycles <= run_cycles + 1;
+    else run_cycles <= 0;
+  end
+
+  a_run_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) run_cycles <= RUN_BOUND)
+  else $error("lt_part_chk: allocation run longer than %0d cycles", RUN_BOUND);
+
+  // Counters are halved only by an epoch run
+  a_halve_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      part_halve |-> part_run_q && part_run_epoch_q)
+  else $error("lt_part_chk: hit counters halved outside an epoch run");
+
+  c_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n) part_halve);
+
+  c_rerun :
+  cover property (@(posedge clk) disable iff (!rst_n) part_rerun != '0);
+
+endmodule
+
+bind lt_part lt_part_chk #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_WAYS (NUM_WAYS),
+    .NUM_BANKS(NUM_BANKS)
+) u_lt_part_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .csr_part_en(csr_part_en),
+    .part_epoch_end(part_epoch_end),
+    .part_rerun(part_rerun),
+    .part_run_q(part_run_q),
+    .part_run_epoch_q(part_run_epoch_q),
+    .part_halve(part_halve),
+    .mnt_alloc_ways(mnt_alloc_ways),
+    .part_eff_mask(part_eff_mask)
+);
+
+/* verilator lint_on SYNCASYNCNET */
