@@ -91,6 +91,7 @@ module lt_l2 (
   `include "lt_defs.vh"
   `include "lt_params.vh"
   `include "lt_bank.vh"
+  `include "lt_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam RETURN_W = 2;
@@ -288,11 +289,7 @@ module lt_l2 (
 
   // Configuration and events
   wire [NUM_CORES*PART_W-1:0] csr_core_part;
-  wire [NUM_BANKS*MASK_W-1:0] csr_eff_mask;
   wire [NUM_BANKS-1:0] bk_init_done;
-  wire [NUM_BANKS-1:0] bk_err_valid;
-  wire [NUM_BANKS*ERR_CLASS_W-1:0] bk_err_class;
-  wire [NUM_BANKS-1:0] bk_err_dropped;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Lookup events and error details are meant for the counters and the error log, which this design does not contain yet.
@@ -300,6 +297,9 @@ module lt_l2 (
   wire [NUM_BANKS*PART_W-1:0] bk_evt_part;
   wire [NUM_BANKS-1:0] bk_evt_hit;
   wire [NUM_BANKS-1:0] bk_evt_miss;
+  wire [NUM_BANKS-1:0] bk_err_valid;
+  wire [NUM_BANKS*ERR_CLASS_W-1:0] bk_err_class;
+  wire [NUM_BANKS-1:0] bk_err_dropped;
   wire [NUM_BANKS*ERR_ARRAY_W-1:0] bk_err_array;
   wire [NUM_BANKS*SET_W-1:0] bk_err_set;
   wire [NUM_BANKS*WAY_W-1:0] bk_err_way;
@@ -309,6 +309,59 @@ module lt_l2 (
 
   // Every bank must have finished its sweep
   wire l2_init_done = (bk_init_done == {NUM_BANKS{1'b1}});
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Register block levels and pulses; some go to units that this design does not contain yet.
+  wire csr_part_en;
+  wire csr_umon_en;
+  wire [NUM_CORES-1:0] csr_override_en;
+  wire [MASK_W-1:0] csr_override_mask;
+  wire [NUM_CORES*FLOOR_W-1:0] csr_floor;
+  wire [APB_DATA_W-1:0] csr_epoch_len;
+  wire csr_epoch_restart;
+  wire csr_counter_clear;
+  wire csr_counter_freeze;
+  wire csr_scrub_en;
+  wire [SCRUB_INTERVAL_W-1:0] csr_scrub_interval;
+  wire [CE_THRESHOLD_W-1:0] csr_ce_threshold;
+  wire csr_errlog_pop;
+  wire csr_errlog_ovf_clear;
+  wire csr_ce_clear;
+  wire [BANK_W-1:0] csr_ce_clear_bank;
+  wire [1:0] csr_ce_clear_group;
+  wire csr_way_enable_wr;
+  wire [BANK_W-1:0] csr_way_enable_bank;
+  wire [NUM_WAYS-1:0] csr_way_enable_data;
+  wire csr_maint_start;
+  wire [MAINT_OP_W-1:0] csr_maint_op;
+  wire [MAINT_PART_W-1:0] csr_maint_part;
+  wire [LA_W-1:0] csr_maint_addr;
+  wire [MAINT_SET_W-1:0] csr_maint_set;
+  wire [MAINT_WAY_W-1:0] csr_maint_way;
+  wire [MAINT_BANK_W-1:0] csr_maint_bank;
+  wire csr_maint_done_clear;
+  wire csr_maint_rej_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Unit state read back by the register block
+  wire [NUM_CORES-1:0] part_fallback;
+  wire [PART_STATUS_EPOCHS_W-1:0] part_epochs;
+  wire part_busy;
+  wire [NUM_BANKS*MASK_W-1:0] part_eff_mask;
+  wire [APB_DATA_W-1:0] umon_drops;
+  wire [NUM_CORES*PART_CNT_KINDS*PART_CNT_W-1:0] cnt_value;
+  wire [ERRLOG_COUNT_W-1:0] ras_errlog_count;
+  wire ras_errlog_overflow;
+  wire [APB_DATA_W-1:0] ras_errlog_data0;
+  wire [APB_DATA_W-1:0] ras_errlog_data1;
+  wire [NUM_BANKS*NUM_WAYS*CE_COUNT_W-1:0] ras_ce_count;
+  wire [IRQ_W-1:0] ras_irq_set;
+  wire mnt_busy;
+  wire mnt_done;
+  wire mnt_rejected;
+  wire [MAINT_STATUS_WRITEBACKS_W-1:0] mnt_writebacks;
+  wire mnt_done_set;
+  wire [NUM_BANKS*NUM_WAYS-1:0] mnt_way_enable;
 
   // Registers
   lt_csr #(
@@ -333,9 +386,6 @@ module lt_l2 (
       .bk_init_done(l2_init_done),
       .fab_coh_req(fab_coh_req),
       .fab_coh_ack(fab_coh_ack),
-      .bk_err_valid(bk_err_valid),
-      .bk_err_class(bk_err_class),
-      .bk_err_dropped(bk_err_dropped),
       .bk_prot_err(bk_prot_err),
       .fab_prot_err(fab_prot_err),
       .fab_prot_fill_id(fab_prot_fill_id),
@@ -343,8 +393,146 @@ module lt_l2 (
       .ig_prot_err_valid(ig_prot_err_valid),
       .ig_prot_err_id(ig_prot_err_id),
       .csr_core_part(csr_core_part),
-      .csr_eff_mask(csr_eff_mask)
+      .csr_part_en(csr_part_en),
+      .csr_umon_en(csr_umon_en),
+      .csr_override_en(csr_override_en),
+      .csr_override_mask(csr_override_mask),
+      .csr_floor(csr_floor),
+      .csr_epoch_len(csr_epoch_len),
+      .csr_epoch_restart(csr_epoch_restart),
+      .part_fallback(part_fallback),
+      .part_epochs(part_epochs),
+      .part_busy(part_busy),
+      .part_eff_mask(part_eff_mask),
+      .umon_drops(umon_drops),
+      .csr_counter_clear(csr_counter_clear),
+      .csr_counter_freeze(csr_counter_freeze),
+      .cnt_value(cnt_value),
+      .csr_scrub_en(csr_scrub_en),
+      .csr_scrub_interval(csr_scrub_interval),
+      .csr_ce_threshold(csr_ce_threshold),
+      .csr_errlog_pop(csr_errlog_pop),
+      .csr_errlog_ovf_clear(csr_errlog_ovf_clear),
+      .csr_ce_clear(csr_ce_clear),
+      .csr_ce_clear_bank(csr_ce_clear_bank),
+      .csr_ce_clear_group(csr_ce_clear_group),
+      .ras_errlog_count(ras_errlog_count),
+      .ras_errlog_overflow(ras_errlog_overflow),
+      .ras_errlog_data0(ras_errlog_data0),
+      .ras_errlog_data1(ras_errlog_data1),
+      .ras_ce_count(ras_ce_count),
+      .ras_irq_set(ras_irq_set),
+      .csr_way_enable_wr(csr_way_enable_wr),
+      .csr_way_enable_bank(csr_way_enable_bank),
+      .csr_way_enable_data(csr_way_enable_data),
+      .csr_maint_start(csr_maint_start),
+      .csr_maint_op(csr_maint_op),
+      .csr_maint_part(csr_maint_part),
+      .csr_maint_addr(csr_maint_addr),
+      .csr_maint_set(csr_maint_set),
+      .csr_maint_way(csr_maint_way),
+      .csr_maint_bank(csr_maint_bank),
+      .csr_maint_done_clear(csr_maint_done_clear),
+      .csr_maint_rej_clear(csr_maint_rej_clear),
+      .mnt_busy(mnt_busy),
+      .mnt_done(mnt_done),
+      .mnt_rejected(mnt_rejected),
+      .mnt_writebacks(mnt_writebacks),
+      .mnt_done_set(mnt_done_set),
+      .mnt_way_enable(mnt_way_enable)
   );
+
+  // Reliability unit outputs at their reset values
+  assign ras_errlog_count = {ERRLOG_COUNT_W{1'b0}};
+  assign ras_errlog_overflow = 1'b0;
+  assign ras_errlog_data0 = {APB_DATA_W{1'b0}};
+  assign ras_errlog_data1 = {APB_DATA_W{1'b0}};
+  assign ras_ce_count = {NUM_BANKS * NUM_WAYS * CE_COUNT_W{1'b0}};
+  assign ras_irq_set = {IRQ_W{1'b0}};
+
+  // Utility monitor and counter outputs at their reset values
+  assign umon_drops = {APB_DATA_W{1'b0}};
+  assign cnt_value = {NUM_CORES * PART_CNT_KINDS * PART_CNT_W{1'b0}};
+
+  // Maintenance status at its reset values
+  assign mnt_busy = 1'b0;
+  assign mnt_done = 1'b0;
+  assign mnt_rejected = 1'b0;
+  assign mnt_writebacks = {MAINT_STATUS_WRITEBACKS_W{1'b0}};
+  assign mnt_done_set = 1'b0;
+
+  // Keep the enabled ways of each bank, and the lowest enabled way when a write would clear them all
+  reg [NUM_BANKS*NUM_WAYS-1:0] l2_way_enable_q;
+  reg [NUM_BANKS*NUM_WAYS-1:0] l2_way_enable_next;
+  reg [NUM_WAYS-1:0] l2_enable_keep;
+  integer l2_bank;
+  integer l2_way;
+  always @(*) begin
+    l2_way_enable_next = l2_way_enable_q;
+    for (l2_bank = 0; l2_bank < NUM_BANKS; l2_bank = l2_bank + 1) begin
+      l2_enable_keep = {NUM_WAYS{1'b0}};
+      for (l2_way = NUM_WAYS - 1; l2_way >= 0; l2_way = l2_way - 1) begin
+        if (l2_way_enable_q[l2_bank*NUM_WAYS+l2_way]) begin
+          l2_enable_keep = {NUM_WAYS{1'b0}};
+          l2_enable_keep[l2_way] = 1'b1;
+        end
+      end
+      if (csr_way_enable_wr && (csr_way_enable_bank == l2_bank[BANK_W-1:0])) begin
+        if (csr_way_enable_data == {NUM_WAYS{1'b0}})
+          l2_way_enable_next[l2_bank*NUM_WAYS+:NUM_WAYS] = l2_enable_keep;
+        else l2_way_enable_next[l2_bank*NUM_WAYS+:NUM_WAYS] = csr_way_enable_data;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge l2_rst_n) begin
+    if (!l2_rst_n) l2_way_enable_q <= {NUM_BANKS * NUM_WAYS{1'b1}};
+    else l2_way_enable_q <= l2_way_enable_next;
+  end
+
+  assign mnt_way_enable = l2_way_enable_q;
+
+  // Effective masks: the override where it leaves an enabled way, else every enabled way
+  reg [NUM_BANKS*MASK_W-1:0] l2_eff_mask_q;
+  reg [NUM_BANKS*MASK_W-1:0] l2_eff_mask_next;
+  reg [NUM_CORES-1:0] l2_fallback_q;
+  reg [NUM_CORES-1:0] l2_fallback_next;
+  reg [NUM_WAYS-1:0] l2_override_ways;
+  reg l2_use_override;
+  integer l2_part;
+  always @(*) begin
+    l2_eff_mask_next = {NUM_BANKS * MASK_W{1'b0}};
+    l2_fallback_next = {NUM_CORES{1'b0}};
+    for (l2_bank = 0; l2_bank < NUM_BANKS; l2_bank = l2_bank + 1) begin
+      for (l2_part = 0; l2_part < NUM_CORES; l2_part = l2_part + 1) begin
+        l2_override_ways = csr_override_mask[l2_part*NUM_WAYS+:NUM_WAYS]
+            & l2_way_enable_q[l2_bank*NUM_WAYS+:NUM_WAYS];
+        l2_use_override = csr_part_en && csr_override_en[l2_part];
+        if (l2_use_override && (l2_override_ways == {NUM_WAYS{1'b0}}))
+          l2_fallback_next[l2_part] = 1'b1;
+        if (l2_use_override && (l2_override_ways != {NUM_WAYS{1'b0}}))
+          l2_eff_mask_next[(l2_bank*NUM_CORES+l2_part)*NUM_WAYS+:NUM_WAYS] = l2_override_ways;
+        else
+          l2_eff_mask_next[(l2_bank*NUM_CORES+l2_part)*NUM_WAYS+:NUM_WAYS] =
+              l2_way_enable_q[l2_bank*NUM_WAYS+:NUM_WAYS];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge l2_rst_n) begin
+    if (!l2_rst_n) begin
+      l2_eff_mask_q <= {NUM_BANKS * MASK_W{1'b1}};
+      l2_fallback_q <= {NUM_CORES{1'b0}};
+    end else begin
+      l2_eff_mask_q <= l2_eff_mask_next;
+      l2_fallback_q <= l2_fallback_next;
+    end
+  end
+
+  assign part_eff_mask = l2_eff_mask_q;
+  assign part_fallback = l2_fallback_q;
+  assign part_epochs = {PART_STATUS_EPOCHS_W{1'b0}};
+  assign part_busy = 1'b0;
 
   // Core requests and probe acks
   lt_ingress #(
@@ -639,7 +827,7 @@ module lt_l2 (
           .bk_snp_pack_poison(bk_snp_pack_poison[bank*NUM_CORES*LINE_WORDS+:NUM_CORES*LINE_WORDS]),
           .bk_snp_probe_done(bk_snp_probe_done[bank*SNP_ENTRIES+:SNP_ENTRIES]),
           .bk_snp_wake(bk_snp_wake[bank]),
-          .bk_eff_mask(csr_eff_mask[bank*MASK_W+:MASK_W]),
+          .bk_eff_mask(part_eff_mask[bank*MASK_W+:MASK_W]),
           .bk_init_done(bk_init_done[bank]),
           .bk_evt_valid(bk_evt_valid[bank]),
           .bk_evt_part(bk_evt_part[bank*PART_W+:PART_W]),

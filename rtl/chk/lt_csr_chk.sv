@@ -27,7 +27,7 @@ module lt_csr_chk #(
     csr_irq_enable_q,
     csr_prot_status_q,
     csr_prot_valid_q,
-    csr_eff_mask
+    part_eff_mask
 );
   /* verilator lint_off UNUSEDPARAM */
   `include "lt_defs.vh"
@@ -51,7 +51,7 @@ module lt_csr_chk #(
   input logic [IRQ_W-1:0] csr_irq_enable_q;
   input logic [PROT_ERR_W-1:0] csr_prot_status_q;
   input logic csr_prot_valid_q;
-  input logic [NUM_BANKS*NUM_CORES*NUM_WAYS-1:0] csr_eff_mask;
+  input logic [NUM_BANKS*NUM_CORES*NUM_WAYS-1:0] part_eff_mask;
 
   // Check from the second edge on, since the design holds no known value before its first edge
   logic clocked;
@@ -109,7 +109,7 @@ module lt_csr_chk #(
   // Every effective mask keeps a way
   for (genvar mask = 0; mask < NUM_BANKS * NUM_CORES; mask++) begin : g_mask
     a_mask_not_empty :
-    assert property (@(posedge clk) disable iff (!rst_n || !clocked) csr_eff_mask[mask*NUM_WAYS+:NUM_WAYS] != '0)
+    assert property (@(posedge clk) disable iff (!rst_n || !clocked) part_eff_mask[mask*NUM_WAYS+:NUM_WAYS] != '0)
     else $error("lt_csr_chk: effective mask %0d is empty", mask);
   end
 

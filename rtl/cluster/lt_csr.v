@@ -15,9 +15,6 @@ module lt_csr (
     bk_init_done,
     fab_coh_req,
     fab_coh_ack,
-    bk_err_valid,
-    bk_err_class,
-    bk_err_dropped,
     bk_prot_err,
     fab_prot_err,
     fab_prot_fill_id,
@@ -25,7 +22,53 @@ module lt_csr (
     ig_prot_err_valid,
     ig_prot_err_id,
     csr_core_part,
-    csr_eff_mask
+    csr_part_en,
+    csr_umon_en,
+    csr_override_en,
+    csr_override_mask,
+    csr_floor,
+    csr_epoch_len,
+    csr_epoch_restart,
+    part_fallback,
+    part_epochs,
+    part_busy,
+    part_eff_mask,
+    umon_drops,
+    csr_counter_clear,
+    csr_counter_freeze,
+    cnt_value,
+    csr_scrub_en,
+    csr_scrub_interval,
+    csr_ce_threshold,
+    csr_errlog_pop,
+    csr_errlog_ovf_clear,
+    csr_ce_clear,
+    csr_ce_clear_bank,
+    csr_ce_clear_group,
+    ras_errlog_count,
+    ras_errlog_overflow,
+    ras_errlog_data0,
+    ras_errlog_data1,
+    ras_ce_count,
+    ras_irq_set,
+    csr_way_enable_wr,
+    csr_way_enable_bank,
+    csr_way_enable_data,
+    csr_maint_start,
+    csr_maint_op,
+    csr_maint_part,
+    csr_maint_addr,
+    csr_maint_set,
+    csr_maint_way,
+    csr_maint_bank,
+    csr_maint_done_clear,
+    csr_maint_rej_clear,
+    mnt_busy,
+    mnt_done,
+    mnt_rejected,
+    mnt_writebacks,
+    mnt_done_set,
+    mnt_way_enable
 );
   parameter NUM_CORES = 4;
   parameter NUM_WAYS = 16;
@@ -42,6 +85,9 @@ module lt_csr (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam EFF_MASK_W = NUM_BANKS * NUM_CORES * NUM_WAYS;
+  localparam CNT_VALUE_W = NUM_CORES * PART_CNT_KINDS * PART_CNT_W;
+  localparam CE_VALUE_W = NUM_BANKS * NUM_WAYS * CE_COUNT_W;
+  localparam CE_GROUP_W = 2;
   localparam INDEX_REG_W = 3;
   localparam BANK_REG_W = 2;
   localparam [CORE_PART_W:0] CORE_LIMIT = NUM_CORES[CORE_PART_W:0];
@@ -63,9 +109,6 @@ module lt_csr (
   input wire bk_init_done;
   input wire fab_coh_req;
   input wire fab_coh_ack;
-  input wire [NUM_BANKS-1:0] bk_err_valid;
-  input wire [NUM_BANKS*ERR_CLASS_W-1:0] bk_err_class;
-  input wire [NUM_BANKS-1:0] bk_err_dropped;
   input wire [NUM_BANKS*PROT_ERR_W-1:0] bk_prot_err;
   input wire [PROT_ERR_W-1:0] fab_prot_err;
   input wire [FTXN_W-1:0] fab_prot_fill_id;
@@ -73,7 +116,53 @@ module lt_csr (
   input wire [NUM_CORES-1:0] ig_prot_err_valid;
   input wire [NUM_CORES*PRB_ID_W-1:0] ig_prot_err_id;
   output wire [NUM_CORES*PART_W-1:0] csr_core_part;
-  output wire [EFF_MASK_W-1:0] csr_eff_mask;
+  output wire csr_part_en;
+  output wire csr_umon_en;
+  output wire [NUM_CORES-1:0] csr_override_en;
+  output wire [NUM_CORES*NUM_WAYS-1:0] csr_override_mask;
+  output wire [NUM_CORES*FLOOR_W-1:0] csr_floor;
+  output wire [APB_DATA_W-1:0] csr_epoch_len;
+  output wire csr_epoch_restart;
+  input wire [NUM_CORES-1:0] part_fallback;
+  input wire [PART_STATUS_EPOCHS_W-1:0] part_epochs;
+  input wire part_busy;
+  input wire [EFF_MASK_W-1:0] part_eff_mask;
+  input wire [APB_DATA_W-1:0] umon_drops;
+  output wire csr_counter_clear;
+  output wire csr_counter_freeze;
+  input wire [CNT_VALUE_W-1:0] cnt_value;
+  output wire csr_scrub_en;
+  output wire [SCRUB_INTERVAL_W-1:0] csr_scrub_interval;
+  output wire [CE_THRESHOLD_W-1:0] csr_ce_threshold;
+  output wire csr_errlog_pop;
+  output wire csr_errlog_ovf_clear;
+  output wire csr_ce_clear;
+  output wire [BANK_W-1:0] csr_ce_clear_bank;
+  output wire [CE_GROUP_W-1:0] csr_ce_clear_group;
+  input wire [ERRLOG_COUNT_W-1:0] ras_errlog_count;
+  input wire ras_errlog_overflow;
+  input wire [APB_DATA_W-1:0] ras_errlog_data0;
+  input wire [APB_DATA_W-1:0] ras_errlog_data1;
+  input wire [CE_VALUE_W-1:0] ras_ce_count;
+  input wire [IRQ_W-1:0] ras_irq_set;
+  output wire csr_way_enable_wr;
+  output wire [BANK_W-1:0] csr_way_enable_bank;
+  output wire [NUM_WAYS-1:0] csr_way_enable_data;
+  output wire csr_maint_start;
+  output wire [MAINT_OP_W-1:0] csr_maint_op;
+  output wire [MAINT_PART_W-1:0] csr_maint_part;
+  output wire [LA_W-1:0] csr_maint_addr;
+  output wire [MAINT_SET_W-1:0] csr_maint_set;
+  output wire [MAINT_WAY_W-1:0] csr_maint_way;
+  output wire [MAINT_BANK_W-1:0] csr_maint_bank;
+  output wire csr_maint_done_clear;
+  output wire csr_maint_rej_clear;
+  input wire mnt_busy;
+  input wire mnt_done;
+  input wire mnt_rejected;
+  input wire [MAINT_STATUS_WRITEBACKS_W-1:0] mnt_writebacks;
+  input wire mnt_done_set;
+  input wire [NUM_BANKS*NUM_WAYS-1:0] mnt_way_enable;
 
   // Register state
   reg [APB_DATA_W-1:0] csr_rdata_q;
@@ -95,7 +184,6 @@ module lt_csr (
   reg csr_scrub_en_q;
   reg [SCRUB_INTERVAL_W-1:0] csr_scrub_interval_q;
   reg [CE_THRESHOLD_W-1:0] csr_ce_threshold_q;
-  reg [NUM_BANKS*NUM_WAYS-1:0] csr_way_enable_q;
   reg [MAINT_OP_W-1:0] csr_maint_op_q;
   reg [MAINT_PART_W-1:0] csr_maint_part_q;
   reg [APB_DATA_W-1:0] csr_maint_addr_lo_q;
@@ -104,8 +192,6 @@ module lt_csr (
   reg [MAINT_WAY_W-1:0] csr_maint_way_q;
   reg [MAINT_BANK_W-1:0] csr_maint_bank_q;
   reg csr_counter_freeze_q;
-  reg [EFF_MASK_W-1:0] csr_eff_mask_q;
-  reg [NUM_CORES-1:0] csr_fallback_q;
 
   // APB phases
   wire csr_access = apb_psel && apb_penable;
@@ -138,8 +224,10 @@ module lt_csr (
   wire csr_sel_umon_drops = (csr_addr == REG_UMON_DROPS);
   wire csr_sel_scrub = (csr_addr == REG_SCRUB_CTRL);
   wire csr_sel_threshold = (csr_addr == REG_CE_THRESHOLD);
-  wire csr_sel_errlog = (csr_addr == REG_ERRLOG_STATUS) || (csr_addr == REG_ERRLOG_DATA0)
-      || (csr_addr == REG_ERRLOG_DATA1) || (csr_addr == REG_ERRLOG_POP);
+  wire csr_sel_errlog_status = (csr_addr == REG_ERRLOG_STATUS);
+  wire csr_sel_errlog_data0 = (csr_addr == REG_ERRLOG_DATA0);
+  wire csr_sel_errlog_data1 = (csr_addr == REG_ERRLOG_DATA1);
+  wire csr_sel_errlog_pop = (csr_addr == REG_ERRLOG_POP);
   wire csr_sel_maint_cmd = (csr_addr == REG_MAINT_CMD);
   wire csr_sel_maint_lo = (csr_addr == REG_MAINT_ADDR_LO);
   wire csr_sel_maint_hi = (csr_addr == REG_MAINT_ADDR_HI);
@@ -151,6 +239,10 @@ module lt_csr (
   wire [INDEX_REG_W-1:0] csr_index = csr_addr[INDEX_REG_W+1:2];
   wire [BANK_REG_W-1:0] csr_mask_bank = csr_addr[6:5];
   wire [BANK_REG_W-1:0] csr_enable_bank = csr_addr[3:2];
+  wire [INDEX_REG_W-1:0] csr_counter_part = csr_addr[6:4];
+  wire [1:0] csr_counter_kind = csr_addr[3:2];
+  wire [BANK_REG_W-1:0] csr_ce_bank = csr_addr[5:4];
+  wire [CE_GROUP_W-1:0] csr_ce_group = csr_addr[3:2];
   wire csr_sel_core_part = (csr_addr[APB_ADDR_W-1:5] == REG_CORE_PART_BASE[APB_ADDR_W-1:5]);
   wire csr_sel_override = (csr_addr[APB_ADDR_W-1:5] == REG_PART_OVERRIDE_BASE[APB_ADDR_W-1:5]);
   wire csr_sel_floor = (csr_addr[APB_ADDR_W-1:5] == REG_PART_FLOOR_BASE[APB_ADDR_W-1:5]);
@@ -159,44 +251,26 @@ module lt_csr (
   wire csr_sel_counter = (csr_addr[APB_ADDR_W-1:7] == REG_PART_COUNTER_BASE[APB_ADDR_W-1:7]);
   wire csr_sel_ce_count = (csr_addr[APB_ADDR_W-1:6] == REG_CE_COUNT_BASE[APB_ADDR_W-1:6]);
 
-  // Registers of units outside this design read their reset value of zero
-  wire csr_sel_zero = csr_sel_umon_drops || csr_sel_errlog || csr_sel_maint_status || csr_sel_counter
-      || csr_sel_ce_count;
   wire csr_mapped = csr_sel_id || csr_sel_version || csr_sel_config || csr_sel_ctrl || csr_sel_status
       || csr_sel_irq_status || csr_sel_irq_enable || csr_sel_prot_status || csr_sel_prot_info
-      || csr_sel_epoch || csr_sel_part_status || csr_sel_scrub || csr_sel_threshold
-      || csr_sel_maint_cmd || csr_sel_maint_lo || csr_sel_maint_hi || csr_sel_maint_setway
-      || csr_sel_counter_ctrl || csr_sel_core_part || csr_sel_override || csr_sel_floor
-      || csr_sel_eff_mask || csr_sel_way_enable || csr_sel_zero;
+      || csr_sel_epoch || csr_sel_part_status || csr_sel_umon_drops || csr_sel_scrub
+      || csr_sel_threshold || csr_sel_errlog_status || csr_sel_errlog_data0 || csr_sel_errlog_data1
+      || csr_sel_errlog_pop || csr_sel_maint_cmd || csr_sel_maint_lo || csr_sel_maint_hi
+      || csr_sel_maint_setway || csr_sel_maint_status || csr_sel_counter_ctrl || csr_sel_core_part
+      || csr_sel_override || csr_sel_floor || csr_sel_eff_mask || csr_sel_way_enable
+      || csr_sel_counter || csr_sel_ce_count;
 
-  // Effective masks and fallback flags from the current registers
-  reg [EFF_MASK_W-1:0] csr_eff_mask_next;
-  reg [NUM_CORES-1:0] csr_fallback_next;
-  reg [NUM_WAYS-1:0] csr_enabled_ways;
-  reg [NUM_WAYS-1:0] csr_override_ways;
-  reg csr_use_override;
-  integer part;
-  integer bank;
-  always @(*) begin
-    csr_eff_mask_next = {EFF_MASK_W{1'b0}};
-    csr_fallback_next = {NUM_CORES{1'b0}};
-    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-      csr_enabled_ways = csr_way_enable_q[bank*NUM_WAYS+:NUM_WAYS];
-      for (part = 0; part < NUM_CORES; part = part + 1) begin
-        csr_override_ways = csr_override_mask_q[part*NUM_WAYS+:NUM_WAYS] & csr_enabled_ways;
-        csr_use_override  = csr_part_en_q && csr_override_en_q[part];
-        if (csr_use_override && (csr_override_ways == {NUM_WAYS{1'b0}}))
-          csr_fallback_next[part] = 1'b1;
-        if (csr_use_override && (csr_override_ways != {NUM_WAYS{1'b0}}))
-          csr_eff_mask_next[(bank*NUM_CORES+part)*NUM_WAYS+:NUM_WAYS] = csr_override_ways;
-        else csr_eff_mask_next[(bank*NUM_CORES+part)*NUM_WAYS+:NUM_WAYS] = csr_enabled_ways;
-      end
-    end
-  end
+  // Bank and partition indices that the configuration has
+  wire csr_way_bank_ok = ({1'b0, csr_enable_bank} < NUM_BANKS[BANK_REG_W:0]);
+  wire csr_ce_bank_ok = ({1'b0, csr_ce_bank} < NUM_BANKS[BANK_REG_W:0]);
 
   // Read data and slave error for the addressed register
   reg [APB_DATA_W-1:0] csr_rdata_next;
   wire csr_slverr_next = !csr_aligned || !csr_mapped;
+  integer part;
+  integer bank;
+  integer kind;
+  integer way;
   always @(*) begin
     csr_rdata_next = {APB_DATA_W{1'b0}};
     if (csr_sel_id) csr_rdata_next = LT_ID_VALUE;
@@ -214,9 +288,11 @@ module lt_csr (
       csr_rdata_next[CTRL_UMON_EN] = csr_umon_en_q;
     end
     if (csr_sel_status) begin
-      csr_rdata_next[STATUS_INIT_DONE] = bk_init_done;
-      csr_rdata_next[STATUS_FCOH_REQ]  = fab_coh_req;
-      csr_rdata_next[STATUS_FCOH_ACK]  = fab_coh_ack;
+      csr_rdata_next[STATUS_INIT_DONE]  = bk_init_done;
+      csr_rdata_next[STATUS_FCOH_REQ]   = fab_coh_req;
+      csr_rdata_next[STATUS_FCOH_ACK]   = fab_coh_ack;
+      csr_rdata_next[STATUS_MAINT_BUSY] = mnt_busy;
+      csr_rdata_next[STATUS_PART_BUSY]  = part_busy;
     end
     if (csr_sel_irq_status) csr_rdata_next[IRQ_W-1:0] = csr_irq_status_q;
     if (csr_sel_irq_enable) csr_rdata_next[IRQ_W-1:0] = csr_irq_enable_q;
@@ -228,12 +304,22 @@ module lt_csr (
       csr_rdata_next[PROT_INFO_VALID_BIT] = csr_prot_valid_q;
     end
     if (csr_sel_epoch) csr_rdata_next = csr_epoch_q;
-    if (csr_sel_part_status) csr_rdata_next[PART_STATUS_FALLBACK_LSB+:NUM_CORES] = csr_fallback_q;
+    if (csr_sel_part_status) begin
+      csr_rdata_next[PART_STATUS_FALLBACK_LSB+:NUM_CORES] = part_fallback;
+      csr_rdata_next[PART_STATUS_EPOCHS_LSB+:PART_STATUS_EPOCHS_W] = part_epochs;
+    end
+    if (csr_sel_umon_drops) csr_rdata_next = umon_drops;
     if (csr_sel_scrub) begin
       csr_rdata_next[SCRUB_EN_BIT] = csr_scrub_en_q;
       csr_rdata_next[SCRUB_INTERVAL_LSB+:SCRUB_INTERVAL_W] = csr_scrub_interval_q;
     end
     if (csr_sel_threshold) csr_rdata_next[CE_THRESHOLD_LSB+:CE_THRESHOLD_W] = csr_ce_threshold_q;
+    if (csr_sel_errlog_status) begin
+      csr_rdata_next[ERRLOG_COUNT_LSB+:ERRLOG_COUNT_W] = ras_errlog_count;
+      csr_rdata_next[ERRLOG_OVERFLOW_BIT] = ras_errlog_overflow;
+    end
+    if (csr_sel_errlog_data0) csr_rdata_next = ras_errlog_data0;
+    if (csr_sel_errlog_data1) csr_rdata_next = ras_errlog_data1;
     if (csr_sel_maint_cmd) begin
       csr_rdata_next[MAINT_OP_LSB+:MAINT_OP_W] = csr_maint_op_q;
       csr_rdata_next[MAINT_PART_LSB+:MAINT_PART_W] = csr_maint_part_q;
@@ -245,7 +331,15 @@ module lt_csr (
       csr_rdata_next[MAINT_WAY_LSB+:MAINT_WAY_W]   = csr_maint_way_q;
       csr_rdata_next[MAINT_BANK_LSB+:MAINT_BANK_W] = csr_maint_bank_q;
     end
+    if (csr_sel_maint_status) begin
+      csr_rdata_next[MAINT_STATUS_BUSY_BIT] = mnt_busy;
+      csr_rdata_next[MAINT_STATUS_DONE_BIT] = mnt_done;
+      csr_rdata_next[MAINT_STATUS_REJECTED_BIT] = mnt_rejected;
+      csr_rdata_next[MAINT_STATUS_WRITEBACKS_LSB+:MAINT_STATUS_WRITEBACKS_W] = mnt_writebacks;
+    end
     if (csr_sel_counter_ctrl) csr_rdata_next[COUNTER_FREEZE_BIT] = csr_counter_freeze_q;
+
+    // Per-core and per-partition registers
     for (part = 0; part < NUM_CORES; part = part + 1) begin
       if (csr_index == part[INDEX_REG_W-1:0]) begin
         if (csr_sel_core_part)
@@ -258,13 +352,26 @@ module lt_csr (
         for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
           if (csr_sel_eff_mask && (csr_mask_bank == bank[BANK_REG_W-1:0]))
             csr_rdata_next[WAY_MASK_LSB+:NUM_WAYS] =
-                csr_eff_mask_q[(bank*NUM_CORES+part)*NUM_WAYS+:NUM_WAYS];
+                part_eff_mask[(bank*NUM_CORES+part)*NUM_WAYS+:NUM_WAYS];
         end
       end
+      for (kind = 0; kind < PART_CNT_KINDS; kind = kind + 1) begin
+        if (csr_sel_counter && (csr_counter_part == part[INDEX_REG_W-1:0])
+            && (csr_counter_kind == kind[1:0]))
+          csr_rdata_next = cnt_value[(part*PART_CNT_KINDS+kind)*PART_CNT_W+:PART_CNT_W];
+      end
     end
+
+    // Per-bank registers
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
       if (csr_sel_way_enable && (csr_enable_bank == bank[BANK_REG_W-1:0]))
-        csr_rdata_next[WAY_MASK_LSB+:NUM_WAYS] = csr_way_enable_q[bank*NUM_WAYS+:NUM_WAYS];
+        csr_rdata_next[WAY_MASK_LSB+:NUM_WAYS] = mnt_way_enable[bank*NUM_WAYS+:NUM_WAYS];
+      for (way = 0; way < NUM_WAYS; way = way + 1) begin
+        if (csr_sel_ce_count && (csr_ce_bank == bank[BANK_REG_W-1:0])
+            && (csr_ce_group == way[CE_GROUP_W+1:2]))
+          csr_rdata_next[(way%CE_COUNTS_PER_REG)*CE_COUNT_W+:CE_COUNT_W] =
+              ras_ce_count[(bank*NUM_WAYS+way)*CE_COUNT_W+:CE_COUNT_W];
+      end
     end
   end
 
@@ -285,30 +392,6 @@ module lt_csr (
   assign apb_prdata  = csr_rdata_q;
   assign apb_pslverr = csr_done && csr_slverr_q;
 
-  // Keep the lowest enabled way when a write would disable every way of a bank
-  reg [NUM_BANKS*NUM_WAYS-1:0] csr_way_enable_next;
-  reg [NUM_WAYS-1:0] csr_enable_old;
-  reg [NUM_WAYS-1:0] csr_enable_keep;
-  integer way;
-  always @(*) begin
-    csr_way_enable_next = csr_way_enable_q;
-    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-      csr_enable_old  = csr_way_enable_q[bank*NUM_WAYS+:NUM_WAYS];
-      csr_enable_keep = {NUM_WAYS{1'b0}};
-      for (way = NUM_WAYS - 1; way >= 0; way = way - 1) begin
-        if (csr_enable_old[way]) begin
-          csr_enable_keep = {NUM_WAYS{1'b0}};
-          csr_enable_keep[way] = 1'b1;
-        end
-      end
-      if (csr_write && csr_sel_way_enable && (csr_enable_bank == bank[BANK_REG_W-1:0])) begin
-        if (csr_wdata[WAY_MASK_LSB+:NUM_WAYS] == {NUM_WAYS{1'b0}})
-          csr_way_enable_next[bank*NUM_WAYS+:NUM_WAYS] = csr_enable_keep;
-        else csr_way_enable_next[bank*NUM_WAYS+:NUM_WAYS] = csr_wdata[WAY_MASK_LSB+:NUM_WAYS];
-      end
-    end
-  end
-
   // Control and configuration registers
   integer core;
   always @(posedge clk or negedge rst_n) begin
@@ -326,7 +409,6 @@ module lt_csr (
       csr_scrub_en_q <= 1'b0;
       csr_scrub_interval_q <= SCRUB_INTERVAL_RESET;
       csr_ce_threshold_q <= {CE_THRESHOLD_W{1'b0}};
-      csr_way_enable_q <= {NUM_BANKS * NUM_WAYS{1'b1}};
       csr_maint_op_q <= {MAINT_OP_W{1'b0}};
       csr_maint_part_q <= {MAINT_PART_W{1'b0}};
       csr_maint_addr_lo_q <= {APB_DATA_W{1'b0}};
@@ -336,7 +418,6 @@ module lt_csr (
       csr_maint_bank_q <= {MAINT_BANK_W{1'b0}};
       csr_counter_freeze_q <= 1'b0;
     end else begin
-      csr_way_enable_q <= csr_way_enable_next;
       if (csr_write) begin
         if (csr_sel_ctrl) begin
           csr_part_en_q <= csr_wdata[CTRL_PART_EN];
@@ -376,44 +457,66 @@ module lt_csr (
     end
   end
 
-  // Register the masks sent to the banks
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_eff_mask_q <= {EFF_MASK_W{1'b1}};
-      csr_fallback_q <= {NUM_CORES{1'b0}};
-    end else begin
-      csr_eff_mask_q <= csr_eff_mask_next;
-      csr_fallback_q <= csr_fallback_next;
-    end
-  end
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The address registers mask their bits at and above LA_W, so the top of this vector is always zero.
+  wire [APB_DATA_W+MAINT_ADDR_HI_W-1:0] csr_maint_addr_full = {
+    csr_maint_addr_hi_q, csr_maint_addr_lo_q
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  // Register levels to the units
   assign csr_core_part = csr_core_part_q;
-  assign csr_eff_mask  = csr_eff_mask_q;
+  assign csr_part_en = csr_part_en_q;
+  assign csr_umon_en = csr_umon_en_q;
+  assign csr_override_en = csr_override_en_q;
+  assign csr_override_mask = csr_override_mask_q;
+  assign csr_floor = csr_floor_q;
+  assign csr_epoch_len = csr_epoch_q;
+  assign csr_counter_freeze = csr_counter_freeze_q;
+  assign csr_scrub_en = csr_scrub_en_q;
+  assign csr_scrub_interval = csr_scrub_interval_q;
+  assign csr_ce_threshold = csr_ce_threshold_q;
+  assign csr_maint_addr = csr_maint_addr_full[LA_W-1:0];
+  assign csr_maint_set = csr_maint_set_q;
+  assign csr_maint_way = csr_maint_way_q;
+  assign csr_maint_bank = csr_maint_bank_q;
 
-  // Collect error events of every bank
+  // Pulses in the cycle the write completes, so a read that follows sees the unit's new state
+  assign csr_epoch_restart = csr_write && csr_sel_epoch;
+  assign csr_counter_clear = csr_write && csr_sel_counter_ctrl && csr_wdata[COUNTER_CLEAR_BIT];
+  assign csr_errlog_pop = csr_write && csr_sel_errlog_pop;
+  assign csr_errlog_ovf_clear = csr_write && csr_sel_errlog_status && csr_wdata[ERRLOG_OVERFLOW_BIT];
+  assign csr_ce_clear = csr_write && csr_sel_ce_count && csr_ce_bank_ok;
+  assign csr_ce_clear_bank = csr_ce_bank[BANK_W-1:0];
+  assign csr_ce_clear_group = csr_ce_group;
+  assign csr_way_enable_wr = csr_write && csr_sel_way_enable && csr_way_bank_ok;
+  assign csr_way_enable_bank = csr_enable_bank[BANK_W-1:0];
+  assign csr_way_enable_data = csr_wdata[WAY_MASK_LSB+:NUM_WAYS];
+  assign csr_maint_done_clear = csr_write && csr_sel_maint_status && csr_wdata[MAINT_STATUS_DONE_BIT];
+  assign csr_maint_rej_clear = csr_write && csr_sel_maint_status
+      && csr_wdata[MAINT_STATUS_REJECTED_BIT];
+
+  // Start a command with the operation and partition of the same write
+  wire csr_cmd_write = csr_write && csr_sel_maint_cmd;
+  assign csr_maint_start = csr_cmd_write && csr_wdata[MAINT_START_BIT];
+  assign csr_maint_op = csr_cmd_write ? csr_wdata[MAINT_OP_LSB+:MAINT_OP_W] : csr_maint_op_q;
+  assign csr_maint_part = csr_cmd_write ? csr_wdata[MAINT_PART_LSB+:MAINT_PART_W] : csr_maint_part_q;
+
+  // Collect protocol errors of every source
   reg [IRQ_W-1:0] csr_irq_set;
   reg [PROT_ERR_W-1:0] csr_prot_set;
   reg [PROT_ERR_W-1:0] csr_bank_prot;
   integer source;
   always @(*) begin
-    csr_irq_set   = {IRQ_W{1'b0}};
     csr_bank_prot = {PROT_ERR_W{1'b0}};
     for (source = 0; source < NUM_BANKS; source = source + 1) begin
-      if (bk_err_valid[source]) begin
-        case (bk_err_class[source*ERR_CLASS_W+:ERR_CLASS_W])
-          ERR_CORRECTABLE: csr_irq_set[IRQ_CORRECTABLE] = 1'b1;
-          ERR_UE_RECOVERED: csr_irq_set[IRQ_UE_RECOVERED] = 1'b1;
-          ERR_UE_POISONED: csr_irq_set[IRQ_UE_POISONED] = 1'b1;
-          ERR_UE_UNCONTAINED: csr_irq_set[IRQ_UE_UNCONTAINED] = 1'b1;
-          default: csr_irq_set[IRQ_WAY_DISABLED] = 1'b1;
-        endcase
-      end
-      if (bk_err_dropped[source]) csr_irq_set[IRQ_LOG_OVERFLOW] = 1'b1;
       csr_bank_prot = csr_bank_prot | bk_prot_err[source*PROT_ERR_W+:PROT_ERR_W];
     end
     csr_prot_set = fab_prot_err | csr_bank_prot;
     if (ig_prot_err_valid != {NUM_CORES{1'b0}}) csr_prot_set[PROT_PACK_NO_ENTRY] = 1'b1;
-    if (csr_prot_set != {PROT_ERR_W{1'b0}}) csr_irq_set[IRQ_PROTOCOL] = 1'b1;
+    csr_irq_set = ras_irq_set;
+    csr_irq_set[IRQ_PROTOCOL] = (csr_prot_set != {PROT_ERR_W{1'b0}});
+    csr_irq_set[IRQ_MAINT_DONE] = mnt_done_set;
   end
 
   // Pick the error that PROT_ERR_INFO records: a fill beat, a COMP, a PACK of the lowest core, then a bank
