@@ -24,6 +24,10 @@ rtl/bank/lt_wbb.v
 rtl/bank/lt_evict.v
 rtl/bank/lt_bank.v
 rtl/cluster/lt_csr.v
+rtl/cluster/lt_csr_counters.v
+rtl/cluster/lt_umon.v
+rtl/cluster/lt_part_alloc.v
+rtl/cluster/lt_part.v
 rtl/cluster/lt_ingress.v
 rtl/cluster/lt_egress.v
 rtl/cluster/lt_snoop_tracker.v

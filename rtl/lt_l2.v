@@ -450,10 +450,6 @@ module lt_l2 (
   assign ras_ce_count = {NUM_BANKS * NUM_WAYS * CE_COUNT_W{1'b0}};
   assign ras_irq_set = {IRQ_W{1'b0}};
 
-  // Utility monitor and counter outputs at their reset values
-  assign umon_drops = {APB_DATA_W{1'b0}};
-  assign cnt_value = {NUM_CORES * PART_CNT_KINDS * PART_CNT_W{1'b0}};
-
   // Maintenance status at its reset values
   assign mnt_busy = 1'b0;
   assign mnt_done = 1'b0;
@@ -492,47 +488,80 @@ module lt_l2 (
 
   assign mnt_way_enable = l2_way_enable_q;
 
-  // Effective masks: the override where it leaves an enabled way, else every enabled way
-  reg [NUM_BANKS*MASK_W-1:0] l2_eff_mask_q;
-  reg [NUM_BANKS*MASK_W-1:0] l2_eff_mask_next;
-  reg [NUM_CORES-1:0] l2_fallback_q;
-  reg [NUM_CORES-1:0] l2_fallback_next;
-  reg [NUM_WAYS-1:0] l2_override_ways;
-  reg l2_use_override;
-  integer l2_part;
-  always @(*) begin
-    l2_eff_mask_next = {NUM_BANKS * MASK_W{1'b0}};
-    l2_fallback_next = {NUM_CORES{1'b0}};
-    for (l2_bank = 0; l2_bank < NUM_BANKS; l2_bank = l2_bank + 1) begin
-      for (l2_part = 0; l2_part < NUM_CORES; l2_part = l2_part + 1) begin
-        l2_override_ways = csr_override_mask[l2_part*NUM_WAYS+:NUM_WAYS]
-            & l2_way_enable_q[l2_bank*NUM_WAYS+:NUM_WAYS];
-        l2_use_override = csr_part_en && csr_override_en[l2_part];
-        if (l2_use_override && (l2_override_ways == {NUM_WAYS{1'b0}}))
-          l2_fallback_next[l2_part] = 1'b1;
-        if (l2_use_override && (l2_override_ways != {NUM_WAYS{1'b0}}))
-          l2_eff_mask_next[(l2_bank*NUM_CORES+l2_part)*NUM_WAYS+:NUM_WAYS] = l2_override_ways;
-        else
-          l2_eff_mask_next[(l2_bank*NUM_CORES+l2_part)*NUM_WAYS+:NUM_WAYS] =
-              l2_way_enable_q[l2_bank*NUM_WAYS+:NUM_WAYS];
-      end
-    end
-  end
+  // Partitioning: utility monitors, epoch allocation and per-partition counters
+  // The ways allocation may use are the enabled ways until the maintenance unit drives them.
+  wire [NUM_BANKS*NUM_WAYS-1:0] mnt_alloc_ways = mnt_way_enable;
+  wire [NUM_CORES*NUM_WAYS*UMON_CNT_W-1:0] umon_hit_count;
+  wire part_halve;
 
-  always @(posedge clk or negedge l2_rst_n) begin
-    if (!l2_rst_n) begin
-      l2_eff_mask_q <= {NUM_BANKS * MASK_W{1'b1}};
-      l2_fallback_q <= {NUM_CORES{1'b0}};
-    end else begin
-      l2_eff_mask_q <= l2_eff_mask_next;
-      l2_fallback_q <= l2_fallback_next;
-    end
-  end
+  lt_umon #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_umon (
+      .clk(clk),
+      .rst_n(l2_rst_n),
+      .csr_umon_en(csr_umon_en),
+      .csr_counter_clear(csr_counter_clear),
+      .bk_evt_valid(bk_evt_valid),
+      .bk_evt_core({NUM_BANKS * CORE_W{1'b0}}),
+      .bk_evt_addr({NUM_BANKS * LA_W{1'b0}}),
+      .part_halve(part_halve),
+      .umon_hit_count(umon_hit_count),
+      .umon_drops(umon_drops)
+  );
 
-  assign part_eff_mask = l2_eff_mask_q;
-  assign part_fallback = l2_fallback_q;
-  assign part_epochs = {PART_STATUS_EPOCHS_W{1'b0}};
-  assign part_busy = 1'b0;
+  lt_part #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_part (
+      .clk(clk),
+      .rst_n(l2_rst_n),
+      .csr_part_en(csr_part_en),
+      .csr_umon_en(csr_umon_en),
+      .csr_override_en(csr_override_en),
+      .csr_override_mask(csr_override_mask),
+      .csr_floor(csr_floor),
+      .csr_epoch_len(csr_epoch_len),
+      .csr_epoch_restart(csr_epoch_restart),
+      .csr_core_part(csr_core_part),
+      .mnt_alloc_ways(mnt_alloc_ways),
+      .umon_hit_count(umon_hit_count),
+      .part_halve(part_halve),
+      .part_eff_mask(part_eff_mask),
+      .part_fallback(part_fallback),
+      .part_epochs(part_epochs),
+      .part_busy(part_busy)
+  );
+
+  lt_csr_counters #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_counters (
+      .clk(clk),
+      .rst_n(l2_rst_n),
+      .bk_evt_valid(bk_evt_valid),
+      .bk_evt_hit(bk_evt_hit),
+      .bk_evt_miss(bk_evt_miss),
+      .bk_evt_part(bk_evt_part),
+      .bk_evt_evict_valid({NUM_BANKS{1'b0}}),
+      .bk_evt_evict_owner({NUM_BANKS * PART_W{1'b0}}),
+      .bk_evt_evict_part({NUM_BANKS * PART_W{1'b0}}),
+      .csr_counter_clear(csr_counter_clear),
+      .csr_counter_freeze(csr_counter_freeze),
+      .cnt_value(cnt_value)
+  );
 
   // Core requests and probe acks
   lt_ingress #(
