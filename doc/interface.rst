@@ -1146,7 +1146,10 @@ When the enabled ways of a bank change (a ``WAY_ENABLE`` write or a way
 disable by the threshold) while ``CTRL.PART_EN`` and ``CTRL.UMON_EN`` are set
 and at least one epoch has ended, steps 1 to 4 run again for that bank with
 the counters as they stand. The counters are not halved and ``EPOCHS`` does
-not count it.
+not count it. A computed mask never keeps a way that has left allocation. When
+none of its ways is left, for instance because the ways changed while
+``CTRL.UMON_EN`` was clear, the partition uses every enabled way of that bank
+until the next allocation.
 
 The utility monitors sample 32 sets across the cache, or all sets when the
 cache has fewer. With T = ``NUM_BANKS`` x ``SETS_PER_BANK`` sets in all and
