@@ -321,3 +321,111 @@ reads them back.
      - from lt_maint
      - ``MAINT_STATUS`` fields, and a pulse that sets
        ``IRQ_STATUS.MAINT_DONE``
+
+Maintenance decision module
+---------------------------
+
+lt_tp_mnt makes the T4 decision of every OPK_MAINT pass (scrub, maintenance
+by address, maintenance by set and way, and the recover pass that invalidates
+a clean line after a scrub finds a double-bit error). lt_tp_decide drives the
+T4 command bus from its outputs for those passes. The tag and directory rows
+it receives are already corrected, and lt_tp_decide writes them back whenever
+the pass found an error, so the module only changes the ways it acts on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 22 40
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``mnt_valid_t4``
+     - in
+     - 1
+     - an OPK_MAINT pass is at T4
+   * - ``mnt_sub_t4``
+     - in
+     - ``MNT_SUB_W``
+     - ``MNT_SUB_SCRUB``, ``MNT_SUB_ADDR``, ``MNT_SUB_SET_WAY`` or
+       ``MNT_SUB_RECOVER``
+   * - ``mnt_op_t4``, ``mnt_way_t4``
+     - in
+     - ``MNT_OP_W``, ``WAY_W``
+     - operation (``MNT_CLEAN_INV`` for a recover pass) and named way
+   * - ``mnt_part_en_t4``, ``mnt_part_t4``
+     - in
+     - 1, ``PART_W``
+     - partition filter of the pass
+   * - ``addr_t4``
+     - in
+     - ``LA_W``
+     - line address of an address pass, else the set alone
+   * - ``tag_row_t4``, ``dir_row_t4``
+     - in
+     - ``NUM_WAYS`` entries
+     - corrected tag and directory rows of the set
+   * - ``fix_t4``
+     - in
+     - 1
+     - the pass found an error in an enabled way
+   * - ``tag_sbe_t4``, ``tag_dbe_t4``, ``dir_sbe_t4``, ``dir_dbe_t4``
+     - in
+     - ``NUM_WAYS``
+     - errors found per enabled way
+   * - ``hit_t4``, ``hit_way_t4``
+     - in
+     - 1, ``WAY_W``
+     - matching way of an address pass, or the named way and whether it is
+       valid
+   * - ``locked_t4``
+     - in
+     - ``NUM_WAYS``
+     - target ways of MSHRs in the set
+   * - ``cam_mshr_t4``, ``cam_wbb_t4``
+     - in
+     - ``M``, ``WBB_ENTRIES``
+     - MSHRs and WBB entries that hold the pass address
+   * - ``mshr_state``
+     - in
+     - ``M`` states
+     - state of every MSHR
+   * - ``ev_free_any``, ``ev_free_idx``
+     - in
+     - 1, ``WBB_IDX_W``
+     - a free WBB entry and its index
+   * - ``ev_probing``, ``ev_dirty``
+     - in
+     - ``WBB_ENTRIES``
+     - WBB entries that wait for probe acks, and that hold dirty data
+   * - ``dat_free``
+     - in
+     - ``DAT_FREE_W``
+     - free data-pipe queue places
+   * - ``mnt_tag_wr_t4``, ``mnt_tag_row_t4``
+     - out
+     - 1, ``NUM_WAYS`` entries
+     - write the tag row
+   * - ``mnt_dir_wr_t4``, ``mnt_dir_row_t4``
+     - out
+     - 1, ``NUM_WAYS`` entries
+     - write the directory row
+   * - ``mnt_wbb_alloc_t4``, ``mnt_wbb_addr_t4``, ``mnt_wbb_dirty_t4``,
+       ``mnt_wbb_drop_t4``, ``mnt_wbb_probe_cores_t4``, ``mnt_wbb_kind_t4``
+     - out
+     - 1, ``LA_W``, 1, 1, ``NUM_CORES``, ``WBB_KIND_W``
+     - allocate WBB entry ``ev_free_idx``
+   * - ``mnt_probe_t4``, ``mnt_probe_issuer_t4``, ``mnt_probe_cores_t4``,
+       ``mnt_probe_type_t4``
+     - out
+     - 1, ``PRB_ISSUER_W``, ``NUM_CORES``, 1
+     - start a probe
+   * - ``mnt_dop_valid_t4``, ``mnt_dop_kind_t4``, ``mnt_dop_way_t4``,
+       ``mnt_dop_idx_t4``, ``mnt_dop_dirty_t4``
+     - out
+     - 1, ``DOP_W``, ``WAY_W``, ``IDX_W``, 1
+     - queue a data-pipe operation
+   * - ``bk_mnt_res_valid``, ``bk_mnt_res_code``
+     - out
+     - 1, ``MNT_RES_W``
+     - result of a pass from the maintenance port

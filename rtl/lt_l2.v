@@ -292,7 +292,7 @@ module lt_l2 (
   wire [NUM_BANKS-1:0] bk_init_done;
   wire [NUM_BANKS-1:0] bk_err_valid;
   wire [NUM_BANKS*ERR_CLASS_W-1:0] bk_err_class;
-  wire [NUM_BANKS-1:0] bk_err_dropped;
+  wire [NUM_BANKS-1:0] bk_err_dropped = {NUM_BANKS{1'b0}};
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Lookup events and error details are meant for the counters and the error log, which this design does not contain yet.
@@ -305,6 +305,17 @@ module lt_l2 (
   wire [NUM_BANKS*WAY_W-1:0] bk_err_way;
   wire [NUM_BANKS*3-1:0] bk_err_word;
   wire [NUM_BANKS*8-1:0] bk_err_syndrome;
+  wire [NUM_BANKS*CORE_W-1:0] bk_evt_core;
+  wire [NUM_BANKS*LA_W-1:0] bk_evt_addr;
+  wire [NUM_BANKS-1:0] bk_evt_evict_valid;
+  wire [NUM_BANKS*PART_W-1:0] bk_evt_evict_owner;
+  wire [NUM_BANKS*PART_W-1:0] bk_evt_evict_part;
+  wire [NUM_BANKS-1:0] bk_mnt_ready;
+  wire [NUM_BANKS-1:0] bk_mnt_res_valid;
+  wire [NUM_BANKS*MNT_RES_W-1:0] bk_mnt_res_code;
+  wire [NUM_BANKS-1:0] bk_mnt_wb_sent;
+  wire [NUM_BANKS-1:0] bk_mnt_pending;
+  wire [NUM_BANKS-1:0] bk_scrub_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Every bank must have finished its sweep
@@ -645,14 +656,37 @@ module lt_l2 (
           .bk_evt_part(bk_evt_part[bank*PART_W+:PART_W]),
           .bk_evt_hit(bk_evt_hit[bank]),
           .bk_evt_miss(bk_evt_miss[bank]),
+          .bk_evt_core(bk_evt_core[bank*CORE_W+:CORE_W]),
+          .bk_evt_addr(bk_evt_addr[bank*LA_W+:LA_W]),
+          .bk_evt_evict_valid(bk_evt_evict_valid[bank]),
+          .bk_evt_evict_owner(bk_evt_evict_owner[bank*PART_W+:PART_W]),
+          .bk_evt_evict_part(bk_evt_evict_part[bank*PART_W+:PART_W]),
+          .bk_mnt_valid(1'b0),
+          .bk_mnt_ready(bk_mnt_ready[bank]),
+          .bk_mnt_op(MNT_CLEAN),
+          .bk_mnt_by_addr(1'b0),
+          .bk_mnt_addr({LA_W{1'b0}}),
+          .bk_mnt_set({SET_W{1'b0}}),
+          .bk_mnt_way({WAY_W{1'b0}}),
+          .bk_mnt_part_en(1'b0),
+          .bk_mnt_part({PART_W{1'b0}}),
+          .bk_mnt_res_valid(bk_mnt_res_valid[bank]),
+          .bk_mnt_res_code(bk_mnt_res_code[bank*MNT_RES_W+:MNT_RES_W]),
+          .bk_mnt_wb_sent(bk_mnt_wb_sent[bank]),
+          .bk_mnt_pending(bk_mnt_pending[bank]),
+          .bk_way_enable({NUM_WAYS{1'b1}}),
+          .bk_scrub_valid(1'b0),
+          .bk_scrub_ready(bk_scrub_ready[bank]),
+          .bk_scrub_set({SET_W{1'b0}}),
+          .bk_scrub_way({WAY_W{1'b0}}),
           .bk_err_valid(bk_err_valid[bank]),
+          .bk_err_ready(1'b1),
           .bk_err_class(bk_err_class[bank*ERR_CLASS_W+:ERR_CLASS_W]),
           .bk_err_array(bk_err_array[bank*ERR_ARRAY_W+:ERR_ARRAY_W]),
           .bk_err_set(bk_err_set[bank*SET_W+:SET_W]),
           .bk_err_way(bk_err_way[bank*WAY_W+:WAY_W]),
           .bk_err_word(bk_err_word[bank*3+:3]),
-          .bk_err_syndrome(bk_err_syndrome[bank*8+:8]),
-          .bk_err_dropped(bk_err_dropped[bank])
+          .bk_err_syndrome(bk_err_syndrome[bank*8+:8])
       );
     end
   endgenerate

@@ -90,14 +90,37 @@ module lt_bank (
     bk_evt_part,
     bk_evt_hit,
     bk_evt_miss,
+    bk_evt_core,
+    bk_evt_addr,
+    bk_evt_evict_valid,
+    bk_evt_evict_owner,
+    bk_evt_evict_part,
+    bk_mnt_valid,
+    bk_mnt_ready,
+    bk_mnt_op,
+    bk_mnt_by_addr,
+    bk_mnt_addr,
+    bk_mnt_set,
+    bk_mnt_way,
+    bk_mnt_part_en,
+    bk_mnt_part,
+    bk_mnt_res_valid,
+    bk_mnt_res_code,
+    bk_mnt_wb_sent,
+    bk_mnt_pending,
+    bk_way_enable,
+    bk_scrub_valid,
+    bk_scrub_ready,
+    bk_scrub_set,
+    bk_scrub_way,
     bk_err_valid,
+    bk_err_ready,
     bk_err_class,
     bk_err_array,
     bk_err_set,
     bk_err_way,
     bk_err_word,
-    bk_err_syndrome,
-    bk_err_dropped
+    bk_err_syndrome
 );
   parameter NUM_CORES = 4;
   parameter NUM_WAYS = 16;
@@ -220,14 +243,39 @@ module lt_bank (
   output wire [PART_W-1:0] bk_evt_part;
   output wire bk_evt_hit;
   output wire bk_evt_miss;
+  output wire [CORE_W-1:0] bk_evt_core;
+  output wire [LA_W-1:0] bk_evt_addr;
+  output wire bk_evt_evict_valid;
+  output wire [PART_W-1:0] bk_evt_evict_owner;
+  output wire [PART_W-1:0] bk_evt_evict_part;
+
+  input wire bk_mnt_valid;
+  output wire bk_mnt_ready;
+  input wire [MNT_OP_W-1:0] bk_mnt_op;
+  input wire bk_mnt_by_addr;
+  input wire [LA_W-1:0] bk_mnt_addr;
+  input wire [SET_W-1:0] bk_mnt_set;
+  input wire [WAY_W-1:0] bk_mnt_way;
+  input wire bk_mnt_part_en;
+  input wire [PART_W-1:0] bk_mnt_part;
+  output wire bk_mnt_res_valid;
+  output wire [MNT_RES_W-1:0] bk_mnt_res_code;
+  output wire bk_mnt_wb_sent;
+  output wire bk_mnt_pending;
+  input wire [NUM_WAYS-1:0] bk_way_enable;
+  input wire bk_scrub_valid;
+  output wire bk_scrub_ready;
+  input wire [SET_W-1:0] bk_scrub_set;
+  input wire [WAY_W-1:0] bk_scrub_way;
+
   output wire bk_err_valid;
+  input wire bk_err_ready;
   output wire [ERR_CLASS_W-1:0] bk_err_class;
   output wire [ERR_ARRAY_W-1:0] bk_err_array;
   output wire [SET_W-1:0] bk_err_set;
   output wire [WAY_W-1:0] bk_err_way;
   output wire [2:0] bk_err_word;
   output wire [7:0] bk_err_syndrome;
-  output wire bk_err_dropped;
 
   // Pipeline to arrays
   wire tp_init_valid;
@@ -446,9 +494,25 @@ module lt_bank (
   wire [SET_W-1:0] tp_err_set;
   wire [WAY_W-1:0] tp_err_way;
   wire [7:0] tp_err_syndrome;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The holding registers keep one event per source, and a further one overwrites it.
   wire tp_err_more;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   integer merge;
+
+  // Line recovery after a scrub error
+  wire tp_mnt_recover_valid = 1'b0;
+  wire [SET_W-1:0] tp_mnt_recover_set = {SET_W{1'b0}};
+  wire [WAY_W-1:0] tp_mnt_recover_way = {WAY_W{1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Nothing offers a recover pass yet.
+  wire tp_mnt_recover_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire tp_pass_hold;
+
+  // No WBB entry is started by a maintenance pass yet
+  assign bk_mnt_wb_sent = 1'b0;
 
   // Pack the merged-store acks as {valid, core, txn}
   always @(*) begin
@@ -505,6 +569,33 @@ module lt_bank (
       .bk_evt_part(bk_evt_part),
       .bk_evt_hit(bk_evt_hit),
       .bk_evt_miss(bk_evt_miss),
+      .bk_evt_core(bk_evt_core),
+      .bk_evt_addr(bk_evt_addr),
+      .bk_evt_evict_valid(bk_evt_evict_valid),
+      .bk_evt_evict_owner(bk_evt_evict_owner),
+      .bk_evt_evict_part(bk_evt_evict_part),
+      .bk_mnt_valid(bk_mnt_valid),
+      .bk_mnt_ready(bk_mnt_ready),
+      .bk_mnt_op(bk_mnt_op),
+      .bk_mnt_by_addr(bk_mnt_by_addr),
+      .bk_mnt_addr(bk_mnt_addr),
+      .bk_mnt_set(bk_mnt_set),
+      .bk_mnt_way(bk_mnt_way),
+      .bk_mnt_part_en(bk_mnt_part_en),
+      .bk_mnt_part(bk_mnt_part),
+      .bk_mnt_res_valid(bk_mnt_res_valid),
+      .bk_mnt_res_code(bk_mnt_res_code),
+      .bk_mnt_pending(bk_mnt_pending),
+      .bk_scrub_valid(bk_scrub_valid),
+      .bk_scrub_ready(bk_scrub_ready),
+      .bk_scrub_set(bk_scrub_set),
+      .bk_scrub_way(bk_scrub_way),
+      .bk_way_enable(bk_way_enable),
+      .tp_mnt_recover_valid(tp_mnt_recover_valid),
+      .tp_mnt_recover_ready(tp_mnt_recover_ready),
+      .tp_mnt_recover_set(tp_mnt_recover_set),
+      .tp_mnt_recover_way(tp_mnt_recover_way),
+      .tp_pass_hold(tp_pass_hold),
       .tp_err_valid(tp_err_valid),
       .tp_err_class(tp_err_class),
       .tp_err_array(tp_err_array),
@@ -987,7 +1078,6 @@ module lt_bank (
   reg [1:0] err_ptr_q;
   reg err_out_valid_q;
   reg [ERR_W-1:0] err_out_q;
-  reg err_dropped_q;
   reg err_pick_found;
   reg [1:0] err_pick;
   integer source;
@@ -1018,28 +1108,22 @@ module lt_bank (
       err_held_q <= {ERR_SOURCES{1'b0}};
       err_ptr_q <= 2'd0;
       err_out_valid_q <= 1'b0;
-      err_dropped_q <= 1'b0;
     end else begin
-      err_out_valid_q <= err_pick_found;
-      err_dropped_q   <= tp_err_more;
-      if (err_pick_found) begin
+      if (bk_err_ready || !err_out_valid_q) err_out_valid_q <= err_pick_found;
+      if (err_pick_found && (bk_err_ready || !err_out_valid_q)) begin
         err_held_q[err_pick] <= 1'b0;
         err_ptr_q <= (err_pick == LAST_SOURCE) ? 2'd0 : err_pick + 2'd1;
       end
       for (source = 0; source < ERR_SOURCES; source = source + 1) begin
         if (err_in_valid[source]) begin
-          if (err_held_q[source] && !(err_pick_found && err_pick == source[1:0])) begin
-            err_dropped_q <= 1'b1;
-          end else begin
-            err_held_q[source] <= 1'b1;
-          end
+          err_held_q[source] <= 1'b1;
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (err_pick_found) err_out_q <= err_hold_q[err_pick];
+    if (err_pick_found && (bk_err_ready || !err_out_valid_q)) err_out_q <= err_hold_q[err_pick];
     for (source = 0; source < ERR_SOURCES; source = source + 1) begin
       if (err_in_valid[source] && !(err_held_q[source] && !(err_pick_found && err_pick == source[1:0])))
         err_hold_q[source] <= err_in[source];
@@ -1049,6 +1133,6 @@ module lt_bank (
   assign bk_err_valid = err_out_valid_q;
   assign {bk_err_class, bk_err_array, bk_err_set, bk_err_way, bk_err_word, bk_err_syndrome} =
       err_out_q;
-  assign bk_err_dropped = err_dropped_q;
+  assign tp_pass_hold = 1'b0;
 
 endmodule

@@ -35,6 +35,33 @@ module lt_tagpipe (
     bk_evt_part,
     bk_evt_hit,
     bk_evt_miss,
+    bk_evt_core,
+    bk_evt_addr,
+    bk_evt_evict_valid,
+    bk_evt_evict_owner,
+    bk_evt_evict_part,
+    bk_mnt_valid,
+    bk_mnt_ready,
+    bk_mnt_op,
+    bk_mnt_by_addr,
+    bk_mnt_addr,
+    bk_mnt_set,
+    bk_mnt_way,
+    bk_mnt_part_en,
+    bk_mnt_part,
+    bk_mnt_res_valid,
+    bk_mnt_res_code,
+    bk_mnt_pending,
+    bk_scrub_valid,
+    bk_scrub_ready,
+    bk_scrub_set,
+    bk_scrub_way,
+    bk_way_enable,
+    tp_mnt_recover_valid,
+    tp_mnt_recover_ready,
+    tp_mnt_recover_set,
+    tp_mnt_recover_way,
+    tp_pass_hold,
     tp_err_valid,
     tp_err_class,
     tp_err_array,
@@ -235,6 +262,34 @@ module lt_tagpipe (
   output wire [PART_W-1:0] bk_evt_part;
   output wire bk_evt_hit;
   output wire bk_evt_miss;
+  output wire [CORE_W-1:0] bk_evt_core;
+  output wire [LA_W-1:0] bk_evt_addr;
+  output wire bk_evt_evict_valid;
+  output wire [PART_W-1:0] bk_evt_evict_owner;
+  output wire [PART_W-1:0] bk_evt_evict_part;
+
+  input wire bk_mnt_valid;
+  output wire bk_mnt_ready;
+  input wire [MNT_OP_W-1:0] bk_mnt_op;
+  input wire bk_mnt_by_addr;
+  input wire [LA_W-1:0] bk_mnt_addr;
+  input wire [SET_W-1:0] bk_mnt_set;
+  input wire [WAY_W-1:0] bk_mnt_way;
+  input wire bk_mnt_part_en;
+  input wire [PART_W-1:0] bk_mnt_part;
+  output wire bk_mnt_res_valid;
+  output wire [MNT_RES_W-1:0] bk_mnt_res_code;
+  output wire bk_mnt_pending;
+  input wire bk_scrub_valid;
+  output wire bk_scrub_ready;
+  input wire [SET_W-1:0] bk_scrub_set;
+  input wire [WAY_W-1:0] bk_scrub_way;
+  input wire [NUM_WAYS-1:0] bk_way_enable;
+  input wire tp_mnt_recover_valid;
+  output wire tp_mnt_recover_ready;
+  input wire [SET_W-1:0] tp_mnt_recover_set;
+  input wire [WAY_W-1:0] tp_mnt_recover_way;
+  input wire tp_pass_hold;
 
   output reg tp_err_valid;
   output reg [ERR_CLASS_W-1:0] tp_err_class;
@@ -390,6 +445,23 @@ module lt_tagpipe (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Build a line address that holds only a set number
+  function automatic [LA_W-1:0] set_addr;
+    input [SET_W-1:0] set;
+    begin
+      set_addr = {LA_W{1'b0}};
+      set_addr[BANK_BITS+:SET_W] = set;
+    end
+  endfunction
+
+  // Return whether a pass kind came from the maintenance port
+  function automatic mnt_user;
+    input [MNT_SUB_W-1:0] sub;
+    begin
+      mnt_user = (sub == MNT_SUB_ADDR) || (sub == MNT_SUB_SET_WAY);
+    end
+  endfunction
+
   // Init sweep
   reg init_active_q;
   reg [SET_W-1:0] init_set_q;
@@ -468,6 +540,51 @@ module lt_tagpipe (
   reg snp_l1_dirty_t1, snp_l1_dirty_t2, snp_l1_dirty_t3, snp_l1_dirty_t4;
   reg [LINE_W-1:0] snp_data_t1, snp_data_t2, snp_data_t3, snp_data_t4;
   reg [LINE_WORDS-1:0] snp_poison_t1, snp_poison_t2, snp_poison_t3, snp_poison_t4;
+  reg [MNT_SUB_W-1:0] mnt_sub_t1, mnt_sub_t2, mnt_sub_t3, mnt_sub_t4;
+  reg [MNT_OP_W-1:0] mnt_op_t1, mnt_op_t2, mnt_op_t3, mnt_op_t4;
+  reg [WAY_W-1:0] mnt_way_t1, mnt_way_t2, mnt_way_t3, mnt_way_t4;
+  reg mnt_part_en_t1, mnt_part_en_t2, mnt_part_en_t3, mnt_part_en_t4;
+  reg [PART_W-1:0] mnt_part_t1, mnt_part_t2, mnt_part_t3, mnt_part_t4;
+
+  // Maintenance sources at T0, in rotation order
+  localparam AUX_N = 3;
+  localparam AUX_RECOVER = 0;
+  localparam AUX_MAINT = 1;
+  localparam AUX_SCRUB = 2;
+  wire [AUX_N-1:0] aux_valid = {bk_scrub_valid, bk_mnt_valid, tp_mnt_recover_valid};
+  wire [AUX_N*LA_W-1:0] aux_addr = {
+    set_addr(bk_scrub_set),
+    bk_mnt_by_addr ? bk_mnt_addr : set_addr(bk_mnt_set),
+    set_addr(tp_mnt_recover_set)
+  };
+  wire [AUX_N-1:0] aux_ready;
+  wire [AUX_N-1:0] sel_aux_t0;
+  reg [MNT_SUB_W-1:0] sel_mnt_sub_t0;
+  reg [MNT_OP_W-1:0] sel_mnt_op_t0;
+  reg [WAY_W-1:0] sel_mnt_way_t0;
+  reg sel_mnt_part_en_t0;
+
+  assign tp_mnt_recover_ready = aux_ready[AUX_RECOVER];
+  assign bk_mnt_ready = aux_ready[AUX_MAINT];
+  assign bk_scrub_ready = aux_ready[AUX_SCRUB];
+
+  // Name the pass kind and the way it acts on
+  always @(*) begin
+    sel_mnt_sub_t0 = MNT_SUB_SCRUB;
+    sel_mnt_op_t0 = MNT_CLEAN;
+    sel_mnt_way_t0 = bk_scrub_way;
+    sel_mnt_part_en_t0 = 1'b0;
+    if (sel_aux_t0[AUX_RECOVER]) begin
+      sel_mnt_sub_t0 = MNT_SUB_RECOVER;
+      sel_mnt_op_t0  = MNT_CLEAN_INV;
+      sel_mnt_way_t0 = tp_mnt_recover_way;
+    end else if (sel_aux_t0[AUX_MAINT]) begin
+      sel_mnt_sub_t0 = bk_mnt_by_addr ? MNT_SUB_ADDR : MNT_SUB_SET_WAY;
+      sel_mnt_op_t0 = bk_mnt_op;
+      sel_mnt_way_t0 = bk_mnt_way;
+      sel_mnt_part_en_t0 = bk_mnt_part_en;
+    end
+  end
 
   lt_tp_rbuf #(
       .NUM_CORES(NUM_CORES),
@@ -551,6 +668,10 @@ module lt_tagpipe (
       .rsp_release_core_t4(core_t4),
       .recover_release_valid(recover_release_valid),
       .recover_release_core(recover_release_core),
+      .aux_valid(aux_valid),
+      .aux_addr(aux_addr),
+      .aux_ready(aux_ready),
+      .pass_hold(tp_pass_hold),
       .sel_valid_t0(sel_valid_t0),
       .sel_kind_t0(sel_kind_t0),
       .sel_slot_t0(sel_slot_t0),
@@ -558,6 +679,7 @@ module lt_tagpipe (
       .sel_addr_t0(sel_addr_t0),
       .sel_rsp_t0(sel_rsp_t0),
       .sel_core_t0(sel_core_t0),
+      .sel_aux_t0(sel_aux_t0),
       .rb_sel_valid_t0(rb_sel_valid_t0)
   );
 
@@ -602,6 +724,11 @@ module lt_tagpipe (
       snp_data_t1   <= bk_snp_data;
       snp_poison_t1 <= bk_snp_poison;
     end
+    mnt_sub_t1 <= sel_mnt_sub_t0;
+    mnt_op_t1 <= sel_mnt_op_t0;
+    mnt_way_t1 <= sel_mnt_way_t0;
+    mnt_part_en_t1 <= sel_mnt_part_en_t0;
+    mnt_part_t1 <= bk_mnt_part;
 
     kind_t2 <= kind_t1;
     slot_t2 <= slot_t1;
@@ -615,6 +742,11 @@ module lt_tagpipe (
     snp_l1_dirty_t2 <= snp_l1_dirty_t1;
     snp_data_t2 <= snp_data_t1;
     snp_poison_t2 <= snp_poison_t1;
+    mnt_sub_t2 <= mnt_sub_t1;
+    mnt_op_t2 <= mnt_op_t1;
+    mnt_way_t2 <= mnt_way_t1;
+    mnt_part_en_t2 <= mnt_part_en_t1;
+    mnt_part_t2 <= mnt_part_t1;
 
     kind_t3 <= kind_t2;
     slot_t3 <= slot_t2;
@@ -628,6 +760,11 @@ module lt_tagpipe (
     snp_l1_dirty_t3 <= snp_l1_dirty_t2;
     snp_data_t3 <= snp_data_t2;
     snp_poison_t3 <= snp_poison_t2;
+    mnt_sub_t3 <= mnt_sub_t2;
+    mnt_op_t3 <= mnt_op_t2;
+    mnt_way_t3 <= mnt_way_t2;
+    mnt_part_en_t3 <= mnt_part_en_t2;
+    mnt_part_t3 <= mnt_part_t2;
 
     kind_t4 <= kind_t3;
     slot_t4 <= slot_t3;
@@ -641,6 +778,11 @@ module lt_tagpipe (
     snp_l1_dirty_t4 <= snp_l1_dirty_t3;
     snp_data_t4 <= snp_data_t3;
     snp_poison_t4 <= snp_poison_t3;
+    mnt_sub_t4 <= mnt_sub_t3;
+    mnt_op_t4 <= mnt_op_t3;
+    mnt_way_t4 <= mnt_way_t3;
+    mnt_part_en_t4 <= mnt_part_en_t3;
+    mnt_part_t4 <= mnt_part_t3;
   end
 
   // Hold the sets of T1..T4 and of the data pipe
@@ -816,6 +958,12 @@ module lt_tagpipe (
         if (tag_entry[TAG_STATE_LSB+:STATE_W] == ST_I) dir_entry = {DIR_ENTRY_W{1'b0}};
         else dir_entry = {{NUM_CORES{1'b1}}, 1'b1, tag_entry};
       end
+
+      // A disabled way holds no line, whatever its array returns
+      if (!bk_way_enable[way]) begin
+        tag_entry = {TAG_ENTRY_W{1'b0}};
+        dir_entry = {DIR_ENTRY_W{1'b0}};
+      end
       tag_fixed_t3[way*TAG_ENTRY_W+:TAG_ENTRY_W] = tag_entry;
       dir_fixed_t3[way*DIR_ENTRY_W+:DIR_ENTRY_W] = dir_entry;
       valid_ways_t3[way] = (tag_entry[TAG_STATE_LSB+:STATE_W] != ST_I);
@@ -830,12 +978,21 @@ module lt_tagpipe (
         hit_way_t3 = way[WAY_W-1:0];
       end
     end
+
+    // A pass by set and way hits the way it names when that way holds a line
+    if (kind_t3 == OPK_MAINT && mnt_sub_t3 != MNT_SUB_ADDR) begin
+      hit_t3 = 1'b0;
+      for (way = 0; way < NUM_WAYS; way = way + 1) begin
+        if (mnt_way_t3 == way[WAY_W-1:0]) hit_t3 = valid_ways_t3[way];
+      end
+      hit_way_t3 = mnt_way_t3;
+    end
   end
 
   wire [PART_W-1:0] part_t3 = rb_part[slot_t3*PART_W+:PART_W];
   assign tp_valid_ways_t3  = valid_ways_t3;
   assign tp_locked_ways_t3 = locked_t3;
-  assign tp_alloc_mask_t3  = bk_eff_mask[part_t3*NUM_WAYS+:NUM_WAYS];
+  assign tp_alloc_mask_t3  = bk_eff_mask[part_t3*NUM_WAYS+:NUM_WAYS] & bk_way_enable;
 
   reg [NUM_WAYS*TAG_ENTRY_W-1:0] tag_row_t4;
   reg [NUM_WAYS*DIR_ENTRY_W-1:0] dir_row_t4;
@@ -850,19 +1007,21 @@ module lt_tagpipe (
   reg [NUM_WAYS-1:0] dir_dbe_t4;
   reg [NUM_WAYS*TAG_ECC_W-1:0] tag_syn_t4;
   reg [NUM_WAYS*DIR_ECC_W-1:0] dir_syn_t4;
+  reg [NUM_WAYS-1:0] locked_t4;
 
   always @(posedge clk) begin
     tag_row_t4 <= tag_fixed_t3;
     dir_row_t4 <= dir_fixed_t3;
-    fix_t4 <= (|tag_sbe_t3) || (|tag_dbe_t3) || (|dir_sbe_t3) || (|dir_dbe_t3);
+    fix_t4 <= |((tag_sbe_t3 | tag_dbe_t3 | dir_sbe_t3 | dir_dbe_t3) & bk_way_enable);
     hit_t4 <= hit_t3;
     hit_way_t4 <= hit_way_t3;
     victim_way_t4 <= ev_victim_way_t3;
     victim_ok_t4 <= ev_victim_ok_t3;
-    tag_sbe_t4 <= tag_sbe_t3;
-    tag_dbe_t4 <= tag_dbe_t3;
-    dir_sbe_t4 <= dir_sbe_t3;
-    dir_dbe_t4 <= dir_dbe_t3;
+    tag_sbe_t4 <= tag_sbe_t3 & bk_way_enable;
+    tag_dbe_t4 <= tag_dbe_t3 & bk_way_enable;
+    dir_sbe_t4 <= dir_sbe_t3 & bk_way_enable;
+    dir_dbe_t4 <= dir_dbe_t3 & bk_way_enable;
+    locked_t4 <= locked_t3;
     tag_syn_t4 <= tag_syn_t3;
     dir_syn_t4 <= dir_syndrome_t3;
   end
@@ -927,6 +1086,17 @@ module lt_tagpipe (
       .cam_mshr_t4(cam_mshr_t4),
       .cam_wbb_t4(cam_wbb_t4 & ~ev_release_pulse),
       .parked_t4(parked_t4),
+      .mnt_sub_t4(mnt_sub_t4),
+      .mnt_op_t4(mnt_op_t4),
+      .mnt_way_t4(mnt_way_t4),
+      .mnt_part_en_t4(mnt_part_en_t4),
+      .mnt_part_t4(mnt_part_t4),
+      .tag_sbe_t4(tag_sbe_t4),
+      .tag_dbe_t4(tag_dbe_t4),
+      .dir_sbe_t4(dir_sbe_t4),
+      .dir_dbe_t4(dir_dbe_t4),
+      .locked_t4(locked_t4),
+      .dat_free(dat_free),
       .mshr_state(mshr_state),
       .mshr_merge_ok(mshr_merge_ok),
       .mshr_free_any(mshr_free_any),
@@ -1003,6 +1173,7 @@ module lt_tagpipe (
       .tp_wbb_alloc_dirty_t4(tp_wbb_alloc_dirty_t4),
       .tp_wbb_alloc_drop_t4(tp_wbb_alloc_drop_t4),
       .tp_wbb_alloc_probe_cores_t4(tp_wbb_alloc_probe_cores_t4),
+      .tp_wbb_alloc_kind_t4(tp_wbb_alloc_kind_t4),
       .tp_wbb_snoop_t4(tp_wbb_snoop_t4),
       .tp_wbb_snoop_idx_t4(tp_wbb_snoop_idx_t4),
       .tp_probe_t4(tp_probe_t4),
@@ -1020,7 +1191,9 @@ module lt_tagpipe (
       .bk_snp_result_data(bk_snp_result_data),
       .bk_evt_valid(bk_evt_valid),
       .bk_evt_hit(bk_evt_hit),
-      .bk_evt_miss(bk_evt_miss)
+      .bk_evt_miss(bk_evt_miss),
+      .bk_mnt_res_valid(bk_mnt_res_valid),
+      .bk_mnt_res_code(bk_mnt_res_code)
   );
 
   assign tp_mshr_alloc_t4 = alloc_t4;
@@ -1048,12 +1221,44 @@ module lt_tagpipe (
   assign tp_dop_slot_t4 = slot_t4;
   assign tp_dop_addr_t4 = (kind_t4 == OPK_MSHR_CPL) ? sh_addr_q[mshr_t4] : addr_t4;
   assign tp_plru_set_t4 = set_of(addr_t4);
-  assign tp_wbb_alloc_kind_t4 = tp_wbb_alloc_drop_t4 ? WBB_RECOVER : WBB_VICTIM;
   assign tp_wbb_snoop_entry_t4 = snp_entry_t4;
   assign tp_wbb_snoop_type_t4 = snp_type_t4;
   assign bk_snp_result_entry = snp_entry_t4;
   assign bk_evt_part = (kind_t4 == OPK_MSHR_CPL) ? sh_part_q[mshr_t4] :
       rb_part[slot_t4*PART_W+:PART_W];
+  assign bk_evt_core = core_t4;
+  assign bk_evt_addr = addr_t4;
+
+  // Report a core allocation that displaces a valid line
+  reg [STATE_W-1:0] victim_state_t4;
+  reg [PART_W-1:0] victim_owner_t4;
+  integer victim;
+  always @(*) begin
+    victim_state_t4 = ST_I;
+    victim_owner_t4 = {PART_W{1'b0}};
+    for (victim = 0; victim < NUM_WAYS; victim = victim + 1) begin
+      if (victim_way_t4 == victim[WAY_W-1:0]) begin
+        victim_state_t4 = tag_row_t4[victim*TAG_ENTRY_W+TAG_STATE_LSB+:STATE_W];
+        victim_owner_t4 = tag_row_t4[victim*TAG_ENTRY_W+TAG_PART_LSB+:PART_W];
+      end
+    end
+  end
+
+  assign bk_evt_evict_valid = valid_t4 && kind_t4 == OPK_REQ && alloc_t4 &&
+      alloc_kind_t4 == MSHR_MISS && victim_state_t4 != ST_I;
+  assign bk_evt_evict_owner = victim_owner_t4;
+  assign bk_evt_evict_part = rb_part[slot_t4*PART_W+:PART_W];
+
+  // Hold maintenance pending while one of its passes is in the pipeline
+  assign bk_mnt_pending = bk_mnt_ready || (valid_t1 && kind_t1 == OPK_MAINT && mnt_user(
+      mnt_sub_t1
+  )) || (valid_t2 && kind_t2 == OPK_MAINT && mnt_user(
+      mnt_sub_t2
+  )) || (valid_t3 && kind_t3 == OPK_MAINT && mnt_user(
+      mnt_sub_t3
+  )) || (valid_t4 && kind_t4 == OPK_MAINT && mnt_user(
+      mnt_sub_t4
+  ));
   // Hold each wake for a second cycle, because a RETRY answered in the cycle of the wake must
   // still see one afterwards.
   wire snp_wake_now = cpl_t4 || (|dir_probe_done) || (|ev_release_pulse);

@@ -32,6 +32,10 @@ module lt_tp_arb (
     rsp_release_core_t4,
     recover_release_valid,
     recover_release_core,
+    aux_valid,
+    aux_addr,
+    aux_ready,
+    pass_hold,
     sel_valid_t0,
     sel_kind_t0,
     sel_slot_t0,
@@ -39,6 +43,7 @@ module lt_tp_arb (
     sel_addr_t0,
     sel_rsp_t0,
     sel_core_t0,
+    sel_aux_t0,
     rb_sel_valid_t0
 );
   parameter NUM_CORES = 4;
@@ -55,12 +60,17 @@ module lt_tp_arb (
   `include "lt_defs.vh"
   `include "lt_params.vh"
   `include "lt_bank.vh"
+  `include "lt_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam M = MSHRS_PER_BANK;
   localparam RSP_CNT_W = 3;
   localparam PIPE_CNT_W = 3;
   localparam RB_SLOT_BITS = $clog2(RB_SLOTS);
+  localparam AUX_N = 3;
+  localparam AUX_WAIT_W = 4;
+  localparam integer AUX_URGENT_CYCLES = T0_STARVE_BOUND / 4;
+  localparam [AUX_WAIT_W-1:0] AUX_URGENT = AUX_URGENT_CYCLES[AUX_WAIT_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -100,6 +110,11 @@ module lt_tp_arb (
   input wire recover_release_valid;
   input wire [CORE_W-1:0] recover_release_core;
 
+  input wire [AUX_N-1:0] aux_valid;
+  input wire [AUX_N*LA_W-1:0] aux_addr;
+  output wire [AUX_N-1:0] aux_ready;
+  input wire pass_hold;
+
   output reg sel_valid_t0;
   output reg [OPK_W-1:0] sel_kind_t0;
   output reg [SLOT_W-1:0] sel_slot_t0;
@@ -107,6 +122,7 @@ module lt_tp_arb (
   output reg [LA_W-1:0] sel_addr_t0;
   output reg sel_rsp_t0;
   output reg [CORE_W-1:0] sel_core_t0;
+  output reg [AUX_N-1:0] sel_aux_t0;
   output wire rb_sel_valid_t0;
 
   reg [NUM_CORES*RSP_CNT_W-1:0] rsp_count_q;
@@ -129,6 +145,14 @@ module lt_tp_arb (
   reg wake_elig;
   reg snp_elig;
   reg dat_room;
+  reg [AUX_N-1:0] aux_elig;
+  reg [1:0] aux_ptr_q;
+  reg [AUX_WAIT_W-1:0] aux_wait_q;
+  reg aux_found;
+  reg [AUX_N-1:0] aux_pick;
+  reg [1:0] aux_pick_idx;
+  reg aux_urgent;
+  reg aux_taken;
 
   reg cpl_found;
   reg [MSHR_W-1:0] cpl_idx;
@@ -240,6 +264,12 @@ module lt_tp_arb (
           recover_busy(candidate_set, 1'b0, {SLOT_W{1'b0}}, recover_hold, rb_addr);
       slot_responds[index] = op_responds(rb_opcode[index*REQ_OP_W+:REQ_OP_W]);
     end
+    for (index = 0; index < AUX_N; index = index + 1) begin
+      candidate_set = set_of(aux_addr[index*LA_W+:LA_W]);
+      aux_elig[index] = aux_valid[index] && !set_busy(candidate_set, busy_valid, busy_set) &&
+          !snoop_busy(candidate_set, 1'b0, {SNP_ENTRY_W{1'b0}}, snp_busy_valid, snp_busy_set) &&
+          !recover_busy(candidate_set, 1'b0, {SLOT_W{1'b0}}, recover_hold, rb_addr);
+    end
     candidate_set = set_of(bk_snp_addr);
     snp_held = set_busy(candidate_set, busy_valid, busy_set) || snoop_busy(
         candidate_set, bk_snp_kind == SNP_KIND_COMPLETE, bk_snp_entry, snp_busy_valid, snp_busy_set)
@@ -307,8 +337,22 @@ module lt_tp_arb (
       end
     end
 
-    new_found = 1'b0;
-    new_core  = {CORE_W{1'b0}};
+    aux_found = 1'b0;
+    aux_pick = {AUX_N{1'b0}};
+    aux_pick_idx = 2'd0;
+    for (step = AUX_N - 1; step >= 0; step = step - 1) begin
+      candidate = {30'd0, aux_ptr_q} + step;
+      if (candidate >= AUX_N) candidate = candidate - AUX_N;
+      if (aux_elig[candidate]) begin
+        aux_found = 1'b1;
+        aux_pick = {{(AUX_N - 1) {1'b0}}, 1'b1} << candidate;
+        aux_pick_idx = candidate[1:0];
+      end
+    end
+    aux_urgent = (aux_wait_q >= AUX_URGENT);
+
+    new_found  = 1'b0;
+    new_core   = {CORE_W{1'b0}};
     for (step = NUM_CORES - 1; step >= 0; step = step - 1) begin
       candidate = {{(32 - CORE_W) {1'b0}}, core_ptr_q} + step;
       if (candidate >= NUM_CORES) candidate = candidate - NUM_CORES;
@@ -328,8 +372,14 @@ module lt_tp_arb (
     sel_addr_t0  = {LA_W{1'b0}};
     sel_rsp_t0   = 1'b0;
     sel_core_t0  = {CORE_W{1'b0}};
-    if (tp_init_done && dat_room) begin
-      if (cpl_found) begin
+    sel_aux_t0   = {AUX_N{1'b0}};
+    if (tp_init_done && dat_room && !pass_hold) begin
+      if (aux_urgent && aux_found) begin
+        sel_valid_t0 = 1'b1;
+        sel_kind_t0  = OPK_MAINT;
+        sel_aux_t0   = aux_pick;
+        sel_addr_t0  = aux_address(aux_pick, aux_addr);
+      end else if (cpl_found) begin
         sel_valid_t0 = 1'b1;
         sel_kind_t0  = OPK_MSHR_CPL;
         sel_mshr_t0  = cpl_idx;
@@ -346,6 +396,9 @@ module lt_tp_arb (
         sel_slot_t0  = recover_idx;
         sel_addr_t0  = rb_addr[recover_idx*LA_W+:LA_W];
         sel_core_t0  = recover_idx[SLOT_W-1:RB_SLOT_BITS];
+      end else if (aux_urgent) begin
+        // A waiting maintenance or scrub pass on a held set keeps new requests out until the set
+        // drains, so that a stream of requests to that set cannot starve it.
       end else if (wake_elig) begin
         sel_valid_t0 = 1'b1;
         sel_kind_t0  = OPK_REQ;
@@ -360,13 +413,33 @@ module lt_tp_arb (
         sel_addr_t0  = rb_addr[core_slot[new_core]*LA_W+:LA_W];
         sel_rsp_t0   = op_responds(rb_opcode[core_slot[new_core]*REQ_OP_W+:REQ_OP_W]);
         sel_core_t0  = new_core;
+      end else if (aux_found) begin
+        sel_valid_t0 = 1'b1;
+        sel_kind_t0  = OPK_MAINT;
+        sel_aux_t0   = aux_pick;
+        sel_addr_t0  = aux_address(aux_pick, aux_addr);
       end
     end
   end
 
-  assign bk_snp_ready = tp_init_done && dat_room && !cpl_found && snp_elig;
-  assign tp_wake_take = tp_init_done && dat_room && !cpl_found && !snp_elig && !recover_found &&
-      wake_elig;
+  // Take the address of the picked pass
+  function automatic [LA_W-1:0] aux_address;
+    input [AUX_N-1:0] pick;
+    input [AUX_N*LA_W-1:0] addrs;
+    integer source;
+    begin
+      aux_address = {LA_W{1'b0}};
+      for (source = 0; source < AUX_N; source = source + 1) begin
+        if (pick[source]) aux_address = addrs[source*LA_W+:LA_W];
+      end
+    end
+  endfunction
+
+  assign bk_snp_ready = tp_init_done && dat_room && !pass_hold && !(aux_urgent && aux_found) &&
+      !cpl_found && snp_elig;
+  assign tp_wake_take = tp_init_done && dat_room && !pass_hold && !aux_urgent && !cpl_found &&
+      !snp_elig && !recover_found && wake_elig;
+  assign aux_ready = sel_aux_t0;
   assign rb_sel_valid_t0 = sel_valid_t0 && (sel_kind_t0 == OPK_REQ);
 
   // Advance the rotation pointers
@@ -382,6 +455,27 @@ module lt_tp_arb (
         core_ptr_q <= ({{(32 - CORE_W) {1'b0}}, new_core} == NUM_CORES - 1) ? {CORE_W{1'b0}} : new_core + 1'b1;
       end
     end
+  end
+
+  // Rotate over the maintenance sources and count how long one waits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aux_ptr_q  <= 2'd0;
+      aux_wait_q <= {AUX_WAIT_W{1'b0}};
+    end else begin
+      if (aux_taken) begin
+        aux_ptr_q  <= ({30'd0, aux_pick_idx} == AUX_N - 1) ? 2'd0 : aux_pick_idx + 2'd1;
+        aux_wait_q <= {AUX_WAIT_W{1'b0}};
+      end else if (aux_valid == {AUX_N{1'b0}}) begin
+        aux_wait_q <= {AUX_WAIT_W{1'b0}};
+      end else if (!aux_urgent) begin
+        aux_wait_q <= aux_wait_q + 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    aux_taken = (sel_aux_t0 != {AUX_N{1'b0}});
   end
 
   // Count response slots per core

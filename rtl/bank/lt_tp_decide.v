@@ -37,6 +37,17 @@ module lt_tp_decide (
     cam_mshr_t4,
     cam_wbb_t4,
     parked_t4,
+    mnt_sub_t4,
+    mnt_op_t4,
+    mnt_way_t4,
+    mnt_part_en_t4,
+    mnt_part_t4,
+    tag_sbe_t4,
+    tag_dbe_t4,
+    dir_sbe_t4,
+    dir_dbe_t4,
+    locked_t4,
+    dat_free,
     mshr_state,
     mshr_merge_ok,
     mshr_free_any,
@@ -113,6 +124,7 @@ module lt_tp_decide (
     tp_wbb_alloc_dirty_t4,
     tp_wbb_alloc_drop_t4,
     tp_wbb_alloc_probe_cores_t4,
+    tp_wbb_alloc_kind_t4,
     tp_wbb_snoop_t4,
     tp_wbb_snoop_idx_t4,
     tp_probe_t4,
@@ -130,7 +142,9 @@ module lt_tp_decide (
     bk_snp_result_data,
     bk_evt_valid,
     bk_evt_hit,
-    bk_evt_miss
+    bk_evt_miss,
+    bk_mnt_res_valid,
+    bk_mnt_res_code
 );
   parameter NUM_CORES = 4;
   parameter NUM_WAYS = 16;
@@ -151,6 +165,7 @@ module lt_tp_decide (
   localparam M = MSHRS_PER_BANK;
   localparam IDX_W = FTXN_INDEX_W;
   localparam ACK_LIST_W = MERGE_MAX * (1 + CORE_W + TXN_W);
+  localparam DAT_FREE_W = lt_index_bits(DQ_DEPTH + 1);
   localparam [PRB_ISSUER_W-1:0] MSHR_BASE = ISSUER_MSHR_BASE;
   localparam [PRB_ISSUER_W-1:0] WBB_BASE = ISSUER_WBB_BASE;
   localparam [PRB_ISSUER_W-1:0] SNP_BASE = ISSUER_SNP_BASE;
@@ -191,6 +206,17 @@ module lt_tp_decide (
   input wire [M-1:0] cam_mshr_t4;
   input wire [WBB_ENTRIES-1:0] cam_wbb_t4;
   input wire parked_t4;
+  input wire [MNT_SUB_W-1:0] mnt_sub_t4;
+  input wire [MNT_OP_W-1:0] mnt_op_t4;
+  input wire [WAY_W-1:0] mnt_way_t4;
+  input wire mnt_part_en_t4;
+  input wire [PART_W-1:0] mnt_part_t4;
+  input wire [NUM_WAYS-1:0] tag_sbe_t4;
+  input wire [NUM_WAYS-1:0] tag_dbe_t4;
+  input wire [NUM_WAYS-1:0] dir_sbe_t4;
+  input wire [NUM_WAYS-1:0] dir_dbe_t4;
+  input wire [NUM_WAYS-1:0] locked_t4;
+  input wire [DAT_FREE_W-1:0] dat_free;
   input wire [M*MSHR_ST_W-1:0] mshr_state;
   input wire [M-1:0] mshr_merge_ok;
   input wire mshr_free_any;
@@ -272,6 +298,7 @@ module lt_tp_decide (
   output reg tp_wbb_alloc_dirty_t4;
   output reg tp_wbb_alloc_drop_t4;
   output reg [NUM_CORES-1:0] tp_wbb_alloc_probe_cores_t4;
+  output reg [WBB_KIND_W-1:0] tp_wbb_alloc_kind_t4;
   output reg tp_wbb_snoop_t4;
   output reg [WBB_IDX_W-1:0] tp_wbb_snoop_idx_t4;
 
@@ -294,6 +321,8 @@ module lt_tp_decide (
   output wire bk_evt_valid;
   output wire bk_evt_hit;
   output wire bk_evt_miss;
+  output wire bk_mnt_res_valid;
+  output wire [MNT_RES_W-1:0] bk_mnt_res_code;
 
   // Build a tag entry for this bank's line address
   /* verilator lint_off UNUSEDSIGNAL */
@@ -430,6 +459,84 @@ module lt_tp_decide (
   assign tp_wbb_alloc_idx_t4 = ev_free_idx;
   assign tp_probe_addr_t4 = (tp_wbb_alloc_t4) ? tp_wbb_alloc_addr_t4 : addr_t4;
 
+  // Maintenance and scrub passes
+  wire mnt_tag_wr_t4;
+  wire [NUM_WAYS*TAG_ENTRY_W-1:0] mnt_tag_row_t4;
+  wire mnt_dir_wr_t4;
+  wire [NUM_WAYS*DIR_ENTRY_W-1:0] mnt_dir_row_t4;
+  wire mnt_wbb_alloc_t4;
+  wire [LA_W-1:0] mnt_wbb_addr_t4;
+  wire mnt_wbb_dirty_t4;
+  wire mnt_wbb_drop_t4;
+  wire [NUM_CORES-1:0] mnt_wbb_probe_cores_t4;
+  wire [WBB_KIND_W-1:0] mnt_wbb_kind_t4;
+  wire mnt_probe_t4;
+  wire [PRB_ISSUER_W-1:0] mnt_probe_issuer_t4;
+  wire [NUM_CORES-1:0] mnt_probe_cores_t4;
+  wire mnt_probe_type_t4;
+  wire mnt_dop_valid_t4;
+  wire [DOP_W-1:0] mnt_dop_kind_t4;
+  wire [WAY_W-1:0] mnt_dop_way_t4;
+  wire [IDX_W-1:0] mnt_dop_idx_t4;
+  wire mnt_dop_dirty_t4;
+
+  lt_tp_mnt #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH),
+      .BANK_ID(BANK_ID)
+  ) u_mnt (
+      .mnt_valid_t4(valid_t4 && kind_t4 == OPK_MAINT),
+      .mnt_sub_t4(mnt_sub_t4),
+      .mnt_op_t4(mnt_op_t4),
+      .mnt_way_t4(mnt_way_t4),
+      .mnt_part_en_t4(mnt_part_en_t4),
+      .mnt_part_t4(mnt_part_t4),
+      .addr_t4(addr_t4),
+      .tag_row_t4(tag_row_t4),
+      .dir_row_t4(dir_row_t4),
+      .fix_t4(fix_t4),
+      .tag_sbe_t4(tag_sbe_t4),
+      .tag_dbe_t4(tag_dbe_t4),
+      .dir_sbe_t4(dir_sbe_t4),
+      .dir_dbe_t4(dir_dbe_t4),
+      .hit_t4(hit_t4),
+      .hit_way_t4(hit_way_t4),
+      .locked_t4(locked_t4),
+      .cam_mshr_t4(cam_mshr_t4),
+      .cam_wbb_t4(cam_wbb_t4),
+      .mshr_state(mshr_state),
+      .ev_free_any(ev_free_any),
+      .ev_free_idx(ev_free_idx),
+      .ev_probing(ev_probing),
+      .ev_dirty(ev_dirty),
+      .dat_free(dat_free),
+      .mnt_tag_wr_t4(mnt_tag_wr_t4),
+      .mnt_tag_row_t4(mnt_tag_row_t4),
+      .mnt_dir_wr_t4(mnt_dir_wr_t4),
+      .mnt_dir_row_t4(mnt_dir_row_t4),
+      .mnt_wbb_alloc_t4(mnt_wbb_alloc_t4),
+      .mnt_wbb_addr_t4(mnt_wbb_addr_t4),
+      .mnt_wbb_dirty_t4(mnt_wbb_dirty_t4),
+      .mnt_wbb_drop_t4(mnt_wbb_drop_t4),
+      .mnt_wbb_probe_cores_t4(mnt_wbb_probe_cores_t4),
+      .mnt_wbb_kind_t4(mnt_wbb_kind_t4),
+      .mnt_probe_t4(mnt_probe_t4),
+      .mnt_probe_issuer_t4(mnt_probe_issuer_t4),
+      .mnt_probe_cores_t4(mnt_probe_cores_t4),
+      .mnt_probe_type_t4(mnt_probe_type_t4),
+      .mnt_dop_valid_t4(mnt_dop_valid_t4),
+      .mnt_dop_kind_t4(mnt_dop_kind_t4),
+      .mnt_dop_way_t4(mnt_dop_way_t4),
+      .mnt_dop_idx_t4(mnt_dop_idx_t4),
+      .mnt_dop_dirty_t4(mnt_dop_dirty_t4),
+      .bk_mnt_res_valid(bk_mnt_res_valid),
+      .bk_mnt_res_code(bk_mnt_res_code)
+  );
+
   reg [NUM_CORES-1:0] new_pres;
   reg new_excl;
   reg grant_e;
@@ -484,6 +591,7 @@ module lt_tp_decide (
       tp_wbb_alloc_dirty_t4 = 1'b0;
       tp_wbb_alloc_drop_t4 = 1'b0;
       tp_wbb_alloc_probe_cores_t4 = {NUM_CORES{1'b0}};
+      tp_wbb_alloc_kind_t4 = WBB_VICTIM;
       tp_wbb_snoop_t4 = 1'b0;
       tp_wbb_snoop_idx_t4 = wbb_idx;
       tp_probe_t4 = 1'b0;
@@ -802,6 +910,7 @@ module lt_tp_decide (
         tp_wbb_alloc_t4 = 1'b1;
         tp_wbb_alloc_addr_t4 = addr_t4;
         tp_wbb_alloc_drop_t4 = 1'b1;
+        tp_wbb_alloc_kind_t4 = WBB_RECOVER;
         tp_wbb_alloc_probe_cores_t4 = hit_pres;
         tp_probe_t4 = 1'b1;
         tp_probe_issuer_t4 = wbb_issuer;
@@ -908,10 +1017,35 @@ module lt_tp_decide (
     end
   endtask
 
+  // Take the maintenance decision, on top of the shared correction write-back
+  task decide_maint;
+    begin
+      tag_wr_t4 = fix_t4 || mnt_tag_wr_t4;
+      tag_wr_row_t4 = mnt_tag_row_t4;
+      tp_dir_wr_t4 = fix_t4 || mnt_dir_wr_t4;
+      tp_dir_wr_row_t4 = mnt_dir_row_t4;
+      tp_wbb_alloc_t4 = mnt_wbb_alloc_t4;
+      tp_wbb_alloc_addr_t4 = mnt_wbb_addr_t4;
+      tp_wbb_alloc_dirty_t4 = mnt_wbb_dirty_t4;
+      tp_wbb_alloc_drop_t4 = mnt_wbb_drop_t4;
+      tp_wbb_alloc_probe_cores_t4 = mnt_wbb_probe_cores_t4;
+      tp_wbb_alloc_kind_t4 = mnt_wbb_kind_t4;
+      tp_probe_t4 = mnt_probe_t4;
+      tp_probe_issuer_t4 = mnt_probe_issuer_t4;
+      tp_probe_cores_t4 = mnt_probe_cores_t4;
+      tp_probe_type_t4 = mnt_probe_type_t4;
+      tp_dop_valid_t4 = mnt_dop_valid_t4;
+      tp_dop_kind_t4 = mnt_dop_kind_t4;
+      tp_dop_way_t4 = mnt_dop_way_t4;
+      tp_dop_idx_t4 = mnt_dop_idx_t4;
+      tp_dop_dirty_t4 = mnt_dop_dirty_t4;
+    end
+  endtask
+
   // Decide
   // The tasks below read module signals, which an implicit sensitivity list does not see, so
   // the list is spelled out and must name every signal the tasks read.
-  always @(valid_t4 or kind_t4 or mshr_t4 or addr_t4 or core_t4 or rsp_t4 or replay_t4 or snp_entry_t4 or snp_type_t4 or snp_l1_dirty_t4 or snp_data_t4 or snp_poison_t4 or opcode_t4 or txn_t4 or req_data_t4 or req_mask_t4 or req_poison_t4 or sh_kind_t4 or sh_core_t4 or sh_txn_t4 or sh_opcode_t4 or sh_part_t4 or sh_way_t4 or sh_probed_t4 or tag_row_t4 or dir_row_t4 or fix_t4 or hit_t4 or hit_way_t4 or victim_way_t4 or victim_ok_t4 or parked_t4 or mshr_merge_ok or mshr_free_any or mshr_free_idx or ev_free_any or ev_free_idx or ev_probing or ev_dirty or ev_release_pulse or dir_prior_state or mshr_cpl_data or mshr_cpl_poison or mshr_cpl_grant or mshr_cpl_respond or mshr_cpl_acks or mshr_cpl_state or mshr_cpl_nodata or core_bit or sh_core_bit or hit_tag or hit_state or hit_pres or hit_excl or others or hit_owned or hit_unknown or victim_tag or victim_state or victim_pres or victim_needs_wbb or cpl_pres or mshr_hit_state or is_write_partial or is_read or snoop_issuer or mshr_issuer or wbb_issuer or cpl_issuer or tp_mshr_cpl_present_t4 or mshr_hit or mshr_idx or wbb_hit or wbb_idx) begin
+  always @(valid_t4 or kind_t4 or mshr_t4 or addr_t4 or core_t4 or rsp_t4 or replay_t4 or snp_entry_t4 or snp_type_t4 or snp_l1_dirty_t4 or snp_data_t4 or snp_poison_t4 or opcode_t4 or txn_t4 or req_data_t4 or req_mask_t4 or req_poison_t4 or sh_kind_t4 or sh_core_t4 or sh_txn_t4 or sh_opcode_t4 or sh_part_t4 or sh_way_t4 or sh_probed_t4 or tag_row_t4 or dir_row_t4 or fix_t4 or hit_t4 or hit_way_t4 or victim_way_t4 or victim_ok_t4 or parked_t4 or mshr_merge_ok or mshr_free_any or mshr_free_idx or ev_free_any or ev_free_idx or ev_probing or ev_dirty or ev_release_pulse or dir_prior_state or mshr_cpl_data or mshr_cpl_poison or mshr_cpl_grant or mshr_cpl_respond or mshr_cpl_acks or mshr_cpl_state or mshr_cpl_nodata or core_bit or sh_core_bit or hit_tag or hit_state or hit_pres or hit_excl or others or hit_owned or hit_unknown or victim_tag or victim_state or victim_pres or victim_needs_wbb or cpl_pres or mshr_hit_state or is_write_partial or is_read or snoop_issuer or mshr_issuer or wbb_issuer or cpl_issuer or tp_mshr_cpl_present_t4 or mshr_hit or mshr_idx or wbb_hit or wbb_idx or mnt_tag_wr_t4 or mnt_tag_row_t4 or mnt_dir_wr_t4 or mnt_dir_row_t4 or mnt_wbb_alloc_t4 or mnt_wbb_addr_t4 or mnt_wbb_dirty_t4 or mnt_wbb_drop_t4 or mnt_wbb_probe_cores_t4 or mnt_wbb_kind_t4 or mnt_probe_t4 or mnt_probe_issuer_t4 or mnt_probe_cores_t4 or mnt_probe_type_t4 or mnt_dop_valid_t4 or mnt_dop_kind_t4 or mnt_dop_way_t4 or mnt_dop_idx_t4 or mnt_dop_dirty_t4) begin
     new_pres = {NUM_CORES{1'b0}};
     new_excl = 1'b0;
     grant_e = 1'b0;
@@ -925,6 +1059,7 @@ module lt_tp_decide (
         OPK_MSHR_CPL: decide_completion;
         OPK_RECOVER: decide_recovery;
         OPK_SNP_LOOKUP, OPK_SNP_CPL: decide_snoop;
+        OPK_MAINT: decide_maint;
         default: ;
       endcase
     end

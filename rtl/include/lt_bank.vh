@@ -11,6 +11,13 @@ localparam [OPK_W-1:0] OPK_RECOVER = 3'd5;
 localparam [OPK_W-1:0] OPK_INIT = 3'd6;
 localparam [OPK_W-1:0] OPK_MAINT = 3'd7;
 
+// Maintenance pass kinds carried to T4 with OPK_MAINT
+localparam MNT_SUB_W = 2;
+localparam [MNT_SUB_W-1:0] MNT_SUB_SCRUB = 2'd0;
+localparam [MNT_SUB_W-1:0] MNT_SUB_ADDR = 2'd1;
+localparam [MNT_SUB_W-1:0] MNT_SUB_SET_WAY = 2'd2;
+localparam [MNT_SUB_W-1:0] MNT_SUB_RECOVER = 2'd3;
+
 // MSHR kinds
 localparam MSHR_KIND_W = 2;
 localparam [MSHR_KIND_W-1:0] MSHR_MISS = 2'd0;

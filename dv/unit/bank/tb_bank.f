@@ -8,6 +8,7 @@ rtl/common/lt_rr_arb.v
 rtl/bank/lt_tp_rbuf.v
 rtl/bank/lt_tp_arb.v
 rtl/bank/lt_tp_decide.v
+rtl/bank/lt_tp_mnt.v
 rtl/bank/lt_tagpipe.v
 rtl/bank/lt_dir_probe.v
 rtl/bank/lt_dir.v

@@ -129,7 +129,32 @@ module tb_bank;
   wire [WAY_W-1:0] bk_err_way;
   wire [2:0] bk_err_word;
   wire [7:0] bk_err_syndrome;
-  wire bk_err_dropped;
+  reg bk_err_ready;
+  wire [CORE_W-1:0] bk_evt_core;
+  wire [LA_W-1:0] bk_evt_addr;
+  wire bk_evt_evict_valid;
+  wire [PART_W-1:0] bk_evt_evict_owner;
+  wire [PART_W-1:0] bk_evt_evict_part;
+
+  // Maintenance and scrub passes
+  reg bk_mnt_valid;
+  wire bk_mnt_ready;
+  reg [MNT_OP_W-1:0] bk_mnt_op;
+  reg bk_mnt_by_addr;
+  reg [LA_W-1:0] bk_mnt_addr;
+  reg [SET_W-1:0] bk_mnt_set;
+  reg [WAY_W-1:0] bk_mnt_way;
+  reg bk_mnt_part_en;
+  reg [PART_W-1:0] bk_mnt_part;
+  wire bk_mnt_res_valid;
+  wire [MNT_RES_W-1:0] bk_mnt_res_code;
+  wire bk_mnt_wb_sent;
+  wire bk_mnt_pending;
+  reg [NUM_WAYS-1:0] bk_way_enable;
+  reg bk_scrub_valid;
+  wire bk_scrub_ready;
+  reg [SET_W-1:0] bk_scrub_set;
+  reg [WAY_W-1:0] bk_scrub_way;
 
   lt_bank #(
       .NUM_CORES(NUM_CORES),
@@ -229,14 +254,37 @@ module tb_bank;
       .bk_evt_part(bk_evt_part),
       .bk_evt_hit(bk_evt_hit),
       .bk_evt_miss(bk_evt_miss),
+      .bk_evt_core(bk_evt_core),
+      .bk_evt_addr(bk_evt_addr),
+      .bk_evt_evict_valid(bk_evt_evict_valid),
+      .bk_evt_evict_owner(bk_evt_evict_owner),
+      .bk_evt_evict_part(bk_evt_evict_part),
+      .bk_mnt_valid(bk_mnt_valid),
+      .bk_mnt_ready(bk_mnt_ready),
+      .bk_mnt_op(bk_mnt_op),
+      .bk_mnt_by_addr(bk_mnt_by_addr),
+      .bk_mnt_addr(bk_mnt_addr),
+      .bk_mnt_set(bk_mnt_set),
+      .bk_mnt_way(bk_mnt_way),
+      .bk_mnt_part_en(bk_mnt_part_en),
+      .bk_mnt_part(bk_mnt_part),
+      .bk_mnt_res_valid(bk_mnt_res_valid),
+      .bk_mnt_res_code(bk_mnt_res_code),
+      .bk_mnt_wb_sent(bk_mnt_wb_sent),
+      .bk_mnt_pending(bk_mnt_pending),
+      .bk_way_enable(bk_way_enable),
+      .bk_scrub_valid(bk_scrub_valid),
+      .bk_scrub_ready(bk_scrub_ready),
+      .bk_scrub_set(bk_scrub_set),
+      .bk_scrub_way(bk_scrub_way),
       .bk_err_valid(bk_err_valid),
+      .bk_err_ready(bk_err_ready),
       .bk_err_class(bk_err_class),
       .bk_err_array(bk_err_array),
       .bk_err_set(bk_err_set),
       .bk_err_way(bk_err_way),
       .bk_err_word(bk_err_word),
-      .bk_err_syndrome(bk_err_syndrome),
-      .bk_err_dropped(bk_err_dropped)
+      .bk_err_syndrome(bk_err_syndrome)
   );
 
   // Reference state
@@ -554,7 +602,7 @@ module tb_bank;
         if (bk_snp_probe_done[entry]) snp_done_seen[entry] = 1'b1;
       end
       if (bk_snp_wake) snp_wake_seen = 1'b1;
-      if (bk_err_valid) errors_seen[bk_err_array][bk_err_class]++;
+      if (bk_err_valid && bk_err_ready) errors_seen[bk_err_array][bk_err_class]++;
     end
   end
 
@@ -1256,6 +1304,19 @@ module tb_bank;
 
   // Main sequence
   initial begin
+    bk_err_ready = 1'b1;
+    bk_mnt_valid = 1'b0;
+    bk_mnt_op = MNT_CLEAN;
+    bk_mnt_by_addr = 1'b0;
+    bk_mnt_addr = '0;
+    bk_mnt_set = '0;
+    bk_mnt_way = '0;
+    bk_mnt_part_en = 1'b0;
+    bk_mnt_part = '0;
+    bk_way_enable = '1;
+    bk_scrub_valid = 1'b0;
+    bk_scrub_set = '0;
+    bk_scrub_way = '0;
     bk_req_valid = 1'b0;
     bk_req_core = '0;
     bk_req_opcode = '0;
