@@ -11,6 +11,8 @@ rtl/bank/lt_tp_rbuf.v
 rtl/bank/lt_tp_arb.v
 rtl/bank/lt_tp_decide.v
 rtl/bank/lt_tp_mnt.v
+rtl/bank/lt_tp_req.v
+rtl/bank/lt_tp_cpl.v
 rtl/bank/lt_tagpipe.v
 rtl/bank/lt_dir_probe.v
 rtl/bank/lt_dir.v

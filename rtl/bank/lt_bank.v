@@ -501,18 +501,43 @@ module lt_bank (
 
   integer merge;
 
-  // Line recovery after a scrub error
+  // Maintenance hooks of lt_evict, idle until the WBB keeps cleans
   wire tp_mnt_recover_valid = 1'b0;
   wire [SET_W-1:0] tp_mnt_recover_set = {SET_W{1'b0}};
   wire [WAY_W-1:0] tp_mnt_recover_way = {WAY_W{1'b0}};
+  wire [WBB_ENTRIES-1:0] ev_clean = {WBB_ENTRIES{1'b0}};
+  wire [WBB_ENTRIES*LA_W-1:0] ev_clean_addr = {(WBB_ENTRIES * LA_W) {1'b0}};
+  wire [WBB_ENTRIES*WAY_W-1:0] ev_clean_way = {(WBB_ENTRIES * WAY_W) {1'b0}};
+  wire ev_clean_wake = 1'b0;
+  wire [IPASS_KIND_W-1:0] ev_ipass_kind = IPASS_RECOVER;
+  wire [WBB_IDX_W-1:0] ev_ipass_idx = {WBB_IDX_W{1'b0}};
+  wire [LA_W-1:0] ev_ipass_addr = {LA_W{1'b0}};
+  wire [LINE_W-1:0] ev_pass_data_t4 = {LINE_W{1'b0}};
+  wire [LINE_WORDS-1:0] ev_pass_poison_t4 = {LINE_WORDS{1'b0}};
+  wire ev_mnt_pending = 1'b0;
+  wire ev_mnt_wb_sent = 1'b0;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Nothing offers a recover pass yet.
+  // lt_evict takes these once its WBB keeps cleans.
   wire tp_mnt_recover_ready;
+  wire tp_dop_scrub_t4;
+  wire [WAY_W-1:0] tp_wbb_alloc_way_t4;
+  wire tp_wbb_alloc_mnt_t4;
+  wire tp_wbb_cancel_t4;
+  wire [WBB_IDX_W-1:0] tp_wbb_cancel_idx_t4;
+  wire tp_ipass_done_t4;
+  wire tp_wbb_merged_t4;
+  wire tp_wbb_finish_t4;
+  wire [WBB_IDX_W-1:0] tp_wbb_pass_idx_t4;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire tp_pass_hold;
 
-  // No WBB entry is started by a maintenance pass yet
-  assign bk_mnt_wb_sent = 1'b0;
+  // lt_mshr does not report a refetch after a clean-line DBE yet
+  wire mshr_cpl_refetched = 1'b0;
+
+  wire tp_pass_hold;
+  wire tp_mnt_pending;
+
+  assign bk_mnt_wb_sent = ev_mnt_wb_sent;
+  assign bk_mnt_pending = tp_mnt_pending || ev_mnt_pending;
 
   // Pack the merged-store acks as {valid, core, txn}
   always @(*) begin
@@ -585,7 +610,7 @@ module lt_bank (
       .bk_mnt_part(bk_mnt_part),
       .bk_mnt_res_valid(bk_mnt_res_valid),
       .bk_mnt_res_code(bk_mnt_res_code),
-      .bk_mnt_pending(bk_mnt_pending),
+      .bk_mnt_pending(tp_mnt_pending),
       .bk_scrub_valid(bk_scrub_valid),
       .bk_scrub_ready(bk_scrub_ready),
       .bk_scrub_set(bk_scrub_set),
@@ -596,6 +621,25 @@ module lt_bank (
       .tp_mnt_recover_set(tp_mnt_recover_set),
       .tp_mnt_recover_way(tp_mnt_recover_way),
       .tp_pass_hold(tp_pass_hold),
+      .ev_clean(ev_clean),
+      .ev_clean_addr(ev_clean_addr),
+      .ev_clean_way(ev_clean_way),
+      .ev_clean_wake(ev_clean_wake),
+      .ev_ipass_kind(ev_ipass_kind),
+      .ev_ipass_idx(ev_ipass_idx),
+      .ev_ipass_addr(ev_ipass_addr),
+      .ev_pass_data_t4(ev_pass_data_t4),
+      .ev_pass_poison_t4(ev_pass_poison_t4),
+      .mshr_cpl_refetched(mshr_cpl_refetched),
+      .tp_dop_scrub_t4(tp_dop_scrub_t4),
+      .tp_wbb_alloc_way_t4(tp_wbb_alloc_way_t4),
+      .tp_wbb_alloc_mnt_t4(tp_wbb_alloc_mnt_t4),
+      .tp_wbb_cancel_t4(tp_wbb_cancel_t4),
+      .tp_wbb_cancel_idx_t4(tp_wbb_cancel_idx_t4),
+      .tp_ipass_done_t4(tp_ipass_done_t4),
+      .tp_wbb_merged_t4(tp_wbb_merged_t4),
+      .tp_wbb_finish_t4(tp_wbb_finish_t4),
+      .tp_wbb_pass_idx_t4(tp_wbb_pass_idx_t4),
       .tp_err_valid(tp_err_valid),
       .tp_err_class(tp_err_class),
       .tp_err_array(tp_err_array),

@@ -62,6 +62,25 @@ module lt_tagpipe (
     tp_mnt_recover_set,
     tp_mnt_recover_way,
     tp_pass_hold,
+    ev_clean,
+    ev_clean_addr,
+    ev_clean_way,
+    ev_clean_wake,
+    ev_ipass_kind,
+    ev_ipass_idx,
+    ev_ipass_addr,
+    ev_pass_data_t4,
+    ev_pass_poison_t4,
+    mshr_cpl_refetched,
+    tp_dop_scrub_t4,
+    tp_wbb_alloc_way_t4,
+    tp_wbb_alloc_mnt_t4,
+    tp_wbb_cancel_t4,
+    tp_wbb_cancel_idx_t4,
+    tp_ipass_done_t4,
+    tp_wbb_merged_t4,
+    tp_wbb_finish_t4,
+    tp_wbb_pass_idx_t4,
     tp_err_valid,
     tp_err_class,
     tp_err_array,
@@ -290,6 +309,25 @@ module lt_tagpipe (
   input wire [SET_W-1:0] tp_mnt_recover_set;
   input wire [WAY_W-1:0] tp_mnt_recover_way;
   input wire tp_pass_hold;
+  input wire [WBB_ENTRIES-1:0] ev_clean;
+  input wire [WBB_ENTRIES*LA_W-1:0] ev_clean_addr;
+  input wire [WBB_ENTRIES*WAY_W-1:0] ev_clean_way;
+  input wire ev_clean_wake;
+  input wire [IPASS_KIND_W-1:0] ev_ipass_kind;
+  input wire [WBB_IDX_W-1:0] ev_ipass_idx;
+  input wire [LA_W-1:0] ev_ipass_addr;
+  input wire [LINE_W-1:0] ev_pass_data_t4;
+  input wire [LINE_WORDS-1:0] ev_pass_poison_t4;
+  input wire mshr_cpl_refetched;
+  output wire tp_dop_scrub_t4;
+  output wire [WAY_W-1:0] tp_wbb_alloc_way_t4;
+  output wire tp_wbb_alloc_mnt_t4;
+  output wire tp_wbb_cancel_t4;
+  output wire [WBB_IDX_W-1:0] tp_wbb_cancel_idx_t4;
+  output wire tp_ipass_done_t4;
+  output wire tp_wbb_merged_t4;
+  output wire tp_wbb_finish_t4;
+  output wire [WBB_IDX_W-1:0] tp_wbb_pass_idx_t4;
 
   output reg tp_err_valid;
   output reg [ERR_CLASS_W-1:0] tp_err_class;
@@ -990,9 +1028,19 @@ module lt_tagpipe (
   end
 
   wire [PART_W-1:0] part_t3 = rb_part[slot_t3*PART_W+:PART_W];
+  reg [NUM_WAYS-1:0] alloc_mask_t3;
+  integer part;
+
+  // Take the effective mask of the requester's partition
+  always @(*) begin
+    alloc_mask_t3 = {NUM_WAYS{1'b0}};
+    for (part = 0; part < NUM_CORES; part = part + 1) begin
+      if (part_t3 == part[PART_W-1:0]) alloc_mask_t3 = bk_eff_mask[part*NUM_WAYS+:NUM_WAYS];
+    end
+  end
   assign tp_valid_ways_t3  = valid_ways_t3;
   assign tp_locked_ways_t3 = locked_t3;
-  assign tp_alloc_mask_t3  = bk_eff_mask[part_t3*NUM_WAYS+:NUM_WAYS] & bk_way_enable;
+  assign tp_alloc_mask_t3  = alloc_mask_t3 & bk_way_enable;
 
   reg [NUM_WAYS*TAG_ENTRY_W-1:0] tag_row_t4;
   reg [NUM_WAYS*DIR_ENTRY_W-1:0] dir_row_t4;
@@ -1024,6 +1072,40 @@ module lt_tagpipe (
     locked_t4 <= locked_t3;
     tag_syn_t4 <= tag_syn_t3;
     dir_syn_t4 <= dir_syndrome_t3;
+  end
+
+  // Read the shadow entry of the completing MSHR
+  reg [LA_W-1:0] sh_addr_t4;
+  reg [CORE_W-1:0] sh_core_t4;
+  reg [TXN_W-1:0] sh_txn_t4;
+  reg [REQ_OP_W-1:0] sh_opcode_t4;
+  reg [PART_W-1:0] sh_part_t4;
+  reg [WAY_W-1:0] sh_way_t4;
+  reg [MSHR_KIND_W-1:0] sh_kind_t4;
+  reg [NUM_CORES-1:0] sh_probed_t4;
+  integer entry;
+
+  always @(*) begin
+    sh_addr_t4 = {LA_W{1'b0}};
+    sh_core_t4 = {CORE_W{1'b0}};
+    sh_txn_t4 = {TXN_W{1'b0}};
+    sh_opcode_t4 = OP_RD_SHARED;
+    sh_part_t4 = {PART_W{1'b0}};
+    sh_way_t4 = {WAY_W{1'b0}};
+    sh_kind_t4 = MSHR_MISS;
+    sh_probed_t4 = {NUM_CORES{1'b0}};
+    for (entry = 0; entry < M; entry = entry + 1) begin
+      if (mshr_t4 == entry[MSHR_W-1:0]) begin
+        sh_addr_t4 = sh_addr_q[entry];
+        sh_core_t4 = sh_core_q[entry];
+        sh_txn_t4 = sh_txn_q[entry];
+        sh_opcode_t4 = sh_opcode_q[entry];
+        sh_part_t4 = sh_part_q[entry];
+        sh_way_t4 = sh_way_q[entry];
+        sh_kind_t4 = sh_kind_q[entry];
+        sh_probed_t4 = sh_probed_q[entry];
+      end
+    end
   end
 
   // T4 decision
@@ -1069,13 +1151,13 @@ module lt_tagpipe (
       .req_data_t4(req_data_t4),
       .req_mask_t4(req_mask_t4),
       .req_poison_t4(req_poison_t4),
-      .sh_kind_t4(sh_kind_q[mshr_t4]),
-      .sh_core_t4(sh_core_q[mshr_t4]),
-      .sh_txn_t4(sh_txn_q[mshr_t4]),
-      .sh_opcode_t4(sh_opcode_q[mshr_t4]),
-      .sh_part_t4(sh_part_q[mshr_t4]),
-      .sh_way_t4(sh_way_q[mshr_t4]),
-      .sh_probed_t4(sh_probed_q[mshr_t4]),
+      .sh_kind_t4(sh_kind_t4),
+      .sh_core_t4(sh_core_t4),
+      .sh_txn_t4(sh_txn_t4),
+      .sh_opcode_t4(sh_opcode_t4),
+      .sh_part_t4(sh_part_t4),
+      .sh_way_t4(sh_way_t4),
+      .sh_probed_t4(sh_probed_t4),
       .tag_row_t4(tag_row_t4),
       .dir_row_t4(dir_row_t4),
       .fix_t4(fix_t4),
@@ -1097,6 +1179,14 @@ module lt_tagpipe (
       .dir_dbe_t4(dir_dbe_t4),
       .locked_t4(locked_t4),
       .dat_free(dat_free),
+      .ev_clean(ev_clean),
+      .ev_clean_addr(ev_clean_addr),
+      .ev_clean_way(ev_clean_way),
+      .ev_ipass_kind(ev_ipass_kind),
+      .ev_ipass_idx(ev_ipass_idx),
+      .ev_ipass_addr(ev_ipass_addr),
+      .ev_pass_data_t4(ev_pass_data_t4),
+      .ev_pass_poison_t4(ev_pass_poison_t4),
       .mshr_state(mshr_state),
       .mshr_merge_ok(mshr_merge_ok),
       .mshr_free_any(mshr_free_any),
@@ -1114,6 +1204,7 @@ module lt_tagpipe (
       .mshr_cpl_acks(mshr_cpl_acks),
       .mshr_cpl_state(mshr_cpl_state),
       .mshr_cpl_nodata(mshr_cpl_nodata),
+      .mshr_cpl_refetched(mshr_cpl_refetched),
       .tp_mshr_cpl_present_t4(tp_mshr_cpl_present_t4),
       .tag_wr_t4(tag_wr_t4),
       .tag_wr_row_t4(tag_wr_row_t4),
@@ -1167,6 +1258,7 @@ module lt_tagpipe (
       .tp_dop_mask_t4(tp_dop_mask_t4),
       .tp_dop_poison_t4(tp_dop_poison_t4),
       .tp_dop_acks_t4(tp_dop_acks_t4),
+      .tp_dop_scrub_t4(tp_dop_scrub_t4),
       .tp_wbb_alloc_t4(tp_wbb_alloc_t4),
       .tp_wbb_alloc_idx_t4(tp_wbb_alloc_idx_t4),
       .tp_wbb_alloc_addr_t4(tp_wbb_alloc_addr_t4),
@@ -1174,8 +1266,16 @@ module lt_tagpipe (
       .tp_wbb_alloc_drop_t4(tp_wbb_alloc_drop_t4),
       .tp_wbb_alloc_probe_cores_t4(tp_wbb_alloc_probe_cores_t4),
       .tp_wbb_alloc_kind_t4(tp_wbb_alloc_kind_t4),
+      .tp_wbb_alloc_way_t4(tp_wbb_alloc_way_t4),
+      .tp_wbb_alloc_mnt_t4(tp_wbb_alloc_mnt_t4),
       .tp_wbb_snoop_t4(tp_wbb_snoop_t4),
       .tp_wbb_snoop_idx_t4(tp_wbb_snoop_idx_t4),
+      .tp_wbb_cancel_t4(tp_wbb_cancel_t4),
+      .tp_wbb_cancel_idx_t4(tp_wbb_cancel_idx_t4),
+      .tp_ipass_done_t4(tp_ipass_done_t4),
+      .tp_wbb_merged_t4(tp_wbb_merged_t4),
+      .tp_wbb_finish_t4(tp_wbb_finish_t4),
+      .tp_wbb_pass_idx_t4(tp_wbb_pass_idx_t4),
       .tp_probe_t4(tp_probe_t4),
       .tp_probe_issuer_t4(tp_probe_issuer_t4),
       .tp_probe_cores_t4(tp_probe_cores_t4),
@@ -1219,13 +1319,12 @@ module lt_tagpipe (
   assign tp_dop_set_t4 = set_of(addr_t4);
   assign tp_dop_way_t4 = dop_way_t4;
   assign tp_dop_slot_t4 = slot_t4;
-  assign tp_dop_addr_t4 = (kind_t4 == OPK_MSHR_CPL) ? sh_addr_q[mshr_t4] : addr_t4;
+  assign tp_dop_addr_t4 = (kind_t4 == OPK_MSHR_CPL) ? sh_addr_t4 : addr_t4;
   assign tp_plru_set_t4 = set_of(addr_t4);
   assign tp_wbb_snoop_entry_t4 = snp_entry_t4;
   assign tp_wbb_snoop_type_t4 = snp_type_t4;
   assign bk_snp_result_entry = snp_entry_t4;
-  assign bk_evt_part = (kind_t4 == OPK_MSHR_CPL) ? sh_part_q[mshr_t4] :
-      rb_part[slot_t4*PART_W+:PART_W];
+  assign bk_evt_part = (kind_t4 == OPK_MSHR_CPL) ? sh_part_t4 : rb_part[slot_t4*PART_W+:PART_W];
   assign bk_evt_core = core_t4;
   assign bk_evt_addr = addr_t4;
 
@@ -1261,7 +1360,7 @@ module lt_tagpipe (
   ));
   // Hold each wake for a second cycle, because a RETRY answered in the cycle of the wake must
   // still see one afterwards.
-  wire snp_wake_now = cpl_t4 || (|dir_probe_done) || (|ev_release_pulse);
+  wire snp_wake_now = cpl_t4 || (|dir_probe_done) || (|ev_release_pulse) || ev_clean_wake;
   reg  snp_wake_last_q;
 
   always @(posedge clk or negedge rst_n) begin

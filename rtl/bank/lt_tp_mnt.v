@@ -26,6 +26,14 @@ module lt_tp_mnt (
     ev_probing,
     ev_dirty,
     dat_free,
+    ev_clean,
+    ev_clean_addr,
+    ev_clean_way,
+    ev_ipass_kind,
+    ev_ipass_idx,
+    ev_ipass_addr,
+    ev_pass_data_t4,
+    ev_pass_poison_t4,
     mnt_tag_wr_t4,
     mnt_tag_row_t4,
     mnt_dir_wr_t4,
@@ -36,6 +44,8 @@ module lt_tp_mnt (
     mnt_wbb_drop_t4,
     mnt_wbb_probe_cores_t4,
     mnt_wbb_kind_t4,
+    mnt_wbb_way_t4,
+    mnt_wbb_mnt_t4,
     mnt_probe_t4,
     mnt_probe_issuer_t4,
     mnt_probe_cores_t4,
@@ -45,6 +55,14 @@ module lt_tp_mnt (
     mnt_dop_way_t4,
     mnt_dop_idx_t4,
     mnt_dop_dirty_t4,
+    mnt_dop_scrub_t4,
+    mnt_dop_data_t4,
+    mnt_dop_mask_t4,
+    mnt_dop_poison_t4,
+    mnt_ipass_done_t4,
+    mnt_wbb_merged_t4,
+    mnt_wbb_finish_t4,
+    mnt_wbb_pass_idx_t4,
     bk_mnt_res_valid,
     bk_mnt_res_code
 );
@@ -97,6 +115,14 @@ module lt_tp_mnt (
   input wire [WBB_ENTRIES-1:0] ev_probing;
   input wire [WBB_ENTRIES-1:0] ev_dirty;
   input wire [DAT_FREE_W-1:0] dat_free;
+  input wire [WBB_ENTRIES-1:0] ev_clean;
+  input wire [WBB_ENTRIES*LA_W-1:0] ev_clean_addr;
+  input wire [WBB_ENTRIES*WAY_W-1:0] ev_clean_way;
+  input wire [IPASS_KIND_W-1:0] ev_ipass_kind;
+  input wire [WBB_IDX_W-1:0] ev_ipass_idx;
+  input wire [LA_W-1:0] ev_ipass_addr;
+  input wire [LINE_W-1:0] ev_pass_data_t4;
+  input wire [LINE_WORDS-1:0] ev_pass_poison_t4;
   /* verilator lint_on UNUSEDSIGNAL */
 
   output wire mnt_tag_wr_t4;
@@ -109,6 +135,8 @@ module lt_tp_mnt (
   output wire mnt_wbb_drop_t4;
   output wire [NUM_CORES-1:0] mnt_wbb_probe_cores_t4;
   output wire [WBB_KIND_W-1:0] mnt_wbb_kind_t4;
+  output wire [WAY_W-1:0] mnt_wbb_way_t4;
+  output wire mnt_wbb_mnt_t4;
   output wire mnt_probe_t4;
   output wire [PRB_ISSUER_W-1:0] mnt_probe_issuer_t4;
   output wire [NUM_CORES-1:0] mnt_probe_cores_t4;
@@ -118,6 +146,14 @@ module lt_tp_mnt (
   output wire [WAY_W-1:0] mnt_dop_way_t4;
   output wire [IDX_W-1:0] mnt_dop_idx_t4;
   output wire mnt_dop_dirty_t4;
+  output wire mnt_dop_scrub_t4;
+  output wire [LINE_W-1:0] mnt_dop_data_t4;
+  output wire [LINE_W/8-1:0] mnt_dop_mask_t4;
+  output wire [LINE_WORDS-1:0] mnt_dop_poison_t4;
+  output wire mnt_ipass_done_t4;
+  output wire mnt_wbb_merged_t4;
+  output wire mnt_wbb_finish_t4;
+  output wire [WBB_IDX_W-1:0] mnt_wbb_pass_idx_t4;
   output wire bk_mnt_res_valid;
   output wire [MNT_RES_W-1:0] bk_mnt_res_code;
 
@@ -172,6 +208,16 @@ module lt_tp_mnt (
   assign mnt_dop_way_t4 = mnt_way_t4;
   assign mnt_dop_idx_t4 = {IDX_W{1'b0}};
   assign mnt_dop_dirty_t4 = 1'b0;
+  assign mnt_dop_scrub_t4 = 1'b0;
+  assign mnt_dop_data_t4 = ev_pass_data_t4;
+  assign mnt_dop_mask_t4 = {(LINE_W / 8) {1'b1}};
+  assign mnt_dop_poison_t4 = ev_pass_poison_t4;
+  assign mnt_wbb_way_t4 = hit_way_t4;
+  assign mnt_wbb_mnt_t4 = 1'b0;
+  assign mnt_ipass_done_t4 = 1'b0;
+  assign mnt_wbb_merged_t4 = 1'b0;
+  assign mnt_wbb_finish_t4 = 1'b0;
+  assign mnt_wbb_pass_idx_t4 = ev_ipass_idx;
 
   // Answer every pass
   assign bk_mnt_res_valid = mnt_valid_t4 &&
