@@ -299,12 +299,22 @@ module lt_l2 (
   wire [NUM_BANKS-1:0] bk_evt_miss;
   wire [NUM_BANKS-1:0] bk_err_valid;
   wire [NUM_BANKS*ERR_CLASS_W-1:0] bk_err_class;
-  wire [NUM_BANKS-1:0] bk_err_dropped;
   wire [NUM_BANKS*ERR_ARRAY_W-1:0] bk_err_array;
   wire [NUM_BANKS*SET_W-1:0] bk_err_set;
   wire [NUM_BANKS*WAY_W-1:0] bk_err_way;
   wire [NUM_BANKS*3-1:0] bk_err_word;
   wire [NUM_BANKS*8-1:0] bk_err_syndrome;
+  wire [NUM_BANKS*CORE_W-1:0] bk_evt_core;
+  wire [NUM_BANKS*LA_W-1:0] bk_evt_addr;
+  wire [NUM_BANKS-1:0] bk_evt_evict_valid;
+  wire [NUM_BANKS*PART_W-1:0] bk_evt_evict_owner;
+  wire [NUM_BANKS*PART_W-1:0] bk_evt_evict_part;
+  wire [NUM_BANKS-1:0] bk_mnt_ready;
+  wire [NUM_BANKS-1:0] bk_mnt_res_valid;
+  wire [NUM_BANKS*MNT_RES_W-1:0] bk_mnt_res_code;
+  wire [NUM_BANKS-1:0] bk_mnt_wb_sent;
+  wire [NUM_BANKS-1:0] bk_mnt_pending;
+  wire [NUM_BANKS-1:0] bk_scrub_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Every bank must have finished its sweep
@@ -507,8 +517,8 @@ module lt_l2 (
       .csr_umon_en(csr_umon_en),
       .csr_counter_clear(csr_counter_clear),
       .bk_evt_valid(bk_evt_valid),
-      .bk_evt_core({NUM_BANKS * CORE_W{1'b0}}),
-      .bk_evt_addr({NUM_BANKS * LA_W{1'b0}}),
+      .bk_evt_core(bk_evt_core),
+      .bk_evt_addr(bk_evt_addr),
       .part_halve(part_halve),
       .umon_hit_count(umon_hit_count),
       .umon_drops(umon_drops)
@@ -555,9 +565,9 @@ module lt_l2 (
       .bk_evt_hit(bk_evt_hit),
       .bk_evt_miss(bk_evt_miss),
       .bk_evt_part(bk_evt_part),
-      .bk_evt_evict_valid({NUM_BANKS{1'b0}}),
-      .bk_evt_evict_owner({NUM_BANKS * PART_W{1'b0}}),
-      .bk_evt_evict_part({NUM_BANKS * PART_W{1'b0}}),
+      .bk_evt_evict_valid(bk_evt_evict_valid),
+      .bk_evt_evict_owner(bk_evt_evict_owner),
+      .bk_evt_evict_part(bk_evt_evict_part),
       .csr_counter_clear(csr_counter_clear),
       .csr_counter_freeze(csr_counter_freeze),
       .cnt_value(cnt_value)
@@ -862,14 +872,37 @@ module lt_l2 (
           .bk_evt_part(bk_evt_part[bank*PART_W+:PART_W]),
           .bk_evt_hit(bk_evt_hit[bank]),
           .bk_evt_miss(bk_evt_miss[bank]),
+          .bk_evt_core(bk_evt_core[bank*CORE_W+:CORE_W]),
+          .bk_evt_addr(bk_evt_addr[bank*LA_W+:LA_W]),
+          .bk_evt_evict_valid(bk_evt_evict_valid[bank]),
+          .bk_evt_evict_owner(bk_evt_evict_owner[bank*PART_W+:PART_W]),
+          .bk_evt_evict_part(bk_evt_evict_part[bank*PART_W+:PART_W]),
+          .bk_mnt_valid(1'b0),
+          .bk_mnt_ready(bk_mnt_ready[bank]),
+          .bk_mnt_op(MNT_CLEAN),
+          .bk_mnt_by_addr(1'b0),
+          .bk_mnt_addr({LA_W{1'b0}}),
+          .bk_mnt_set({SET_W{1'b0}}),
+          .bk_mnt_way({WAY_W{1'b0}}),
+          .bk_mnt_part_en(1'b0),
+          .bk_mnt_part({PART_W{1'b0}}),
+          .bk_mnt_res_valid(bk_mnt_res_valid[bank]),
+          .bk_mnt_res_code(bk_mnt_res_code[bank*MNT_RES_W+:MNT_RES_W]),
+          .bk_mnt_wb_sent(bk_mnt_wb_sent[bank]),
+          .bk_mnt_pending(bk_mnt_pending[bank]),
+          .bk_way_enable({NUM_WAYS{1'b1}}),
+          .bk_scrub_valid(1'b0),
+          .bk_scrub_ready(bk_scrub_ready[bank]),
+          .bk_scrub_set({SET_W{1'b0}}),
+          .bk_scrub_way({WAY_W{1'b0}}),
           .bk_err_valid(bk_err_valid[bank]),
+          .bk_err_ready(1'b1),
           .bk_err_class(bk_err_class[bank*ERR_CLASS_W+:ERR_CLASS_W]),
           .bk_err_array(bk_err_array[bank*ERR_ARRAY_W+:ERR_ARRAY_W]),
           .bk_err_set(bk_err_set[bank*SET_W+:SET_W]),
           .bk_err_way(bk_err_way[bank*WAY_W+:WAY_W]),
           .bk_err_word(bk_err_word[bank*3+:3]),
-          .bk_err_syndrome(bk_err_syndrome[bank*8+:8]),
-          .bk_err_dropped(bk_err_dropped[bank])
+          .bk_err_syndrome(bk_err_syndrome[bank*8+:8])
       );
     end
   endgenerate

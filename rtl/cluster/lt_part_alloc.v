@@ -236,7 +236,10 @@ module lt_part_alloc (
             if (pa_left_q == {COUNT_W{1'b0}}) begin
               pa_step_q <= STEP_MASK;
             end else if (pa_gain_ready) begin
-              pa_count_q[pa_winner*COUNT_W+:COUNT_W] <= pa_count_q[pa_winner*COUNT_W+:COUNT_W] + 1'b1;
+              for (part = 0; part < NUM_CORES; part = part + 1) begin
+                if (pa_winner == part[PART_W-1:0])
+                  pa_count_q[part*COUNT_W+:COUNT_W] <= pa_count_q[part*COUNT_W+:COUNT_W] + 1'b1;
+              end
               pa_left_q <= pa_left_q - 1'b1;
             end
           end
