@@ -292,20 +292,22 @@ module lt_l2 (
   wire [NUM_BANKS-1:0] bk_init_done;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Lookup events and error details are meant for the counters and the error log, which this design does not contain yet.
+  // Lookup events are meant for the counters, which this design does not contain yet.
   wire [NUM_BANKS-1:0] bk_evt_valid;
   wire [NUM_BANKS*PART_W-1:0] bk_evt_part;
   wire [NUM_BANKS-1:0] bk_evt_hit;
   wire [NUM_BANKS-1:0] bk_evt_miss;
+  wire [NUM_BANKS-1:0] bk_err_dropped;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Error events of the banks
   wire [NUM_BANKS-1:0] bk_err_valid;
   wire [NUM_BANKS*ERR_CLASS_W-1:0] bk_err_class;
-  wire [NUM_BANKS-1:0] bk_err_dropped;
   wire [NUM_BANKS*ERR_ARRAY_W-1:0] bk_err_array;
   wire [NUM_BANKS*SET_W-1:0] bk_err_set;
   wire [NUM_BANKS*WAY_W-1:0] bk_err_way;
   wire [NUM_BANKS*3-1:0] bk_err_word;
   wire [NUM_BANKS*8-1:0] bk_err_syndrome;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Every bank must have finished its sweep
   wire l2_init_done = (bk_init_done == {NUM_BANKS{1'b1}});
@@ -442,13 +444,73 @@ module lt_l2 (
       .mnt_way_enable(mnt_way_enable)
   );
 
-  // Reliability unit outputs at their reset values
-  assign ras_errlog_count = {ERRLOG_COUNT_W{1'b0}};
-  assign ras_errlog_overflow = 1'b0;
-  assign ras_errlog_data0 = {APB_DATA_W{1'b0}};
-  assign ras_errlog_data1 = {APB_DATA_W{1'b0}};
-  assign ras_ce_count = {NUM_BANKS * NUM_WAYS * CE_COUNT_W{1'b0}};
-  assign ras_irq_set = {IRQ_W{1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The banks do not take scrub passes or hold their error events yet, and maintenance does not take way disable requests.
+  wire [NUM_BANKS-1:0] bk_err_ready;
+  wire [NUM_BANKS-1:0] ras_scrub_valid;
+  wire [NUM_BANKS*SET_W-1:0] ras_scrub_set;
+  wire [NUM_BANKS*WAY_W-1:0] ras_scrub_way;
+  wire ras_disable_valid;
+  wire [BANK_W-1:0] ras_disable_bank;
+  wire [WAY_W-1:0] ras_disable_way;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Scrub passes and way disable requests
+  wire [NUM_BANKS-1:0] bk_scrub_ready;
+  wire mnt_disable_ready;
+  wire mnt_disable_started;
+
+  // Error log, correctable counts, way disable and scrubber
+  lt_ras #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_ras (
+      .clk(clk),
+      .rst_n(l2_rst_n),
+      .bk_err_valid(bk_err_valid),
+      .bk_err_ready(bk_err_ready),
+      .bk_err_class(bk_err_class),
+      .bk_err_array(bk_err_array),
+      .bk_err_set(bk_err_set),
+      .bk_err_way(bk_err_way),
+      .bk_err_word(bk_err_word),
+      .bk_err_syndrome(bk_err_syndrome),
+      .bk_scrub_valid(ras_scrub_valid),
+      .bk_scrub_ready(bk_scrub_ready),
+      .bk_scrub_set(ras_scrub_set),
+      .bk_scrub_way(ras_scrub_way),
+      .csr_scrub_en(csr_scrub_en),
+      .csr_scrub_interval(csr_scrub_interval),
+      .csr_ce_threshold(csr_ce_threshold),
+      .csr_errlog_pop(csr_errlog_pop),
+      .csr_errlog_ovf_clear(csr_errlog_ovf_clear),
+      .csr_ce_clear(csr_ce_clear),
+      .csr_ce_clear_bank(csr_ce_clear_bank),
+      .csr_ce_clear_group(csr_ce_clear_group),
+      .ras_errlog_count(ras_errlog_count),
+      .ras_errlog_overflow(ras_errlog_overflow),
+      .ras_errlog_data0(ras_errlog_data0),
+      .ras_errlog_data1(ras_errlog_data1),
+      .ras_ce_count(ras_ce_count),
+      .ras_irq_set(ras_irq_set),
+      .ras_disable_valid(ras_disable_valid),
+      .mnt_disable_ready(mnt_disable_ready),
+      .ras_disable_bank(ras_disable_bank),
+      .ras_disable_way(ras_disable_way),
+      .mnt_disable_started(mnt_disable_started),
+      .mnt_way_enable(mnt_way_enable)
+  );
+
+  // The banks take no scrub pass
+  assign bk_scrub_ready = {NUM_BANKS{1'b0}};
+
+  // Maintenance takes no way disable request
+  assign mnt_disable_ready = 1'b0;
+  assign mnt_disable_started = 1'b0;
 
   // Utility monitor and counter outputs at their reset values
   assign umon_drops = {APB_DATA_W{1'b0}};

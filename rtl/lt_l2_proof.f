@@ -30,6 +30,8 @@ rtl/bank/lt_wbb.v
 rtl/bank/lt_evict.v
 rtl/bank/lt_bank.v
 rtl/cluster/lt_csr.v
+rtl/cluster/lt_ras_scrub.v
+rtl/cluster/lt_ras.v
 rtl/cluster/lt_ingress.v
 rtl/cluster/lt_egress.v
 rtl/cluster/lt_snoop_tracker.v
