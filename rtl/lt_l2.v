@@ -459,6 +459,7 @@ module lt_l2 (
   wire [NUM_BANKS-1:0] bk_scrub_ready;
   wire mnt_disable_ready;
   wire mnt_disable_started;
+  wire [NUM_BANKS*NUM_WAYS-1:0] mnt_ce_clear;
 
   // Error log, correctable counts, way disable and scrubber
   lt_ras #(
@@ -502,13 +503,14 @@ module lt_l2 (
       .ras_disable_bank(ras_disable_bank),
       .ras_disable_way(ras_disable_way),
       .mnt_disable_started(mnt_disable_started),
-      .mnt_way_enable(mnt_way_enable)
+      .mnt_ce_clear(mnt_ce_clear)
   );
 
   // The banks take no scrub pass
   assign bk_scrub_ready = {NUM_BANKS{1'b0}};
 
-  // Maintenance takes no way disable request
+  // Maintenance takes no way disable request and enables no way again
+  assign mnt_ce_clear = {NUM_BANKS * NUM_WAYS{1'b0}};
   assign mnt_disable_ready = 1'b0;
   assign mnt_disable_started = 1'b0;
 

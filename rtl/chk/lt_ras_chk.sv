@@ -30,7 +30,7 @@ module lt_ras_chk #(
     ras_disable_bank,
     ras_disable_way,
     mnt_disable_started,
-    mnt_way_enable,
+    mnt_ce_clear,
     ras_log_head_q,
     ras_evt_valid_q,
     ras_dis_valid_q
@@ -62,7 +62,7 @@ module lt_ras_chk #(
   input logic [BANK_W-1:0] ras_disable_bank;
   input logic [WAY_W-1:0] ras_disable_way;
   input logic mnt_disable_started;
-  input logic [COUNTS-1:0] mnt_way_enable;
+  input logic [COUNTS-1:0] mnt_ce_clear;
   input logic [2:0] ras_log_head_q;
   input logic ras_evt_valid_q;
   input logic ras_dis_valid_q;
@@ -75,7 +75,7 @@ module lt_ras_chk #(
   logic [BANK_W+WAY_W-1:0] prev_disable;
   logic prev_disable_started;
   logic prev_clear;
-  logic [COUNTS-1:0] prev_way_enable;
+  logic [COUNTS-1:0] prev_ce_clear;
   logic [COUNTS*CE_COUNT_W-1:0] prev_count;
   logic [NUM_BANKS-1:0] prev_scrub_wait;
   logic [NUM_BANKS*(SET_W+WAY_W)-1:0] prev_scrub;
@@ -99,7 +99,7 @@ module lt_ras_chk #(
     prev_head <= ras_log_head_q;
     prev_disable <= {ras_disable_bank, ras_disable_way};
     prev_clear <= csr_ce_clear;
-    prev_way_enable <= mnt_way_enable;
+    prev_ce_clear <= mnt_ce_clear;
     prev_count <= ras_ce_count;
     prev_scrub <= {bk_scrub_set, bk_scrub_way};
   end
@@ -134,7 +134,7 @@ module lt_ras_chk #(
 
     a_count_cleared :
     assert property (@(posedge clk) disable iff (!rst_n)
-        prev_valid && old_value != '0 && now_value == '0 |-> prev_clear || (mnt_way_enable[count] && !prev_way_enable[count]))
+        prev_valid && old_value != '0 && now_value == '0 |-> prev_clear || prev_ce_clear[count])
     else $error("lt_ras_chk: count %0d cleared without a write or an enable", count);
   end
 

@@ -34,7 +34,7 @@ module lt_ras (
     ras_disable_bank,
     ras_disable_way,
     mnt_disable_started,
-    mnt_way_enable
+    mnt_ce_clear
 );
   parameter NUM_CORES = 4;
   parameter NUM_WAYS = 16;
@@ -94,7 +94,7 @@ module lt_ras (
   output wire [BANK_W-1:0] ras_disable_bank;
   output wire [WAY_W-1:0] ras_disable_way;
   input wire mnt_disable_started;
-  input wire [COUNTS-1:0] mnt_way_enable;
+  input wire [COUNTS-1:0] mnt_ce_clear;
 
   // Take one bank's event per cycle, round-robin
   wire [NUM_BANKS-1:0] ras_grant;
@@ -251,22 +251,14 @@ module lt_ras (
   wire ras_count_hit = ras_evt_counted && (csr_ce_threshold != {CE_THRESHOLD_W{1'b0}})
       && (ras_count_new >= csr_ce_threshold);
 
-  // Find ways that were just enabled, whose counts start again from zero
-  reg [COUNTS-1:0] ras_way_enable_q;
-  wire [COUNTS-1:0] ras_way_enabled = mnt_way_enable & ~ras_way_enable_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ras_way_enable_q <= {COUNTS{1'b1}};
-    else ras_way_enable_q <= mnt_way_enable;
-  end
-
-  // Clear a register's four counts on a write, else add the event
+  // Clear a register's four counts on a write, and a way's count when it is enabled again, else add the event
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (index = 0; index < COUNTS; index = index + 1) ras_count_q[index] <= {CE_COUNT_W{1'b0}};
     end else begin
       for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
         for (way = 0; way < NUM_WAYS; way = way + 1) begin
-          if (ras_way_enabled[bank*NUM_WAYS+way] || (csr_ce_clear
+          if (mnt_ce_clear[bank*NUM_WAYS+way] || (csr_ce_clear
               && (csr_ce_clear_bank == bank[BANK_W-1:0])
               && (csr_ce_clear_group == way[CE_GROUP_W+1:2])))
             ras_count_q[bank*NUM_WAYS+way] <= {CE_COUNT_W{1'b0}};
@@ -284,7 +276,7 @@ module lt_ras (
     end else begin
       for (index = 0; index < COUNTS; index = index + 1) begin
         if (ras_count_hit && ras_evt_at[index]) ras_pending_q[index] <= 1'b1;
-        else if (ras_way_enabled[index]) ras_pending_q[index] <= 1'b0;
+        else if (mnt_ce_clear[index]) ras_pending_q[index] <= 1'b0;
         else if (ras_offer_taken && ras_offer_at[index]) ras_pending_q[index] <= 1'b0;
       end
     end
