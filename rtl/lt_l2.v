@@ -291,12 +291,13 @@ module lt_l2 (
   wire [NUM_CORES*PART_W-1:0] csr_core_part;
   wire [NUM_BANKS-1:0] bk_init_done;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Lookup events and error details are meant for the counters and the error log, which this design does not contain yet.
+  // Lookup events for the counters and the utility monitors
   wire [NUM_BANKS-1:0] bk_evt_valid;
   wire [NUM_BANKS*PART_W-1:0] bk_evt_part;
   wire [NUM_BANKS-1:0] bk_evt_hit;
   wire [NUM_BANKS-1:0] bk_evt_miss;
+
+  // Error events of the banks
   wire [NUM_BANKS-1:0] bk_err_valid;
   wire [NUM_BANKS*ERR_CLASS_W-1:0] bk_err_class;
   wire [NUM_BANKS*ERR_ARRAY_W-1:0] bk_err_array;
@@ -309,12 +310,14 @@ module lt_l2 (
   wire [NUM_BANKS-1:0] bk_evt_evict_valid;
   wire [NUM_BANKS*PART_W-1:0] bk_evt_evict_owner;
   wire [NUM_BANKS*PART_W-1:0] bk_evt_evict_part;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Maintenance results are for the maintenance unit, which this design does not contain yet.
   wire [NUM_BANKS-1:0] bk_mnt_ready;
   wire [NUM_BANKS-1:0] bk_mnt_res_valid;
   wire [NUM_BANKS*MNT_RES_W-1:0] bk_mnt_res_code;
   wire [NUM_BANKS-1:0] bk_mnt_wb_sent;
   wire [NUM_BANKS-1:0] bk_mnt_pending;
-  wire [NUM_BANKS-1:0] bk_scrub_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Every bank must have finished its sweep
@@ -452,13 +455,74 @@ module lt_l2 (
       .mnt_way_enable(mnt_way_enable)
   );
 
-  // Reliability unit outputs at their reset values
-  assign ras_errlog_count = {ERRLOG_COUNT_W{1'b0}};
-  assign ras_errlog_overflow = 1'b0;
-  assign ras_errlog_data0 = {APB_DATA_W{1'b0}};
-  assign ras_errlog_data1 = {APB_DATA_W{1'b0}};
-  assign ras_ce_count = {NUM_BANKS * NUM_WAYS * CE_COUNT_W{1'b0}};
-  assign ras_irq_set = {IRQ_W{1'b0}};
+  // Error events and scrub passes between the banks and lt_ras
+  wire [NUM_BANKS-1:0] bk_err_ready;
+  wire [NUM_BANKS-1:0] ras_scrub_valid;
+  wire [NUM_BANKS*SET_W-1:0] ras_scrub_set;
+  wire [NUM_BANKS*WAY_W-1:0] ras_scrub_way;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Way disable requests are for the maintenance unit, which this design does not contain yet.
+  wire ras_disable_valid;
+  wire [BANK_W-1:0] ras_disable_bank;
+  wire [WAY_W-1:0] ras_disable_way;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Scrub passes and way disable requests
+  wire [NUM_BANKS-1:0] bk_scrub_ready;
+  wire mnt_disable_ready;
+  wire mnt_disable_started;
+  wire [NUM_BANKS*NUM_WAYS-1:0] mnt_ce_clear;
+
+  // Error log, correctable counts, way disable and scrubber
+  lt_ras #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_ras (
+      .clk(clk),
+      .rst_n(l2_rst_n),
+      .bk_err_valid(bk_err_valid),
+      .bk_err_ready(bk_err_ready),
+      .bk_err_class(bk_err_class),
+      .bk_err_array(bk_err_array),
+      .bk_err_set(bk_err_set),
+      .bk_err_way(bk_err_way),
+      .bk_err_word(bk_err_word),
+      .bk_err_syndrome(bk_err_syndrome),
+      .bk_scrub_valid(ras_scrub_valid),
+      .bk_scrub_ready(bk_scrub_ready),
+      .bk_scrub_set(ras_scrub_set),
+      .bk_scrub_way(ras_scrub_way),
+      .csr_scrub_en(csr_scrub_en),
+      .csr_scrub_interval(csr_scrub_interval),
+      .csr_ce_threshold(csr_ce_threshold),
+      .csr_errlog_pop(csr_errlog_pop),
+      .csr_errlog_ovf_clear(csr_errlog_ovf_clear),
+      .csr_ce_clear(csr_ce_clear),
+      .csr_ce_clear_bank(csr_ce_clear_bank),
+      .csr_ce_clear_group(csr_ce_clear_group),
+      .ras_errlog_count(ras_errlog_count),
+      .ras_errlog_overflow(ras_errlog_overflow),
+      .ras_errlog_data0(ras_errlog_data0),
+      .ras_errlog_data1(ras_errlog_data1),
+      .ras_ce_count(ras_ce_count),
+      .ras_irq_set(ras_irq_set),
+      .ras_disable_valid(ras_disable_valid),
+      .mnt_disable_ready(mnt_disable_ready),
+      .ras_disable_bank(ras_disable_bank),
+      .ras_disable_way(ras_disable_way),
+      .mnt_disable_started(mnt_disable_started),
+      .mnt_ce_clear(mnt_ce_clear)
+  );
+
+  // Maintenance takes no way disable request and enables no way again
+  assign mnt_ce_clear = {NUM_BANKS * NUM_WAYS{1'b0}};
+  assign mnt_disable_ready = 1'b0;
+  assign mnt_disable_started = 1'b0;
 
   // Maintenance status at its reset values
   assign mnt_busy = 1'b0;
@@ -890,13 +954,13 @@ module lt_l2 (
           .bk_mnt_res_code(bk_mnt_res_code[bank*MNT_RES_W+:MNT_RES_W]),
           .bk_mnt_wb_sent(bk_mnt_wb_sent[bank]),
           .bk_mnt_pending(bk_mnt_pending[bank]),
-          .bk_way_enable({NUM_WAYS{1'b1}}),
-          .bk_scrub_valid(1'b0),
+          .bk_way_enable(mnt_way_enable[bank*NUM_WAYS+:NUM_WAYS]),
+          .bk_scrub_valid(ras_scrub_valid[bank]),
           .bk_scrub_ready(bk_scrub_ready[bank]),
-          .bk_scrub_set({SET_W{1'b0}}),
-          .bk_scrub_way({WAY_W{1'b0}}),
+          .bk_scrub_set(ras_scrub_set[bank*SET_W+:SET_W]),
+          .bk_scrub_way(ras_scrub_way[bank*WAY_W+:WAY_W]),
           .bk_err_valid(bk_err_valid[bank]),
-          .bk_err_ready(1'b1),
+          .bk_err_ready(bk_err_ready[bank]),
           .bk_err_class(bk_err_class[bank*ERR_CLASS_W+:ERR_CLASS_W]),
           .bk_err_array(bk_err_array[bank*ERR_ARRAY_W+:ERR_ARRAY_W]),
           .bk_err_set(bk_err_set[bank*SET_W+:SET_W]),
