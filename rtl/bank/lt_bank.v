@@ -400,11 +400,20 @@ module lt_bank (
   wire [LINE_WORDS-1:0] ev_snp_data_poison;
   wire dat_ev_snp_ready;
   wire dat_err_valid;
-  wire [ERR_CLASS_W-1:0] dat_err_class;
   wire [SET_W-1:0] dat_err_set;
   wire [WAY_W-1:0] dat_err_way;
-  wire [2:0] dat_err_word;
-  wire [7:0] dat_err_syndrome;
+  wire [LINE_WORDS-1:0] dat_err_sbe;
+  wire [LINE_WORDS-1:0] dat_err_dbe;
+  wire [LINE_WORDS*DATA_WORD_ECC_W-1:0] dat_err_syndrome;
+  wire dat_err_recovered;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The error merge below reserves no room yet, so it has no use for the read count.
+  wire [lt_index_bits(DQ_DEPTH + 3)-1:0] dat_reads_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [ERR_CLASS_W-1:0] dat_err_class;
+  reg [2:0] dat_err_word;
+  reg [7:0] dat_err_word_syndrome;
+  reg dat_err_more;
 
   // Victims and the WBB
   wire [NUM_WAYS-1:0] tp_valid_ways_t3;
@@ -883,6 +892,7 @@ module lt_bank (
       .dat_mshr_idx(dat_mshr_idx),
       .dat_mshr_data(dat_mshr_data),
       .dat_mshr_poison(dat_mshr_poison),
+      .dat_mshr_dbe(dat_mshr_dbe),
       .ev_snp_data_valid(ev_snp_data_valid),
       .ev_snp_data_entry(ev_snp_data_entry),
       .ev_snp_data(ev_snp_data),
@@ -893,11 +903,13 @@ module lt_bank (
       .bk_snp_rdata(bk_snp_rdata),
       .bk_snp_rdata_poison(bk_snp_rdata_poison),
       .dat_err_valid(dat_err_valid),
-      .dat_err_class(dat_err_class),
       .dat_err_set(dat_err_set),
       .dat_err_way(dat_err_way),
-      .dat_err_word(dat_err_word),
-      .dat_err_syndrome(dat_err_syndrome)
+      .dat_err_sbe(dat_err_sbe),
+      .dat_err_dbe(dat_err_dbe),
+      .dat_err_syndrome(dat_err_syndrome),
+      .dat_err_recovered(dat_err_recovered),
+      .dat_reads_pending(dat_reads_pending)
   );
 
   lt_evict #(
@@ -973,8 +985,19 @@ module lt_bank (
       .ev_err_syndrome(ev_err_syndrome)
   );
 
-  // lt_data poisons a clean-line DBE on an MSHR read in place, so the MSHR is never told.
-  assign dat_mshr_dbe = 1'b0;
+  // Take the lowest word in error of a data record, and count the others as dropped
+  integer data_word;
+  always @(*) begin
+    dat_err_word = 3'd0;
+    for (data_word = LINE_WORDS - 1; data_word >= 0; data_word = data_word - 1) begin
+      if (dat_err_sbe[data_word] || dat_err_dbe[data_word]) dat_err_word = data_word[2:0];
+    end
+    dat_err_more = dat_err_valid &&
+        (((dat_err_sbe | dat_err_dbe) & ~(8'd1 << dat_err_word)) != 8'd0);
+    dat_err_word_syndrome = dat_err_syndrome[dat_err_word*DATA_WORD_ECC_W+:DATA_WORD_ECC_W];
+    dat_err_class = dat_err_dbe[dat_err_word] ?
+        (dat_err_recovered ? ERR_UE_RECOVERED : ERR_UE_POISONED) : ERR_CORRECTABLE;
+  end
 
   assign bk_prot_err = mshr_prot_err | ev_prot_err |
       ({{(PROT_ERR_W - 1) {1'b0}}, dir_prot_err} << PROT_PACK_NO_ENTRY);
@@ -998,7 +1021,9 @@ module lt_bank (
     err_in_valid[0] = tp_err_valid;
     err_in[0] = {tp_err_class, tp_err_array, tp_err_set, tp_err_way, 3'd0, tp_err_syndrome};
     err_in_valid[1] = dat_err_valid;
-    err_in[1] = {dat_err_class, ARR_DATA, dat_err_set, dat_err_way, dat_err_word, dat_err_syndrome};
+    err_in[1] = {
+      dat_err_class, ARR_DATA, dat_err_set, dat_err_way, dat_err_word, dat_err_word_syndrome
+    };
     err_in_valid[2] = ev_err_valid;
     err_in[2] = {ev_err_class, ARR_PLRU, ev_err_set, {WAY_W{1'b0}}, 3'd0, ev_err_syndrome};
     err_pick_found = 1'b0;
@@ -1021,7 +1046,7 @@ module lt_bank (
       err_dropped_q <= 1'b0;
     end else begin
       err_out_valid_q <= err_pick_found;
-      err_dropped_q   <= tp_err_more;
+      err_dropped_q   <= tp_err_more || dat_err_more;
       if (err_pick_found) begin
         err_held_q[err_pick] <= 1'b0;
         err_ptr_q <= (err_pick == LAST_SOURCE) ? 2'd0 : err_pick + 2'd1;

@@ -47,6 +47,7 @@ module lt_data (
     dat_mshr_idx,
     dat_mshr_data,
     dat_mshr_poison,
+    dat_mshr_dbe,
     ev_snp_data_valid,
     ev_snp_data_entry,
     ev_snp_data,
@@ -57,11 +58,13 @@ module lt_data (
     bk_snp_rdata,
     bk_snp_rdata_poison,
     dat_err_valid,
-    dat_err_class,
     dat_err_set,
     dat_err_way,
-    dat_err_word,
-    dat_err_syndrome
+    dat_err_sbe,
+    dat_err_dbe,
+    dat_err_syndrome,
+    dat_err_recovered,
+    dat_reads_pending
 );
   parameter NUM_CORES = 4;
   parameter NUM_WAYS = 16;
@@ -90,7 +93,7 @@ module lt_data (
   localparam QUEUE_PTR_W = lt_index_bits(DQ_DEPTH);
   localparam RAM_DEPTH = SETS_PER_BANK * PLRU_WAYS;
   localparam ACK_FIFO_DEPTH = 2;
-  localparam WORD_INDEX_W = 3;
+  localparam READS_W = lt_index_bits(DQ_DEPTH + 3);
 
   // Operation record fields
   localparam OPF_KIND = 0;
@@ -159,6 +162,7 @@ module lt_data (
   output wire [MSHR_W-1:0] dat_mshr_idx;
   output wire [LINE_W-1:0] dat_mshr_data;
   output wire [LINE_WORDS-1:0] dat_mshr_poison;
+  output wire dat_mshr_dbe;
   input wire ev_snp_data_valid;
   input wire [SNP_ENTRY_W-1:0] ev_snp_data_entry;
   input wire [LINE_W-1:0] ev_snp_data;
@@ -169,11 +173,13 @@ module lt_data (
   output wire [LINE_W-1:0] bk_snp_rdata;
   output wire [LINE_WORDS-1:0] bk_snp_rdata_poison;
   output wire dat_err_valid;
-  output wire [ERR_CLASS_W-1:0] dat_err_class;
   output wire [SET_W-1:0] dat_err_set;
   output wire [WAY_W-1:0] dat_err_way;
-  output wire [WORD_INDEX_W-1:0] dat_err_word;
-  output wire [DATA_WORD_ECC_W-1:0] dat_err_syndrome;
+  output wire [LINE_WORDS-1:0] dat_err_sbe;
+  output wire [LINE_WORDS-1:0] dat_err_dbe;
+  output wire [LINE_WORDS*DATA_WORD_ECC_W-1:0] dat_err_syndrome;
+  output wire dat_err_recovered;
+  output wire [READS_W-1:0] dat_reads_pending;
 
   // Return whether an operation reads the array
   function automatic is_read;
@@ -253,11 +259,14 @@ module lt_data (
   reg rsp_d3;
   reg done_d3;
   reg recover_d3;
+  reg mshr_bad_d3;
   reg [ACK_SOURCES-1:0] ack_pending_d3;
-  reg [LINE_WORDS-1:0] err_pending_d3;
+  reg err_valid_d3;
+  reg [LINE_WORDS-1:0] err_sbe_d3;
   reg [LINE_WORDS-1:0] err_dbe_d3;
   reg err_recovered_d3;
   reg [LINE_WORDS*DATA_WORD_ECC_W-1:0] syndrome_d3;
+  reg [READS_W-1:0] reads_pending;
 
   wire queue_empty = (queue_count == {DAT_FREE_W{1'b0}});
   wire [OP_W-1:0] head_op = queue_op[queue_rd_ptr];
@@ -409,13 +418,14 @@ module lt_data (
 
   // Decide what the operation owes after the check
   // A clean line with a double-bit error is dropped, never rewritten, because the home
-  // node still holds good data for it.
+  // node still holds good data for it. An MSHR that read it refetches the line itself.
   wire [LINE_WORDS-1:0] err_sbe_d2 = read_d2 ? sbe_d2 : {LINE_WORDS{1'b0}};
   wire [LINE_WORDS-1:0] err_dbe_d2 = read_d2 ? dbe_d2 : {LINE_WORDS{1'b0}};
   wire any_err_d2 = (err_sbe_d2 != {LINE_WORDS{1'b0}}) || (err_dbe_d2 != {LINE_WORDS{1'b0}});
   wire discard_d2 = (err_dbe_d2 != {LINE_WORDS{1'b0}}) && !dirty_d2 &&
-      ((kind_d2 == DOP_RD_HIT) || (kind_d2 == DOP_RMW) || (kind_d2 == DOP_RD_VICTIM));
-  wire recover_d2 = discard_d2 && (kind_d2 != DOP_RD_VICTIM);
+      ((kind_d2 == DOP_RD_HIT) || (kind_d2 == DOP_RMW) || (kind_d2 == DOP_RD_VICTIM) ||
+       (kind_d2 == DOP_RD_MSHR));
+  wire recover_d2 = discard_d2 && ((kind_d2 == DOP_RD_HIT) || (kind_d2 == DOP_RMW));
   wire write_d2 = ((kind_d2 == DOP_RMW) || (read_d2 && any_err_d2)) && !discard_d2;
   wire rsp_d2 = (op_d2[OPF_RESPOND] || op_d2[OPF_UPGRADE]) && !recover_d2;
   wire slot_d2 = holds_slot(kind_d2, op_d2[OPF_ACK]);
@@ -429,23 +439,32 @@ module lt_data (
   endgenerate
   assign acks_d2[0] = op_d2[OPF_ACK];
 
-  // Load D3, or drain its acks and error events while it holds
+  // Load D3, or drain its acks while it holds
   wire [ACK_SOURCES-1:0] ack_left;
-  wire [ LINE_WORDS-1:0] err_left;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d3_valid <= 1'b0;
       ack_pending_d3 <= {ACK_SOURCES{1'b0}};
-      err_pending_d3 <= {LINE_WORDS{1'b0}};
+      err_valid_d3 <= 1'b0;
     end else if (!hold) begin
       d3_valid <= d2_valid;
       ack_pending_d3 <= (d2_valid && !recover_d2) ? acks_d2 : {ACK_SOURCES{1'b0}};
-      err_pending_d3 <= d2_valid ? (err_sbe_d2 | err_dbe_d2) : {LINE_WORDS{1'b0}};
+      err_valid_d3 <= d2_valid && any_err_d2;
     end else begin
       ack_pending_d3 <= ack_left;
-      err_pending_d3 <= err_left;
+      err_valid_d3   <= 1'b0;
     end
+  end
+
+  // Count the reads that have not passed the check
+  wire read_in = tp_dop_valid_t4 && is_read(kind_t4);
+  wire read_out = !hold && d2_valid && read_d2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reads_pending <= {READS_W{1'b0}};
+    else if (read_in && !read_out) reads_pending <= reads_pending + 1'b1;
+    else if (read_out && !read_in) reads_pending <= reads_pending - 1'b1;
   end
 
   always @(posedge clk) begin
@@ -457,6 +476,8 @@ module lt_data (
       rsp_d3 <= rsp_d2;
       done_d3 <= slot_d2 && !recover_d2;
       recover_d3 <= recover_d2;
+      mshr_bad_d3 <= discard_d2 && (kind_d2 == DOP_RD_MSHR);
+      err_sbe_d3 <= err_sbe_d2;
       err_dbe_d3 <= err_dbe_d2;
       err_recovered_d3 <= discard_d2;
       syndrome_d3 <= syndrome_d2;
@@ -488,23 +509,6 @@ module lt_data (
     end
   end
 
-  // Pick the next error event of D3
-  reg [LINE_WORDS-1:0] err_pick;
-  reg [WORD_INDEX_W-1:0] err_word;
-  integer word;
-
-  always @* begin
-    err_pick = {LINE_WORDS{1'b0}};
-    err_word = {WORD_INDEX_W{1'b0}};
-    for (word = LINE_WORDS - 1; word >= 0; word = word - 1) begin
-      if (err_pending_d3[word]) begin
-        err_pick = {LINE_WORDS{1'b0}};
-        err_pick[word] = 1'b1;
-        err_word = word[WORD_INDEX_W-1:0];
-      end
-    end
-  end
-
   // Queue acks one per cycle, holding D3 while the ack FIFO is full
   wire ack_fifo_ready;
   wire ack_push = d3_valid && (ack_pending_d3 != {ACK_SOURCES{1'b0}}) && ack_fifo_ready;
@@ -513,10 +517,8 @@ module lt_data (
   wire [$clog2(ACK_FIFO_DEPTH+1)-1:0] ack_fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ack_left = ack_pending_d3 & ~(ack_push ? ack_pick : {ACK_SOURCES{1'b0}});
-  assign err_left = err_pending_d3 & ~err_pick;
-  assign d3_retire = d3_valid && (ack_left == {ACK_SOURCES{1'b0}}) &&
-      (err_left == {LINE_WORDS{1'b0}});
+  assign ack_left  = ack_pending_d3 & ~(ack_push ? ack_pick : {ACK_SOURCES{1'b0}});
+  assign d3_retire = d3_valid && (ack_left == {ACK_SOURCES{1'b0}});
 
   lt_fifo #(
       .NUM_CORES(NUM_CORES),
@@ -566,6 +568,7 @@ module lt_data (
   assign dat_mshr_idx = ctrl_d3[OPF_IDX+:MSHR_W];
   assign dat_mshr_data = data_d3;
   assign dat_mshr_poison = poison_d3;
+  assign dat_mshr_dbe = mshr_bad_d3;
 
   // Send snoop data, the data pipe's own first
   assign dat_ev_snp_ready = !snoop_out;
@@ -574,14 +577,15 @@ module lt_data (
   assign bk_snp_rdata = snoop_out ? data_d3 : ev_snp_data;
   assign bk_snp_rdata_poison = snoop_out ? poison_d3 : ev_snp_data_poison;
 
-  // Report one word in error per cycle
-  assign dat_err_valid = d3_valid && (err_pending_d3 != {LINE_WORDS{1'b0}});
-  assign dat_err_class = ((err_pick & err_dbe_d3) == {LINE_WORDS{1'b0}}) ? ERR_CORRECTABLE :
-      err_recovered_d3 ? ERR_UE_RECOVERED : ERR_UE_POISONED;
+  // Report the words in error of a read once, in its first D3 cycle
+  assign dat_err_valid = err_valid_d3;
   assign dat_err_set = ctrl_d3[OPF_SET+:SET_W];
   assign dat_err_way = ctrl_d3[OPF_WAY+:WAY_W];
-  assign dat_err_word = err_word;
-  assign dat_err_syndrome = syndrome_d3[err_word*DATA_WORD_ECC_W+:DATA_WORD_ECC_W];
+  assign dat_err_sbe = err_sbe_d3;
+  assign dat_err_dbe = err_dbe_d3;
+  assign dat_err_syndrome = syndrome_d3;
+  assign dat_err_recovered = err_recovered_d3;
+  assign dat_reads_pending = reads_pending;
 
   // List the sets of reads and of answers until they retire
   // An answer still in the queue must hold its set, or a later pass of that set could send a
