@@ -57,17 +57,19 @@ module tb_lt_data;
 
   typedef struct {
     int index;
+    bit bad;
     logic [LINE_W-1:0] data;
     logic [LINE_BYTES-1:0] known;
     logic [LINE_WORDS-1:0] poison;
   } ret_t;
 
   typedef struct {
-    int class_code;
     int set;
     int way;
-    int word;
-    int syndrome;
+    logic [LINE_WORDS-1:0] sbe;
+    logic [LINE_WORDS-1:0] dbe;
+    logic [LINE_WORDS*DATA_WORD_ECC_W-1:0] syndrome;
+    bit recovered;
   } err_t;
 
   typedef struct {
@@ -134,12 +136,15 @@ module tb_lt_data;
   wire [SNP_ENTRY_W-1:0] bk_snp_rdata_entry;
   wire [LINE_W-1:0] bk_snp_rdata;
   wire [LINE_WORDS-1:0] bk_snp_rdata_poison;
+  wire dat_mshr_dbe;
   wire dat_err_valid;
-  wire [ERR_CLASS_W-1:0] dat_err_class;
   wire [SET_W-1:0] dat_err_set;
   wire [WAY_W-1:0] dat_err_way;
-  wire [2:0] dat_err_word;
-  wire [DATA_WORD_ECC_W-1:0] dat_err_syndrome;
+  wire [LINE_WORDS-1:0] dat_err_sbe;
+  wire [LINE_WORDS-1:0] dat_err_dbe;
+  wire [LINE_WORDS*DATA_WORD_ECC_W-1:0] dat_err_syndrome;
+  wire dat_err_recovered;
+  wire [lt_index_bits(DQ_DEPTH + 3)-1:0] dat_reads_pending;
 
   lt_data #(
       .NUM_CORES(NUM_CORES),
@@ -196,6 +201,7 @@ module tb_lt_data;
       .dat_mshr_idx(dat_mshr_idx),
       .dat_mshr_data(dat_mshr_data),
       .dat_mshr_poison(dat_mshr_poison),
+      .dat_mshr_dbe(dat_mshr_dbe),
       .ev_snp_data_valid(ev_snp_data_valid),
       .ev_snp_data_entry(ev_snp_data_entry),
       .ev_snp_data(ev_snp_data),
@@ -206,11 +212,13 @@ module tb_lt_data;
       .bk_snp_rdata(bk_snp_rdata),
       .bk_snp_rdata_poison(bk_snp_rdata_poison),
       .dat_err_valid(dat_err_valid),
-      .dat_err_class(dat_err_class),
       .dat_err_set(dat_err_set),
       .dat_err_way(dat_err_way),
-      .dat_err_word(dat_err_word),
-      .dat_err_syndrome(dat_err_syndrome)
+      .dat_err_sbe(dat_err_sbe),
+      .dat_err_dbe(dat_err_dbe),
+      .dat_err_syndrome(dat_err_syndrome),
+      .dat_err_recovered(dat_err_recovered),
+      .dat_reads_pending(dat_reads_pending)
   );
 
   // Reference model of the array: data, known bytes, poison and injected flips per word
@@ -377,8 +385,9 @@ module tb_lt_data;
       end
       any_error = (sbe != 0) || (dbe != 0);
       discard = (dbe != 0) && !op.dirty &&
-          (op.kind == DOP_RD_HIT || op.kind == DOP_RMW || op.kind == DOP_RD_VICTIM);
-      recover = discard && op.kind != DOP_RD_VICTIM;
+          (op.kind == DOP_RD_HIT || op.kind == DOP_RMW || op.kind == DOP_RD_VICTIM ||
+           op.kind == DOP_RD_MSHR);
+      recover = discard && (op.kind == DOP_RD_HIT || op.kind == DOP_RMW);
 
       // Apply the store by the rule of the specification
       if (op.kind == DOP_RMW && !recover) begin
@@ -402,17 +411,18 @@ module tb_lt_data;
         for (int w = 0; w < LINE_WORDS; w++) flip_count[op.set][op.way][w] = 0;
       end
 
-      // Log every word in error
-      for (int w = 0; w < LINE_WORDS; w++) begin
-        if (sbe[w] || dbe[w]) begin
-          err_t e;
-          e.class_code = sbe[w] ? ERR_CORRECTABLE : (discard ? ERR_UE_RECOVERED : ERR_UE_POISONED);
-          e.set = op.set;
-          e.way = op.way;
-          e.word = w;
-          e.syndrome = syndrome[w];
-          exp_err.push_back(e);
+      // Report every word in error in one record per read
+      if (any_error) begin
+        err_t e;
+        e.set = op.set;
+        e.way = op.way;
+        e.sbe = sbe;
+        e.dbe = dbe;
+        e.recovered = discard;
+        for (int w = 0; w < LINE_WORDS; w++) begin
+          e.syndrome[w*DATA_WORD_ECC_W+:DATA_WORD_ECC_W] = DATA_WORD_ECC_W'(syndrome[w]);
         end
+        exp_err.push_back(e);
       end
     end
 
@@ -447,6 +457,7 @@ module tb_lt_data;
     if (op.kind == DOP_RD_VICTIM || op.kind == DOP_RD_MSHR || op.kind == DOP_RD_SNOOP) begin
       ret_t t;
       t.index  = op.idx;
+      t.bad    = discard;
       t.data   = line;
       t.known  = known;
       t.poison = poison;
@@ -639,25 +650,36 @@ module tb_lt_data;
         end
       end
       if (dat_err_valid) begin
-        if (exp_err.size() == 0) check(0, "unexpected error event");
+        if (exp_err.size() == 0) check(0, "unexpected error record");
         else begin
           automatic err_t e = exp_err.pop_front();
           check(
-              dat_err_class == e.class_code && dat_err_set == e.set && dat_err_way == e.way &&
-                dat_err_word == e.word,
+              dat_err_set == e.set && dat_err_way == e.way && dat_err_sbe == e.sbe &&
+                dat_err_dbe == e.dbe && (e.dbe == 0 || dat_err_recovered == e.recovered),
               $sformatf(
-              "error event class %0d set %0d way %0d word %0d, expected %0d %0d %0d %0d",
-              dat_err_class,
+              "error record set %0d way %0d sbe %b dbe %b recovered %b, expected %0d %0d %b %b %b",
               dat_err_set,
               dat_err_way,
-              dat_err_word,
-              e.class_code,
+              dat_err_sbe,
+              dat_err_dbe,
+              dat_err_recovered,
               e.set,
               e.way,
-              e.word
+              e.sbe,
+              e.dbe,
+              e.recovered
               ));
-          check(dat_err_syndrome == e.syndrome, $sformatf(
-                "syndrome %h, expected %h", dat_err_syndrome, e.syndrome));
+          for (int w = 0; w < LINE_WORDS; w++) begin
+            if (e.sbe[w] || e.dbe[w]) begin
+              check(dat_err_syndrome[w*DATA_WORD_ECC_W+:DATA_WORD_ECC_W] ==
+                      e.syndrome[w*DATA_WORD_ECC_W+:DATA_WORD_ECC_W], $sformatf(
+                    "word %0d syndrome %h, expected %h",
+                    w,
+                    dat_err_syndrome[w*DATA_WORD_ECC_W+:DATA_WORD_ECC_W],
+                    e.syndrome[w*DATA_WORD_ECC_W+:DATA_WORD_ECC_W]
+                    ));
+            end
+          end
         end
       end
       if (dat_victim_valid) begin
@@ -674,6 +696,8 @@ module tb_lt_data;
         else begin
           automatic ret_t t = exp_mshr.pop_front();
           check(dat_mshr_idx == t.index[MSHR_W-1:0], "MSHR index");
+          check(dat_mshr_dbe == t.bad, $sformatf(
+                "MSHR clean-line DBE flag %b, expected %b", dat_mshr_dbe, t.bad));
           check(line_match(dat_mshr_data, t.data, t.known) && dat_mshr_poison == t.poison,
                 "MSHR data");
         end
@@ -811,6 +835,28 @@ module tb_lt_data;
       op = new_op(DOP_WR_LINE, s, way);
       send(op);
       send(new_op(DOP_RD_HIT, s, way));
+      drain();
+      check_array_line(s, way);
+    end
+    end_case();
+
+    // Flag a clean-line double flip on an MSHR read and leave the array as it is
+    begin_case("mshr_read_double_bit");
+    for (int i = 0; i < 16; i++) begin
+      automatic int s = $urandom_range(0, SETS_PER_BANK - 1);
+      automatic int way = $urandom_range(0, NUM_WAYS - 1);
+      automatic int w = $urandom_range(0, LINE_WORDS - 1);
+      inject(s, way, w, $urandom_range(0, 31));
+      inject(s, way, w, $urandom_range(32, CODE_W - 1));
+      if (i % 2 == 0) inject(s, way, (w + 3) % LINE_WORDS, $urandom_range(0, CODE_W - 1));
+      op = new_op(DOP_RD_MSHR, s, way);
+      op.dirty = i[2];
+      send(op);
+      drain();
+      check(flip_count[s][way][w] == (op.dirty ? 0 : 2),
+            "a clean line is kept as read and a dirty one rewritten");
+      check(dat_reads_pending == 0, "no read counted after the drain");
+      send(new_op(DOP_WR_LINE, s, way));
       drain();
       check_array_line(s, way);
     end
