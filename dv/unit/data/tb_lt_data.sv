@@ -671,13 +671,15 @@ module tb_lt_data;
               ));
           for (int w = 0; w < LINE_WORDS; w++) begin
             if (e.sbe[w] || e.dbe[w]) begin
-              check(dat_err_syndrome[w*DATA_WORD_ECC_W+:DATA_WORD_ECC_W] ==
-                      e.syndrome[w*DATA_WORD_ECC_W+:DATA_WORD_ECC_W], $sformatf(
-                    "word %0d syndrome %h, expected %h",
-                    w,
-                    dat_err_syndrome[w*DATA_WORD_ECC_W+:DATA_WORD_ECC_W],
-                    e.syndrome[w*DATA_WORD_ECC_W+:DATA_WORD_ECC_W]
-                    ));
+              check(
+                  dat_err_syndrome[w*DATA_WORD_ECC_W+:DATA_WORD_ECC_W] ==
+                      e.syndrome[w*DATA_WORD_ECC_W+:DATA_WORD_ECC_W],
+                  $sformatf(
+                  "word %0d syndrome %h, expected %h",
+                  w,
+                  dat_err_syndrome[w*DATA_WORD_ECC_W+:DATA_WORD_ECC_W],
+                  e.syndrome[w*DATA_WORD_ECC_W+:DATA_WORD_ECC_W]
+                  ));
             end
           end
         end
