@@ -282,6 +282,10 @@ module lt_bank (
   wire mshr_cpl_grant;
   wire mshr_cpl_respond;
   wire mshr_cpl_nodata;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The completion decision does not take the refetch flag yet.
+  wire mshr_cpl_refetched;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [STATE_W-1:0] mshr_cpl_state;
   /* verilator lint_off UNUSEDSIGNAL */
   // The completion fields that lt_tagpipe already holds are left for the bound checkers.
@@ -775,6 +779,7 @@ module lt_bank (
       .mshr_cpl_grant(mshr_cpl_grant),
       .mshr_cpl_respond(mshr_cpl_respond),
       .mshr_cpl_nodata(mshr_cpl_nodata),
+      .mshr_cpl_refetched(mshr_cpl_refetched),
       .mshr_cpl_state(mshr_cpl_state),
       .mshr_cpl_core(mshr_cpl_core),
       .mshr_cpl_txn(mshr_cpl_txn),

@@ -57,6 +57,7 @@ module lt_mshr (
     mshr_cpl_grant,
     mshr_cpl_respond,
     mshr_cpl_nodata,
+    mshr_cpl_refetched,
     mshr_cpl_state,
     mshr_cpl_core,
     mshr_cpl_txn,
@@ -204,6 +205,7 @@ module lt_mshr (
   output wire mshr_cpl_grant;
   output wire mshr_cpl_respond;
   output wire mshr_cpl_nodata;
+  output wire mshr_cpl_refetched;
   output wire [STATE_W-1:0] mshr_cpl_state;
   output wire [CORE_W-1:0] mshr_cpl_core;
   output wire [TXN_W-1:0] mshr_cpl_txn;
@@ -286,6 +288,7 @@ module lt_mshr (
   wire [M-1:0] entry_fill_next_beat;
   wire [M-1:0] entry_probe_want;
   wire [M-1:0] entry_upgrade_only;
+  wire [M-1:0] entry_refetched;
   wire [M-1:0] entry_grant;
   wire [M*STATE_W-1:0] entry_install_state;
   wire [M*LINE_W-1:0] entry_line_data;
@@ -434,6 +437,7 @@ module lt_mshr (
           .mshr_cpl_req(mshr_cpl_req[index]),
           .mshr_respond(mshr_respond[index]),
           .mshr_upgrade_only(entry_upgrade_only[index]),
+          .mshr_refetched(entry_refetched[index]),
           .mshr_grant(entry_grant[index]),
           .mshr_install_state(entry_install_state[index*STATE_W+:STATE_W]),
           .mshr_line_data(entry_line_data[index*LINE_W+:LINE_W]),
@@ -464,6 +468,7 @@ module lt_mshr (
   assign mshr_cpl_grant = entry_grant[tp_mshr_cpl_idx_t4];
   assign mshr_cpl_respond = mshr_respond[tp_mshr_cpl_idx_t4];
   assign mshr_cpl_nodata = entry_upgrade_only[tp_mshr_cpl_idx_t4] && tp_mshr_cpl_present_t4;
+  assign mshr_cpl_refetched = entry_refetched[tp_mshr_cpl_idx_t4];
   assign mshr_cpl_state = entry_install_state[tp_mshr_cpl_idx_t4*STATE_W+:STATE_W];
   assign mshr_cpl_core = mshr_core[tp_mshr_cpl_idx_t4*CORE_W+:CORE_W];
   assign mshr_cpl_txn = entry_txn[tp_mshr_cpl_idx_t4*TXN_W+:TXN_W];

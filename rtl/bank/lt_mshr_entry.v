@@ -72,6 +72,7 @@ module lt_mshr_entry (
     mshr_cpl_req,
     mshr_respond,
     mshr_upgrade_only,
+    mshr_refetched,
     mshr_grant,
     mshr_install_state,
     mshr_line_data,
@@ -176,6 +177,7 @@ module lt_mshr_entry (
   output wire mshr_cpl_req;
   output wire mshr_respond;
   output wire mshr_upgrade_only;
+  output wire mshr_refetched;
   output wire mshr_grant;
   output reg [STATE_W-1:0] mshr_install_state;
   output wire [LINE_W-1:0] mshr_line_data;
@@ -287,6 +289,7 @@ module lt_mshr_entry (
   // it, and a miss never has one
   assign mshr_upgrade_only = (kind_q != MSHR_MISS) && (opcode_q == OP_UPGRADE) && !snoop_inv_q &&
       !refetch_q;
+  assign mshr_refetched = refetch_q;
   // A downgrade hit may still grant E when every probed core answered I. The allocation hint is
   // E only when no other core is listed.
   assign mshr_grant = !is_hit_probe ? (exclusive ? GRANT_E : GRANT_S) :

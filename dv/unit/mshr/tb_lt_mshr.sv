@@ -112,6 +112,7 @@ module tb_lt_mshr;
   logic mshr_cpl_grant;
   logic mshr_cpl_respond;
   logic mshr_cpl_nodata;
+  logic mshr_cpl_refetched;
   logic [STATE_W-1:0] mshr_cpl_state;
   logic [CORE_W-1:0] mshr_cpl_core;
   logic [TXN_W-1:0] mshr_cpl_txn;
@@ -205,6 +206,7 @@ module tb_lt_mshr;
       .mshr_cpl_grant(mshr_cpl_grant),
       .mshr_cpl_respond(mshr_cpl_respond),
       .mshr_cpl_nodata(mshr_cpl_nodata),
+      .mshr_cpl_refetched(mshr_cpl_refetched),
       .mshr_cpl_state(mshr_cpl_state),
       .mshr_cpl_core(mshr_cpl_core),
       .mshr_cpl_txn(mshr_cpl_txn),
@@ -467,6 +469,7 @@ module tb_lt_mshr;
   logic got_grant;
   logic got_respond;
   logic got_nodata;
+  logic got_refetched;
   logic [STATE_W-1:0] got_state;
   logic got_compack;
   logic [MERGE_MAX-1:0] got_ack_valid;
@@ -490,6 +493,7 @@ module tb_lt_mshr;
     got_grant = mshr_cpl_grant;
     got_respond = mshr_cpl_respond;
     got_nodata = mshr_cpl_nodata;
+    got_refetched = mshr_cpl_refetched;
     got_state = mshr_cpl_state;
     got_compack = mshr_cpl_compack;
     got_ack_valid = mshr_cpl_ack_valid;
@@ -1220,6 +1224,7 @@ module tb_lt_mshr;
         complete(1);
         check(got_data == l1_line && !got_compack && got_grant == GRANT_S,
               "hit completes with the L1 line");
+        check(!got_refetched, "no refetch flag when the L1 line replaced the copy");
       end else begin
         if (left_cores != '0) begin
           waited = 0;
@@ -1228,10 +1233,11 @@ module tb_lt_mshr;
             step();
             waited++;
           end
-          check(mshr_probe_valid && mshr_probe_issuer == ISSUER_MSHR_BASE + 1 &&
+          check(
+              mshr_probe_valid && mshr_probe_issuer == ISSUER_MSHR_BASE + 1 &&
                 mshr_probe_cores == left_cores && mshr_probe_type == PRB_INVALIDATE &&
-                mshr_probe_addr == 38'he000, $sformatf(
-                "refetch first invalidates the L1 copies (variant %0d)", variant));
+                mshr_probe_addr == 38'he000,
+              $sformatf("refetch first invalidates the L1 copies (variant %0d)", variant));
           check(mshr_state[1*MSHR_ST_W+:MSHR_ST_W] == MSHR_WAIT_PROBE && !mshr_cpl_req[1],
                 "refetch waits for its invalidation acks");
           step();
@@ -1243,8 +1249,8 @@ module tb_lt_mshr;
           step();
           dir_probe_done = '0;
         end
-        expect_read(1, (variant == 2 || variant == 4) ? FOP_READ_UNIQUE : FOP_READ_SHARED,
-                    38'he000, 4, waited);
+        expect_read(1, (variant == 2 || variant == 4) ? FOP_READ_UNIQUE : FOP_READ_SHARED, 38'he000,
+                    4, waited);
         check(mshr_state[1*MSHR_ST_W+:MSHR_ST_W] == MSHR_UPGRADE_WAIT && !mshr_cpl_req[1],
               "refetch waits for the fabric with the copy still in the tag array");
         line = random_line();
@@ -1253,8 +1259,9 @@ module tb_lt_mshr;
         poison = 8'h00;
         if (variant == 2) apply_store(line, poison, store_line, store_mask, 8'h00);
         complete(1, variant == 4);
-        check(got_data == line && got_poison == poison && got_compack && !got_nodata,
-              $sformatf("refetched line replaces the bad copy (variant %0d)", variant));
+        check(got_data == line && got_poison == poison && got_compack && !got_nodata, $sformatf(
+              "refetched line replaces the bad copy (variant %0d)", variant));
+        check(got_refetched, "completion shows the refetch");
         check(got_grant == ((variant == 2 || variant == 4) ? GRANT_E : GRANT_S),
               "refetch keeps the hint's grant");
         check(got_state == ((variant == 2) ? ST_M : ST_E), "refetch installs from the fill");
