@@ -63,7 +63,8 @@ First review
      - A hit's response is queued only after its data passes the check, and
        the set stays blocked at T0 until then.
      - ``review_r4_clean_dbe_hit`` (with and without another L1 holding X
-       in E), ``review_r4_clean_dbe_hit_probe``
+       in E), ``review_r4_clean_dbe_hit_probe``, ``review_r4_clean_dbe_upgrade``
+       (known failure, see the README)
    * - R5
      - Core 1 holds X in M. A double-bit error in X's tag entry invalidates
        the way, core 0 reads stale data from the home node, and core 1's
@@ -177,8 +178,8 @@ Second review
      - The store carries the line's pre-store state. On a clean line with a
        double-bit error the store is not applied, the line is invalidated
        through the WBB without a writeback, and the store replays as a miss.
-     - ``review2_c4_partial_clean_dbe``, ``review2_c4_partial_clean_dbe_probe``
-       (known failure, see the README), pipeline model
+     - ``review2_c4_partial_clean_dbe``, ``review2_c4_partial_clean_dbe_probe``,
+       pipeline model
    * - C5
      - A request parks on a WBB entry whose COMP frees it between the
        request's T1 lookup and its T4 decision, so no wake event ever comes.

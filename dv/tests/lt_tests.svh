@@ -667,6 +667,29 @@
     clean_dbe_hit(1);
   endtask
 
+  // Refetch for an UPGRADE whose hit probes another S holder, then grant with data
+  task automatic test_review_r4_clean_dbe_upgrade();
+    addr_t x;
+    longint start;
+    reset_dut();
+    x = make_addr(3, 35, 4);
+    evict_mode = 0;
+    home_grant_e = 100;
+    load(0, x);
+    wait_idle();
+    load(1, x);
+    wait_idle();
+    flip_data_word(x, 4, 2, 50);
+    start = cycle;
+    upgrade(0, x);
+    wait_idle();
+    expect_int(count_since("READ_UNIQUE", x, -1, start), 1, "refetches of the line");
+    expect_int(count_since("RSP_DATA", x, 0, start), 1, "data responses to the UPGRADE");
+    expect_int(count_since("RSP_ACK", x, 0, start), 0, "acks to the UPGRADE");
+    load(NUM_CORES - 1, x);
+    wait_idle();
+  endtask
+
   // Withhold a WRITE_PARTIAL that finds a double-bit error in a clean line, refetch, apply once
   task automatic partial_clean_dbe(bit listed);
     addr_t x;
@@ -986,6 +1009,7 @@
       "rand_private": test_rand_private();
       "review_r4_clean_dbe_hit": test_review_r4_clean_dbe_hit();
       "review_r4_clean_dbe_hit_probe": test_review_r4_clean_dbe_hit_probe();
+      "review_r4_clean_dbe_upgrade": test_review_r4_clean_dbe_upgrade();
       "review2_c4_partial_clean_dbe": test_review2_c4_partial_clean_dbe();
       "review2_c4_partial_clean_dbe_probe": test_review2_c4_partial_clean_dbe_probe();
       "err_dbe_dirty_poison": test_err_dbe_dirty_poison();
