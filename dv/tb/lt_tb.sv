@@ -315,6 +315,12 @@ module lt_tb;
           ARR_PLRU:
             dut.g_bank[b].u_bank.u_evict.u_plru.u_plru_ram.mem[flip_entry][flip_bit] =
               ~dut.g_bank[b].u_bank.u_evict.u_plru.u_plru_ram.mem[flip_entry][flip_bit];
+          ARR_TAG:
+            dut.g_bank[b].u_bank.u_tagpipe.u_tag_ram.mem[flip_entry][flip_bit] =
+              ~dut.g_bank[b].u_bank.u_tagpipe.u_tag_ram.mem[flip_entry][flip_bit];
+          ARR_DIR:
+            dut.g_bank[b].u_bank.u_dir.u_dir_ram.mem[flip_entry][flip_bit] =
+              ~dut.g_bank[b].u_bank.u_dir.u_dir_ram.mem[flip_entry][flip_bit];
           default: fail($sformatf("bit flips in array %0d are not supported", flip_array));
         endcase
         flips_done++;
@@ -373,6 +379,7 @@ module lt_tb;
   end
 
 `include "lt_tb_tasks.svh"
+`include "lt_tb_err.svh"
 `include "lt_tests_err.svh"
 `include "lt_tests_part.svh"
 `include "lt_tests_maint.svh"

@@ -401,7 +401,7 @@ package lt_tb_pkg;
     endfunction
 
     // Check each byte of a read seen between t0 and t1 against the writes current then
-    function bit check(addr_t a, line_t data, lpoison_t poison, longint t0, longint t1, string who);
+    virtual function bit check(addr_t a, line_t data, lpoison_t poison, longint t0, longint t1, string who);
       bmask_t live[$];
       bmask_t later;
       line_t want;
@@ -465,7 +465,7 @@ package lt_tb_pkg;
     endfunction
 
     // Update an L1 state and check one writer or many readers
-    function void set_l1(int core, addr_t a, int state);
+    virtual function void set_l1(int core, addr_t a, int state);
       int owners;
       int holders;
       if (!l1_state.exists(a)) l1_state[a] = '0;

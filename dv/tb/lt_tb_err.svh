@@ -1,0 +1,487 @@
+// Error injection, error log and poison bookkeeping
+
+`include "lt_bank.vh"
+
+  // Read requests to the RAM models, served between clock edges
+  bit peek_pending;
+  int peek_array;
+  int peek_bank;
+  int peek_entry;
+  logic [1023:0] peek_value;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_peek
+    always @(negedge clk) begin
+      if (peek_pending && peek_bank == b) begin
+        peek_value = '0;
+        case (peek_array)
+          ARR_DATA: peek_value = dut.g_bank[b].u_bank.u_data.u_data_ram.mem[peek_entry];
+          ARR_PLRU: peek_value = dut.g_bank[b].u_bank.u_evict.u_plru.u_plru_ram.mem[peek_entry];
+          ARR_TAG: peek_value = dut.g_bank[b].u_bank.u_tagpipe.u_tag_ram.mem[peek_entry];
+          default: peek_value = dut.g_bank[b].u_bank.u_dir.u_dir_ram.mem[peek_entry];
+        endcase
+        peek_pending = 0;
+      end
+    end
+  end
+
+  task automatic peek(int array, int bank, int entry, output logic [1023:0] value);
+    peek_array = array;
+    peek_bank = bank;
+    peek_entry = entry;
+    peek_pending = 1;
+    while (peek_pending) @(posedge clk);
+    value = peek_value;
+  endtask
+
+  // Code width and position of one protected entry in its RAM word
+  function automatic int code_width(int array);
+    case (array)
+      ARR_DATA: return DATA_WORD_CODE_W;
+      ARR_TAG: return TAG_CODE_W;
+      ARR_DIR: return DIR_CODE_W;
+      default: return PLRU_CODE_W;
+    endcase
+  endfunction
+
+  function automatic int code_base(int array, int way, int word);
+    case (array)
+      ARR_DATA: return word * DATA_WORD_CODE_W;
+      ARR_TAG: return way * TAG_CODE_W;
+      ARR_DIR: return way * DIR_CODE_W;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int ram_entry(int array, int set, int way);
+    return (array == ARR_DATA) ? ((set << WAY_W) | way) : set;
+  endfunction
+
+  // Read one code word (check bits and entry) from a RAM model
+  task automatic peek_code(int array, int bank, int set, int way, int word, output logic [127:0] code);
+    logic [1023:0] value;
+    peek(array, bank, ram_entry(array, set, way), value);
+    code = '0;
+    for (int i = 0; i < code_width(array); i++) code[i] = value[code_base(array, way, word) + i];
+  endtask
+
+  // Flip one bit of a code word
+  task automatic flip_code(int array, int bank, int set, int way, int word, int bit_index);
+    flip(array, bank, ram_entry(array, set, way), code_base(array, way, word) + bit_index);
+  endtask
+
+  // Decode the tag entry of one way: returns the state, and the line address when valid
+  task automatic tag_of_way(int bank, int set, int way, output int state, output addr_t a);
+    logic [127:0] code;
+    longint unsigned tag;
+    peek_code(ARR_TAG, bank, set, way, 0, code);
+    state = int'(code[TAG_STATE_LSB +: STATE_W]);
+    tag = 0;
+    for (int i = 0; i < TAG_W; i++) tag[i] = code[TAG_TAG_LSB + i];
+    a = make_addr(bank, set, tag);
+  endtask
+
+  // Find the way that holds a line, or -1
+  task automatic line_way(addr_t a, output int way);
+    int state;
+    addr_t held;
+    way = -1;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      tag_of_way(bank_of(a), set_of(a), w, state, held);
+      if (state != ST_I && held == a && way < 0) way = w;
+    end
+  endtask
+
+  task automatic must_find_way(addr_t a, output int way);
+    line_way(a, way);
+    if (way < 0) begin
+      fail($sformatf("line %h is not in the tag array of bank %0d set %0d", a, bank_of(a), set_of(a)));
+      way = 0;
+    end
+  endtask
+
+  // Error log entries as read from ERRLOG_DATA0 and ERRLOG_DATA1
+  typedef struct {
+    int cls;
+    int arr;
+    int bank;
+    int way;
+    int word;
+    int set;
+    int syndrome;
+    longint cycle;
+  } log_entry_t;
+
+  log_entry_t log_entries[$];
+  int log_overflows;
+  semaphore apb_lock = new(1);
+
+  function automatic string entry_text(log_entry_t e);
+    return $sformatf("class %0d array %0d bank %0d set %0d way %0d word %0d syndrome %h", e.cls, e.arr, e.bank, e.set,
+                     e.way, e.word, e.syndrome);
+  endfunction
+
+  // Pop every entry the log holds, and clear the overflow flag when it is set
+  task automatic errlog_poll();
+    logic [31:0] status;
+    logic [31:0] data0;
+    logic [31:0] data1;
+    log_entry_t e;
+    apb_lock.get();
+    progress();
+    reg_read(REG_ERRLOG_STATUS, status);
+    if (status[ERRLOG_OVERFLOW_BIT]) begin
+      log_overflows++;
+      reg_write(REG_ERRLOG_STATUS, 1 << ERRLOG_OVERFLOW_BIT);
+    end
+    for (int i = 0; i < int'(status[3:0]); i++) begin
+      reg_read(REG_ERRLOG_DATA0, data0);
+      reg_read(REG_ERRLOG_DATA1, data1);
+      reg_write(REG_ERRLOG_POP, 32'h1);
+      if (!data0[ERRLOG_VALID_BIT]) fail("ERRLOG_DATA0.VALID is clear while ERRLOG_STATUS.COUNT is not zero");
+      e.cls = int'(data0[2:0]);
+      e.arr = int'(data0[6:4]);
+      e.bank = int'(data0[9:8]);
+      e.way = int'(data0[15:12]);
+      e.word = int'(data0[18:16]);
+      e.set = int'(data1[8:0]);
+      e.syndrome = int'(data1[23:16]);
+      e.cycle = cycle;
+      note($sformatf("error log: %s", entry_text(e)));
+      log_entries.push_back(e);
+    end
+    apb_lock.put();
+  endtask
+
+  // Poll the log until it has given at least a number of entries
+  task automatic errlog_collect(int count, int limit = 20000);
+    int waited;
+    waited = 0;
+    errlog_poll();
+    while (log_entries.size() < count && waited < limit) begin
+      wait_cycles(32);
+      waited += 32;
+      errlog_poll();
+    end
+    if (log_entries.size() < count)
+      fail($sformatf("the error log gave %0d entries within %0d cycles, expected %0d", log_entries.size(), limit, count));
+  endtask
+
+  // Take one matching entry from the collected ones; way, set and word -1 match anything
+  function automatic bit take_log(int cls, int arr, int bank, int set, int way, int word, output log_entry_t found);
+    foreach (log_entries[i]) begin
+      log_entry_t e;
+      e = log_entries[i];
+      if (e.cls == cls && (arr < 0 || e.arr == arr) && e.bank == bank && (set < 0 || e.set == set) && (way < 0 || e.way == way)
+          && (word < 0 || e.word == word)) begin
+        found = e;
+        log_entries.delete(i);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic void expect_log(int cls, int arr, int bank, int set, int way, int word);
+    log_entry_t e;
+    if (!take_log(cls, arr, bank, set, way, word, e)) begin
+      fail($sformatf("no error log entry of class %0d array %0d bank %0d set %0d way %0d word %0d", cls, arr, bank, set,
+                     way, word));
+      foreach (log_entries[i]) $display("  logged: %s", entry_text(log_entries[i]));
+    end else if (cls != ERR_WAY_DISABLED && e.syndrome == 0) begin
+      fail($sformatf("error log entry %s has a zero syndrome", entry_text(e)));
+    end else if (cls == ERR_WAY_DISABLED && e.syndrome != 0) begin
+      fail($sformatf("way-disabled log entry %s has a non-zero syndrome", entry_text(e)));
+    end
+  endfunction
+
+  function automatic void expect_log_empty();
+    foreach (log_entries[i]) fail($sformatf("unexpected error log entry: %s", entry_text(log_entries[i])));
+    log_entries.delete();
+  endfunction
+
+  // Wait for an IRQ_STATUS bit
+  task automatic wait_irq(int bit_index, int limit = 20000);
+    logic [31:0] status;
+    int waited;
+    waited = 0;
+    status = '0;
+    while (!status[bit_index] && waited < limit) begin
+      reg_read(REG_IRQ_STATUS, status);
+      waited += 3;
+    end
+    if (!status[bit_index]) fail($sformatf("IRQ_STATUS bit %0d not set within %0d cycles", bit_index, limit));
+  endtask
+
+  // Injected errors of the random test
+  typedef struct {
+    int array;
+    int bank;
+    int set;
+    int way;
+    int word;
+    int bits;
+    longint cycle;
+    logic [127:0] code;
+    addr_t addr;
+    bit has_addr;
+    int pend;
+    longint logged;
+    int cls;
+    longint changed;
+    bit overwritten;
+  } inj_t;
+
+  // Poison of a data word with a double-bit error, as the model learns it from the log
+  localparam int PEND_OPEN = 0;
+  localparam int PEND_CLEAN = 1;
+  localparam int PEND_POISONED = 2;
+  localparam int PEND_EITHER = 3;
+
+  typedef struct {
+    addr_t addr;
+    int word;
+    longint lo;
+    longint commit;
+    int state;
+    bit poison_seen;
+  } pend_t;
+
+  // Reference model that accepts either outcome of a data double-bit error until the log says which
+  class lt_err_model extends lt_ref_model;
+    pend_t pends[$];
+    longint m_last[addr_t];
+    longint ambiguous;
+
+    // Remember when an L1 last held the line in M
+    virtual function void set_l1(int core, addr_t a, int state);
+      bit was_m;
+      was_m = 0;
+      for (int c = 0; c < NUM_CORES; c++) if (l1_of(a, c) == ST_M) was_m = 1;
+      super.set_l1(core, a, state);
+      if (state == ST_M || was_m) m_last[a] = cycle;
+    endfunction
+
+    function bit l1_in_m(addr_t a);
+      for (int c = 0; c < NUM_CORES; c++) if (l1_of(a, c) == ST_M) return 1;
+      return 0;
+    endfunction
+
+    function int add_pend(addr_t a, int word);
+      pend_t p;
+      p.addr = a;
+      p.word = word;
+      p.lo = cycle;
+      p.commit = OPEN;
+      p.state = PEND_OPEN;
+      p.poison_seen = 0;
+      pends.push_back(p);
+      return pends.size() - 1;
+    endfunction
+
+    // Poison the word from now on, unless a store or an L1 M copy may have replaced it since the injection
+    function void resolve_poisoned(int i);
+      bit touched;
+      addr_t a;
+      a = pends[i].addr;
+      touched = l1_in_m(a) || (m_last.exists(a) && m_last[a] >= pends[i].lo);
+      if (hist.exists(a))
+        foreach (hist[a][j])
+          if (hist[a][j].hi >= pends[i].lo && hist[a][j].mask[8*pends[i].word +: 8] != '0 && hist[a][j].any_data == '0)
+            touched = 1;
+      if (touched) begin
+        pends[i].state = PEND_EITHER;
+        ambiguous++;
+        return;
+      end
+      pends[i].state = PEND_POISONED;
+      pends[i].commit = cycle;
+      poison_words(a, lpoison_t'(1) << pends[i].word, cycle);
+    endfunction
+
+    function void resolve_clean(int i, string why);
+      pends[i].state = PEND_CLEAN;
+      if (pends[i].poison_seen)
+        fail($sformatf("line %h word %0d was read with poison, but its double-bit error %s", pends[i].addr,
+                       pends[i].word, why));
+    endfunction
+
+    // Check with a poisoned alternative for every word whose outcome is open
+    virtual function bit check(addr_t a, line_t data, lpoison_t poison, longint t0, longint t1, string who);
+      int added;
+      bit result;
+      wrec_t rec;
+      touch(a);
+      added = 0;
+      foreach (pends[i])
+        if (pends[i].addr == a && pends[i].lo <= t1) begin
+          if (pends[i].state == PEND_OPEN && poison[pends[i].word]) pends[i].poison_seen = 1;
+          if (pends[i].state == PEND_OPEN || pends[i].state == PEND_EITHER
+              || (pends[i].state == PEND_POISONED && t0 < pends[i].commit)) begin
+            rec.data = '0;
+            rec.mask = words_to_bytes(lpoison_t'(1) << pends[i].word);
+            rec.any_data = rec.mask;
+            rec.poison = lpoison_t'(1) << pends[i].word;
+            rec.lo = pends[i].lo;
+            rec.hi = OPEN;
+            rec.id = -1;
+            hist[a].push_back(rec);
+            added++;
+          end
+        end
+      result = super.check(a, data, poison, t0, t1, who);
+      repeat (added) void'(hist[a].pop_back());
+      return result;
+    endfunction
+  endclass
+
+  inj_t injections[$];
+  lt_err_model err_model;
+  bit inject_stop;
+  bit poll_stop;
+  int inject_gap = 60;
+  int inject_dbe_pct = 40;
+  longint log_unmatched;
+  longint overwritten_count;
+  longint left_count;
+
+  function automatic string inj_text(inj_t x);
+    return $sformatf("%0d-bit error in array %0d bank %0d set %0d way %0d word %0d at cycle %0d", x.bits, x.array,
+                     x.bank, x.set, x.way, x.word, x.cycle);
+  endfunction
+
+  function automatic bit set_busy(int bank, int set);
+    foreach (injections[i])
+      if (injections[i].bank == bank && injections[i].set == set && injections[i].logged < 0 && !injections[i].overwritten)
+        return 1;
+    return 0;
+  endfunction
+
+  // Expected class of a logged event for an injected error
+  function automatic void match_entry(log_entry_t e);
+    int found;
+    found = -1;
+    foreach (injections[i])
+      if (found < 0 && injections[i].logged < 0 && injections[i].array == e.arr && injections[i].bank == e.bank
+          && injections[i].set == e.set && (injections[i].array == ARR_PLRU || injections[i].way == e.way)
+          && (injections[i].array != ARR_DATA || injections[i].word == e.word) && !injections[i].overwritten)
+        found = i;
+    foreach (injections[i])
+      if (found < 0 && injections[i].logged < 0 && injections[i].array == e.arr && injections[i].bank == e.bank
+          && injections[i].set == e.set && (injections[i].array == ARR_PLRU || injections[i].way == e.way)
+          && (injections[i].array != ARR_DATA || injections[i].word == e.word))
+        found = i;
+    if (found < 0) begin
+      log_unmatched++;
+      fail($sformatf("error log entry with no injected error left to match it: %s", entry_text(e)));
+      return;
+    end
+    injections[found].logged = e.cycle;
+    injections[found].cls = e.cls;
+    if (e.syndrome == 0) fail($sformatf("error log entry %s has a zero syndrome", entry_text(e)));
+    if (e.arr == ARR_PLRU && (e.way != 0 || e.word != 0))
+      fail($sformatf("PLRU error log entry %s has a non-zero way or word", entry_text(e)));
+    if (e.arr != ARR_DATA && e.word != 0) fail($sformatf("error log entry %s has a non-zero word", entry_text(e)));
+    if (injections[found].bits == 1) begin
+      if (e.cls != ERR_CORRECTABLE)
+        fail($sformatf("%s logged as class %0d, expected correctable", inj_text(injections[found]), e.cls));
+    end else if (e.arr == ARR_DATA) begin
+      if (e.cls != ERR_UE_RECOVERED && e.cls != ERR_UE_POISONED)
+        fail($sformatf("%s logged as class %0d, expected recovered or poisoned", inj_text(injections[found]), e.cls));
+      if (injections[found].pend >= 0) begin
+        if (e.cls == ERR_UE_POISONED) err_model.resolve_poisoned(injections[found].pend);
+        else err_model.resolve_clean(injections[found].pend, "was logged as recovered");
+      end
+    end else if (e.cls != ERR_UE_RECOVERED) begin
+      fail($sformatf("%s logged as class %0d, expected uncorrectable recovered", inj_text(injections[found]), e.cls));
+    end
+  endfunction
+
+  task automatic poll_and_match();
+    errlog_poll();
+    while (log_entries.size() > 0) match_entry(log_entries.pop_front());
+  endtask
+
+  // Flip one or two bits somewhere in a pool line's set
+  task automatic inject_random();
+    inj_t x;
+    addr_t a;
+    addr_t held;
+    int state;
+    int pick;
+    int first;
+    int second;
+    int valid_ways[$];
+    a = pool[rnd(NUM_CORES)][rnd(pool[0].size())];
+    x.bank = bank_of(a);
+    x.set = set_of(a);
+    if (set_busy(x.bank, x.set)) return;
+    pick = rnd(100);
+    x.array = (pick < 50) ? ARR_DATA : (pick < 70) ? ARR_TAG : (pick < 90) ? ARR_DIR : ARR_PLRU;
+    x.bits = chance(inject_dbe_pct) ? 2 : 1;
+    x.way = (x.array == ARR_PLRU) ? 0 : rnd(NUM_WAYS);
+    x.word = (x.array == ARR_DATA) ? rnd(LINE_WORDS) : 0;
+    x.has_addr = 0;
+    x.addr = '0;
+    x.pend = -1;
+    if (x.array == ARR_DATA) begin
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        tag_of_way(x.bank, x.set, w, state, held);
+        if (state != ST_I) valid_ways.push_back(w);
+      end
+      if (valid_ways.size() == 0) return;
+      x.way = valid_ways[rnd(valid_ways.size())];
+      tag_of_way(x.bank, x.set, x.way, state, held);
+      x.addr = held;
+      x.has_addr = 1;
+    end
+    first = rnd(code_width(x.array));
+    second = (first + 1 + rnd(code_width(x.array) - 1)) % code_width(x.array);
+    flip_code(x.array, x.bank, x.set, x.way, x.word, first);
+    if (x.bits == 2) flip_code(x.array, x.bank, x.set, x.way, x.word, second);
+    x.cycle = cycle;
+    if (x.array == ARR_DATA && x.bits == 2) x.pend = err_model.add_pend(x.addr, x.word);
+    peek_code(x.array, x.bank, x.set, x.way, x.word, x.code);
+    x.logged = -1;
+    x.cls = -1;
+    x.changed = -1;
+    x.overwritten = 0;
+    note($sformatf("inject %s", inj_text(x)));
+    injections.push_back(x);
+  endtask
+
+  // Notice injected errors whose code word was rewritten without an event, after a grace time for the log
+  task automatic watch_injections(int grace);
+    logic [127:0] code;
+    foreach (injections[i])
+      if (injections[i].logged < 0 && !injections[i].overwritten) begin
+        peek_code(injections[i].array, injections[i].bank, injections[i].set, injections[i].way, injections[i].word, code);
+        if (code != injections[i].code && injections[i].changed < 0) injections[i].changed = cycle;
+        if (injections[i].changed >= 0 && cycle - injections[i].changed > grace) begin
+          injections[i].overwritten = 1;
+          overwritten_count++;
+          if (injections[i].pend >= 0) err_model.resolve_clean(injections[i].pend, "was rewritten without an event");
+        end
+      end
+  endtask
+
+  function automatic int open_injections();
+    int count;
+    count = 0;
+    foreach (injections[i]) if (injections[i].logged < 0 && !injections[i].overwritten) count++;
+    return count;
+  endfunction
+
+  // Release data errors whose line has left its way without a data read, once traffic has stopped
+  task automatic release_left_lines();
+    int state;
+    addr_t held;
+    foreach (injections[i])
+      if (injections[i].array == ARR_DATA && injections[i].logged < 0 && !injections[i].overwritten) begin
+        tag_of_way(injections[i].bank, injections[i].set, injections[i].way, state, held);
+        if (state == ST_I || held != injections[i].addr) begin
+          injections[i].overwritten = 1;
+          left_count++;
+          if (injections[i].pend >= 0) err_model.resolve_clean(injections[i].pend, "left with its line unread");
+        end
+      end
+  endtask
