@@ -153,7 +153,7 @@
   endtask
 
   // Poll the log until it has given at least a number of entries
-  task automatic errlog_collect(int count, int limit = 20000);
+  task automatic errlog_collect(int count, int limit = 6000);
     int waited;
     waited = 0;
     errlog_poll();
@@ -342,6 +342,8 @@
   int inject_dbe_pct = 40;
   longint log_unmatched;
   longint overwritten_count;
+  int ce_tally[MAX_BANKS][MAX_WAYS];
+  bit inject_running;
   longint left_count;
 
   function automatic string inj_text(inj_t x);
@@ -377,6 +379,7 @@
     end
     injections[found].logged = e.cycle;
     injections[found].cls = e.cls;
+    if (e.cls == ERR_CORRECTABLE && e.arr != ARR_PLRU) ce_tally[e.bank][e.way]++;
     if (e.syndrome == 0) fail($sformatf("error log entry %s has a zero syndrome", entry_text(e)));
     if (e.arr == ARR_PLRU && (e.way != 0 || e.word != 0))
       fail($sformatf("PLRU error log entry %s has a non-zero way or word", entry_text(e)));
@@ -482,6 +485,27 @@
           injections[i].overwritten = 1;
           left_count++;
           if (injections[i].pend >= 0) err_model.resolve_clean(injections[i].pend, "left with its line unread");
+        end
+      end
+  endtask
+
+  // Compare every CE_COUNT with the correctable events logged for its bank and way
+  task automatic check_ce_counts();
+    logic [31:0] value;
+    int count;
+    int want;
+    for (int b = 0; b < NUM_BANKS; b++)
+      for (int g = 0; g < (NUM_WAYS + 3) / 4; g++) begin
+        reg_read(REG_CE_COUNT_BASE + CE_COUNT_BANK_STRIDE * b + 4 * g, value);
+        for (int i = 0; i < 4 && 4 * g + i < NUM_WAYS; i++) begin
+          count = int'(value[8*i +: 8]);
+          want = (ce_tally[b][4*g+i] > 255) ? 255 : ce_tally[b][4*g+i];
+          if (log_overflows == 0 && count != want)
+            fail($sformatf("CE_COUNT of bank %0d way %0d is %0d, the log gave %0d correctable events", b, 4 * g + i,
+                           count, want));
+          else if (log_overflows > 0 && count < want)
+            fail($sformatf("CE_COUNT of bank %0d way %0d is %0d, below the %0d correctable events logged", b, 4 * g + i,
+                           count, want));
         end
       end
   endtask

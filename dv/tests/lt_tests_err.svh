@@ -533,6 +533,7 @@
     poll_stop = 0;
 
     // Inject and watch in one thread, drain the log in another
+    inject_running = 1;
     fork
       begin
         while (!inject_stop) begin
@@ -540,6 +541,7 @@
           if (!inject_stop) inject_random();
           watch_injections(2000);
         end
+        inject_running = 0;
       end
       begin
         while (!poll_stop) begin
@@ -557,7 +559,7 @@
       if (ops_left[0] == 0 && ops_left[NUM_CORES-1] == 0) break;
     end
     inject_stop = 1;
-    wait_cycles(2 * inject_gap);
+    while (inject_running) wait_cycles(1);
     drain();
     injected = injections.size();
     $display("[%0d] traffic done, %0d errors injected, %0d still open", cycle, injected, open_injections());
@@ -586,6 +588,8 @@
         else fail($sformatf("%s never logged, its code word still corrupt after the closing scrub",
                             inj_text(injections[i])));
       end
+
+    check_ce_counts();
 
     // Read every line once more
     for (int c = 0; c < NUM_CORES; c++) foreach (pool[c][i]) flush(c, pool[c][i]);
