@@ -33,6 +33,37 @@
     value = peek_value;
   endtask
 
+  // Flip two bits of one RAM word in the same half cycle, so no access sees only one of them
+  bit pair_pending;
+  int pair_array;
+  int pair_bank;
+  int pair_entry;
+  int pair_bits[2];
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_inject_pair
+    always @(negedge clk) begin
+      if (pair_pending && pair_bank == b) begin
+        foreach (pair_bits[i])
+          case (pair_array)
+            ARR_DATA:
+              dut.g_bank[b].u_bank.u_data.u_data_ram.mem[pair_entry][pair_bits[i]] =
+                ~dut.g_bank[b].u_bank.u_data.u_data_ram.mem[pair_entry][pair_bits[i]];
+            ARR_PLRU:
+              dut.g_bank[b].u_bank.u_evict.u_plru.u_plru_ram.mem[pair_entry][pair_bits[i]] =
+                ~dut.g_bank[b].u_bank.u_evict.u_plru.u_plru_ram.mem[pair_entry][pair_bits[i]];
+            ARR_TAG:
+              dut.g_bank[b].u_bank.u_tagpipe.u_tag_ram.mem[pair_entry][pair_bits[i]] =
+                ~dut.g_bank[b].u_bank.u_tagpipe.u_tag_ram.mem[pair_entry][pair_bits[i]];
+            default:
+              dut.g_bank[b].u_bank.u_dir.u_dir_ram.mem[pair_entry][pair_bits[i]] =
+                ~dut.g_bank[b].u_bank.u_dir.u_dir_ram.mem[pair_entry][pair_bits[i]];
+          endcase
+        flips_done += 2;
+        pair_pending = 0;
+      end
+    end
+  end
+
   // Code width and position of one protected entry in its RAM word
   function automatic int code_width(int array);
     case (array)
@@ -67,6 +98,16 @@
   // Flip one bit of a code word
   task automatic flip_code(int array, int bank, int set, int way, int word, int bit_index);
     flip(array, bank, ram_entry(array, set, way), code_base(array, way, word) + bit_index);
+  endtask
+
+  task automatic flip_code_pair(int array, int bank, int set, int way, int word, int first, int second);
+    pair_array = array;
+    pair_bank = bank;
+    pair_entry = ram_entry(array, set, way);
+    pair_bits[0] = code_base(array, way, word) + first;
+    pair_bits[1] = code_base(array, way, word) + second;
+    pair_pending = 1;
+    while (pair_pending) @(posedge clk);
   endtask
 
   // Decode the tag entry of one way: returns the state, and the line address when valid
@@ -305,18 +346,26 @@
                        pends[i].word, why));
     endfunction
 
+    static function bit has_text(string text, string part);
+      for (int i = 0; i + part.len() <= text.len(); i++) if (text.substr(i, i + part.len() - 1) == part) return 1;
+      return 0;
+    endfunction
+
     // Check with a poisoned alternative for every word whose outcome is open
+    // A copy that an L1 already held can predate the poisoning, so it may also read unpoisoned.
     virtual function bit check(addr_t a, line_t data, lpoison_t poison, longint t0, longint t1, string who);
       int added;
       bit result;
+      bit l1_copy;
       wrec_t rec;
       touch(a);
       added = 0;
+      l1_copy = has_text(who, "kept by UPGRADE") || has_text(who, "L1 copy");
       foreach (pends[i])
         if (pends[i].addr == a && pends[i].lo <= t1) begin
           if (pends[i].state == PEND_OPEN && poison[pends[i].word]) pends[i].poison_seen = 1;
           if (pends[i].state == PEND_OPEN || pends[i].state == PEND_EITHER
-              || (pends[i].state == PEND_POISONED && t0 < pends[i].commit)) begin
+              || (pends[i].state == PEND_POISONED && (t0 < pends[i].commit || l1_copy))) begin
             rec.data = '0;
             rec.mask = words_to_bytes(lpoison_t'(1) << pends[i].word);
             rec.any_data = rec.mask;
@@ -439,8 +488,8 @@
     end
     first = rnd(code_width(x.array));
     second = (first + 1 + rnd(code_width(x.array) - 1)) % code_width(x.array);
-    flip_code(x.array, x.bank, x.set, x.way, x.word, first);
-    if (x.bits == 2) flip_code(x.array, x.bank, x.set, x.way, x.word, second);
+    if (x.bits == 2) flip_code_pair(x.array, x.bank, x.set, x.way, x.word, first, second);
+    else flip_code(x.array, x.bank, x.set, x.way, x.word, first);
     x.cycle = cycle;
     if (x.array == ARR_DATA && x.bits == 2) x.pend = err_model.add_pend(x.addr, x.word);
     peek_code(x.array, x.bank, x.set, x.way, x.word, x.code);

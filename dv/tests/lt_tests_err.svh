@@ -19,8 +19,7 @@
 
   // Flip two distinct bits of one code word
   task automatic flip_double(int array, int bank, int set, int way, int word, int first, int second);
-    flip_code(array, bank, set, way, word, first);
-    flip_code(array, bank, set, way, word, second);
+    flip_code_pair(array, bank, set, way, word, first, second);
   endtask
 
   function automatic int set_index(int set);
