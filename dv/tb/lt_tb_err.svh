@@ -285,6 +285,8 @@
     longint commit;
     int state;
     bit poison_seen;
+    logic [63:0] pre_data;
+    bit pre_poison;
   } pend_t;
 
   // Reference model that accepts either outcome of a data double-bit error until the log says which
@@ -302,8 +304,8 @@
       if (state == ST_M || was_m) m_last[a] = cycle;
     endfunction
 
-    function bit l1_in_m(addr_t a);
-      for (int c = 0; c < NUM_CORES; c++) if (l1_of(a, c) == ST_M) return 1;
+    function bit l1_owns(addr_t a);
+      for (int c = 0; c < NUM_CORES; c++) if (l1_of(a, c) == ST_E || l1_of(a, c) == ST_M) return 1;
       return 0;
     endfunction
 
@@ -323,8 +325,10 @@
     function void resolve_poisoned(int i);
       bit touched;
       addr_t a;
+      line_t value;
+      lpoison_t poison;
       a = pends[i].addr;
-      touched = l1_in_m(a) || (m_last.exists(a) && m_last[a] >= pends[i].lo);
+      touched = l1_owns(a) || (m_last.exists(a) && m_last[a] >= pends[i].lo);
       if (hist.exists(a))
         foreach (hist[a][j])
           if (hist[a][j].hi >= pends[i].lo && hist[a][j].mask[8*pends[i].word +: 8] != '0 && hist[a][j].any_data == '0)
@@ -334,6 +338,9 @@
         ambiguous++;
         return;
       end
+      value = latest(a, poison);
+      pends[i].pre_data = value[64*pends[i].word +: 64];
+      pends[i].pre_poison = poison[pends[i].word];
       pends[i].state = PEND_POISONED;
       pends[i].commit = cycle;
       poison_words(a, lpoison_t'(1) << pends[i].word, cycle);
@@ -344,6 +351,17 @@
       if (pends[i].poison_seen)
         fail($sformatf("line %h word %0d was read with poison, but its double-bit error %s", pends[i].addr,
                        pends[i].word, why));
+    endfunction
+
+    // An L1 granted E on its own older copy can give that copy back, so either value stands from now on
+    function void release_word(int i);
+      line_t value;
+      value = '0;
+      value[64*pends[i].word +: 64] = pends[i].pre_data;
+      void'(write(pends[i].addr, value, words_to_bytes(lpoison_t'(1) << pends[i].word),
+                  lpoison_t'(pends[i].pre_poison) << pends[i].word, cycle, cycle));
+      pends[i].state = PEND_EITHER;
+      ambiguous++;
     endfunction
 
     static function bit has_text(string text, string part);
@@ -364,6 +382,7 @@
       foreach (pends[i])
         if (pends[i].addr == a && pends[i].lo <= t1) begin
           if (pends[i].state == PEND_OPEN && poison[pends[i].word]) pends[i].poison_seen = 1;
+          if (pends[i].state == PEND_POISONED && l1_copy) release_word(i);
           if (pends[i].state == PEND_OPEN || pends[i].state == PEND_EITHER
               || (pends[i].state == PEND_POISONED && (t0 < pends[i].commit || l1_copy))) begin
             rec.data = '0;
@@ -497,7 +516,7 @@
     x.cls = -1;
     x.changed = -1;
     x.overwritten = 0;
-    note($sformatf("inject %s", inj_text(x)));
+    note($sformatf("inject %s, line %h", inj_text(x), x.addr));
     injections.push_back(x);
   endtask
 
