@@ -277,6 +277,7 @@
   localparam int PEND_CLEAN = 1;
   localparam int PEND_POISONED = 2;
   localparam int PEND_EITHER = 3;
+  localparam int PEND_DONE = 4;
 
   typedef struct {
     addr_t addr;
@@ -335,6 +336,7 @@
             touched = 1;
       if (touched) begin
         pends[i].state = PEND_EITHER;
+        pends[i].commit = cycle;
         ambiguous++;
         return;
       end
@@ -353,6 +355,16 @@
                        pends[i].word, why));
     endfunction
 
+    // End a settled outcome once a later store has replaced the whole word
+    function void retire_stale(addr_t a);
+      foreach (pends[i])
+        if (pends[i].addr == a && (pends[i].state == PEND_POISONED || pends[i].state == PEND_EITHER))
+          foreach (hist[a][j])
+            if (hist[a][j].id >= 0 && hist[a][j].any_data == '0 && hist[a][j].lo > pends[i].commit
+                && hist[a][j].mask[8*pends[i].word +: 8] == 8'hff)
+              pends[i].state = PEND_DONE;
+    endfunction
+
     // An L1 granted E on its own older copy can give that copy back, so either value stands from now on
     function void release_word(int i);
       line_t value;
@@ -361,6 +373,7 @@
       void'(write(pends[i].addr, value, words_to_bytes(lpoison_t'(1) << pends[i].word),
                   lpoison_t'(pends[i].pre_poison) << pends[i].word, cycle, cycle));
       pends[i].state = PEND_EITHER;
+      pends[i].commit = cycle;
       ambiguous++;
     endfunction
 
@@ -379,6 +392,7 @@
       touch(a);
       added = 0;
       l1_copy = has_text(who, "kept by UPGRADE") || has_text(who, "L1 copy");
+      retire_stale(a);
       foreach (pends[i])
         if (pends[i].addr == a && pends[i].lo <= t1) begin
           if (pends[i].state == PEND_OPEN && poison[pends[i].word]) pends[i].poison_seen = 1;
