@@ -591,6 +591,7 @@
     check_ce_counts();
 
     // Read every line once more
+    progress();
     for (int c = 0; c < NUM_CORES; c++) foreach (pool[c][i]) flush(c, pool[c][i]);
     wait_idle();
     for (int c = 0; c < NUM_CORES; c++) foreach (pool[c][i]) load((c + 1) % NUM_CORES, pool[c][i]);
