@@ -247,6 +247,7 @@
     waited = 0;
     status = '0;
     while (!status[bit_index] && waited < limit) begin
+      progress();
       reg_read(REG_IRQ_STATUS, status);
       waited += 3;
     end

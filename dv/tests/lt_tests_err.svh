@@ -397,6 +397,7 @@
     waited = 0;
     value = '1;
     while (value[way] && waited < 20000) begin
+      progress();
       reg_read(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * bank, value);
       waited += 3;
     end
