@@ -73,9 +73,8 @@ First review
        code, and a tag error is recovered from it. Only a double error in
        both entries of one way is uncontained, and it is logged.
      - tag and directory double-bit errors in the bank testbench
-       (``dv/unit/bank``). The top-level tests ``review_r5_tag_dbe`` and
-       ``review_r5_uncontained`` are not written yet, because the testbench
-       injects errors into the data array only
+       (``dv/unit/bank``), and at the top level ``err_tag_dbe`` (a dirty
+       line, and a line core 1 holds in M) and ``err_tag_dir_uncontained``
    * - R6
      - A READ is outstanding when ``rst_n`` pulses. After reset a new miss
        reuses the MSHR, the stale fill lands in it, and the home node waits

@@ -102,6 +102,8 @@ Failing tests (run by `make test`, reported and not counted):
 
 - `review_r4_clean_dbe_hit_probe` and `review2_c4_partial_clean_dbe_probe`: a double-bit error in a clean line, found while the MSHR of a hit probes another holder, is returned and kept poisoned instead of being refetched, which the specification forbids. lt_mshr has a refetch path, but it sends the fabric read while an L1 may still hold the line in S, which could leave two writers across clusters, so it is not connected.
 - `errlog_clean_dbe`: the error log is not built.
+- `err_accept_random` (default, small, c2w8b1, c8w8b4), `err_sbe_writeback`, `err_scrub_idle`, `err_dirty_poison_paths`, `err_tag_dbe`, `err_tag_dir_uncontained`, `err_plru_dbe`, `err_log_overflow`, `err_ce_threshold`, `err_irq` and `err_multi_pass`: the error log, the scrubber and the correctable counts (lt_ras) are not built, so no event reaches `ERRLOG_*` or `CE_COUNT`. The other checks of the directed tests pass (recovery, refetch counts, data and poison), and `err_accept_random` also reports every poisoned read, because it learns each outcome from the log.
+- `err_dir_dbe_probe`: after a double-bit error in the presence vector of an E line held in S by cores 0 and 1, the RD_UNIQUE of core 3 probes cores 0, 1 and 2 but not core 3, while the specification probes every core, the requester included.
 - `model_clean_snp_unsent`, `model_clean_snp_sent`, `model_clean_store`: clean operations (lt_maint) are not built.
 
 Not built yet (specified in `doc/interface.rst` for the release):
@@ -116,7 +118,8 @@ Not built yet (specified in `doc/interface.rst` for the release):
 Targets and checks not yet met or not yet measured:
 
 - Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) and requirement 6 (reconfiguration under traffic) have no test yet.
-- Error injection at the top level covers the data array only. Tag, directory and PLRU errors, the uncontained tag-and-directory case and a presence-vector error during a probe are tested in the bank testbench only.
+- `err_accept_random` learns the poison of a data double-bit error from the error log, because the testbench does not track whether the L2 copy is dirty. It checks that poison appears exactly where a poisoned entry says, and never after a recovered one, and it accepts either outcome for a word that a store or an L1 copy may have replaced in the meantime (the count is reported as poison outcomes left open). L1 hits are not checked in it, because an L1 can keep a copy read before the poisoning.
+- An injected error that is rewritten before any read is not required in the log. `err_accept_random` decides this by watching the RAM word, so an error corrected without an event can pass as rewritten if its entry changes more than 2,000 cycles before the log is read.
 - `make formal` does not pass: the safety properties hold to depth 28, but the progress property at depth 59 ran out of time and counts as a failure. The proofs keep data at zero, so no value or error path is covered (see `doc/formal.rst`).
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores, the pipeline model covers one set, and the response-slot deadlock shows only in a separate larger run of the pipeline model.
 - The top-level tests run in Verilator on a short list (`dv/tests/verilator.list`), because a Verilator build of the whole design takes 5 to 8 minutes per configuration.
