@@ -507,6 +507,40 @@
     expect_log_empty();
   endtask
 
+  // Correct single-bit errors in a directory entry and a PLRU word, counting only the directory one
+  task automatic test_err_sbe_dir_plru();
+    addr_t x;
+    int bank;
+    int way;
+    int total;
+    logic [31:0] value;
+    reset_dut();
+    bank = 2 % NUM_BANKS;
+    x = make_addr(bank, set_index(130), 1);
+    dirty_line(x, 0);
+    must_find_way(x, way);
+    flip_code(ARR_DIR, bank, set_index(130), way, 0, DIR_PRES_LSB + 1);
+    flip_code(ARR_PLRU, bank, set_index(130), 0, 0, 0);
+    load(1, x);
+    load(2 % NUM_CORES, make_addr(bank, set_index(130), 2));
+    wait_idle();
+    errlog_collect(2);
+    wait_cycles(200);
+    errlog_poll();
+    expect_log(ERR_CORRECTABLE, ARR_DIR, bank, set_index(130), way, 0);
+    expect_log(ERR_CORRECTABLE, ARR_PLRU, bank, set_index(130), 0, 0);
+    expect_log_empty();
+    total = 0;
+    for (int g = 0; g < (NUM_WAYS + 3) / 4; g++) begin
+      reg_read(REG_CE_COUNT_BASE + CE_COUNT_BANK_STRIDE * bank + 4 * g, value);
+      for (int i = 0; i < 4; i++) total += int'(value[8*i +: 8]);
+      if (g == way / 4) expect_int(value[8*(way%4) +: 8], 1, $sformatf("CE_COUNT of bank %0d way %0d", bank, way));
+    end
+    expect_int(total, 1, $sformatf("sum of the correctable counts of bank %0d, where PLRU errors do not count", bank));
+    peer(PEER_READ, x);
+    wait_idle();
+  endtask
+
   // Random traffic on four cores with bit flips in every array, the scrubber and a log drained by software
   task automatic test_err_accept_random();
     int ops;
@@ -627,6 +661,7 @@
       "err_ce_threshold": test_err_ce_threshold();
       "err_irq": test_err_irq();
       "err_multi_pass": test_err_multi_pass();
+      "err_sbe_dir_plru": test_err_sbe_dir_plru();
       default: found = 0;
     endcase
   endtask
