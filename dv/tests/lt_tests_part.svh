@@ -348,10 +348,566 @@
     part_expect_drops_zero("end");
   endtask
 
+  // Partition counters
+  task automatic part_counter(int p, int k, output logic [31:0] value);
+    reg_read(REG_PART_COUNTER_BASE + PART_COUNTER_STRIDE * p + 4 * k, value);
+  endtask
+
+  function automatic string counter_name(int k);
+    case (k)
+      0: return "HITS";
+      1: return "MISSES";
+      2: return "EVICTED_BY_OTHERS";
+      default: return "EVICTED_OTHERS";
+    endcase
+  endfunction
+
+  // Compare every partition counter with the count model
+  task automatic part_counters_check(string where);
+    logic [31:0] value;
+    longint expected;
+    if (count_model.unknown > 0)
+      fail($sformatf("%s: %0d accesses met a set whose lost line the count model cannot name", where, count_model.unknown));
+    for (int p = 0; p < MAX_CORES; p++)
+      for (int k = 0; k < PART_CNT_KINDS; k++) begin
+        part_counter(p, k, value);
+        expected = (p < NUM_CORES) ? count_model.count[p][k] : 0;
+        if (value != expected)
+          fail($sformatf("%s: %s of partition %0d reads %0d, expected %0d", where, counter_name(k), p, value, expected));
+      end
+    $display("[%0d] %s: partition 0 counts %0d %0d %0d %0d, partition 1 counts %0d %0d %0d %0d", cycle, where,
+             count_model.count[0][0], count_model.count[0][1], count_model.count[0][2], count_model.count[0][3],
+             count_model.count[1][0], count_model.count[1][1], count_model.count[1][2], count_model.count[1][3]);
+  endtask
+
+  // Read the four counters of a partition
+  task automatic part_counts(int p, output longint counts[PART_CNT_KINDS]);
+    logic [31:0] value;
+    for (int k = 0; k < PART_CNT_KINDS; k++) begin
+      part_counter(p, k, value);
+      counts[k] = value;
+    end
+  endtask
+
+  task automatic part_counter_clear();
+    reg_write(REG_COUNTER_CTRL, 32'(1) << COUNTER_CLEAR_BIT);
+    count_model.clear();
+  endtask
+
+  // Fill a set with one core's lines, one per way
+  function automatic void fill_set(int core, int bank, int set, int tag_base);
+    for (int i = 0; i < NUM_WAYS; i++) l2_load(core, make_addr(bank, set, tag_base + i));
+  endfunction
+
+  // Hits, misses and inter-partition evictions in both directions, FREEZE and CLEAR
+  task automatic test_part_counters();
+    addr_t lines[MAX_CORES][$];
+    addr_t a;
+    logic [31:0] value;
+    int other;
+    part_setup();
+    set_backpressure(80);
+
+    // Misses, then hits on the same lines
+    for (int c = 0; c < NUM_CORES; c++)
+      for (int i = 0; i < 8; i++) begin
+        lines[c].push_back(make_addr(c % NUM_BANKS, 20 + c, 300 + 8 * c + i));
+        l2_load(c, lines[c][i]);
+      end
+    wait_idle();
+    part_counters_check("first loads");
+    for (int c = 0; c < NUM_CORES; c++) foreach (lines[c][i]) l2_load(c, lines[c][i]);
+    wait_idle();
+    for (int c = 0; c < NUM_CORES; c++) foreach (lines[(c + 1) % NUM_CORES][i]) l2_load(c, lines[(c + 1) % NUM_CORES][i]);
+    wait_idle();
+    part_counters_check("hits on own and other partitions' lines");
+
+    // Stores: RD_UNIQUE, WRITE_PARTIAL and UPGRADE on lines the L2 holds in E or M
+    store(0, lines[1][0]);
+    partial(1, lines[0][1], 64'h0000_0000_0000_00f0);
+    load(2, lines[0][2]);
+    wait_idle();
+    load(3 % NUM_CORES, lines[0][2]);
+    wait_idle();
+    upgrade(3 % NUM_CORES, lines[0][2]);
+    wait_idle();
+    for (int c = 0; c < NUM_CORES; c++) flush(c, lines[0][2]);
+    flush(0, lines[1][0]);
+    wait_idle();
+    part_counters_check("stores on present lines");
+
+    // Evictions of partition 0 lines by partition 1 allocations, and the reverse
+    other = 1;
+    for (int k = 0; k < 4; k++) begin
+      fill_set(0, k % NUM_BANKS, 60 + k, 400);
+      fill_set(other, k % NUM_BANKS, 70 + k, 500);
+    end
+    wait_idle();
+    for (int k = 0; k < 4; k++) begin
+      l2_load(other, make_addr(k % NUM_BANKS, 60 + k, 600));
+      l2_load(0, make_addr(k % NUM_BANKS, 70 + k, 600));
+    end
+    wait_idle();
+    part_counters_check("evictions in both directions");
+
+    // A core moved into partition 0 evicts partition 0 lines without counting
+    part_core(2, 0);
+    fill_set(0, 1 % NUM_BANKS, 80, 700);
+    wait_idle();
+    l2_load(2, make_addr(1 % NUM_BANKS, 80, 800));
+    wait_idle();
+    part_core(2, 2);
+    part_counters_check("eviction within one partition from two cores");
+
+    // Frozen counters hold
+    reg_write(REG_COUNTER_CTRL, 32'(1) << COUNTER_FREEZE_BIT);
+    reg_expect(REG_COUNTER_CTRL, 32'(1) << COUNTER_FREEZE_BIT);
+    count_model.frozen = 1;
+    for (int c = 0; c < NUM_CORES; c++) foreach (lines[c][i]) l2_load(c, lines[c][i]);
+    fill_set(0, 2 % NUM_BANKS, 90, 900);
+    fill_set(1, 3 % NUM_BANKS, 91, 1000);
+    wait_idle();
+    l2_load(1, make_addr(2 % NUM_BANKS, 90, 1100));
+    l2_load(0, make_addr(3 % NUM_BANKS, 91, 1100));
+    wait_idle();
+    part_counters_check("frozen");
+    reg_write(REG_COUNTER_CTRL, 0);
+    count_model.frozen = 0;
+    for (int c = 0; c < NUM_CORES; c++) foreach (lines[c][i]) l2_load(c, lines[c][i]);
+    wait_idle();
+    part_counters_check("running again");
+
+    // Clear every counter, then count from zero
+    part_counter_clear();
+    reg_expect(REG_COUNTER_CTRL, 0);
+    part_counters_check("cleared");
+    reg_expect(REG_UMON_DROPS, 0);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      l2_load(c, lines[c][0]);
+      l2_load(c, make_addr(c % NUM_BANKS, 30 + c, 1200 + c));
+    end
+    wait_idle();
+    part_counters_check("after the clear");
+    $display("[%0d] counter saturation at 2^32 is not reached: it needs over 4e9 counted requests", cycle);
+  endtask
+
+  // Split the ways evenly into one contiguous group per partition
+  function automatic logic [MAX_WAYS-1:0] part_group(int p);
+    int size;
+    size = NUM_WAYS / NUM_CORES;
+    return MAX_WAYS'(((1 << size) - 1) << (size * p));
+  endfunction
+
+  // With masks that do not overlap, no allocation evicts another partition's line, also after a mask shrinks
+  task automatic test_part_disjoint();
+    longint counts[PART_CNT_KINDS];
+    longint hits;
+    longint misses;
+    int size;
+    int kept;
+    int sets;
+    part_setup();
+    set_backpressure(80);
+    size = NUM_WAYS / NUM_CORES;
+    sets = 4;
+    part_ctrl(1, 0);
+    for (int p = 0; p < NUM_CORES; p++) part_override(p, 1, part_group(p));
+    part_check("disjoint overrides");
+
+    // Core 0 fills its own ways, the others stream through the same sets
+    for (int j = 0; j < sets; j++)
+      for (int i = 0; i < size; i++) l2_load(0, make_addr(j % NUM_BANKS, 40 + j, 50 + i));
+    wait_idle();
+    for (int c = 1; c < NUM_CORES; c++)
+      for (int i = 0; i < 8 * size; i++)
+        for (int j = 0; j < sets; j++) l2_load(c, make_addr(j % NUM_BANKS, 40 + j, 2000 + 100 * c + i));
+    wait_idle();
+    part_counter_clear();
+    for (int j = 0; j < sets; j++)
+      for (int i = 0; i < size; i++) l2_load(0, make_addr(j % NUM_BANKS, 40 + j, 50 + i));
+    wait_idle();
+    part_counts(0, counts);
+    expect_int(counts[0], size * sets, "HITS of partition 0 on its own ways after the other partitions streamed");
+    expect_int(counts[1], 0, "MISSES of partition 0 on its own ways after the other partitions streamed");
+    part_disjoint_no_evictions("streaming into disjoint masks");
+
+    // Shrink partition 0 to half its group: lines in the other half stay valid and no other mask reaches them
+    kept = size / 2;
+    part_override(0, 1, part_group(0) & ~MAX_WAYS'((1 << kept) - 1));
+    part_check("partition 0 shrunk");
+    for (int i = 0; i < 4 * size; i++)
+      for (int j = 0; j < sets; j++) l2_load(0, make_addr(j % NUM_BANKS, 40 + j, 3000 + i));
+    for (int c = 1; c < NUM_CORES; c++)
+      for (int i = 0; i < 4 * size; i++)
+        for (int j = 0; j < sets; j++) l2_load(c, make_addr(j % NUM_BANKS, 40 + j, 4000 + 100 * c + i));
+    wait_idle();
+    part_counter_clear();
+    for (int j = 0; j < sets; j++)
+      for (int i = 0; i < size; i++) l2_load(0, make_addr(j % NUM_BANKS, 40 + j, 50 + i));
+    wait_idle();
+    part_counts(0, counts);
+    hits = counts[0];
+    misses = counts[1];
+    expect_int(hits + misses, size * sets, "HITS and MISSES of partition 0 on its first lines");
+    if (hits < (size - kept) * sets)
+      fail($sformatf("partition 0 hit %0d of its %0d first lines after its mask shrank, expected at least the %0d left outside every mask",
+                     hits, size * sets, (size - kept) * sets));
+    part_disjoint_no_evictions("after the shrink");
+  endtask
+
+  task automatic part_disjoint_no_evictions(string where);
+    longint counts[PART_CNT_KINDS];
+    for (int p = 0; p < NUM_CORES; p++) begin
+      part_counts(p, counts);
+      if (counts[2] != 0 || counts[3] != 0)
+        fail($sformatf("%s: partition %0d has EVICTED_BY_OTHERS %0d and EVICTED_OTHERS %0d, expected 0 with disjoint masks",
+                       where, p, counts[2], counts[3]));
+    end
+  endtask
+
+  // Lines left outside a shrunk mask stay valid and keep hitting
+  task automatic test_part_shrink_hits();
+    longint counts[PART_CNT_KINDS];
+    int sets;
+    part_setup();
+    set_backpressure(80);
+    sets = 4;
+    for (int j = 0; j < sets; j++)
+      for (int i = 0; i < 12; i++) l2_load(0, make_addr(j % NUM_BANKS, 50 + j, 60 + i));
+    wait_idle();
+    part_ctrl(1, 0);
+    part_override(0, 1, MAX_WAYS'(3));
+    part_check("partition 0 shrunk to ways 0 and 1");
+    part_counter_clear();
+    for (int j = 0; j < sets; j++)
+      for (int i = 0; i < 12; i++) l2_load(0, make_addr(j % NUM_BANKS, 50 + j, 60 + i));
+    wait_idle();
+    part_counts(0, counts);
+    expect_int(counts[0], 12 * sets, "HITS of partition 0 on its lines outside its new mask");
+    expect_int(counts[1], 0, "MISSES of partition 0 on its lines outside its new mask");
+    for (int j = 0; j < sets; j++)
+      for (int i = 0; i < 12; i++) l2_load(1, make_addr(j % NUM_BANKS, 50 + j, 60 + i));
+    wait_idle();
+    part_counts(1, counts);
+    expect_int(counts[0], 12 * sets, "HITS of partition 1 on partition 0 lines");
+
+    // New lines of partition 0 replace only ways 0 and 1
+    part_counter_clear();
+    for (int j = 0; j < sets; j++)
+      for (int i = 0; i < 6; i++) l2_load(0, make_addr(j % NUM_BANKS, 50 + j, 200 + i));
+    wait_idle();
+    for (int j = 0; j < sets; j++)
+      for (int i = 0; i < 12; i++) l2_load(0, make_addr(j % NUM_BANKS, 50 + j, 60 + i));
+    wait_idle();
+    part_counts(0, counts);
+    expect_int(counts[0] + counts[1], 18 * sets, "HITS and MISSES of partition 0");
+    if (counts[0] < 10 * sets)
+      fail($sformatf("partition 0 hit %0d times on its 12 lines per set after 6 new lines in ways 0 and 1, expected at least %0d",
+                     counts[0], 10 * sets));
+    expect_int(counts[3], 0, "EVICTED_OTHERS of partition 0");
+  endtask
+
+  // Overrides, the FALLBACK flags and CTRL.PART_EN clear
+  task automatic test_part_override();
+    logic [MAX_WAYS-1:0] top;
+    logic [MAX_WAYS-1:0] ways;
+    part_setup();
+    top = MAX_WAYS'(1) << (NUM_WAYS - 1);
+
+    // Mask bits above the ways read zero
+    part_override(0, 1, 16'hffff);
+    reg_expect(REG_PART_OVERRIDE_BASE, (32'(1) << OVERRIDE_EN_BIT) | 32'(part_all_ways()));
+    part_check("override set with PART_EN clear");
+
+    part_ctrl(1, 0);
+    part_override(0, 1, MAX_WAYS'(16'h000f));
+    part_override(1, 1, '0);
+    part_override(2, 1, top);
+    part_check("overrides, one of them empty");
+    ways = part_all_ways() & ~top;
+    part_ways(NUM_BANKS - 1, ways);
+    part_check("the override of partition 2 leaves no way in the last bank");
+
+    // Flags clear while PART_EN is clear
+    part_ctrl(0, 0);
+    part_check("PART_EN clear");
+    part_ctrl(1, 1);
+    part_check("PART_EN set again");
+
+    // Computed masks stand in for the empty overrides after an epoch
+    for (int c = 0; c < NUM_CORES; c++) part_pattern(c, 1, 2 + 2 * c, 32 * NUM_BANKS, 2);
+    wait_idle();
+    part_epoch_now();
+    part_check("after an epoch");
+    part_override(1, 1, MAX_WAYS'(16'h0030));
+    part_check("partition 1 override usable");
+    part_override(1, 0, MAX_WAYS'(16'h0030));
+    part_override(2, 0, top);
+    part_check("overrides of partitions 1 and 2 off");
+    part_ways(NUM_BANKS - 1, part_all_ways());
+    part_check("every way enabled again");
+
+    // Traffic under the overrides, checked by the scoreboard
+    part_override(2, 1, top);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      make_pool(c, 48, 4, 24, 5000 + 100 * c);
+      ops_left[c] = 400;
+    end
+    while (ops_left[0] > 0 && cycle < max_cycles) wait_cycles(100);
+    drain();
+  endtask
+
+  // Fewer enabled ways than partitions
+  task automatic test_part_few_ways();
+    logic [MAX_WAYS-1:0] ways;
+    part_setup();
+    part_ctrl(1, 1);
+    for (int c = 0; c < NUM_CORES; c++) part_pattern(c, 1, 1 + c, 16 * NUM_BANKS, 2);
+    wait_idle();
+    part_epoch_now();
+    part_check("first epoch, every way enabled");
+
+    // Spread NUM_CORES - 1 enabled ways over bank 0
+    ways = '0;
+    for (int i = 0; i < NUM_CORES - 1; i++) ways[(3 * i + 1) % NUM_WAYS] = 1'b1;
+    part_ways(0, ways);
+    part_check("fewer ways than partitions in bank 0");
+
+    // Traffic in bank 0 under one-way masks, checked by the scoreboard
+    set_backpressure(80);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      pool[c].delete();
+      for (int i = 0; i < 24; i++) pool[c].push_back(make_addr(0, rnd(4), 100 * c + rnd(8)));
+      ops_left[c] = 150;
+    end
+    while (ops_left[0] > 0 && cycle < max_cycles) wait_cycles(100);
+    drain();
+    part_epoch_now();
+    part_check("epoch with fewer ways than partitions");
+
+    // One enabled way left
+    part_ways(0, MAX_WAYS'(1) << (NUM_WAYS - 2));
+    part_check("one way in bank 0");
+    for (int c = 0; c < NUM_CORES; c++) for (int i = 0; i < 6; i++) l2_load(c, make_addr(0, 2, 100 * c + i));
+    wait_idle();
+    part_ways(0, part_all_ways());
+    part_check("every way enabled again");
+    part_epoch_now();
+    part_check("last epoch");
+  endtask
+
+  // Check that the computed masks of every bank split its enabled ways in partition order
+  task automatic part_check_shape(string where);
+    logic [31:0] mask;
+    logic [31:0] enabled;
+    logic [MAX_WAYS-1:0] covered;
+    int last_rank;
+    int rank;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      reg_read(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * b, enabled);
+      covered = '0;
+      last_rank = -1;
+      for (int p = 0; p < NUM_CORES; p++) begin
+        reg_read(REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * b + EFF_MASK_STRIDE * p, mask);
+        if (mask == 0 || (mask & ~enabled) != 0 || (MAX_WAYS'(mask) & covered) != '0)
+          fail($sformatf("%s: EFF_MASK[%0d][%0d] %h is empty, outside the enabled ways %h or overlaps %h", where, b, p, mask,
+                         enabled, covered));
+        rank = 0;
+        for (int w = 0; w < NUM_WAYS; w++) begin
+          if (mask[w]) begin
+            if (rank != last_rank + 1)
+              fail($sformatf("%s: EFF_MASK[%0d][%0d] %h is not the next run of enabled ways", where, b, p, mask));
+            last_rank = rank;
+          end
+          if (enabled[w]) rank++;
+        end
+        covered |= MAX_WAYS'(mask);
+      end
+      if (covered != MAX_WAYS'(enabled))
+        fail($sformatf("%s: the masks of bank %0d cover %h, not the enabled ways %h", where, b, covered, enabled));
+    end
+  endtask
+
+  // CTRL.PART_EN toggled under random traffic with epochs running
+  task automatic test_part_toggle();
+    logic [31:0] snapshot[MAX_BANKS][MAX_CORES];
+    logic [31:0] value;
+    logic [31:0] status;
+    int epochs_seen;
+    part_setup();
+    part_watch = 0;
+    set_backpressure(80);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      make_pool(c, 64, 8, 12 + 4 * c, 100 * c);
+      ops_left[c] = 100000;
+    end
+    part_ctrl(1, 1);
+    reg_write(REG_PART_EPOCH, EPOCH_MIN);
+    for (int round = 0; round < 3; round++) begin
+      wait_cycles(3000);
+
+      // Take the masks where no epoch can end for a while
+      reg_write(REG_PART_EPOCH, 8 * EPOCH_MIN);
+      wait_cycles(100);
+      part_check_shape($sformatf("round %0d", round));
+      for (int b = 0; b < NUM_BANKS; b++)
+        for (int p = 0; p < NUM_CORES; p++) reg_read(REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * b + EFF_MASK_STRIDE * p, snapshot[b][p]);
+      reg_read(REG_PART_STATUS, status);
+      epochs_seen = status[PART_STATUS_EPOCHS_LSB +: PART_STATUS_EPOCHS_W];
+
+      // Clear PART_EN: enabled ways everywhere, and no allocation runs
+      part_ctrl(0, 1);
+      reg_write(REG_PART_EPOCH, EPOCH_MIN);
+      part_check($sformatf("round %0d, PART_EN clear", round));
+      wait_cycles(3 * EPOCH_MIN);
+      reg_read(REG_PART_STATUS, status);
+      if (status[PART_STATUS_EPOCHS_LSB +: PART_STATUS_EPOCHS_W] != epochs_seen)
+        fail($sformatf("round %0d: EPOCHS went from %0d to %0d while PART_EN was clear", round, epochs_seen,
+                       status[PART_STATUS_EPOCHS_LSB +: PART_STATUS_EPOCHS_W]));
+
+      // Set it again: the last computed masks come back
+      reg_write(REG_PART_EPOCH, 8 * EPOCH_MIN);
+      part_ctrl(1, 1);
+      wait_cycles(100);
+      for (int b = 0; b < NUM_BANKS; b++)
+        for (int p = 0; p < NUM_CORES; p++) begin
+          reg_read(REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * b + EFF_MASK_STRIDE * p, value);
+          if (value != snapshot[b][p])
+            fail($sformatf("round %0d: EFF_MASK[%0d][%0d] is %h after PART_EN was set again, expected the last computed %h",
+                           round, b, p, value, snapshot[b][p]));
+        end
+      reg_write(REG_PART_EPOCH, EPOCH_MIN);
+      $display("[%0d] round %0d: PART_EN cleared and set under traffic, %0d epochs so far", cycle, round, epochs_seen);
+    end
+    if (epochs_seen == 0) fail("no epoch allocation ran under traffic");
+    drain();
+  endtask
+
+  // Bursts to sampled sets in every bank at once overflow the monitor queue
+  task automatic test_part_umon_drops();
+    logic [31:0] drops;
+    part_setup();
+    part_ctrl(0, 1);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      pool[c].delete();
+      for (int b = 0; b < NUM_BANKS; b++)
+        for (int j = 0; j < SETS_PER_BANK / sample_stride(); j++)
+          for (int i = 0; i < 2; i++) pool[c].push_back(sampled_addr(b, j, 1 + 32 * c + i));
+      foreach (pool[c][i]) l2_load(c, pool[c][i]);
+    end
+    wait_idle();
+    reg_read(REG_UMON_DROPS, drops);
+    $display("[%0d] %0d monitor events dropped while the L2 was filled", cycle, drops);
+
+    // Hits from every core at full rate
+    set_backpressure(100);
+    log_events = 0;
+    load_pct = 100;
+    partial_pct = 0;
+    issue_pct = 100;
+    for (int c = 0; c < NUM_CORES; c++) ops_left[c] = 3000;
+    while (ops_left[0] > 0 && cycle < max_cycles) wait_cycles(100);
+    drain();
+    reg_read(REG_UMON_DROPS, drops);
+    $display("[%0d] %0d monitor events dropped of %0d demand accesses to sampled sets", cycle, drops,
+             part_model.sampled_accesses);
+    if (drops == 0) fail("UMON_DROPS is 0 after bursts of hits to sampled sets in every bank");
+    if (drops > part_model.sampled_accesses)
+      fail($sformatf("UMON_DROPS %0d is above the %0d demand accesses to sampled sets", drops, part_model.sampled_accesses));
+    part_counter_clear();
+    reg_expect(REG_UMON_DROPS, 0);
+  endtask
+
+  // Hit rate of the victim partition over a window after the masks have settled
+  task automatic isolation_run(bit aggressor, output real rate, output longint hits, output longint misses);
+    int victim;
+    int attacker;
+    int stride;
+    int sets;
+    longint counts[PART_CNT_KINDS];
+    string masks;
+    victim = 1;
+    attacker = 3;
+    part_setup();
+    part_watch = 0;
+    log_events = 0;
+    set_backpressure(100);
+    load_pct = 100;
+    partial_pct = 0;
+    issue_pct = 100;
+    l1_max_out = 16;
+    part_ctrl(1, 1);
+    reg_write(REG_PART_EPOCH, 4 * EPOCH_MIN);
+
+    // Four lines in each of 32 sets per bank for the victim, new lines in the same sets for the aggressor
+    stride = (SETS_PER_BANK > 32) ? SETS_PER_BANK / 32 : 1;
+    sets = SETS_PER_BANK / stride;
+    pool[victim].delete();
+    for (int b = 0; b < NUM_BANKS; b++)
+      for (int s = 0; s < sets; s++)
+        for (int i = 0; i < 4; i++) pool[victim].push_back(make_addr(b, s * stride, 10 + i));
+    pool[attacker].delete();
+    for (int i = 0; i < 40000; i++)
+      pool[attacker].push_back(make_addr(rnd(NUM_BANKS), rnd(sets) * stride, 5000 + rnd(1 << 20)));
+    $display("[%0d] victim core %0d: %0d lines, 4 per set; aggressor core %0d %s", cycle, victim, pool[victim].size(),
+             attacker, aggressor ? "streaming" : "idle");
+
+    // Settle over several epochs, then measure
+    if (aggressor) ops_left[attacker] = 100000000;
+    ops_left[victim] = 100000000;
+    wait_cycles(8 * 4 * EPOCH_MIN);
+    part_counter_clear();
+    wait_cycles(20000);
+    reg_write(REG_COUNTER_CTRL, 32'(1) << COUNTER_FREEZE_BIT);
+    part_counts(victim, counts);
+    reg_write(REG_COUNTER_CTRL, 0);
+    hits = counts[0];
+    misses = counts[1];
+    rate = (hits + misses > 0) ? real'(hits) / real'(hits + misses) : 0.0;
+    part_read_masks(0, masks);
+    $display("[%0d] victim hit rate %0.4f (%0d hits, %0d misses), masks of bank 0:%s", cycle, rate, hits, misses, masks);
+    drain();
+  endtask
+
+  // Read the effective masks of a bank as text
+  task automatic part_read_masks(int b, output string text);
+    logic [31:0] mask;
+    text = "";
+    for (int p = 0; p < NUM_CORES; p++) begin
+      reg_read(REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * b + EFF_MASK_STRIDE * p, mask);
+      text = {text, $sformatf(" %h", mask[NUM_WAYS-1:0])};
+    end
+  endtask
+
+  // Requirement 3: the victim's hit rate with a streaming aggressor on core 3, over its rate alone
+  task automatic test_part_isolation();
+    real alone;
+    real shared;
+    real ratio;
+    longint hits;
+    longint misses;
+    isolation_run(0, alone, hits, misses);
+    if (hits + misses < 1000) fail($sformatf("victim made only %0d counted requests alone", hits + misses));
+    isolation_run(1, shared, hits, misses);
+    if (hits + misses < 1000) fail($sformatf("victim made only %0d counted requests with the aggressor", hits + misses));
+    ratio = (alone > 0.0) ? shared / alone : 0.0;
+    $display("FIGURE isolation_ratio: %0.4f (victim hit rate %0.4f with a streaming aggressor on core 3, %0.4f alone; target at least 0.98)",
+             ratio, shared, alone);
+    if (ratio < 0.98) fail($sformatf("isolation ratio %0.4f is below 0.98", ratio));
+  endtask
+
   task automatic run_test_part(string name, output bit found);
     found = 1;
     case (name)
       "part_alloc": test_part_alloc();
+      "part_counters": test_part_counters();
+      "part_disjoint": test_part_disjoint();
+      "part_shrink_hits": test_part_shrink_hits();
+      "part_override": test_part_override();
+      "part_few_ways": test_part_few_ways();
+      "part_toggle": test_part_toggle();
+      "part_umon_drops": test_part_umon_drops();
+      "part_isolation": test_part_isolation();
       default: found = 0;
     endcase
   endtask
