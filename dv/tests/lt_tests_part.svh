@@ -728,6 +728,24 @@
     end
   endtask
 
+  // Check that every mask is the bank's enabled ways and no FALLBACK flag is set
+  task automatic part_check_enabled(string where);
+    logic [31:0] enabled;
+    logic [31:0] mask;
+    logic [31:0] status;
+    wait_cycles(80);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      reg_read(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * b, enabled);
+      for (int p = 0; p < NUM_CORES; p++) begin
+        reg_read(REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * b + EFF_MASK_STRIDE * p, mask);
+        if (mask != enabled) fail($sformatf("%s: EFF_MASK[%0d][%0d] reads %h, expected the enabled ways %h", where, b, p, mask, enabled));
+      end
+    end
+    reg_read(REG_PART_STATUS, status);
+    if (status[PART_STATUS_FALLBACK_LSB +: PART_STATUS_FALLBACK_W] != 0)
+      fail($sformatf("%s: PART_STATUS.FALLBACK reads %b, expected 0", where, status[PART_STATUS_FALLBACK_LSB +: PART_STATUS_FALLBACK_W]));
+  endtask
+
   // CTRL.PART_EN toggled under random traffic with epochs running
   task automatic test_part_toggle();
     logic [31:0] snapshot[MAX_BANKS][MAX_CORES];
@@ -743,6 +761,7 @@
     end
     part_ctrl(1, 1);
     reg_write(REG_PART_EPOCH, EPOCH_MIN);
+    part_override(NUM_CORES - 1, 1, '0);
     for (int round = 0; round < 3; round++) begin
       wait_cycles(3000);
 
@@ -754,11 +773,14 @@
         for (int p = 0; p < NUM_CORES; p++) reg_read(REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * b + EFF_MASK_STRIDE * p, snapshot[b][p]);
       reg_read(REG_PART_STATUS, status);
       epochs_seen = status[PART_STATUS_EPOCHS_LSB +: PART_STATUS_EPOCHS_W];
+      if (status[PART_STATUS_FALLBACK_LSB +: PART_STATUS_FALLBACK_W] != (8'(1) << (NUM_CORES - 1)))
+        fail($sformatf("round %0d: PART_STATUS.FALLBACK reads %b, expected only the empty override of partition %0d", round,
+                       status[PART_STATUS_FALLBACK_LSB +: PART_STATUS_FALLBACK_W], NUM_CORES - 1));
 
       // Clear PART_EN: enabled ways everywhere, and no allocation runs
       part_ctrl(0, 1);
       reg_write(REG_PART_EPOCH, EPOCH_MIN);
-      part_check($sformatf("round %0d, PART_EN clear", round));
+      part_check_enabled($sformatf("round %0d, PART_EN clear", round));
       wait_cycles(3 * EPOCH_MIN);
       reg_read(REG_PART_STATUS, status);
       if (status[PART_STATUS_EPOCHS_LSB +: PART_STATUS_EPOCHS_W] != epochs_seen)
