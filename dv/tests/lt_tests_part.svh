@@ -888,6 +888,15 @@
     rate = (hits + misses > 0) ? real'(hits) / real'(hits + misses) : 0.0;
     part_read_masks(0, masks);
     $display("[%0d] victim hit rate %0.4f (%0d hits, %0d misses), masks of bank 0:%s", cycle, rate, hits, misses, masks);
+
+    // The measure assumes that the victim's working set fits its ways
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic [31:0] mask;
+      reg_read(REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * b + EFF_MASK_STRIDE * victim, mask);
+      if ($countones(mask) < 4)
+        fail($sformatf("the victim's partition has %0d ways in bank %0d (mask %h), fewer than its 4 lines per set",
+                       $countones(mask), b, mask));
+    end
     drain();
   endtask
 
