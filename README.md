@@ -103,6 +103,7 @@ Failing tests (run by `make test`, reported and not counted):
 - `review_r4_clean_dbe_hit_probe` and `review2_c4_partial_clean_dbe_probe`: a double-bit error in a clean line, found while the MSHR of a hit probes another holder, is returned and kept poisoned instead of being refetched, which the specification forbids. lt_mshr has a refetch path, but it sends the fabric read while an L1 may still hold the line in S, which could leave two writers across clusters, so it is not connected.
 - `errlog_clean_dbe`: the error log is not built.
 - `model_clean_snp_unsent`, `model_clean_snp_sent`, `model_clean_store`: clean operations (lt_maint) are not built.
+- `part_alloc`, `part_counters`, `part_disjoint`, `part_shrink_hits`, `part_override`, `part_few_ways`, `part_toggle`, `part_umon_drops` and `part_isolation`: the utility monitors, the epoch allocation and the partition counters are not in the block yet.
 
 Not built yet (specified in `doc/interface.rst` for the release):
 
@@ -115,7 +116,7 @@ Not built yet (specified in `doc/interface.rst` for the release):
 
 Targets and checks not yet met or not yet measured:
 
-- Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) and requirement 6 (reconfiguration under traffic) have no test yet.
+- Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) is measured by `part_isolation`, which fails until partitioning is in the block. Requirement 6 (reconfiguration under traffic) has no test yet.
 - Error injection at the top level covers the data array only. Tag, directory and PLRU errors, the uncontained tag-and-directory case and a presence-vector error during a probe are tested in the bank testbench only.
 - `make formal` does not pass: the safety properties hold to depth 28, but the progress property at depth 59 ran out of time and counts as a failure. The proofs keep data at zero, so no value or error path is covered (see `doc/formal.rst`).
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores, the pipeline model covers one set, and the response-slot deadlock shows only in a separate larger run of the pipeline model.
@@ -125,6 +126,10 @@ Targets and checks not yet met or not yet measured:
 - Five mutants survive (`dv/mutants/mutants.tsv` gives each reason): M05 and M06 in lt_dir, M15 in lt_ingress, M19 in lt_fabric and M23 in lt_csr, mostly because no test checks the protocol-error status or the probe order, so lt_dir, lt_ingress, lt_fabric and lt_csr have not joined the mutant run of CI. The tests each one needs are named in the table.
 
 Weaknesses found by reading or by runs:
+
+- The partition counters stop at 2^32 - 1 and the monitors' hit counters at 65,535, but no test reaches either limit: the first needs over four billion counted requests and the second 65,536 sampled hits at one stack position within about one epoch, which is too slow in simulation.
+- The count model of `part_counters` predicts hits only while every L2 line is E or M and every mask holds every way, so the counters are checked exactly only under those conditions. Replays and secondary misses are not checked against the counters.
+- `part_umon_drops` needs the monitor queue to overflow under hits from four cores. The specification does not say how fast the monitors take events, so a design that takes every bank's event each cycle never drops one and fails that test without breaking the specification.
 
 - The design read-in (`make elab`) passes, but still warns about indexes that can pass the end of a vector (lt_tagpipe, lt_tp_arb, lt_tp_decide, lt_mshr_fabric, lt_replay, lt_dir_probe) and about tasks that read module signals (lt_tp_decide).
 - A snoop in its probe phase blocks its whole set at T0, which is safe but costs throughput under snoop load.
