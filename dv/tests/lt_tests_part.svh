@@ -927,9 +927,62 @@
     if (ratio < 0.98) fail($sformatf("isolation ratio %0.4f is below 0.98", ratio));
   endtask
 
+  // Reset values, field widths and absent indices of the partitioning registers
+  task automatic test_part_regs();
+    reset_dut();
+    reg_expect(REG_CTRL, 0);
+    reg_expect(REG_PART_EPOCH, EPOCH_RESET);
+    reg_expect(REG_PART_STATUS, 0);
+    reg_expect(REG_UMON_DROPS, 0);
+    reg_expect(REG_COUNTER_CTRL, 0);
+    for (int p = 0; p < MAX_CORES; p++) begin
+      reg_expect(REG_CORE_PART_BASE + CORE_PART_STRIDE * p, (p < NUM_CORES) ? p : 0);
+      reg_expect(REG_PART_OVERRIDE_BASE + PART_OVERRIDE_STRIDE * p, 0);
+      reg_expect(REG_PART_FLOOR_BASE + PART_FLOOR_STRIDE * p, (p < NUM_CORES) ? 32'(FLOOR_RESET) : 0);
+      for (int k = 0; k < PART_CNT_KINDS; k++) reg_expect(REG_PART_COUNTER_BASE + PART_COUNTER_STRIDE * p + 4 * k, 0);
+      for (int b = 0; b < MAX_BANKS; b++)
+        reg_expect(REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * b + EFF_MASK_STRIDE * p,
+                   (p < NUM_CORES && b < NUM_BANKS) ? 32'(part_all_ways()) : 0);
+    end
+
+    // Written values read back within their fields, and absent indices stay zero
+    reg_write(REG_CTRL, 32'hffff_ffff);
+    reg_expect(REG_CTRL, 32'h3);
+    reg_write(REG_CTRL, 0);
+    for (int p = 0; p < MAX_CORES; p++) begin
+      reg_write(REG_CORE_PART_BASE + CORE_PART_STRIDE * p, (p + 1) % NUM_CORES);
+      reg_expect(REG_CORE_PART_BASE + CORE_PART_STRIDE * p, (p < NUM_CORES) ? (p + 1) % NUM_CORES : 0);
+      reg_write(REG_CORE_PART_BASE + CORE_PART_STRIDE * p, NUM_CORES);
+      reg_expect(REG_CORE_PART_BASE + CORE_PART_STRIDE * p, (p < NUM_CORES) ? (p + 1) % NUM_CORES : 0);
+      reg_write(REG_CORE_PART_BASE + CORE_PART_STRIDE * p, p);
+      reg_write(REG_PART_OVERRIDE_BASE + PART_OVERRIDE_STRIDE * p, 32'hffff_ffff);
+      reg_expect(REG_PART_OVERRIDE_BASE + PART_OVERRIDE_STRIDE * p,
+                 (p < NUM_CORES) ? ((32'(1) << OVERRIDE_EN_BIT) | 32'(part_all_ways())) : 0);
+      reg_write(REG_PART_OVERRIDE_BASE + PART_OVERRIDE_STRIDE * p, 0);
+      reg_write(REG_PART_FLOOR_BASE + PART_FLOOR_STRIDE * p, 32'hffff_ffe0 | p);
+      reg_expect(REG_PART_FLOOR_BASE + PART_FLOOR_STRIDE * p, (p < NUM_CORES) ? p : 0);
+    end
+    reg_write(REG_PART_EPOCH, 32'h1234_5678);
+    reg_expect(REG_PART_EPOCH, 32'h1234_5678);
+
+    // Read-only registers ignore writes
+    reg_write(REG_PART_STATUS, 32'hffff_ffff);
+    reg_expect(REG_PART_STATUS, 0);
+    reg_write(REG_UMON_DROPS, 32'hffff_ffff);
+    reg_expect(REG_UMON_DROPS, 0);
+    reg_write(REG_EFF_MASK_BASE, 0);
+    reg_expect(REG_EFF_MASK_BASE, 32'(part_all_ways()));
+    reg_write(REG_PART_COUNTER_BASE, 32'hffff_ffff);
+    reg_expect(REG_PART_COUNTER_BASE, 0);
+    reg_write(REG_COUNTER_CTRL, 32'hffff_ffff);
+    reg_expect(REG_COUNTER_CTRL, 32'(1) << COUNTER_FREEZE_BIT);
+    reg_write(REG_COUNTER_CTRL, 0);
+  endtask
+
   task automatic run_test_part(string name, output bit found);
     found = 1;
     case (name)
+      "part_regs": test_part_regs();
       "part_alloc": test_part_alloc();
       "part_counters": test_part_counters();
       "part_disjoint": test_part_disjoint();
