@@ -155,7 +155,15 @@ class lt_part_model;
     if (!part_en) return enabled[b];
     chosen = override_mask[p] & enabled[b];
     if (override_en[p] && chosen != '0) return chosen;
-    return epoch_done ? computed[b][p] : enabled[b];
+    return computed_mask(b, p);
+  endfunction
+
+  // A computed mask loses the ways that left allocation, and one left empty gives way to every enabled way
+  function logic [MAX_WAYS-1:0] computed_mask(int b, int p);
+    logic [MAX_WAYS-1:0] kept;
+    if (!epoch_done) return enabled[b];
+    kept = computed[b][p] & enabled[b];
+    return (kept != '0) ? kept : enabled[b];
   endfunction
 
   function logic [7:0] fallback();
