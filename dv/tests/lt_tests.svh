@@ -1008,7 +1008,6 @@
       "review_r3_parked_slots": test_review_r3_parked_slots();
       "review_r6_reset_outstanding": test_review_r6_reset_outstanding();
       "review2_c2_probe_after_hit": test_review2_c2_probe_after_hit();
-      "review2_c3_wb_after_snp_shared": test_model_wb_cross_snp_shared();
       "review2_c5_park_freed_wbb": test_review2_c5_park_freed_wbb();
       "review2_c6_merged_acks": test_review2_c6_merged_acks();
       "model_wb_cross_downgrade": test_model_wb_cross_downgrade();
