@@ -379,6 +379,11 @@
     mnt_pack_inj_beat[core] = beat;
   endtask
 
+  // Line address with the set folded into range, so lines of one set stay distinct in small configurations
+  function automatic addr_t mnt_line(int bank, int set, longint unsigned tag);
+    return make_addr(bank, set % SETS_PER_BANK, tag);
+  endfunction
+
   function automatic int mnt_ftxn(int bank, int kind, int index);
     return (bank << (FTXN_INDEX_W + 1)) | (kind << FTXN_INDEX_W) | index;
   endfunction
@@ -403,7 +408,7 @@
     reset_dut();
     mnt_reset_check = 1;
     for (int c = 0; c < NUM_CORES; c++) begin
-      lines[c] = make_addr(c % NUM_BANKS, 20 + c, 4);
+      lines[c] = mnt_line(c % NUM_BANKS, 20 + c, 4);
       store(c, lines[c]);
     end
     wait_idle();
@@ -423,7 +428,7 @@
       while (fab_coh_ack) @(posedge clk);
 
       // List a line in this L2 so the home node snoops it as soon as the port connects
-      snooped = make_addr(round % NUM_BANKS, 40 + round, 9);
+      snooped = mnt_line(round % NUM_BANKS, 40 + round, 9);
       ref_model.set_home(snooped, 2);
       peer(round == 1 ? PEER_READ : PEER_WRITE, snooped);
       mnt_reset_release(2 + round * 3);
@@ -465,10 +470,10 @@
     reader = NUM_CORES - 1;
     for (int round = 0; round < 3; round++) begin
       $display("[%0d] round %0d: hold every output channel", cycle, round);
-      a = make_addr(0, 30 + 4 * round, 1);
-      b = make_addr(1 % NUM_BANKS, 31 + 4 * round, 1);
-      e = make_addr(2 % NUM_BANKS, 32 + 4 * round, 1);
-      f = make_addr(3 % NUM_BANKS, 33 + 4 * round, 1);
+      a = mnt_line(0, 30 + 4 * round, 1);
+      b = mnt_line(1 % NUM_BANKS, 31 + 4 * round, 1);
+      e = mnt_line(2 % NUM_BANKS, 32 + 4 * round, 1);
+      f = mnt_line(3 % NUM_BANKS, 33 + 4 * round, 1);
       store(0, a);
       load(reader, b);
       flush(reader, b);
@@ -641,7 +646,7 @@
     end
 
     // A PACK beat 1 for a probe that is outstanding, with no beat 0 before it
-    x = make_addr(1 % NUM_BANKS, 50, 3);
+    x = mnt_line(1 % NUM_BANKS, 50, 3);
     store(0, x);
     wait_idle();
     pack_hold[0] = 1;
@@ -658,7 +663,7 @@
     mnt_expect_prot(0, -1, 0, 0, "after reset");
 
     // A PACK on a core that was not probed, then the probed core's own ack twice
-    x = make_addr(2 % NUM_BANKS, 52, 3);
+    x = mnt_line(2 % NUM_BANKS, 52, 3);
     store(0, x);
     wait_idle();
     pack_hold[0] = 1;
@@ -687,12 +692,12 @@
 
     // Fill beats for every MSHR of a bank while a read waits on FREQ, and COMPs for every WBB entry while its WRITE_BACK waits
     one_way(1);
-    x = make_addr(NUM_BANKS - 1, 54, 1);
+    x = mnt_line(NUM_BANKS - 1, 54, 1);
     store(0, x);
     flush(0, x);
     wait_idle();
     freq_ready_pct = 0;
-    load(0, make_addr(NUM_BANKS - 1, 54, 2));
+    load(0, mnt_line(NUM_BANKS - 1, 54, 2));
     wait_cycles(100);
     if (!fab_req_valid) fail("no fabric request waiting for ready");
     for (int index = 0; index < MSHRS_PER_BANK; index++) begin
@@ -716,7 +721,7 @@
 
     // Fill beats out of order for an MSHR that waits for its fill
     for (int variant = 0; variant < 2; variant++) begin
-      x = make_addr(variant % NUM_BANKS, 60 + variant, 3);
+      x = mnt_line(variant % NUM_BANKS, 60 + variant, 3);
       fill_hold[x] = 1;
       load(0, x);
       wait_event("READ_SHARED", x);
@@ -863,7 +868,7 @@
     reset_dut();
     evict_mode = 0;
     for (int round = 0; round < 4; round++) begin
-      x = make_addr(round % NUM_BANKS, 110 + round, 5);
+      x = mnt_line(round % NUM_BANKS, 110 + round, 5);
       store(0, x);
       wait_idle();
       start = cycle;
@@ -1034,7 +1039,7 @@
     evict_mode = 0;
 
     // Clean of a line held M in an L1
-    x = make_addr(0, 7, 3);
+    x = mnt_line(0, 7, 3);
     store(0, x);
     wait_idle();
     start = cycle;
@@ -1077,7 +1082,7 @@
     mnt_expect_misses('{x}, 0, "clean-invalidate by address");
 
     // Clean-invalidate of a line the cache does not hold
-    absent = make_addr(1 % NUM_BANKS, 9, 44);
+    absent = mnt_line(1 % NUM_BANKS, 9, 44);
     mnt_set_addr(absent);
     mnt_start(MAINT_CLEAN_INV_ADDR);
     mnt_wait_done(wb, "clean-invalidate of an absent line");
@@ -1088,7 +1093,7 @@
     reg_write(REG_CTRL, 1 << CTRL_PART_EN);
     reg_write(REG_PART_OVERRIDE_BASE, (1 << OVERRIDE_EN_BIT) | (1 << way));
     wait_cycles(100);
-    y = make_addr(NUM_BANKS - 1, 11, 6);
+    y = mnt_line(NUM_BANKS - 1, 11, 6);
     store(0, y);
     wait_idle();
     $display("[%0d] clean by set and way of bank %0d set %0d way %0d", cycle, bank_of(y), set_of(y), way);
@@ -1121,7 +1126,7 @@
     reg_write(REG_CTRL, 0);
 
     // A start while a command runs, and an unknown operation, are rejected
-    x = make_addr(2 % NUM_BANKS, 13, 8);
+    x = mnt_line(2 % NUM_BANKS, 13, 8);
     store(0, x);
     flush(0, x);
     wait_idle();
@@ -1155,7 +1160,7 @@
 
     // Clean-invalidate of a line with merged stores and a secondary read pending on its miss
     for (int variant = 0; variant < 2; variant++) begin
-      x = make_addr(variant % NUM_BANKS, 17 + variant, 9);
+      x = mnt_line(variant % NUM_BANKS, 17 + variant, 9);
       start = cycle;
       fill_hold[x] = 1;
       if (variant == 0) begin
@@ -1244,7 +1249,7 @@
       // Flush while misses of the partition wait for their fills
       fresh.delete();
       for (int i = 0; i < 3; i++) begin
-        fresh.push_back(make_addr(i % NUM_BANKS, 50 + i + 4 * round, 77));
+        fresh.push_back(mnt_line(i % NUM_BANKS, 50 + i + 4 * round, 77));
         fill_hold[fresh[i]] = 1;
       end
       store(part, fresh[0]);
@@ -1290,7 +1295,7 @@
       bank = (round == 0) ? NUM_BANKS - 1 : 0;
       set = 5 + round;
       lines.delete();
-      for (int i = 0; i < NUM_WAYS; i++) lines.push_back(make_addr(bank, set, 10 + i + 100 * round));
+      for (int i = 0; i < NUM_WAYS; i++) lines.push_back(mnt_line(bank, set, 10 + i + 100 * round));
       foreach (lines[i]) store(i % 2, lines[i]);
       wait_idle();
       foreach (lines[i]) begin
@@ -1466,7 +1471,7 @@
     reset_dut();
     mnt_reset_check = 1;
     for (int round = 0; round < 3; round++) begin
-      x = make_addr(round % NUM_BANKS, 21 + round, 6);
+      x = mnt_line(round % NUM_BANKS, 21 + round, 6);
       store(0, x);
       flush(0, x);
       wait_idle();
@@ -1479,7 +1484,7 @@
       $display("[%0d] round %0d: reset while a flush runs, with a command written in reset", cycle, round);
       mnt_reset_assert();
       comp_hold.delete(x);
-      for (int c = 0; c < NUM_CORES; c++) load(c, make_addr(c % NUM_BANKS, 30 + round, 1 + c));
+      for (int c = 0; c < NUM_CORES; c++) load(c, mnt_line(c % NUM_BANKS, 30 + round, 1 + c));
       apb_done = 0;
       fork
         begin
