@@ -8,6 +8,7 @@
   logic [NUM_CORES-1:0] mnt_req_inj;
   logic mnt_up_inj;
   logic mnt_up_inj_data_valid;
+  logic mnt_up_inj_resp = FUP_DATA_S;
   logic [FTXN_W-1:0] mnt_up_inj_txn;
   logic mnt_up_inj_beat;
   logic mnt_up_inj_comp_valid;
@@ -98,7 +99,7 @@
     mnt_up_comp_txn_bus = fab_up_comp_txn_id;
     if (mnt_up_inj) begin
       mnt_up_data_valid_bus = mnt_up_inj_data_valid;
-      mnt_up_resp_bus = FUP_DATA_S;
+      mnt_up_resp_bus = mnt_up_inj_resp;
       mnt_up_txn_bus = mnt_up_inj_txn;
       mnt_up_beat_bus = mnt_up_inj_beat;
       mnt_up_poison_bus = '0;
@@ -718,6 +719,58 @@
     end
     freq_ready_pct = 80;
     reset_dut();
+
+    // A fill beat for a miss that has its whole fill and waits for its victim's probe ack, and COMPs while a clean
+    // victim's WBB entry waits for its probe ack
+    for (int variant = 0; variant < 2; variant++) begin
+      addr_t victim;
+      longint start;
+      one_way(3);
+      victim = mnt_line(NUM_BANKS - 1, 56 + variant, 2);
+      x = mnt_line(NUM_BANKS - 1, 56 + variant, 1);
+      if (variant == 0) store(1, victim);
+      else load(1, victim);
+      wait_idle();
+      pack_hold[1] = 1;
+      start = cycle;
+      load(0, x);
+      if (variant == 0) begin
+        wait_event("FILL", x, -1, start);
+        wait_cycles(20);
+        txn = mnt_read_txn(x);
+
+        // Repeat the grant of the real fill, so only the beat order is wrong
+        mnt_up_inj_resp = event_value("FILL", x);
+        for (int beat = 0; beat < 2; beat++) begin
+          $display("[%0d] fill beat %0d for fabric transaction %h after its whole fill", cycle, beat, txn);
+          mnt_arm_up(1, txn, beat, 0, 0);
+          mnt_fire(1, '0);
+          wait_cycles(20);
+          mnt_expect_prot(1 << PROT_FUP_NO_ENTRY, PROT_FUP_NO_ENTRY, txn, 0, "fill beat after the whole fill");
+          mnt_clear_prot();
+        end
+        mnt_up_inj_resp = FUP_DATA_S;
+      end else begin
+        wait_event("PRB", victim, 1, start);
+        wait_cycles(20);
+        for (int index = 0; index < WBB_ENTRIES; index++) begin
+          txn = mnt_ftxn(NUM_BANKS - 1, 1, index);
+          $display("[%0d] COMP for fabric transaction %h while a clean victim waits for its probe ack", cycle, txn);
+          mnt_arm_up(0, 0, 0, 1, txn);
+          mnt_fire(1, '0);
+          wait_cycles(20);
+          mnt_expect_prot(1 << PROT_COMP_NO_ENTRY, PROT_COMP_NO_ENTRY, txn, 0, "COMP while a clean victim is probed");
+          mnt_clear_prot();
+        end
+      end
+      pack_hold[1] = 0;
+      wait_idle();
+      mnt_expect_prot(0, -1, 0, 0, "the miss completing after the dropped transfers");
+      load(1, x);
+      load(0, victim);
+      wait_idle();
+      reset_dut();
+    end
 
     // Fill beats out of order for an MSHR that waits for its fill
     for (int variant = 0; variant < 2; variant++) begin
