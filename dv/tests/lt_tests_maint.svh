@@ -1563,6 +1563,91 @@
     mnt_expect_prot(0);
   endtask
 
+  // Disable a way by correctable errors reaching CE_THRESHOLD, then refuse it when it is the last enabled way
+  task automatic test_maint_ce_disable();
+    addr_t x;
+    int bank;
+    int set;
+    int wb;
+    int writes;
+    int way;
+    int present;
+    logic [31:0] enabled;
+    logic [31:0] counts;
+    mnt_take_inputs();
+    reset_dut();
+    mnt_reset_check = 1;
+    evict_mode = 0;
+    present = (1 << NUM_WAYS) - 1;
+    bank = NUM_BANKS - 1;
+    set = 9;
+    x = mnt_line(bank, set, 5);
+    store(0, x);
+    flush(0, x);
+    wait_idle();
+    reg_write(REG_CE_THRESHOLD, 3);
+    writes = mnt_get(mnt_fab_writes, x);
+
+    // Three corrected reads of the dirty line's way
+    for (int i = 0; i < 3; i++) begin
+      flip_data_word(x, i, 5);
+      load(1, x);
+      flush(1, x);
+      wait_idle();
+    end
+    $display("[%0d] three single-bit errors corrected in the way of line %h", cycle, x);
+    mnt_wait_sweep(wb, "way disable by the threshold");
+    wait_idle();
+    reg_read(REG_WAY_ENABLE_BASE + 4 * bank, enabled);
+    way = -1;
+    for (int w = 0; w < NUM_WAYS; w++) if (!enabled[w]) way = (way < 0) ? w : 99;
+    if (way < 0 || way == 99 || enabled[31:NUM_WAYS] != 0) begin
+      fail($sformatf("WAY_ENABLE[%0d] reads %h after the threshold, expected exactly one way cleared", bank, enabled));
+      end_test();
+    end
+    $display("[%0d] way %0d of bank %0d disabled, sweep wrote back %0d lines", cycle, way, bank, wb);
+    reg_expect(REG_IRQ_STATUS, 1 << IRQ_WAY_DISABLED, 1 << IRQ_WAY_DISABLED);
+    expect_int(wb, 1, "MAINT_STATUS.WRITEBACKS of the threshold sweep");
+    expect_int(mnt_get(mnt_fab_writes, x) - writes, 1, "fabric writes of the dirty line in the disabled way");
+    mnt_check_removed(x, "way disable by the threshold");
+    reg_read(REG_CE_COUNT_BASE + CE_COUNT_BANK_STRIDE * bank + 4 * (way / 4), counts);
+    expect_true(counts[8 * (way % 4) +: 8] >= 3, $sformatf("CE_COUNT of bank %0d way %0d at least 3", bank, way));
+    mnt_expect_misses('{x}, 0, "way disable by the threshold");
+
+    // Enabling the way clears its count
+    reg_write(REG_WAY_ENABLE_BASE + 4 * bank, present);
+    wait_cycles(100);
+    reg_expect(REG_WAY_ENABLE_BASE + 4 * bank, present);
+    reg_read(REG_CE_COUNT_BASE + CE_COUNT_BANK_STRIDE * bank + 4 * (way / 4), counts);
+    expect_int(counts[8 * (way % 4) +: 8], 0, "CE_COUNT of the enabled way");
+
+    // The threshold never disables the last enabled way
+    reg_write(REG_WAY_ENABLE_BASE + 4 * bank, 1 << way);
+    mnt_wait_sweep(wb, "disable of every way but one");
+    reg_expect(REG_WAY_ENABLE_BASE + 4 * bank, 1 << way);
+    reg_write(REG_IRQ_STATUS, 1 << IRQ_WAY_DISABLED);
+    load(1, x);
+    flush(1, x);
+    wait_idle();
+    for (int i = 0; i < 4; i++) begin
+      flip_data_word(x, i, 7);
+      load(1, x);
+      flush(1, x);
+      wait_idle();
+    end
+    $display("[%0d] four single-bit errors corrected in the last enabled way", cycle);
+    mnt_wait_sweep(wb, "threshold on the last enabled way");
+    reg_expect(REG_WAY_ENABLE_BASE + 4 * bank, 1 << way);
+    reg_expect(REG_IRQ_STATUS, 0, 1 << IRQ_WAY_DISABLED);
+    reads_done = 0;
+    load(0, x);
+    wait_idle();
+    expect_int(reads_done, 1, "reads after the refused disable");
+    reg_write(REG_WAY_ENABLE_BASE + 4 * bank, present);
+    reg_write(REG_CE_THRESHOLD, 0);
+    mnt_expect_prot(0);
+  endtask
+
   // Run a test of this group, or return 0 when the name is not one of them
   task automatic run_test_maint(string name, output bit found);
     found = 1;
@@ -1579,6 +1664,7 @@
       "maint_way_disable": test_maint_way_disable();
       "maint_reconfig_traffic": test_maint_reconfig_traffic();
       "maint_reset_cmd": test_maint_reset_cmd();
+      "maint_ce_disable": test_maint_ce_disable();
       default: found = 0;
     endcase
   endtask
