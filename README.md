@@ -88,7 +88,7 @@ The testbench in `dv/` has an L1 model per core, a home node with DRAM and a pee
 | the same with dirty victims | reported | 0.912 | `make test` (`perf_all_miss_dirty`) |
 | message model | no error, under 5 minutes | 986,392 states, no error | `make model` |
 | pipeline model | no error, under 5 minutes | 1,094,238 states, no error | `make model` |
-| deliberate test bugs (mutants) | every row killed, at most two waived | 20 of 25 killed, 5 survived, none waived | `dv/mutants/run.sh` (all rows); `make mutants` runs the 15 rows of the units whose rows are all killed |
+| deliberate test bugs (mutants) | every row killed, at most two waived | 22 of 25 killed, 3 survived, none waived (M15, M19 and M23 run again after the protocol-error tests were added) | `dv/mutants/run.sh` (all rows); `make mutants` runs the 20 rows of the units whose rows are all killed |
 
 The figures are from the default configuration, seed 1, in the team's simulator.
 
@@ -103,6 +103,9 @@ Failing tests (run by `make test`, reported and not counted):
 - `review_r4_clean_dbe_hit_probe` and `review2_c4_partial_clean_dbe_probe`: a double-bit error in a clean line, found while the MSHR of a hit probes another holder, is returned and kept poisoned instead of being refetched, which the specification forbids. lt_mshr has a refetch path, but it sends the fabric read while an L1 may still hold the line in S, which could leave two writers across clusters, so it is not connected.
 - `errlog_clean_dbe`: the error log is not built.
 - `model_clean_snp_unsent`, `model_clean_snp_sent`, `model_clean_store`: clean operations (lt_maint) are not built.
+- `maint_clean_ops`, `maint_flush_partition`, `maint_way_disable`, `maint_reconfig_traffic` and `maint_reset_cmd`: maintenance commands and the way-disable sweep (lt_maint) are not built.
+- `maint_ce_disable`: the correctable counts (lt_ras) and the way-disable sweep are not built.
+- `reset_first_cycle`: an APB read of `STATUS` that waits through reset completes in the first cycle in which the ports accept transfers, but reads `INIT_DONE` clear.
 
 Not built yet (specified in `doc/interface.rst` for the release):
 
@@ -115,14 +118,14 @@ Not built yet (specified in `doc/interface.rst` for the release):
 
 Targets and checks not yet met or not yet measured:
 
-- Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) and requirement 6 (reconfiguration under traffic) have no test yet.
+- Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) has no test yet. Requirement 6 (reconfiguration under traffic) is tested by `maint_reconfig_traffic` and the directed `maint_*` tests, which fail until lt_maint is built and have not yet run against its RTL.
 - Error injection at the top level covers the data array only. Tag, directory and PLRU errors, the uncontained tag-and-directory case and a presence-vector error during a probe are tested in the bank testbench only.
 - `make formal` does not pass: the safety properties hold to depth 28, but the progress property at depth 59 ran out of time and counts as a failure. The proofs keep data at zero, so no value or error path is covered (see `doc/formal.rst`).
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores, the pipeline model covers one set, and the response-slot deadlock shows only in a separate larger run of the pipeline model.
 - The top-level tests run in Verilator on a short list (`dv/tests/verilator.list`), because a Verilator build of the whole design takes 5 to 8 minutes per configuration.
 - `perf_random_hits_evict` (0.631) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
 
-- Five mutants survive (`dv/mutants/mutants.tsv` gives each reason): M05 and M06 in lt_dir, M15 in lt_ingress, M19 in lt_fabric and M23 in lt_csr, mostly because no test checks the protocol-error status or the probe order, so lt_dir, lt_ingress, lt_fabric and lt_csr have not joined the mutant run of CI. The tests each one needs are named in the table.
+- Three mutants survive (`dv/mutants/mutants.tsv` gives each reason): M05 and M06 in lt_dir, because no test checks the probe order, and M23 in lt_csr, because every protocol error the tests raise is also reported by the ingress or fabric detectors, so a fault that drops the banks' reports is not seen. lt_dir and lt_csr have not joined the mutant run of CI.
 
 Weaknesses found by reading or by runs:
 
@@ -131,4 +134,5 @@ Weaknesses found by reading or by runs:
 - A WRITE_BACK is accepted into a directory entry rebuilt after a double-bit error, which is wrong only if a stale WRITE_BACK meets a directory error.
 - A pass that finds errors in several ways logs one of them and counts the rest as dropped events.
 - An MSHR that was hit by a SNP_INV during an upgrade sends a second, redundant invalidate probe after its fill.
+- The coherence checker takes the grant of a fill beat that the block drops as a protocol error, so an injected beat with a grant other than the real fill's fires its home-view check. `prot_err_causes` repeats the real grant for that reason.
 - A WRITE_BACK offered to the fabric unit can no longer be cancelled by a snoop, so the home node drops its data as coming from a non-owner (the specification allows both outcomes).
