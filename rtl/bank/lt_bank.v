@@ -330,10 +330,7 @@ module lt_bank (
   wire mshr_cpl_grant;
   wire mshr_cpl_respond;
   wire mshr_cpl_nodata;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The completion decision does not take the refetch flag yet.
   wire mshr_cpl_refetched;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [STATE_W-1:0] mshr_cpl_state;
   /* verilator lint_off UNUSEDSIGNAL */
   // The completion fields that lt_tagpipe already holds are left for the bound checkers.
@@ -542,9 +539,6 @@ module lt_bank (
   wire tp_wbb_finish_t4;
   wire [WBB_IDX_W-1:0] tp_wbb_pass_idx_t4;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // lt_mshr does not report a refetch after a clean-line DBE yet
-  wire mshr_cpl_refetched = 1'b0;
 
   wire tp_pass_hold;
   wire tp_mnt_pending;
