@@ -954,7 +954,7 @@ module lt_l2 (
           .bk_mnt_res_code(bk_mnt_res_code[bank*MNT_RES_W+:MNT_RES_W]),
           .bk_mnt_wb_sent(bk_mnt_wb_sent[bank]),
           .bk_mnt_pending(bk_mnt_pending[bank]),
-          .bk_way_enable(mnt_way_enable[bank*NUM_WAYS+:NUM_WAYS]),
+          .bk_way_enable({NUM_WAYS{1'b1}}),
           .bk_scrub_valid(ras_scrub_valid[bank]),
           .bk_scrub_ready(bk_scrub_ready[bank]),
           .bk_scrub_set(ras_scrub_set[bank*SET_W+:SET_W]),
