@@ -1109,6 +1109,10 @@ way, skips ways locked by an MSHR and never leaves the mask. Masks change
 without a flush. Lines left outside their partition's new mask stay valid
 until they are evicted.
 
+Each line keeps the partition ID of the request whose miss allocated its way.
+Hits, upgrades and stores of other partitions leave it unchanged, so the line
+is counted and flushed as a line of that partition until it is evicted.
+
 The effective masks are as follows, for each bank with E enabled ways and P
 = ``NUM_CORES`` partitions:
 
