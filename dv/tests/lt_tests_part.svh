@@ -585,11 +585,6 @@
     part_counts(0, counts);
     expect_int(counts[0], 12 * sets, "HITS of partition 0 on its lines outside its new mask");
     expect_int(counts[1], 0, "MISSES of partition 0 on its lines outside its new mask");
-    for (int j = 0; j < sets; j++)
-      for (int i = 0; i < 12; i++) l2_load(1, make_addr(j % NUM_BANKS, 50 + j, 60 + i));
-    wait_idle();
-    part_counts(1, counts);
-    expect_int(counts[0], 12 * sets, "HITS of partition 1 on partition 0 lines");
 
     // New lines of partition 0 replace only ways 0 and 1
     part_counter_clear();
@@ -605,6 +600,32 @@
       fail($sformatf("partition 0 hit %0d times on its 12 lines per set after 6 new lines in ways 0 and 1, expected at least %0d",
                      counts[0], 10 * sets));
     expect_int(counts[3], 0, "EVICTED_OTHERS of partition 0");
+
+    // Another partition hits on them too
+    for (int j = 0; j < sets; j++)
+      for (int i = 0; i < 12; i++) l2_load(1, make_addr(j % NUM_BANKS, 50 + j, 60 + i));
+    wait_idle();
+    part_counts(1, counts);
+    expect_int(counts[0] + counts[1], 12 * sets, "HITS and MISSES of partition 1 on partition 0 lines");
+    if (counts[0] < 10 * sets)
+      fail($sformatf("partition 1 hit %0d times on partition 0 lines, expected at least %0d", counts[0], 10 * sets));
+  endtask
+
+  // A line keeps the partition that allocated it when another partition hits on it
+  task automatic test_part_owner();
+    longint counts[PART_CNT_KINDS];
+    int sets;
+    part_setup();
+    sets = 4;
+    for (int j = 0; j < sets; j++) fill_set(0, j % NUM_BANKS, 110 + j, 100);
+    wait_idle();
+    for (int j = 0; j < sets; j++)
+      for (int i = 0; i < NUM_WAYS; i++) l2_load(1, make_addr(j % NUM_BANKS, 110 + j, 100 + i));
+    wait_idle();
+    part_counters_check("partition 1 hits on every line of partition 0");
+    for (int j = 0; j < sets; j++) l2_load(0, make_addr(j % NUM_BANKS, 110 + j, 200));
+    wait_idle();
+    part_counters_check("partition 0 allocates in sets of its own lines");
   endtask
 
   // Overrides, the FALLBACK flags and CTRL.PART_EN clear
@@ -987,6 +1008,7 @@
       "part_counters": test_part_counters();
       "part_disjoint": test_part_disjoint();
       "part_shrink_hits": test_part_shrink_hits();
+      "part_owner": test_part_owner();
       "part_override": test_part_override();
       "part_few_ways": test_part_few_ways();
       "part_toggle": test_part_toggle();
