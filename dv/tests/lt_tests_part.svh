@@ -49,6 +49,7 @@
     evict_mode = 0;
     home_grant_e = 100;
     peer_pct = 0;
+    l1_max_out = 1;
     part_watch = 1;
     reg_write(REG_PART_EPOCH, PART_LONG_EPOCH);
   endtask
@@ -253,7 +254,6 @@
     logic [MAX_WAYS-1:0] ways;
     part_setup();
     part_model_selftest();
-    l1_max_out = 1;
     set_backpressure(90);
     sets = 2;
     count = 64 * NUM_BANKS;
@@ -668,6 +668,15 @@
     part_ways(NUM_BANKS - 1, part_all_ways());
     part_check("every way enabled again");
 
+    // Ways that leave allocation while the monitors are off also leave the computed masks
+    part_ctrl(1, 0);
+    ways = part_all_ways() & ~part_model.computed_mask(0, 1);
+    part_ways(0, ways);
+    part_check("the computed ways of partition 1 disabled in bank 0 with the monitors off");
+    part_ways(0, part_all_ways());
+    part_check("every way enabled again with the monitors off");
+    part_ctrl(1, 1);
+
     // Traffic under the overrides, checked by the scoreboard
     part_override(2, 1, top);
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -775,6 +784,7 @@
     int epochs_seen;
     part_setup();
     part_watch = 0;
+    l1_max_out = 32;
     set_backpressure(80);
     for (int c = 0; c < NUM_CORES; c++) begin
       make_pool(c, 64, 8, 12 + 4 * c, 100 * c);
@@ -844,6 +854,7 @@
 
     // Hits from every core at full rate
     set_backpressure(100);
+    l1_max_out = 32;
     log_events = 0;
     load_pct = 100;
     partial_pct = 0;
