@@ -422,6 +422,15 @@
     wait_idle();
     part_counters_check("hits on own and other partitions' lines");
 
+    // Misses of every core into one set at once replay on set conflicts and are still counted once
+    l1_max_out = 4;
+    for (int i = 0; i < NUM_WAYS; i++) l2_load(i % NUM_CORES, make_addr(2 % NUM_BANKS, 33, 1500 + i));
+    wait_idle();
+    for (int i = 0; i < NUM_WAYS; i++) l2_load((i + 1) % NUM_CORES, make_addr(2 % NUM_BANKS, 33, 1500 + i));
+    wait_idle();
+    l1_max_out = 1;
+    part_counters_check("misses and hits of every core in one set");
+
     // Stores: RD_UNIQUE, WRITE_PARTIAL and UPGRADE on lines the L2 holds in E or M
     store(0, lines[1][0]);
     partial(1, lines[0][1], 64'h0000_0000_0000_00f0);
