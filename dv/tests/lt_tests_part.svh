@@ -8,6 +8,7 @@
   int stream_next[MAX_CORES];
 
   localparam logic [31:0] PART_LONG_EPOCH = 32'h0100_0000;
+  localparam int ISOLATION_GAP = 24;
 
   function automatic bit demand_op(logic [REQ_OP_W-1:0] opcode);
     return opcode == OP_RD_SHARED || opcode == OP_RD_UNIQUE || opcode == OP_UPGRADE || opcode == OP_WRITE_PARTIAL;
@@ -902,8 +903,8 @@
     part_ctrl(1, 1);
     reg_write(REG_PART_EPOCH, 4 * EPOCH_MIN);
 
-    // Four lines in each of 32 sets per bank for the victim, new lines in the same sets for the aggressor
-    stride = (SETS_PER_BANK > 32) ? SETS_PER_BANK / 32 : 1;
+    // Four lines in each of 8 sets per bank for the victim, new lines in the same sets for the aggressor
+    stride = (SETS_PER_BANK > 8) ? SETS_PER_BANK / 8 : 1;
     sets = SETS_PER_BANK / stride;
     pool[victim].delete();
     for (int b = 0; b < NUM_BANKS; b++)
@@ -912,15 +913,19 @@
     pool[attacker].delete();
     for (int i = 0; i < 40000; i++)
       pool[attacker].push_back(make_addr(rnd(NUM_BANKS), rnd(sets) * stride, 5000 + rnd(1 << 20)));
-    $display("[%0d] victim core %0d: %0d lines, 4 per set; aggressor core %0d %s", cycle, victim, pool[victim].size(),
-             attacker, aggressor ? "streaming" : "idle");
+    $display("[%0d] victim core %0d: %0d lines, 4 per set, one load every %0d cycles; aggressor core %0d %s", cycle, victim,
+             pool[victim].size(), ISOLATION_GAP, attacker, aggressor ? "streaming" : "idle");
 
-    // Settle over several epochs, then measure
+    // Settle over several epochs: the victim reuses each line only after many aggressor fills in its set
     if (aggressor) ops_left[attacker] = 100000000;
-    ops_left[victim] = 100000000;
-    wait_cycles(8 * 4 * EPOCH_MIN);
+    foreach (pool[victim][i]) load(victim, pool[victim][i]);
+    isolation_victim_loads(victim, 600);
+    wait_victim(victim);
     part_counter_clear();
-    wait_cycles(20000);
+
+    // Measure
+    isolation_victim_loads(victim, 600);
+    wait_victim(victim);
     reg_write(REG_COUNTER_CTRL, 32'(1) << COUNTER_FREEZE_BIT);
     part_counts(victim, counts);
     reg_write(REG_COUNTER_CTRL, 0);
@@ -941,6 +946,18 @@
     drain();
   endtask
 
+  // Queue random loads of the victim's lines with a pause after each
+  function automatic void isolation_victim_loads(int victim, int count);
+    for (int i = 0; i < count; i++) begin
+      load(victim, pool[victim][rnd(pool[victim].size())]);
+      pause(victim, ISOLATION_GAP);
+    end
+  endfunction
+
+  task automatic wait_victim(int victim);
+    while ((cmd_q[victim].size() > 0 || l1_busy[victim] > 0) && cycle < max_cycles) wait_cycles(100);
+  endtask
+
   // Read the effective masks of a bank as text
   task automatic part_read_masks(int b, output string text);
     logic [31:0] mask;
@@ -959,9 +976,9 @@
     longint hits;
     longint misses;
     isolation_run(0, alone, hits, misses);
-    if (hits + misses < 1000) fail($sformatf("victim made only %0d counted requests alone", hits + misses));
+    if (hits + misses < 300) fail($sformatf("victim made only %0d counted requests alone", hits + misses));
     isolation_run(1, shared, hits, misses);
-    if (hits + misses < 1000) fail($sformatf("victim made only %0d counted requests with the aggressor", hits + misses));
+    if (hits + misses < 300) fail($sformatf("victim made only %0d counted requests with the aggressor", hits + misses));
     ratio = (alone > 0.0) ? shared / alone : 0.0;
     $display("FIGURE isolation_ratio: %0.4f (victim hit rate %0.4f with a streaming aggressor on core 3, %0.4f alone; target at least 0.98)",
              ratio, shared, alone);
