@@ -1037,11 +1037,73 @@
     reg_write(REG_COUNTER_CTRL, 0);
   endtask
 
+  // Wait for the next epoch allocation and return the cycles since a start cycle, or -1
+  task automatic part_epoch_wait(longint start, int limit, output longint elapsed);
+    logic [31:0] status;
+    int first;
+    reg_read(REG_PART_STATUS, status);
+    first = status[PART_STATUS_EPOCHS_LSB +: PART_STATUS_EPOCHS_W];
+    elapsed = -1;
+    while (cycle - start < limit) begin
+      reg_read(REG_PART_STATUS, status);
+      if (status[PART_STATUS_EPOCHS_LSB +: PART_STATUS_EPOCHS_W] != first) begin
+        elapsed = cycle - start;
+        return;
+      end
+    end
+  endtask
+
+  // Epoch length, its minimum, the restart on a write, and epochs that need both enables
+  task automatic test_part_epoch_len();
+    logic [31:0] status;
+    longint start;
+    longint elapsed;
+    part_setup();
+    part_ctrl(1, 1);
+
+    // A length below the minimum acts as the minimum
+    reg_write(REG_PART_EPOCH, 10);
+    start = cycle - 3;
+    part_epoch_wait(start, 4 * EPOCH_MIN, elapsed);
+    reg_write(REG_PART_EPOCH, PART_LONG_EPOCH);
+    $display("[%0d] first epoch of length 10 counted %0d cycles after the write", cycle, elapsed);
+    if (elapsed < EPOCH_MIN - 8 || elapsed > EPOCH_MIN + 100)
+      fail($sformatf("an epoch written as 10 cycles ended %0d cycles after the write, expected %0d plus the allocation",
+                     elapsed, EPOCH_MIN));
+
+    // A write restarts the epoch
+    reg_write(REG_PART_EPOCH, 3000);
+    wait_cycles(2000);
+    reg_write(REG_PART_EPOCH, 3000);
+    start = cycle - 3;
+    part_epoch_wait(start, 6000, elapsed);
+    reg_write(REG_PART_EPOCH, PART_LONG_EPOCH);
+    $display("[%0d] epoch of 3000 cycles written twice counted %0d cycles after the second write", cycle, elapsed);
+    if (elapsed < 3000 - 8 || elapsed > 3000 + 100)
+      fail($sformatf("an epoch of 3000 cycles ended %0d cycles after it was written again, expected 3000 plus the allocation",
+                     elapsed));
+
+    // No allocation is counted without both enables
+    for (int mode = 0; mode < 2; mode++) begin
+      part_ctrl(mode == 0, mode == 1);
+      reg_write(REG_PART_EPOCH, EPOCH_MIN);
+      start = cycle;
+      part_epoch_wait(start, 3 * EPOCH_MIN, elapsed);
+      if (elapsed >= 0)
+        fail($sformatf("an epoch allocation was counted with CTRL.PART_EN %0d and CTRL.UMON_EN %0d", mode == 0, mode == 1));
+    end
+    reg_write(REG_PART_EPOCH, PART_LONG_EPOCH);
+    part_ctrl(1, 1);
+    reg_read(REG_PART_STATUS, status);
+    expect_int(status[PART_STATUS_EPOCHS_LSB +: PART_STATUS_EPOCHS_W], 2, "PART_STATUS.EPOCHS");
+  endtask
+
   task automatic run_test_part(string name, output bit found);
     found = 1;
     case (name)
       "part_regs": test_part_regs();
       "part_alloc": test_part_alloc();
+      "part_epoch_len": test_part_epoch_len();
       "part_counters": test_part_counters();
       "part_disjoint": test_part_disjoint();
       "part_shrink_hits": test_part_shrink_hits();

@@ -103,7 +103,7 @@ Failing tests (run by `make test`, reported and not counted):
 - `review_r4_clean_dbe_hit_probe` and `review2_c4_partial_clean_dbe_probe`: a double-bit error in a clean line, found while the MSHR of a hit probes another holder, is returned and kept poisoned instead of being refetched, which the specification forbids. lt_mshr has a refetch path, but it sends the fabric read while an L1 may still hold the line in S, which could leave two writers across clusters, so it is not connected.
 - `errlog_clean_dbe`: the error log is not built.
 - `model_clean_snp_unsent`, `model_clean_snp_sent`, `model_clean_store`: clean operations (lt_maint) are not built.
-- `part_alloc`, `part_counters`, `part_disjoint`, `part_shrink_hits`, `part_override`, `part_few_ways`, `part_toggle`, `part_umon_drops` and `part_isolation`: the utility monitors, the epoch allocation and the partition counters are not in the block yet.
+- `part_alloc`, `part_epoch_len`, `part_counters`, `part_disjoint`, `part_shrink_hits`, `part_override`, `part_few_ways`, `part_toggle`, `part_umon_drops` and `part_isolation`: the utility monitors, the epoch allocation and the partition counters are not in the block yet.
 - `part_owner`: when another partition hits on a line, the line's stored partition ID becomes the hitting partition's, so a later eviction of the line is counted against that partition. The specification names the stored partition ID but does not say when it is written, and the test expects the partition that allocated the line.
 
 Not built yet (specified in `doc/interface.rst` for the release):
