@@ -403,8 +403,6 @@
   // Hits, misses and inter-partition evictions in both directions, FREEZE and CLEAR
   task automatic test_part_counters();
     addr_t lines[MAX_CORES][$];
-    addr_t a;
-    logic [31:0] value;
     int other;
     part_setup();
     set_backpressure(80);
@@ -623,7 +621,6 @@
 
   // A line keeps the partition that allocated it when another partition hits on it
   task automatic test_part_owner();
-    longint counts[PART_CNT_KINDS];
     int sets;
     part_setup();
     sets = 4;
