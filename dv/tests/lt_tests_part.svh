@@ -561,6 +561,17 @@
       fail($sformatf("partition 0 hit %0d of its %0d first lines after its mask shrank, expected at least the %0d left outside every mask",
                      hits, size * sets, (size - kept) * sets));
     part_disjoint_no_evictions("after the shrink");
+
+    // Random private traffic with stores through the same sets
+    l1_max_out = 8;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      pool[c].delete();
+      for (int i = 0; i < 48; i++) pool[c].push_back(make_addr(rnd(NUM_BANKS), 40 + rnd(sets), 6000 + 100 * c + rnd(24)));
+      ops_left[c] = 400;
+    end
+    while (ops_left[0] > 0 && cycle < max_cycles) wait_cycles(100);
+    drain();
+    part_disjoint_no_evictions("after random private traffic");
   endtask
 
   task automatic part_disjoint_no_evictions(string where);
