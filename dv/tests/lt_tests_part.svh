@@ -8,6 +8,7 @@
   int stream_next[MAX_CORES];
 
   localparam logic [31:0] PART_LONG_EPOCH = 32'h0100_0000;
+  localparam int ISOLATION_GAP = 24;
 
   function automatic bit demand_op(logic [REQ_OP_W-1:0] opcode);
     return opcode == OP_RD_SHARED || opcode == OP_RD_UNIQUE || opcode == OP_UPGRADE || opcode == OP_WRITE_PARTIAL;
@@ -49,6 +50,7 @@
     evict_mode = 0;
     home_grant_e = 100;
     peer_pct = 0;
+    l1_max_out = 1;
     part_watch = 1;
     reg_write(REG_PART_EPOCH, PART_LONG_EPOCH);
   endtask
@@ -253,7 +255,6 @@
     logic [MAX_WAYS-1:0] ways;
     part_setup();
     part_model_selftest();
-    l1_max_out = 1;
     set_backpressure(90);
     sets = 2;
     count = 64 * NUM_BANKS;
@@ -402,8 +403,6 @@
   // Hits, misses and inter-partition evictions in both directions, FREEZE and CLEAR
   task automatic test_part_counters();
     addr_t lines[MAX_CORES][$];
-    addr_t a;
-    logic [31:0] value;
     int other;
     part_setup();
     set_backpressure(80);
@@ -421,6 +420,15 @@
     for (int c = 0; c < NUM_CORES; c++) foreach (lines[(c + 1) % NUM_CORES][i]) l2_load(c, lines[(c + 1) % NUM_CORES][i]);
     wait_idle();
     part_counters_check("hits on own and other partitions' lines");
+
+    // Misses of every core into one set at once replay on set conflicts and are still counted once
+    l1_max_out = 4;
+    for (int i = 0; i < NUM_WAYS; i++) l2_load(i % NUM_CORES, make_addr(2 % NUM_BANKS, 33, 1500 + i));
+    wait_idle();
+    for (int i = 0; i < NUM_WAYS; i++) l2_load((i + 1) % NUM_CORES, make_addr(2 % NUM_BANKS, 33, 1500 + i));
+    wait_idle();
+    l1_max_out = 1;
+    part_counters_check("misses and hits of every core in one set");
 
     // Stores: RD_UNIQUE, WRITE_PARTIAL and UPGRADE on lines the L2 holds in E or M
     store(0, lines[1][0]);
@@ -553,6 +561,17 @@
       fail($sformatf("partition 0 hit %0d of its %0d first lines after its mask shrank, expected at least the %0d left outside every mask",
                      hits, size * sets, (size - kept) * sets));
     part_disjoint_no_evictions("after the shrink");
+
+    // Random private traffic with stores through the same sets
+    l1_max_out = 8;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      pool[c].delete();
+      for (int i = 0; i < 48; i++) pool[c].push_back(make_addr(rnd(NUM_BANKS), 40 + rnd(sets), 6000 + 100 * c + rnd(24)));
+      ops_left[c] = 400;
+    end
+    while (ops_left[0] > 0 && cycle < max_cycles) wait_cycles(100);
+    drain();
+    part_disjoint_no_evictions("after random private traffic");
   endtask
 
   task automatic part_disjoint_no_evictions(string where);
@@ -585,11 +604,6 @@
     part_counts(0, counts);
     expect_int(counts[0], 12 * sets, "HITS of partition 0 on its lines outside its new mask");
     expect_int(counts[1], 0, "MISSES of partition 0 on its lines outside its new mask");
-    for (int j = 0; j < sets; j++)
-      for (int i = 0; i < 12; i++) l2_load(1, make_addr(j % NUM_BANKS, 50 + j, 60 + i));
-    wait_idle();
-    part_counts(1, counts);
-    expect_int(counts[0], 12 * sets, "HITS of partition 1 on partition 0 lines");
 
     // New lines of partition 0 replace only ways 0 and 1
     part_counter_clear();
@@ -605,6 +619,31 @@
       fail($sformatf("partition 0 hit %0d times on its 12 lines per set after 6 new lines in ways 0 and 1, expected at least %0d",
                      counts[0], 10 * sets));
     expect_int(counts[3], 0, "EVICTED_OTHERS of partition 0");
+
+    // Another partition hits on them too
+    for (int j = 0; j < sets; j++)
+      for (int i = 0; i < 12; i++) l2_load(1, make_addr(j % NUM_BANKS, 50 + j, 60 + i));
+    wait_idle();
+    part_counts(1, counts);
+    expect_int(counts[0] + counts[1], 12 * sets, "HITS and MISSES of partition 1 on partition 0 lines");
+    if (counts[0] < 10 * sets)
+      fail($sformatf("partition 1 hit %0d times on partition 0 lines, expected at least %0d", counts[0], 10 * sets));
+  endtask
+
+  // A line keeps the partition that allocated it when another partition hits on it
+  task automatic test_part_owner();
+    int sets;
+    part_setup();
+    sets = 4;
+    for (int j = 0; j < sets; j++) fill_set(0, j % NUM_BANKS, 110 + j, 100);
+    wait_idle();
+    for (int j = 0; j < sets; j++)
+      for (int i = 0; i < NUM_WAYS; i++) l2_load(1, make_addr(j % NUM_BANKS, 110 + j, 100 + i));
+    wait_idle();
+    part_counters_check("partition 1 hits on every line of partition 0");
+    for (int j = 0; j < sets; j++) l2_load(0, make_addr(j % NUM_BANKS, 110 + j, 200));
+    wait_idle();
+    part_counters_check("partition 0 allocates in sets of its own lines");
   endtask
 
   // Overrides, the FALLBACK flags and CTRL.PART_EN clear
@@ -646,6 +685,15 @@
     part_check("overrides of partitions 1 and 2 off");
     part_ways(NUM_BANKS - 1, part_all_ways());
     part_check("every way enabled again");
+
+    // Ways that leave allocation while the monitors are off also leave the computed masks
+    part_ctrl(1, 0);
+    ways = part_all_ways() & ~part_model.computed_mask(0, 1);
+    part_ways(0, ways);
+    part_check("the computed ways of partition 1 disabled in bank 0 with the monitors off");
+    part_ways(0, part_all_ways());
+    part_check("every way enabled again with the monitors off");
+    part_ctrl(1, 1);
 
     // Traffic under the overrides, checked by the scoreboard
     part_override(2, 1, top);
@@ -754,6 +802,7 @@
     int epochs_seen;
     part_setup();
     part_watch = 0;
+    l1_max_out = 32;
     set_backpressure(80);
     for (int c = 0; c < NUM_CORES; c++) begin
       make_pool(c, 64, 8, 12 + 4 * c, 100 * c);
@@ -823,6 +872,7 @@
 
     // Hits from every core at full rate
     set_backpressure(100);
+    l1_max_out = 32;
     log_events = 0;
     load_pct = 100;
     partial_pct = 0;
@@ -861,8 +911,8 @@
     part_ctrl(1, 1);
     reg_write(REG_PART_EPOCH, 4 * EPOCH_MIN);
 
-    // Four lines in each of 32 sets per bank for the victim, new lines in the same sets for the aggressor
-    stride = (SETS_PER_BANK > 32) ? SETS_PER_BANK / 32 : 1;
+    // Four lines in each of 8 sets per bank for the victim, new lines in the same sets for the aggressor
+    stride = (SETS_PER_BANK > 8) ? SETS_PER_BANK / 8 : 1;
     sets = SETS_PER_BANK / stride;
     pool[victim].delete();
     for (int b = 0; b < NUM_BANKS; b++)
@@ -871,15 +921,19 @@
     pool[attacker].delete();
     for (int i = 0; i < 40000; i++)
       pool[attacker].push_back(make_addr(rnd(NUM_BANKS), rnd(sets) * stride, 5000 + rnd(1 << 20)));
-    $display("[%0d] victim core %0d: %0d lines, 4 per set; aggressor core %0d %s", cycle, victim, pool[victim].size(),
-             attacker, aggressor ? "streaming" : "idle");
+    $display("[%0d] victim core %0d: %0d lines, 4 per set, one load every %0d cycles; aggressor core %0d %s", cycle, victim,
+             pool[victim].size(), ISOLATION_GAP, attacker, aggressor ? "streaming" : "idle");
 
-    // Settle over several epochs, then measure
+    // Settle over several epochs: the victim reuses each line only after many aggressor fills in its set
     if (aggressor) ops_left[attacker] = 100000000;
-    ops_left[victim] = 100000000;
-    wait_cycles(8 * 4 * EPOCH_MIN);
+    foreach (pool[victim][i]) load(victim, pool[victim][i]);
+    isolation_victim_loads(victim, 600);
+    wait_victim(victim);
     part_counter_clear();
-    wait_cycles(20000);
+
+    // Measure
+    isolation_victim_loads(victim, 600);
+    wait_victim(victim);
     reg_write(REG_COUNTER_CTRL, 32'(1) << COUNTER_FREEZE_BIT);
     part_counts(victim, counts);
     reg_write(REG_COUNTER_CTRL, 0);
@@ -900,6 +954,18 @@
     drain();
   endtask
 
+  // Queue random loads of the victim's lines with a pause after each
+  function automatic void isolation_victim_loads(int victim, int count);
+    for (int i = 0; i < count; i++) begin
+      load(victim, pool[victim][rnd(pool[victim].size())]);
+      pause(victim, ISOLATION_GAP);
+    end
+  endfunction
+
+  task automatic wait_victim(int victim);
+    while ((cmd_q[victim].size() > 0 || l1_busy[victim] > 0) && cycle < max_cycles) wait_cycles(100);
+  endtask
+
   // Read the effective masks of a bank as text
   task automatic part_read_masks(int b, output string text);
     logic [31:0] mask;
@@ -918,9 +984,9 @@
     longint hits;
     longint misses;
     isolation_run(0, alone, hits, misses);
-    if (hits + misses < 1000) fail($sformatf("victim made only %0d counted requests alone", hits + misses));
+    if (hits + misses < 300) fail($sformatf("victim made only %0d counted requests alone", hits + misses));
     isolation_run(1, shared, hits, misses);
-    if (hits + misses < 1000) fail($sformatf("victim made only %0d counted requests with the aggressor", hits + misses));
+    if (hits + misses < 300) fail($sformatf("victim made only %0d counted requests with the aggressor", hits + misses));
     ratio = (alone > 0.0) ? shared / alone : 0.0;
     $display("FIGURE isolation_ratio: %0.4f (victim hit rate %0.4f with a streaming aggressor on core 3, %0.4f alone; target at least 0.98)",
              ratio, shared, alone);
@@ -979,14 +1045,77 @@
     reg_write(REG_COUNTER_CTRL, 0);
   endtask
 
+  // Wait for the next epoch allocation and return the cycles since a start cycle, or -1
+  task automatic part_epoch_wait(longint start, int limit, output longint elapsed);
+    logic [31:0] status;
+    int first;
+    reg_read(REG_PART_STATUS, status);
+    first = status[PART_STATUS_EPOCHS_LSB +: PART_STATUS_EPOCHS_W];
+    elapsed = -1;
+    while (cycle - start < limit) begin
+      reg_read(REG_PART_STATUS, status);
+      if (status[PART_STATUS_EPOCHS_LSB +: PART_STATUS_EPOCHS_W] != first) begin
+        elapsed = cycle - start;
+        return;
+      end
+    end
+  endtask
+
+  // Epoch length, its minimum, the restart on a write, and epochs that need both enables
+  task automatic test_part_epoch_len();
+    logic [31:0] status;
+    longint start;
+    longint elapsed;
+    part_setup();
+    part_ctrl(1, 1);
+
+    // A length below the minimum acts as the minimum
+    reg_write(REG_PART_EPOCH, 10);
+    start = cycle - 3;
+    part_epoch_wait(start, 4 * EPOCH_MIN, elapsed);
+    reg_write(REG_PART_EPOCH, PART_LONG_EPOCH);
+    $display("[%0d] first epoch of length 10 counted %0d cycles after the write", cycle, elapsed);
+    if (elapsed < EPOCH_MIN - 8 || elapsed > EPOCH_MIN + 100)
+      fail($sformatf("an epoch written as 10 cycles ended %0d cycles after the write, expected %0d plus the allocation",
+                     elapsed, EPOCH_MIN));
+
+    // A write restarts the epoch
+    reg_write(REG_PART_EPOCH, 3000);
+    wait_cycles(2000);
+    reg_write(REG_PART_EPOCH, 3000);
+    start = cycle - 3;
+    part_epoch_wait(start, 6000, elapsed);
+    reg_write(REG_PART_EPOCH, PART_LONG_EPOCH);
+    $display("[%0d] epoch of 3000 cycles written twice counted %0d cycles after the second write", cycle, elapsed);
+    if (elapsed < 3000 - 8 || elapsed > 3000 + 100)
+      fail($sformatf("an epoch of 3000 cycles ended %0d cycles after it was written again, expected 3000 plus the allocation",
+                     elapsed));
+
+    // No allocation is counted without both enables
+    for (int mode = 0; mode < 2; mode++) begin
+      part_ctrl(mode == 0, mode == 1);
+      reg_write(REG_PART_EPOCH, EPOCH_MIN);
+      start = cycle;
+      part_epoch_wait(start, 3 * EPOCH_MIN, elapsed);
+      if (elapsed >= 0)
+        fail($sformatf("an epoch allocation was counted with CTRL.PART_EN %0d and CTRL.UMON_EN %0d", mode == 0, mode == 1));
+    end
+    reg_write(REG_PART_EPOCH, PART_LONG_EPOCH);
+    part_ctrl(1, 1);
+    reg_read(REG_PART_STATUS, status);
+    expect_int(status[PART_STATUS_EPOCHS_LSB +: PART_STATUS_EPOCHS_W], 2, "PART_STATUS.EPOCHS");
+  endtask
+
   task automatic run_test_part(string name, output bit found);
     found = 1;
     case (name)
       "part_regs": test_part_regs();
       "part_alloc": test_part_alloc();
+      "part_epoch_len": test_part_epoch_len();
       "part_counters": test_part_counters();
       "part_disjoint": test_part_disjoint();
       "part_shrink_hits": test_part_shrink_hits();
+      "part_owner": test_part_owner();
       "part_override": test_part_override();
       "part_few_ways": test_part_few_ways();
       "part_toggle": test_part_toggle();
