@@ -271,25 +271,22 @@ module lt_data (
   wire queue_empty = (queue_count == {DAT_FREE_W{1'b0}});
   wire [OP_W-1:0] head_op = queue_op[queue_rd_ptr];
   wire [DOP_W-1:0] head_kind = head_op[OPF_KIND+:DOP_W];
-  wire [DOP_W-1:0] kind_t4 = tp_dop_kind_t4;
 
   wire d3_retire;
   wire hold = d3_valid && !d3_retire;
   wire port_taken = d3_valid && write_d3;
 
-  // Choose what to issue: the queue head, or a new read straight from T4
-  // A new line write always goes through the queue so that its encoder is fed from flops.
-  wire bypass_ok = tp_dop_valid_t4 && queue_empty && (kind_t4 != DOP_WR_LINE);
-  wire [OP_W-1:0] issue_op = queue_empty ? op_t4 : head_op;
-  wire [DOP_W-1:0] issue_kind = queue_empty ? kind_t4 : head_kind;
+  // Issue from the queue head only
+  // Every operation from T4 is queued first, so that the array address and enable come from
+  // flops and never from the T4 decision.
+  wire [OP_W-1:0] issue_op = head_op;
+  wire [DOP_W-1:0] issue_kind = head_kind;
   wire issue_ready = !hold && (!uses_port(issue_kind) || !port_taken);
-  wire issue_head = !queue_empty && issue_ready;
-  wire issue_bypass = bypass_ok && issue_ready;
-  wire issue = issue_head || issue_bypass;
-  wire push = tp_dop_valid_t4 && !issue_bypass;
-  wire pop = issue_head;
+  wire issue = !queue_empty && issue_ready;
+  wire push = tp_dop_valid_t4;
+  wire pop = issue;
 
-  // Store operations that cannot issue at once
+  // Queue every operation
   always @(posedge clk) begin
     if (push) queue_op[queue_wr_ptr] <= op_t4;
   end
@@ -458,7 +455,7 @@ module lt_data (
   end
 
   // Count the reads that have not passed the check
-  wire read_in = tp_dop_valid_t4 && is_read(kind_t4);
+  wire read_in = tp_dop_valid_t4 && is_read(tp_dop_kind_t4);
   wire read_out = !hold && d2_valid && read_d2;
 
   always @(posedge clk or negedge rst_n) begin

@@ -17,7 +17,6 @@ module lt_data_chk #(
     input logic push,
     input logic pop,
     input logic issue,
-    input logic issue_bypass,
     input logic [FREE_W-1:0] queue_count,
     input logic port_taken,
     input logic ram_en,
@@ -52,8 +51,8 @@ module lt_data_chk #(
   else $error("lt_data_chk: pop from an empty queue");
 
   a_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) tp_dop_valid_t4 |-> push || issue_bypass)
-  else $error("lt_data_chk: operation from T4 neither queued nor issued");
+  assert property (@(posedge clk) disable iff (!rst_n) tp_dop_valid_t4 |-> push)
+  else $error("lt_data_chk: operation from T4 not queued");
 
   // Keep later operations off a set whose read has not retired
   a_set_interlock :
@@ -111,7 +110,6 @@ bind lt_data lt_data_chk #(
     .push(push),
     .pop(pop),
     .issue(issue),
-    .issue_bypass(issue_bypass),
     .queue_count(queue_count),
     .port_taken(port_taken),
     .ram_en(ram_en),
