@@ -120,6 +120,25 @@ module lt_dir (
 
   integer way;
 
+  // Register the written row and write it one cycle after T4
+  // The encoders then start from flops, and the tag pipeline holds the set at T0 until the
+  // write has landed.
+  reg dir_wr_t5;
+  reg [SET_W-1:0] dir_wr_set_t5;
+  reg [NUM_WAYS*DIR_ENTRY_W-1:0] dir_wr_row_t5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dir_wr_t5 <= 1'b0;
+    else dir_wr_t5 <= tp_dir_wr_t4;
+  end
+
+  always @(posedge clk) begin
+    if (tp_dir_wr_t4) begin
+      dir_wr_set_t5 <= tp_dir_wr_set_t4;
+      dir_wr_row_t5 <= tp_dir_wr_row_t4;
+    end
+  end
+
   // Encode the written row
   wire [NUM_WAYS*DIR_ECC_W-1:0] wr_ecc;
   reg [ROW_W-1:0] wr_code;
@@ -135,7 +154,7 @@ module lt_dir (
           .PA_WIDTH(PA_WIDTH),
           .DATA_W(DIR_ENTRY_W)
       ) u_enc (
-          .data_in(tp_dir_wr_row_t4[gway*DIR_ENTRY_W+:DIR_ENTRY_W]),
+          .data_in(dir_wr_row_t5[gway*DIR_ENTRY_W+:DIR_ENTRY_W]),
           .ecc_out(wr_ecc[gway*DIR_ECC_W+:DIR_ECC_W])
       );
     end
@@ -144,7 +163,7 @@ module lt_dir (
   always @(*) begin
     for (way = 0; way < NUM_WAYS; way = way + 1) begin
       wr_code[way*DIR_CODE_W+:DIR_CODE_W] = {
-        wr_ecc[way*DIR_ECC_W+:DIR_ECC_W], tp_dir_wr_row_t4[way*DIR_ENTRY_W+:DIR_ENTRY_W]
+        wr_ecc[way*DIR_ECC_W+:DIR_ECC_W], dir_wr_row_t5[way*DIR_ENTRY_W+:DIR_ENTRY_W]
       };
     end
   end
@@ -165,8 +184,8 @@ module lt_dir (
       .rd_en(tp_rd_en_t0),
       .rd_addr(tp_rd_set_t0),
       .rd_data(rd_code_t1),
-      .wr_en(tp_init_valid || tp_dir_wr_t4),
-      .wr_addr(tp_init_valid ? tp_init_set : tp_dir_wr_set_t4),
+      .wr_en(tp_init_valid || dir_wr_t5),
+      .wr_addr(tp_init_valid ? tp_init_set : dir_wr_set_t5),
       .wr_data(tp_init_valid ? {ROW_W{1'b0}} : wr_code)
   );
 

@@ -180,13 +180,30 @@ module lt_plru (
     end
   end
 
-  // Write the init word, the touched word, or the repaired word at T4
+  // Register the touched or repaired word and write it one cycle after T4
+  // The encoder then starts from flops, and the tag pipeline holds the set at T0 until the
+  // write has landed.
   wire repair_t4 = valid_t4 && (sbe_t4 || dbe_t4);
-  wire wr_en = tp_init_valid || tp_plru_touch_t4 || repair_t4;
-  wire [SET_W-1:0] wr_set = tp_init_valid ? tp_init_set :
-      tp_plru_touch_t4 ? tp_plru_set_t4 : set_t4;
-  wire [PLRU_W-1:0] wr_word = tp_init_valid ? {PLRU_W{1'b0}} :
-      tp_plru_touch_t4 ? touched_t4 : word_t4;
+  reg wr_t5;
+  reg [SET_W-1:0] wr_set_t5;
+  reg [PLRU_W-1:0] wr_word_t5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wr_t5 <= 1'b0;
+    else wr_t5 <= tp_plru_touch_t4 || repair_t4;
+  end
+
+  always @(posedge clk) begin
+    if (tp_plru_touch_t4 || repair_t4) begin
+      wr_set_t5  <= tp_plru_touch_t4 ? tp_plru_set_t4 : set_t4;
+      wr_word_t5 <= tp_plru_touch_t4 ? touched_t4 : word_t4;
+    end
+  end
+
+  // Write the init word or the registered word
+  wire wr_en = tp_init_valid || wr_t5;
+  wire [SET_W-1:0] wr_set = tp_init_valid ? tp_init_set : wr_set_t5;
+  wire [PLRU_W-1:0] wr_word = tp_init_valid ? {PLRU_W{1'b0}} : wr_word_t5;
   wire [PLRU_ECC_W-1:0] wr_ecc;
 
   lt_secded_enc #(

@@ -238,7 +238,7 @@ module lt_tagpipe (
   localparam IDX_W = FTXN_INDEX_W;
   localparam ACK_LIST_W = MERGE_MAX * (1 + CORE_W + TXN_W);
   localparam DAT_FREE_W = lt_index_bits(DQ_DEPTH + 1);
-  localparam PIPE_STAGES = 4;
+  localparam PIPE_STAGES = 5;
   localparam BUSY_N = PIPE_STAGES + DAT_BUSY_N;
   localparam ROW_W = NUM_WAYS * TAG_CODE_W;
   localparam SYN_W = 8;
@@ -565,11 +565,11 @@ module lt_tagpipe (
   wire [2:0] pipe_count;
 
   // Stage registers
-  reg valid_t1, valid_t2, valid_t3, valid_t4;
+  reg valid_t1, valid_t2, valid_t3, valid_t4, valid_t5;
   reg [OPK_W-1:0] kind_t1, kind_t2, kind_t3, kind_t4;
   reg [SLOT_W-1:0] slot_t1, slot_t2, slot_t3, slot_t4;
   reg [MSHR_W-1:0] mshr_t1, mshr_t2, mshr_t3, mshr_t4;
-  reg [LA_W-1:0] addr_t1, addr_t2, addr_t3, addr_t4;
+  reg [LA_W-1:0] addr_t1, addr_t2, addr_t3, addr_t4, addr_t5;
   reg [CORE_W-1:0] core_t1, core_t2, core_t3, core_t4;
   reg rsp_t1, rsp_t2, rsp_t3, rsp_t4;
   reg replay_t1, replay_t2, replay_t3, replay_t4;
@@ -738,11 +738,13 @@ module lt_tagpipe (
       valid_t2 <= 1'b0;
       valid_t3 <= 1'b0;
       valid_t4 <= 1'b0;
+      valid_t5 <= 1'b0;
     end else begin
       valid_t1 <= sel_valid_t0;
       valid_t2 <= valid_t1;
       valid_t3 <= valid_t2;
       valid_t4 <= valid_t3;
+      valid_t5 <= valid_t4;
     end
   end
 
@@ -821,12 +823,19 @@ module lt_tagpipe (
     mnt_way_t4 <= mnt_way_t3;
     mnt_part_en_t4 <= mnt_part_en_t3;
     mnt_part_t4 <= mnt_part_t3;
+
+    addr_t5 <= addr_t4;
   end
 
-  // Hold the sets of T1..T4 and of the data pipe
-  assign busy_valid = {dat_busy_valid, valid_t4, valid_t3, valid_t2, valid_t1};
+  // Hold the sets of T1..T5 and of the data pipe
+  assign busy_valid = {dat_busy_valid, valid_t5, valid_t4, valid_t3, valid_t2, valid_t1};
   assign busy_set = {
-    dat_busy_set, set_of(addr_t4), set_of(addr_t3), set_of(addr_t2), set_of(addr_t1)
+    dat_busy_set,
+    set_of(addr_t5),
+    set_of(addr_t4),
+    set_of(addr_t3),
+    set_of(addr_t2),
+    set_of(addr_t1)
   };
   assign pipe_count = {2'b00, valid_t1} + {2'b00, valid_t2} + {2'b00, valid_t3} + {2'b00, valid_t4};
 
@@ -834,12 +843,27 @@ module lt_tagpipe (
   wire [ROW_W-1:0] tag_rd_t1;
   wire tag_wr_t4;
   wire [NUM_WAYS*TAG_ENTRY_W-1:0] tag_wr_row_t4;
-  reg [ROW_W-1:0] tag_wr_code_t4;
+  reg [ROW_W-1:0] tag_wr_code_t5;
   integer way;
   integer index;
 
+  // Register the written row and write it one cycle after T4
+  // The encoders then start from flops. T5 is in the same-set interlock, so that no read of
+  // the set is selected before the write has landed.
+  reg tag_wr_t5;
+  reg [NUM_WAYS*TAG_ENTRY_W-1:0] tag_wr_row_t5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tag_wr_t5 <= 1'b0;
+    else tag_wr_t5 <= tag_wr_t4;
+  end
+
+  always @(posedge clk) begin
+    if (tag_wr_t4) tag_wr_row_t5 <= tag_wr_row_t4;
+  end
+
   // Encode the written row
-  wire [NUM_WAYS*TAG_ECC_W-1:0] tag_wr_ecc_t4;
+  wire [NUM_WAYS*TAG_ECC_W-1:0] tag_wr_ecc_t5;
   genvar gway;
   generate
     for (gway = 0; gway < NUM_WAYS; gway = gway + 1) begin : g_enc
@@ -852,16 +876,16 @@ module lt_tagpipe (
           .PA_WIDTH(PA_WIDTH),
           .DATA_W(TAG_ENTRY_W)
       ) u_enc (
-          .data_in(tag_wr_row_t4[gway*TAG_ENTRY_W+:TAG_ENTRY_W]),
-          .ecc_out(tag_wr_ecc_t4[gway*TAG_ECC_W+:TAG_ECC_W])
+          .data_in(tag_wr_row_t5[gway*TAG_ENTRY_W+:TAG_ENTRY_W]),
+          .ecc_out(tag_wr_ecc_t5[gway*TAG_ECC_W+:TAG_ECC_W])
       );
     end
   endgenerate
 
   always @(*) begin
     for (way = 0; way < NUM_WAYS; way = way + 1) begin
-      tag_wr_code_t4[way*TAG_CODE_W+:TAG_CODE_W] = {
-        tag_wr_ecc_t4[way*TAG_ECC_W+:TAG_ECC_W], tag_wr_row_t4[way*TAG_ENTRY_W+:TAG_ENTRY_W]
+      tag_wr_code_t5[way*TAG_CODE_W+:TAG_CODE_W] = {
+        tag_wr_ecc_t5[way*TAG_ECC_W+:TAG_ECC_W], tag_wr_row_t5[way*TAG_ENTRY_W+:TAG_ENTRY_W]
       };
     end
   end
@@ -881,9 +905,9 @@ module lt_tagpipe (
       .rd_en(tp_rd_en_t0),
       .rd_addr(tp_rd_set_t0),
       .rd_data(tag_rd_t1),
-      .wr_en(init_active_q || tag_wr_t4),
-      .wr_addr(init_active_q ? init_set_q : set_of(addr_t4)),
-      .wr_data(init_active_q ? {ROW_W{1'b0}} : tag_wr_code_t4)
+      .wr_en(init_active_q || tag_wr_t5),
+      .wr_addr(init_active_q ? init_set_q : set_of(addr_t5)),
+      .wr_data(init_active_q ? {ROW_W{1'b0}} : tag_wr_code_t5)
   );
 
   assign tp_cam_addr_t1 = addr_t1;
