@@ -103,7 +103,7 @@ module lt_tp_cpl (
   input wire hit_t4;
   input wire [WAY_W-1:0] hit_way_t4;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The snoop rows read the state and partition of the hit entry only.
+  // The completion and snoop rows read the state and partition of the hit entry only.
   input wire [TAG_ENTRY_W-1:0] hit_tag_t4;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [NUM_CORES-1:0] hit_pres_t4;
@@ -179,6 +179,12 @@ module lt_tp_cpl (
 
   wire [NUM_CORES-1:0] sh_core_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << sh_core_t4;
   wire [STATE_W-1:0] hit_state = hit_tag_t4[TAG_STATE_LSB+:STATE_W];
+  wire [PART_W-1:0] hit_part = hit_tag_t4[TAG_PART_LSB+:PART_W];
+
+  // Keep the partition of a line that an upgrade or a probing hit completes on
+  // Only a miss allocates, so only its completion writes the requester's partition.
+  wire keep_part = (sh_kind_t4 != MSHR_MISS) && hit_t4 && (hit_way_t4 == sh_way_t4);
+
   wire [PRB_ISSUER_W-1:0] snoop_issuer = SNP_BASE | {{(PRB_ISSUER_W - SNP_ENTRY_W) {1'b0}}, snp_entry_t4};
   wire [PRB_ISSUER_W-1:0] cpl_issuer = MSHR_BASE | {{(PRB_ISSUER_W - MSHR_W) {1'b0}}, mshr_t4};
   wire [IDX_W-1:0] snoop_idx = {{(IDX_W - SNP_ENTRY_W) {1'b0}}, snp_entry_t4};
@@ -262,7 +268,7 @@ module lt_tp_cpl (
       cs_plru_touch = 1'b1;
       cs_wr = 1'b1;
       cs_wr_way = sh_way_t4;
-      cs_wr_tag = make_tag(addr_t4, mshr_cpl_state, sh_part_t4);
+      cs_wr_tag = make_tag(addr_t4, mshr_cpl_state, keep_part ? hit_part : sh_part_t4);
       cs_wr_pres = sh_core_bit;
       cs_wr_excl = 1'b1;
       if (sh_opcode_t4 == OP_RD_SHARED && mshr_cpl_grant != GRANT_E) begin
