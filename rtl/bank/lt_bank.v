@@ -280,8 +280,8 @@ module lt_bank (
   // Pipeline to arrays
   wire tp_init_valid;
   wire [SET_W-1:0] tp_init_set;
-  wire tp_rd_en_t0;
-  wire [SET_W-1:0] tp_rd_set_t0;
+  wire tp_rd_en_t1;
+  wire [SET_W-1:0] tp_rd_set_t1;
   wire [LA_W-1:0] tp_cam_addr_t1;
 
   // Directory
@@ -656,8 +656,8 @@ module lt_bank (
       .tp_err_more(tp_err_more),
       .tp_init_valid(tp_init_valid),
       .tp_init_set(tp_init_set),
-      .tp_rd_en_t0(tp_rd_en_t0),
-      .tp_rd_set_t0(tp_rd_set_t0),
+      .tp_rd_en_t1(tp_rd_en_t1),
+      .tp_rd_set_t1(tp_rd_set_t1),
       .tp_cam_addr_t1(tp_cam_addr_t1),
       .mshr_cam_hit_t1(mshr_cam_hit_t1),
       .ev_cam_hit_t1(ev_cam_hit_t1),
@@ -797,8 +797,8 @@ module lt_bank (
       .rst_n(rst_n),
       .tp_init_valid(tp_init_valid),
       .tp_init_set(tp_init_set),
-      .tp_rd_en_t0(tp_rd_en_t0),
-      .tp_rd_set_t0(tp_rd_set_t0),
+      .tp_rd_en_t1(tp_rd_en_t1),
+      .tp_rd_set_t1(tp_rd_set_t1),
       .dir_entry_t3(dir_entry_t3),
       .dir_sbe_t3(dir_sbe_t3),
       .dir_dbe_t3(dir_dbe_t3),
@@ -1059,8 +1059,8 @@ module lt_bank (
       .rst_n(rst_n),
       .tp_init_valid(tp_init_valid),
       .tp_init_set(tp_init_set),
-      .tp_rd_en_t0(tp_rd_en_t0),
-      .tp_rd_set_t0(tp_rd_set_t0),
+      .tp_rd_en_t1(tp_rd_en_t1),
+      .tp_rd_set_t1(tp_rd_set_t1),
       .tp_valid_ways_t3(tp_valid_ways_t3),
       .tp_locked_ways_t3(tp_locked_ways_t3),
       .tp_alloc_mask_t3(tp_alloc_mask_t3),

@@ -5,8 +5,8 @@ module lt_dir (
     rst_n,
     tp_init_valid,
     tp_init_set,
-    tp_rd_en_t0,
-    tp_rd_set_t0,
+    tp_rd_en_t1,
+    tp_rd_set_t1,
     dir_entry_t3,
     dir_sbe_t3,
     dir_dbe_t3,
@@ -71,8 +71,8 @@ module lt_dir (
 
   input wire tp_init_valid;
   input wire [SET_W-1:0] tp_init_set;
-  input wire tp_rd_en_t0;
-  input wire [SET_W-1:0] tp_rd_set_t0;
+  input wire tp_rd_en_t1;
+  input wire [SET_W-1:0] tp_rd_set_t1;
   output reg [NUM_WAYS*DIR_ENTRY_W-1:0] dir_entry_t3;
   output reg [NUM_WAYS-1:0] dir_sbe_t3;
   output reg [NUM_WAYS-1:0] dir_dbe_t3;
@@ -169,7 +169,7 @@ module lt_dir (
   end
 
   // Keep the row array, where an all-zero row is a valid code word with nothing present
-  wire [ROW_W-1:0] rd_code_t1;
+  wire [ROW_W-1:0] rd_code_t2;
   lt_ram_1r1w #(
       .NUM_CORES(NUM_CORES),
       .NUM_WAYS(NUM_WAYS),
@@ -181,24 +181,19 @@ module lt_dir (
       .WIDTH(ROW_W)
   ) u_dir_ram (
       .clk(clk),
-      .rd_en(tp_rd_en_t0),
-      .rd_addr(tp_rd_set_t0),
-      .rd_data(rd_code_t1),
+      .rd_en(tp_rd_en_t1),
+      .rd_addr(tp_rd_set_t1),
+      .rd_data(rd_code_t2),
       .wr_en(tp_init_valid || dir_wr_t5),
       .wr_addr(tp_init_valid ? tp_init_set : dir_wr_set_t5),
       .wr_data(tp_init_valid ? {ROW_W{1'b0}} : wr_code)
   );
 
   // Correct every way at T2
-  reg [ROW_W-1:0] rd_code_t2;
   wire [NUM_WAYS*DIR_ENTRY_W-1:0] corr_t2;
   wire [NUM_WAYS-1:0] sbe_t2;
   wire [NUM_WAYS-1:0] dbe_t2;
   wire [NUM_WAYS*DIR_ECC_W-1:0] syndrome_t2;
-
-  always @(posedge clk) begin
-    rd_code_t2 <= rd_code_t1;
-  end
 
   generate
     for (gway = 0; gway < NUM_WAYS; gway = gway + 1) begin : g_dec

@@ -5,8 +5,8 @@ module lt_evict (
     rst_n,
     tp_init_valid,
     tp_init_set,
-    tp_rd_en_t0,
-    tp_rd_set_t0,
+    tp_rd_en_t1,
+    tp_rd_set_t1,
     tp_valid_ways_t3,
     tp_locked_ways_t3,
     tp_alloc_mask_t3,
@@ -89,8 +89,8 @@ module lt_evict (
   input wire rst_n;
   input wire tp_init_valid;
   input wire [SET_W-1:0] tp_init_set;
-  input wire tp_rd_en_t0;
-  input wire [SET_W-1:0] tp_rd_set_t0;
+  input wire tp_rd_en_t1;
+  input wire [SET_W-1:0] tp_rd_set_t1;
   input wire [NUM_WAYS-1:0] tp_valid_ways_t3;
   input wire [NUM_WAYS-1:0] tp_locked_ways_t3;
   input wire [NUM_WAYS-1:0] tp_alloc_mask_t3;
@@ -161,8 +161,8 @@ module lt_evict (
       .rst_n(rst_n),
       .tp_init_valid(tp_init_valid),
       .tp_init_set(tp_init_set),
-      .tp_rd_en_t0(tp_rd_en_t0),
-      .tp_rd_set_t0(tp_rd_set_t0),
+      .tp_rd_en_t1(tp_rd_en_t1),
+      .tp_rd_set_t1(tp_rd_set_t1),
       .tp_valid_ways_t3(tp_valid_ways_t3),
       .tp_locked_ways_t3(tp_locked_ways_t3),
       .tp_alloc_mask_t3(tp_alloc_mask_t3),

@@ -5,8 +5,8 @@ module lt_plru (
     rst_n,
     tp_init_valid,
     tp_init_set,
-    tp_rd_en_t0,
-    tp_rd_set_t0,
+    tp_rd_en_t1,
+    tp_rd_set_t1,
     tp_valid_ways_t3,
     tp_locked_ways_t3,
     tp_alloc_mask_t3,
@@ -40,8 +40,8 @@ module lt_plru (
   input wire rst_n;
   input wire tp_init_valid;
   input wire [SET_W-1:0] tp_init_set;
-  input wire tp_rd_en_t0;
-  input wire [SET_W-1:0] tp_rd_set_t0;
+  input wire tp_rd_en_t1;
+  input wire [SET_W-1:0] tp_rd_set_t1;
   input wire [NUM_WAYS-1:0] tp_valid_ways_t3;
   input wire [NUM_WAYS-1:0] tp_locked_ways_t3;
   input wire [NUM_WAYS-1:0] tp_alloc_mask_t3;
@@ -55,15 +55,12 @@ module lt_plru (
   output wire [SET_W-1:0] ev_err_set;
   output wire [SYNDROME_W-1:0] ev_err_syndrome;
 
-  reg valid_t1;
   reg valid_t2;
   reg valid_t3;
   reg valid_t4;
-  reg [SET_W-1:0] set_t1;
   reg [SET_W-1:0] set_t2;
   reg [SET_W-1:0] set_t3;
   reg [SET_W-1:0] set_t4;
-  reg [PLRU_CODE_W-1:0] code_t2;
   reg [PLRU_W-1:0] word_t3;
   reg [PLRU_W-1:0] word_t4;
   reg sbe_t3;
@@ -73,33 +70,29 @@ module lt_plru (
   reg [PLRU_ECC_W-1:0] syndrome_t3;
   reg [PLRU_ECC_W-1:0] syndrome_t4;
 
-  wire [PLRU_CODE_W-1:0] rd_code_t1;
+  wire [PLRU_CODE_W-1:0] code_t2;
   wire [PLRU_W-1:0] fixed_t2;
   wire sbe_t2;
   wire dbe_t2;
   wire [PLRU_ECC_W-1:0] syndrome_t2;
 
-  // Track the read through T1 to T4
+  // Track the read through T2 to T4
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_t1 <= 1'b0;
       valid_t2 <= 1'b0;
       valid_t3 <= 1'b0;
       valid_t4 <= 1'b0;
     end else begin
-      valid_t1 <= tp_rd_en_t0;
-      valid_t2 <= valid_t1;
+      valid_t2 <= tp_rd_en_t1;
       valid_t3 <= valid_t2;
       valid_t4 <= valid_t3;
     end
   end
 
   always @(posedge clk) begin
-    set_t1 <= tp_rd_set_t0;
-    set_t2 <= set_t1;
+    set_t2 <= tp_rd_set_t1;
     set_t3 <= set_t2;
     set_t4 <= set_t3;
-    code_t2 <= rd_code_t1;
     word_t3 <= dbe_t2 ? {PLRU_W{1'b0}} : fixed_t2;
     sbe_t3 <= valid_t2 && sbe_t2;
     dbe_t3 <= valid_t2 && dbe_t2;
@@ -230,9 +223,9 @@ module lt_plru (
       .WIDTH(PLRU_CODE_W)
   ) u_plru_ram (
       .clk(clk),
-      .rd_en(tp_rd_en_t0),
-      .rd_addr(tp_rd_set_t0),
-      .rd_data(rd_code_t1),
+      .rd_en(tp_rd_en_t1),
+      .rd_addr(tp_rd_set_t1),
+      .rd_data(code_t2),
       .wr_en(wr_en),
       .wr_addr(wr_set),
       .wr_data({wr_ecc, wr_word})

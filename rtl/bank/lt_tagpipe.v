@@ -90,8 +90,8 @@ module lt_tagpipe (
     tp_err_more,
     tp_init_valid,
     tp_init_set,
-    tp_rd_en_t0,
-    tp_rd_set_t0,
+    tp_rd_en_t1,
+    tp_rd_set_t1,
     tp_cam_addr_t1,
     mshr_cam_hit_t1,
     ev_cam_hit_t1,
@@ -339,8 +339,8 @@ module lt_tagpipe (
 
   output wire tp_init_valid;
   output wire [SET_W-1:0] tp_init_set;
-  output wire tp_rd_en_t0;
-  output wire [SET_W-1:0] tp_rd_set_t0;
+  output wire tp_rd_en_t1;
+  output wire [SET_W-1:0] tp_rd_set_t1;
   output wire [LA_W-1:0] tp_cam_addr_t1;
   input wire [M-1:0] mshr_cam_hit_t1;
   input wire [WBB_ENTRIES-1:0] ev_cam_hit_t1;
@@ -726,8 +726,9 @@ module lt_tagpipe (
       (rb_opcode[dat_recover_slot*REQ_OP_W+:REQ_OP_W] != OP_WRITE_PARTIAL);
   assign recover_release_core = dat_recover_slot[SLOT_W-1:SLOT_W-CORE_W];
 
-  assign tp_rd_en_t0 = sel_valid_t0;
-  assign tp_rd_set_t0 = set_of(sel_addr_t0);
+  // Read the arrays from the registered selection
+  assign tp_rd_en_t1 = valid_t1;
+  assign tp_rd_set_t1 = set_of(addr_t1);
 
   wire snoop_sel_t0 = sel_valid_t0 && (sel_kind_t0 == OPK_SNP_LOOKUP || sel_kind_t0 == OPK_SNP_CPL);
 
@@ -840,7 +841,7 @@ module lt_tagpipe (
   assign pipe_count = {2'b00, valid_t1} + {2'b00, valid_t2} + {2'b00, valid_t3} + {2'b00, valid_t4};
 
   // T1 tag array read and CAMs
-  wire [ROW_W-1:0] tag_rd_t1;
+  wire [ROW_W-1:0] tag_code_t2;
   wire tag_wr_t4;
   wire [NUM_WAYS*TAG_ENTRY_W-1:0] tag_wr_row_t4;
   reg [ROW_W-1:0] tag_wr_code_t5;
@@ -902,9 +903,9 @@ module lt_tagpipe (
       .WIDTH(ROW_W)
   ) u_tag_ram (
       .clk(clk),
-      .rd_en(tp_rd_en_t0),
-      .rd_addr(tp_rd_set_t0),
-      .rd_data(tag_rd_t1),
+      .rd_en(tp_rd_en_t1),
+      .rd_addr(tp_rd_set_t1),
+      .rd_data(tag_code_t2),
       .wr_en(init_active_q || tag_wr_t5),
       .wr_addr(init_active_q ? init_set_q : set_of(addr_t5)),
       .wr_data(init_active_q ? {ROW_W{1'b0}} : tag_wr_code_t5)
@@ -929,14 +930,12 @@ module lt_tagpipe (
     end
   end
 
-  reg [ROW_W-1:0] tag_code_t2;
   reg [M-1:0] cam_mshr_t2, cam_mshr_t3, cam_mshr_t4;
   reg [WBB_ENTRIES-1:0] cam_wbb_t2, cam_wbb_t3, cam_wbb_t4;
   reg parked_t2, parked_t3, parked_t4;
 
   // Register the array row and CAM results, dropping WBB entries as they free
   always @(posedge clk) begin
-    tag_code_t2 <= tag_rd_t1;
     cam_mshr_t2 <= mshr_cam_hit_t1;
     cam_wbb_t2  <= ev_cam_hit_t1 & ~ev_release_pulse;
     parked_t2   <= parked_t1;

@@ -146,7 +146,7 @@ bind lt_tagpipe lt_tagpipe_chk #(
     .rst_n(rst_n),
     .bk_init_done(bk_init_done),
     .sel_valid_t0(sel_valid_t0),
-    .sel_set_t0(tp_rd_set_t0),
+    .sel_set_t0(sel_addr_t0[BANK_BITS+:SET_W]),
     .busy_valid(busy_valid),
     .busy_set(busy_set),
     .rsp_count(u_arb.rsp_count_q),
