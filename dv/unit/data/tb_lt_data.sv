@@ -769,7 +769,7 @@ module tb_lt_data;
       start = cycle;
       drain();
       $display("  response %0d cycles after T4", last_rsp_cycle - start);
-      check(last_rsp_cycle - start == 3, "response three cycles after T4");
+      check(last_rsp_cycle - start == 4, "response four cycles after T4");
     end
     end_case();
 
