@@ -249,19 +249,64 @@ module lt_tp_arb (
     end
   end
 
+  // Check the sets of the waiting MSHRs and slots one cycle ahead
+  // The registered checks see every place except the pass that enters T1, which is compared
+  // in the cycle of selection. A slot or MSHR filled in the last cycle waits one cycle.
+  reg [M-1:0] cpl_held_next;
+  reg [NUM_SLOTS-1:0] slot_held_next;
+  reg [NUM_SLOTS-1:0] slot_recovering_next;
+  reg [M-1:0] cpl_held_q;
+  reg [NUM_SLOTS-1:0] slot_held_q;
+  reg [NUM_SLOTS-1:0] slot_recovering_q;
+  reg [M-1:0] cpl_stable_q;
+  reg [NUM_SLOTS-1:0] slot_stable_q;
+  wire [SET_W-1:0] set_t1 = busy_set[SET_W-1:0];
+  reg [SET_W-1:0] ahead_set;
+  integer ahead;
+
+  always @(*) begin
+    for (ahead = 0; ahead < M; ahead = ahead + 1) begin
+      ahead_set = set_of(sh_addr[ahead*LA_W+:LA_W]);
+      cpl_held_next[ahead] = set_busy(ahead_set, busy_valid, busy_set) ||
+          snoop_busy(ahead_set, 1'b0, {SNP_ENTRY_W{1'b0}}, snp_busy_valid, snp_busy_set);
+    end
+    for (ahead = 0; ahead < NUM_SLOTS; ahead = ahead + 1) begin
+      ahead_set = set_of(rb_addr[ahead*LA_W+:LA_W]);
+      slot_held_next[ahead] = set_busy(ahead_set, busy_valid, busy_set) ||
+          snoop_busy(ahead_set, 1'b0, {SNP_ENTRY_W{1'b0}}, snp_busy_valid, snp_busy_set);
+      slot_recovering_next[ahead] =
+          recover_busy(ahead_set, 1'b0, {SLOT_W{1'b0}}, recover_hold, rb_addr);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_held_q <= {M{1'b1}};
+      slot_held_q <= {NUM_SLOTS{1'b1}};
+      slot_recovering_q <= {NUM_SLOTS{1'b1}};
+      cpl_stable_q <= {M{1'b0}};
+      slot_stable_q <= {NUM_SLOTS{1'b0}};
+    end else begin
+      cpl_held_q <= cpl_held_next;
+      slot_held_q <= slot_held_next;
+      slot_recovering_q <= slot_recovering_next;
+      cpl_stable_q <= sh_valid;
+      for (index = 0; index < NUM_SLOTS; index = index + 1) begin
+        slot_stable_q[index] <= (rb_state[index*RB_ST_W+:RB_ST_W] != RB_FREE);
+      end
+    end
+  end
+
   // Find the sets held against each candidate
   always @(*) begin
     for (index = 0; index < M; index = index + 1) begin
-      candidate_set = set_of(sh_addr[index*LA_W+:LA_W]);
-      cpl_held[index] = set_busy(candidate_set, busy_valid, busy_set) ||
-          snoop_busy(candidate_set, 1'b0, {SNP_ENTRY_W{1'b0}}, snp_busy_valid, snp_busy_set);
+      cpl_held[index] = cpl_held_q[index] || !cpl_stable_q[index] ||
+          (busy_valid[0] && set_of(sh_addr[index*LA_W+:LA_W]) == set_t1);
     end
     for (index = 0; index < NUM_SLOTS; index = index + 1) begin
-      candidate_set = set_of(rb_addr[index*LA_W+:LA_W]);
-      slot_held[index] = set_busy(candidate_set, busy_valid, busy_set) ||
-          snoop_busy(candidate_set, 1'b0, {SNP_ENTRY_W{1'b0}}, snp_busy_valid, snp_busy_set);
-      slot_recovering[index] =
-          recover_busy(candidate_set, 1'b0, {SLOT_W{1'b0}}, recover_hold, rb_addr);
+      slot_held[index] = slot_held_q[index] || !slot_stable_q[index] ||
+          (busy_valid[0] && set_of(rb_addr[index*LA_W+:LA_W]) == set_t1);
+      slot_recovering[index] = slot_recovering_q[index];
       slot_responds[index] = op_responds(rb_opcode[index*REQ_OP_W+:REQ_OP_W]);
     end
     for (index = 0; index < AUX_N; index = index + 1) begin
