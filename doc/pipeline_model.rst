@@ -94,6 +94,11 @@ Because every line is in one set, at most one pass is in T1 to T4 at a time.
 The model therefore takes the T2 and T3 edges in one step, and events of the
 environment fall between the T1 CAM and the T4 decision.
 
+In the RTL the tag, directory and PLRU writes decided at T4 land in the array
+one cycle later (T5), and T0 also blocks the set while its pass is in T5. The
+model's T4 stands for both cycles, because no pass of the same set can read
+the arrays in between.
+
 What the model checks
 ---------------------
 

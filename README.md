@@ -48,7 +48,7 @@ block runs on one clock at 320 MHz with one active-low asynchronous reset.
 
 ## Features that work
 
-- Four banks (1, 2 or 4), each with a five-stage tag pipeline taking one lookup per cycle, a same-set interlock that covers the data pipe, and an init sweep after reset.
+- Four banks (1, 2 or 4), each with a five-stage tag pipeline taking one lookup per cycle (array addresses registered after the T0 selection, array writes registered after the T4 decision), a same-set interlock that covers the data pipe and the write stage, and an init sweep after reset.
 - MESI over 2 to 8 L1s with an inclusive directory (presence and exclusive flag per line, with its own SECDED and a copy of the tag entry), probes for every issuer (MSHR, writeback buffer, snoop), and back-invalidation.
 - 4 to 16 MSHRs per bank running concurrently, secondary-miss merge, store merge into a pending miss, same-line ordering and a replay queue; the response-slot rule that keeps parked requests from blocking completions.
 - Masked tree PLRU under a per-partition way mask, an eight-line writeback buffer, WRITE_BACK with COMP freeing the entry directly.
@@ -110,7 +110,6 @@ Failing tests (run by `make test`, reported and not counted):
 - `maint_ce_disable`: the correctable counts (lt_ras) and the way-disable sweep are not built.
 - `reset_first_cycle`: an APB read of `STATUS` that waits through reset completes in the first cycle in which the ports accept transfers, but reads `INIT_DONE` clear.
 - `part_alloc`, `part_epoch_len`, `part_counters`, `part_disjoint`, `part_shrink_hits`, `part_override`, `part_few_ways`, `part_toggle`, `part_umon_drops` and `part_isolation`: the utility monitors, the epoch allocation and the partition counters are not in the block yet.
-- `part_owner`: when another partition hits on a line, the line's stored partition ID becomes the hitting partition's, so a later eviction of the line is counted against that partition. The specification names the stored partition ID but does not say when it is written, and the test expects the partition that allocated the line.
 
 Not built yet (specified in `doc/interface.rst` for the release):
 
