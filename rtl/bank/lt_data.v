@@ -21,6 +21,10 @@ module lt_data (
     tp_dop_mask_t4,
     tp_dop_poison_t4,
     tp_dop_acks_t4,
+    tp_dop_scrub_t4,
+    dat_scrub_recover_valid,
+    dat_scrub_recover_set,
+    dat_scrub_recover_way,
     dat_free,
     dat_busy_valid,
     dat_busy_set,
@@ -107,7 +111,8 @@ module lt_data (
   localparam OPF_IDX = OPF_DIRTY + 1;
   localparam OPF_ADDR = OPF_IDX + IDX_W;
   localparam OPF_ACKS = OPF_ADDR + LA_W;
-  localparam CTRL_W = OPF_ACKS + ACK_LIST_W;
+  localparam OPF_SCRUB = OPF_ACKS + ACK_LIST_W;
+  localparam CTRL_W = OPF_SCRUB + 1;
   localparam OPF_POISON = CTRL_W;
   localparam OPF_MASK = OPF_POISON + LINE_WORDS;
   localparam OPF_DATA = OPF_MASK + LINE_BYTES;
@@ -133,6 +138,10 @@ module lt_data (
   input wire [LINE_BYTES-1:0] tp_dop_mask_t4;
   input wire [LINE_WORDS-1:0] tp_dop_poison_t4;
   input wire [ACK_LIST_W-1:0] tp_dop_acks_t4;
+  input wire tp_dop_scrub_t4;
+  output wire dat_scrub_recover_valid;
+  output wire [SET_W-1:0] dat_scrub_recover_set;
+  output wire [WAY_W-1:0] dat_scrub_recover_way;
   output wire [DAT_FREE_W-1:0] dat_free;
   output wire [DAT_BUSY_N-1:0] dat_busy_valid;
   output wire [DAT_BUSY_N*SET_W-1:0] dat_busy_set;
@@ -214,6 +223,7 @@ module lt_data (
     tp_dop_data_t4,
     tp_dop_mask_t4,
     tp_dop_poison_t4,
+    tp_dop_scrub_t4,
     tp_dop_acks_t4,
     tp_dop_addr_t4,
     tp_dop_idx_t4,
@@ -253,6 +263,7 @@ module lt_data (
   reg rsp_d3;
   reg done_d3;
   reg recover_d3;
+  reg scrub_recover_d3;
   reg [ACK_SOURCES-1:0] ack_pending_d3;
   reg [LINE_WORDS-1:0] err_pending_d3;
   reg [LINE_WORDS-1:0] err_dbe_d3;
@@ -415,10 +426,11 @@ module lt_data (
   wire any_err_d2 = (err_sbe_d2 != {LINE_WORDS{1'b0}}) || (err_dbe_d2 != {LINE_WORDS{1'b0}});
   wire discard_d2 = (err_dbe_d2 != {LINE_WORDS{1'b0}}) && !dirty_d2 &&
       ((kind_d2 == DOP_RD_HIT) || (kind_d2 == DOP_RMW) || (kind_d2 == DOP_RD_VICTIM));
-  wire recover_d2 = discard_d2 && (kind_d2 != DOP_RD_VICTIM);
+  wire scrub_d2 = op_d2[OPF_SCRUB];
+  wire recover_d2 = discard_d2 && (kind_d2 != DOP_RD_VICTIM) && !scrub_d2;
   wire write_d2 = ((kind_d2 == DOP_RMW) || (read_d2 && any_err_d2)) && !discard_d2;
   wire rsp_d2 = (op_d2[OPF_RESPOND] || op_d2[OPF_UPGRADE]) && !recover_d2;
-  wire slot_d2 = holds_slot(kind_d2, op_d2[OPF_ACK]);
+  wire slot_d2 = holds_slot(kind_d2, op_d2[OPF_ACK]) && !scrub_d2;
 
   wire [ACK_SOURCES-1:0] acks_d2;
   genvar ack_index;
@@ -457,6 +469,7 @@ module lt_data (
       rsp_d3 <= rsp_d2;
       done_d3 <= slot_d2 && !recover_d2;
       recover_d3 <= recover_d2;
+      scrub_recover_d3 <= discard_d2 && scrub_d2;
       err_dbe_d3 <= err_dbe_d2;
       err_recovered_d3 <= discard_d2;
       syndrome_d3 <= syndrome_d2;
@@ -556,6 +569,11 @@ module lt_data (
   assign dat_done_slot = ctrl_d3[OPF_SLOT+:SLOT_W];
   assign dat_recover_valid = d3_retire && recover_d3;
   assign dat_recover_slot = ctrl_d3[OPF_SLOT+:SLOT_W];
+
+  // Scrub read hook: a clean line the scrubber found unreadable is handed to the recovery pass
+  assign dat_scrub_recover_valid = d3_retire && scrub_recover_d3;
+  assign dat_scrub_recover_set = ctrl_d3[OPF_SET+:SET_W];
+  assign dat_scrub_recover_way = ctrl_d3[OPF_WAY+:WAY_W];
 
   assign dat_victim_valid = d3_retire && (kind_d3 == DOP_RD_VICTIM);
   assign dat_victim_idx = ctrl_d3[OPF_IDX+:WBB_IDX_W];

@@ -30,10 +30,36 @@ module lt_evict (
     tp_wbb_alloc_drop_t4,
     tp_wbb_alloc_probe_cores_t4,
     tp_wbb_alloc_kind_t4,
+    tp_wbb_alloc_way_t4,
+    tp_wbb_alloc_mnt_t4,
     tp_wbb_snoop_t4,
     tp_wbb_snoop_idx_t4,
     tp_wbb_snoop_entry_t4,
     tp_wbb_snoop_type_t4,
+    tp_wbb_cancel_t4,
+    tp_wbb_cancel_idx_t4,
+    tp_wbb_merged_t4,
+    tp_wbb_finish_t4,
+    tp_wbb_pass_idx_t4,
+    tp_ipass_done_t4,
+    ev_pass_data_t4,
+    ev_pass_poison_t4,
+    ev_clean,
+    ev_clean_addr,
+    ev_clean_way,
+    ev_clean_wake,
+    ev_mnt_pending,
+    ev_mnt_wb_sent,
+    ev_ipass_valid,
+    tp_ipass_ready,
+    ev_ipass_set,
+    ev_ipass_way,
+    ev_ipass_kind,
+    ev_ipass_idx,
+    ev_ipass_addr,
+    dat_scrub_recover_valid,
+    dat_scrub_recover_set,
+    dat_scrub_recover_way,
     dir_pack_valid,
     dir_pack_issuer,
     dir_pack_state,
@@ -114,10 +140,36 @@ module lt_evict (
   input wire tp_wbb_alloc_drop_t4;
   input wire [NUM_CORES-1:0] tp_wbb_alloc_probe_cores_t4;
   input wire [WBB_KIND_W-1:0] tp_wbb_alloc_kind_t4;
+  input wire [WAY_W-1:0] tp_wbb_alloc_way_t4;
+  input wire tp_wbb_alloc_mnt_t4;
   input wire tp_wbb_snoop_t4;
   input wire [WBB_IDX_W-1:0] tp_wbb_snoop_idx_t4;
   input wire [SNP_ENTRY_W-1:0] tp_wbb_snoop_entry_t4;
   input wire tp_wbb_snoop_type_t4;
+  input wire tp_wbb_cancel_t4;
+  input wire [WBB_IDX_W-1:0] tp_wbb_cancel_idx_t4;
+  input wire tp_wbb_merged_t4;
+  input wire tp_wbb_finish_t4;
+  input wire [WBB_IDX_W-1:0] tp_wbb_pass_idx_t4;
+  input wire tp_ipass_done_t4;
+  output wire [LINE_W-1:0] ev_pass_data_t4;
+  output wire [LINE_WORDS-1:0] ev_pass_poison_t4;
+  output wire [WBB_ENTRIES-1:0] ev_clean;
+  output wire [WBB_ENTRIES*LA_W-1:0] ev_clean_addr;
+  output wire [WBB_ENTRIES*WAY_W-1:0] ev_clean_way;
+  output wire ev_clean_wake;
+  output wire ev_mnt_pending;
+  output wire ev_mnt_wb_sent;
+  output reg ev_ipass_valid;
+  input wire tp_ipass_ready;
+  output reg [SET_W-1:0] ev_ipass_set;
+  output reg [WAY_W-1:0] ev_ipass_way;
+  output reg [IPASS_KIND_W-1:0] ev_ipass_kind;
+  output reg [WBB_IDX_W-1:0] ev_ipass_idx;
+  output reg [LA_W-1:0] ev_ipass_addr;
+  input wire dat_scrub_recover_valid;
+  input wire [SET_W-1:0] dat_scrub_recover_set;
+  input wire [WAY_W-1:0] dat_scrub_recover_way;
   input wire [NUM_CORES-1:0] dir_pack_valid;
   input wire [NUM_CORES*PRB_ISSUER_W-1:0] dir_pack_issuer;
   input wire [NUM_CORES*STATE_W-1:0] dir_pack_state;
@@ -177,6 +229,68 @@ module lt_evict (
       .ev_err_syndrome(ev_err_syndrome)
   );
 
+  // Internal passes of the bank: merge and finish passes of cleans, and scrub recovery
+  // One pass at a time is offered or in the pipe, so its T4 reads this descriptor directly.
+  // A scrub recovery that finds the register full is dropped, and a later access to the line
+  // finds its error again.
+  wire wbb_pass_valid;
+  wire wbb_pass_ready;
+  wire wbb_pass_finish;
+  wire [WBB_IDX_W-1:0] wbb_pass_idx;
+  wire [LA_W-1:0] wbb_pass_addr;
+  reg ipass_busy_q;
+  reg scrub_pending_q;
+  reg [SET_W-1:0] scrub_set_q;
+  reg [WAY_W-1:0] scrub_way_q;
+
+  wire take_wbb_pass = !ipass_busy_q && wbb_pass_valid;
+  wire take_scrub = !ipass_busy_q && !wbb_pass_valid && scrub_pending_q;
+
+  assign wbb_pass_ready = !ipass_busy_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ipass_busy_q <= 1'b0;
+      ev_ipass_valid <= 1'b0;
+      ev_ipass_set <= {SET_W{1'b0}};
+      ev_ipass_way <= {WAY_W{1'b0}};
+      ev_ipass_kind <= IPASS_RECOVER;
+      ev_ipass_idx <= {WBB_IDX_W{1'b0}};
+      ev_ipass_addr <= {LA_W{1'b0}};
+      scrub_pending_q <= 1'b0;
+      scrub_set_q <= {SET_W{1'b0}};
+      scrub_way_q <= {WAY_W{1'b0}};
+    end else begin
+      if (take_wbb_pass) begin
+        ipass_busy_q   <= 1'b1;
+        ev_ipass_valid <= 1'b1;
+        ev_ipass_set   <= wbb_pass_addr[BANK_BITS+:SET_W];
+        ev_ipass_way   <= ev_clean_way[wbb_pass_idx*WAY_W+:WAY_W];
+        ev_ipass_kind  <= wbb_pass_finish ? IPASS_FINISH : IPASS_MERGE;
+        ev_ipass_idx   <= wbb_pass_idx;
+        ev_ipass_addr  <= wbb_pass_addr;
+      end else if (take_scrub) begin
+        ipass_busy_q   <= 1'b1;
+        ev_ipass_valid <= 1'b1;
+        ev_ipass_set   <= scrub_set_q;
+        ev_ipass_way   <= scrub_way_q;
+        ev_ipass_kind  <= IPASS_RECOVER;
+        ev_ipass_addr  <= {LA_W{1'b0}};
+      end else begin
+        if (ev_ipass_valid && tp_ipass_ready) ev_ipass_valid <= 1'b0;
+        if (tp_ipass_done_t4) ipass_busy_q <= 1'b0;
+      end
+
+      if (dat_scrub_recover_valid && (!scrub_pending_q || take_scrub)) begin
+        scrub_pending_q <= 1'b1;
+        scrub_set_q <= dat_scrub_recover_set;
+        scrub_way_q <= dat_scrub_recover_way;
+      end else if (take_scrub) begin
+        scrub_pending_q <= 1'b0;
+      end
+    end
+  end
+
   // Writeback buffer
   lt_wbb #(
       .NUM_CORES(NUM_CORES),
@@ -203,10 +317,30 @@ module lt_evict (
       .tp_wbb_alloc_drop_t4(tp_wbb_alloc_drop_t4),
       .tp_wbb_alloc_probe_cores_t4(tp_wbb_alloc_probe_cores_t4),
       .tp_wbb_alloc_kind_t4(tp_wbb_alloc_kind_t4),
+      .tp_wbb_alloc_way_t4(tp_wbb_alloc_way_t4),
+      .tp_wbb_alloc_mnt_t4(tp_wbb_alloc_mnt_t4),
       .tp_wbb_snoop_t4(tp_wbb_snoop_t4),
       .tp_wbb_snoop_idx_t4(tp_wbb_snoop_idx_t4),
       .tp_wbb_snoop_entry_t4(tp_wbb_snoop_entry_t4),
       .tp_wbb_snoop_type_t4(tp_wbb_snoop_type_t4),
+      .tp_wbb_cancel_t4(tp_wbb_cancel_t4),
+      .tp_wbb_cancel_idx_t4(tp_wbb_cancel_idx_t4),
+      .tp_wbb_merged_t4(tp_wbb_merged_t4),
+      .tp_wbb_finish_t4(tp_wbb_finish_t4),
+      .tp_wbb_pass_idx_t4(tp_wbb_pass_idx_t4),
+      .ev_pass_data_t4(ev_pass_data_t4),
+      .ev_pass_poison_t4(ev_pass_poison_t4),
+      .ev_pass_valid(wbb_pass_valid),
+      .ev_pass_ready(wbb_pass_ready),
+      .ev_pass_finish(wbb_pass_finish),
+      .ev_pass_idx(wbb_pass_idx),
+      .ev_pass_addr(wbb_pass_addr),
+      .ev_clean(ev_clean),
+      .ev_clean_addr(ev_clean_addr),
+      .ev_clean_way(ev_clean_way),
+      .ev_clean_wake(ev_clean_wake),
+      .ev_mnt_pending(ev_mnt_pending),
+      .ev_mnt_wb_sent(ev_mnt_wb_sent),
       .dir_pack_valid(dir_pack_valid),
       .dir_pack_issuer(dir_pack_issuer),
       .dir_pack_state(dir_pack_state),

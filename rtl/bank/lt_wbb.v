@@ -18,10 +18,30 @@ module lt_wbb (
     tp_wbb_alloc_drop_t4,
     tp_wbb_alloc_probe_cores_t4,
     tp_wbb_alloc_kind_t4,
+    tp_wbb_alloc_way_t4,
+    tp_wbb_alloc_mnt_t4,
     tp_wbb_snoop_t4,
     tp_wbb_snoop_idx_t4,
     tp_wbb_snoop_entry_t4,
     tp_wbb_snoop_type_t4,
+    tp_wbb_cancel_t4,
+    tp_wbb_cancel_idx_t4,
+    tp_wbb_merged_t4,
+    tp_wbb_finish_t4,
+    tp_wbb_pass_idx_t4,
+    ev_pass_data_t4,
+    ev_pass_poison_t4,
+    ev_pass_valid,
+    ev_pass_ready,
+    ev_pass_finish,
+    ev_pass_idx,
+    ev_pass_addr,
+    ev_clean,
+    ev_clean_addr,
+    ev_clean_way,
+    ev_clean_wake,
+    ev_mnt_pending,
+    ev_mnt_wb_sent,
     dir_pack_valid,
     dir_pack_issuer,
     dir_pack_state,
@@ -79,6 +99,8 @@ module lt_wbb (
   input wire tp_wbb_alloc_drop_t4;
   input wire [NUM_CORES-1:0] tp_wbb_alloc_probe_cores_t4;
   input wire [WBB_KIND_W-1:0] tp_wbb_alloc_kind_t4;
+  input wire [WAY_W-1:0] tp_wbb_alloc_way_t4;
+  input wire tp_wbb_alloc_mnt_t4;
   input wire tp_wbb_snoop_t4;
   input wire [WBB_IDX_W-1:0] tp_wbb_snoop_idx_t4;
   input wire [SNP_ENTRY_W-1:0] tp_wbb_snoop_entry_t4;
@@ -86,6 +108,24 @@ module lt_wbb (
   // A victim in the buffer answers I to both snoop types, so the type is not needed here.
   input wire tp_wbb_snoop_type_t4;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire tp_wbb_cancel_t4;
+  input wire [WBB_IDX_W-1:0] tp_wbb_cancel_idx_t4;
+  input wire tp_wbb_merged_t4;
+  input wire tp_wbb_finish_t4;
+  input wire [WBB_IDX_W-1:0] tp_wbb_pass_idx_t4;
+  output wire [LINE_W-1:0] ev_pass_data_t4;
+  output wire [LINE_WORDS-1:0] ev_pass_poison_t4;
+  output reg ev_pass_valid;
+  input wire ev_pass_ready;
+  output reg ev_pass_finish;
+  output reg [WBB_IDX_W-1:0] ev_pass_idx;
+  output wire [LA_W-1:0] ev_pass_addr;
+  output wire [WBB_ENTRIES-1:0] ev_clean;
+  output wire [WBB_ENTRIES*LA_W-1:0] ev_clean_addr;
+  output wire [WBB_ENTRIES*WAY_W-1:0] ev_clean_way;
+  output wire ev_clean_wake;
+  output wire ev_mnt_pending;
+  output wire ev_mnt_wb_sent;
   input wire [NUM_CORES-1:0] dir_pack_valid;
   input wire [NUM_CORES*PRB_ISSUER_W-1:0] dir_pack_issuer;
   input wire [NUM_CORES*STATE_W-1:0] dir_pack_state;
@@ -123,6 +163,11 @@ module lt_wbb (
   reg [WBB_ENTRIES-1:0] comp_q;
   reg [WBB_ENTRIES-1:0] cancel_q;
   reg [WBB_ENTRIES-1:0] snoop_q;
+  reg [WBB_ENTRIES-1:0] mnt_q;
+  reg [WBB_ENTRIES-1:0] merge_q;
+  reg [WBB_ENTRIES-1:0] finish_q;
+  reg [WBB_ENTRIES-1:0] pass_q;
+  reg [WAY_W-1:0] way_q[0:WBB_ENTRIES-1];
   reg [SNP_ENTRY_W-1:0] snoop_entry_q[0:WBB_ENTRIES-1];
   reg [LA_W-1:0] addr_q[0:WBB_ENTRIES-1];
   reg [LINE_W-1:0] data_q[0:WBB_ENTRIES-1];
@@ -135,10 +180,12 @@ module lt_wbb (
   reg [WBB_IDX_W-1:0] snp_idx_q;
 
   wire [WBB_ENTRIES-1:0] collected = valid_q & ~l2_wait_q & ~probing_q;
+  wire [WBB_ENTRIES-1:0] pass_req;
   wire [WBB_ENTRIES-1:0] presenting;
   wire [WBB_ENTRIES-1:0] snoop_now;
+  wire [WBB_ENTRIES-1:0] cancel_now;
   wire [WBB_ENTRIES-1:0] wb_req = collected & dirty_q & ~sent_q & ~cancel_q & ~presenting &
-      ~snoop_now;
+      ~snoop_now & ~cancel_now;
   wire [WBB_ENTRIES-1:0] snp_req;
   wire [WBB_ENTRIES-1:0] release_now;
   wire [WBB_ENTRIES-1:0] wb_grant;
@@ -221,6 +268,40 @@ module lt_wbb (
   assign ev_snp_data = data_q[snp_idx_q];
   assign ev_snp_data_poison = poison_q[snp_idx_q];
 
+  // Offer the merge and finish passes of cleans, one at a time
+  // A pass keeps its entry until its T4, so the address and data below stay put meanwhile.
+  wire pass_take = ev_pass_valid && ev_pass_ready;
+  wire [WBB_ENTRIES-1:0] pass_taken = pass_take ?
+      ({{(WBB_ENTRIES - 1) {1'b0}}, 1'b1} << ev_pass_idx) : {WBB_ENTRIES{1'b0}};
+  wire [WBB_ENTRIES-1:0] pass_open = pass_req & ~pass_taken;
+  reg [WBB_IDX_W-1:0] pass_pick;
+
+  always @* begin
+    pass_pick = {WBB_IDX_W{1'b0}};
+    for (scan = WBB_ENTRIES - 1; scan >= 0; scan = scan - 1) begin
+      if (pass_open[scan]) pass_pick = scan[WBB_IDX_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_pass_valid  <= 1'b0;
+      ev_pass_finish <= 1'b0;
+      ev_pass_idx    <= {WBB_IDX_W{1'b0}};
+    end else if (!ev_pass_valid || pass_take) begin
+      ev_pass_valid  <= (pass_open != {WBB_ENTRIES{1'b0}});
+      ev_pass_finish <= !merge_q[pass_pick];
+      ev_pass_idx    <= pass_pick;
+    end
+  end
+
+  assign ev_pass_addr = addr_q[ev_pass_idx];
+  assign ev_pass_data_t4 = data_q[tp_wbb_pass_idx_t4];
+  assign ev_pass_poison_t4 = poison_q[tp_wbb_pass_idx_t4];
+  assign ev_clean_wake = tp_wbb_merged_t4;
+  assign ev_mnt_pending = ((valid_q & mnt_q) != {WBB_ENTRIES{1'b0}});
+  assign ev_mnt_wb_sent = wb_done && mnt_q[wb_idx_q];
+
   // Flag a COMP for an entry that sent nothing
   wire comp_match = bk_comp_valid && valid_q[bk_comp_entry] && sent_q[bk_comp_entry] &&
       !comp_q[bk_comp_entry];
@@ -237,8 +318,12 @@ module lt_wbb (
       wire victim = dat_victim_valid && (dat_victim_idx == entry) && valid_q[entry];
       wire comp = comp_match && (bk_comp_entry == entry);
       wire snoop = tp_wbb_snoop_t4 && (tp_wbb_snoop_idx_t4 == entry) && valid_q[entry];
+      wire cancel = tp_wbb_cancel_t4 && (tp_wbb_cancel_idx_t4 == entry) && valid_q[entry];
+      wire merged = tp_wbb_merged_t4 && (tp_wbb_pass_idx_t4 == entry);
+      wire finished = tp_wbb_finish_t4 && (tp_wbb_pass_idx_t4 == entry) && valid_q[entry];
 
-      assign snoop_now[entry] = snoop;
+      assign snoop_now[entry]  = snoop;
+      assign cancel_now[entry] = cancel;
       reg l1_hit;
       reg [LINE_W-1:0] l1_data;
       reg [LINE_WORDS-1:0] l1_poison;
@@ -264,10 +349,14 @@ module lt_wbb (
       // Free the entry once nothing is owed for it
       // A clean line leaves when its L1 copies are gone. A sent line leaves at COMP, and a
       // cancelled one once its snoop data has gone. The tag pipeline drops its WBB match for
-      // an entry released in the same cycle, so a snoop never meets a release.
+      // an entry released in the same cycle, so a snoop never meets a release. A clean keeps
+      // its line locked after COMP until its finish pass has turned M into E.
       wire owes_snoop = snoop_q[entry] && !(snp_done && (snp_idx_q == entry));
       assign release_now[entry] = valid_q[entry] && !owes_snoop &&
-          ((collected[entry] && !dirty_q[entry]) || cancel_q[entry] || comp_q[entry] || comp);
+          ((collected[entry] && !dirty_q[entry]) || cancel_q[entry] || finished ||
+           (!clean_op_q[entry] && (comp_q[entry] || comp)));
+      assign pass_req[entry] = valid_q[entry] && !pass_q[entry] &&
+          ((merge_q[entry] && collected[entry]) || finish_q[entry]);
 
       assign presenting[entry] = wb_busy_q && (wb_idx_q == entry);
       assign snp_req[entry] = snoop_q[entry] && collected[entry] &&
@@ -285,6 +374,10 @@ module lt_wbb (
           comp_q[entry] <= 1'b0;
           cancel_q[entry] <= 1'b0;
           snoop_q[entry] <= 1'b0;
+          mnt_q[entry] <= 1'b0;
+          merge_q[entry] <= 1'b0;
+          finish_q[entry] <= 1'b0;
+          pass_q[entry] <= 1'b0;
         end else if (alloc) begin
           valid_q[entry] <= 1'b1;
           dirty_q[entry] <= tp_wbb_alloc_dirty_t4 && !tp_wbb_alloc_drop_t4;
@@ -296,20 +389,38 @@ module lt_wbb (
           comp_q[entry] <= 1'b0;
           cancel_q[entry] <= 1'b0;
           snoop_q[entry] <= 1'b0;
+          mnt_q[entry] <= tp_wbb_alloc_mnt_t4;
+          merge_q[entry] <= 1'b0;
+          finish_q[entry] <= 1'b0;
+          pass_q[entry] <= 1'b0;
         end else if (release_now[entry]) begin
           valid_q[entry]   <= 1'b0;
           probing_q[entry] <= 1'b0;
           l2_wait_q[entry] <= 1'b0;
           snoop_q[entry]   <= 1'b0;
+          mnt_q[entry]     <= 1'b0;
+          merge_q[entry]   <= 1'b0;
+          finish_q[entry]  <= 1'b0;
+          pass_q[entry]    <= 1'b0;
         end else begin
           if (victim) l2_wait_q[entry] <= 1'b0;
           if (l1_take) begin
             l1_data_q[entry] <= 1'b1;
             dirty_q[entry]   <= 1'b1;
+            if (clean_op_q[entry]) merge_q[entry] <= 1'b1;
           end
           if (dir_probe_done[ISSUER]) probing_q[entry] <= 1'b0;
           if (wb_done && (wb_idx_q == entry)) sent_q[entry] <= 1'b1;
           if (comp) comp_q[entry] <= 1'b1;
+          if (comp && clean_op_q[entry]) finish_q[entry] <= 1'b1;
+
+          // Track the merge and finish passes of a clean
+          if (pass_taken[entry]) pass_q[entry] <= 1'b1;
+          if (merged) begin
+            merge_q[entry] <= 1'b0;
+            pass_q[entry]  <= 1'b0;
+          end
+          if (cancel && !sent_q[entry] && !presenting[entry]) cancel_q[entry] <= 1'b1;
 
           // Answer a snoop from the buffer and withdraw a write not yet offered
           if (snoop) begin
@@ -324,6 +435,7 @@ module lt_wbb (
       always @(posedge clk) begin
         if (alloc) begin
           addr_q[entry] <= tp_wbb_alloc_addr_t4;
+          way_q[entry]  <= tp_wbb_alloc_way_t4;
         end
         if (snoop) snoop_entry_q[entry] <= tp_wbb_snoop_entry_t4;
         if (l1_take) begin
@@ -336,10 +448,13 @@ module lt_wbb (
       end
 
       assign ev_cam_hit_t1[entry] = valid_q[entry] && (addr_q[entry] == tp_cam_addr_t1);
-      assign ev_probing[entry] = valid_q[entry] && probing_q[entry];
+      assign ev_probing[entry] = valid_q[entry] && (probing_q[entry] || merge_q[entry]);
       assign ev_dirty[entry] = valid_q[entry] && dirty_q[entry];
       assign ev_probe_done[entry] = !(valid_q[entry] && probing_q[entry]);
       assign ev_release_pulse[entry] = release_now[entry];
+      assign ev_clean[entry] = valid_q[entry] && clean_op_q[entry];
+      assign ev_clean_addr[entry*LA_W+:LA_W] = addr_q[entry];
+      assign ev_clean_way[entry*WAY_W+:WAY_W] = way_q[entry];
     end
   endgenerate
 

@@ -11,6 +11,12 @@ localparam [OPK_W-1:0] OPK_RECOVER = 3'd5;
 localparam [OPK_W-1:0] OPK_INIT = 3'd6;
 localparam [OPK_W-1:0] OPK_MAINT = 3'd7;
 
+// Internal pass kinds at MNT_SUB_RECOVER
+localparam IPASS_KIND_W = 2;
+localparam [IPASS_KIND_W-1:0] IPASS_RECOVER = 2'd0;
+localparam [IPASS_KIND_W-1:0] IPASS_MERGE = 2'd1;
+localparam [IPASS_KIND_W-1:0] IPASS_FINISH = 2'd2;
+
 // MSHR kinds
 localparam MSHR_KIND_W = 2;
 localparam [MSHR_KIND_W-1:0] MSHR_MISS = 2'd0;
