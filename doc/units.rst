@@ -235,14 +235,19 @@ Reliability, maintenance and partitioning
    * - ``mnt_way_enable``
      - lt_maint, banks and lt_csr
      - per bank, ``bk_way_enable`` and the value ``WAY_ENABLE`` reads
+   * - ``mnt_ce_clear``
+     - lt_maint, lt_ras
+     - pulse per bank and way, laid out like ``mnt_way_enable``: a ``WAY_ENABLE``
+       write enabled the way again, and lt_ras clears its correctable count
    * - ``part_eff_mask``
      - lt_part, banks and lt_csr
      - per bank and partition, ``NUM_WAYS`` bits each, partition *p* of bank
        *b* at ``[(b*NUM_CORES+p)*NUM_WAYS +: NUM_WAYS]``
 
-lt_maint waits 64 cycles after changing ``mnt_alloc_ways`` before the first
-pass of a disable sweep, so that no allocation with the old mask is still in
-a pipeline. An MSHR that chose the way before that holds it, and the sweep's
+lt_maint waits 128 cycles after changing ``mnt_alloc_ways`` before the first
+pass of a disable sweep. lt_part needs up to 64 of them to apply the new
+masks, and the rest let an allocation made with the old mask leave the
+pipeline. An MSHR that chose the way before that holds it, and the sweep's
 pass on it retries until the MSHR completes.
 
 Register block
