@@ -12,6 +12,7 @@ rtl/chk/lt_ingress_chk.sv
 rtl/chk/lt_egress_chk.sv
 rtl/chk/lt_fabric_chk.sv
 rtl/chk/lt_csr_chk.sv
+rtl/chk/lt_maint_chk.sv
 rtl/chk/lt_l2_chk.sv
 rtl/chk/lt_snoop_tracker_chk.sv
 rtl/chk/lt_coh_chk.sv

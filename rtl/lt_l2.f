@@ -28,4 +28,6 @@ rtl/cluster/lt_ingress.v
 rtl/cluster/lt_egress.v
 rtl/cluster/lt_snoop_tracker.v
 rtl/cluster/lt_fabric.v
+rtl/cluster/lt_maint_bank.v
+rtl/cluster/lt_maint.v
 rtl/lt_l2.v

@@ -454,43 +454,80 @@ module lt_l2 (
   assign umon_drops = {APB_DATA_W{1'b0}};
   assign cnt_value = {NUM_CORES * PART_CNT_KINDS * PART_CNT_W{1'b0}};
 
-  // Maintenance status at its reset values
-  assign mnt_busy = 1'b0;
-  assign mnt_done = 1'b0;
-  assign mnt_rejected = 1'b0;
-  assign mnt_writebacks = {MAINT_STATUS_WRITEBACKS_W{1'b0}};
-  assign mnt_done_set = 1'b0;
+  // Maintenance commands, way enables and disable sweeps
+  wire [NUM_BANKS*NUM_WAYS-1:0] mnt_alloc_ways;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The correctable counts and the disable requests belong to lt_ras, which is not in yet.
+  wire [NUM_BANKS*NUM_WAYS-1:0] mnt_ce_clear;
+  wire mnt_disable_ready;
+  wire mnt_disable_started;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire ras_disable_valid = 1'b0;
+  wire [BANK_W-1:0] ras_disable_bank = {BANK_W{1'b0}};
+  wire [WAY_W-1:0] ras_disable_way = {WAY_W{1'b0}};
+  wire [NUM_BANKS-1:0] bk_mnt_valid;
+  wire [NUM_BANKS*MNT_OP_W-1:0] bk_mnt_op;
+  wire [NUM_BANKS-1:0] bk_mnt_by_addr;
+  wire [NUM_BANKS*LA_W-1:0] bk_mnt_addr;
+  wire [NUM_BANKS*SET_W-1:0] bk_mnt_set;
+  wire [NUM_BANKS*WAY_W-1:0] bk_mnt_way;
+  wire [NUM_BANKS-1:0] bk_mnt_part_en;
+  wire [NUM_BANKS*PART_W-1:0] bk_mnt_part;
+  wire [NUM_BANKS-1:0] bk_mnt_ready = {NUM_BANKS{1'b0}};
+  wire [NUM_BANKS-1:0] bk_mnt_res_valid = {NUM_BANKS{1'b0}};
+  wire [NUM_BANKS*MNT_RES_W-1:0] bk_mnt_res_code = {NUM_BANKS * MNT_RES_W{1'b0}};
+  wire [NUM_BANKS-1:0] bk_mnt_wb_sent = {NUM_BANKS{1'b0}};
+  wire [NUM_BANKS-1:0] bk_mnt_pending = {NUM_BANKS{1'b0}};
 
-  // Keep the enabled ways of each bank, and the lowest enabled way when a write would clear them all
-  reg [NUM_BANKS*NUM_WAYS-1:0] l2_way_enable_q;
-  reg [NUM_BANKS*NUM_WAYS-1:0] l2_way_enable_next;
-  reg [NUM_WAYS-1:0] l2_enable_keep;
-  integer l2_bank;
-  integer l2_way;
-  always @(*) begin
-    l2_way_enable_next = l2_way_enable_q;
-    for (l2_bank = 0; l2_bank < NUM_BANKS; l2_bank = l2_bank + 1) begin
-      l2_enable_keep = {NUM_WAYS{1'b0}};
-      for (l2_way = NUM_WAYS - 1; l2_way >= 0; l2_way = l2_way - 1) begin
-        if (l2_way_enable_q[l2_bank*NUM_WAYS+l2_way]) begin
-          l2_enable_keep = {NUM_WAYS{1'b0}};
-          l2_enable_keep[l2_way] = 1'b1;
-        end
-      end
-      if (csr_way_enable_wr && (csr_way_enable_bank == l2_bank[BANK_W-1:0])) begin
-        if (csr_way_enable_data == {NUM_WAYS{1'b0}})
-          l2_way_enable_next[l2_bank*NUM_WAYS+:NUM_WAYS] = l2_enable_keep;
-        else l2_way_enable_next[l2_bank*NUM_WAYS+:NUM_WAYS] = csr_way_enable_data;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge l2_rst_n) begin
-    if (!l2_rst_n) l2_way_enable_q <= {NUM_BANKS * NUM_WAYS{1'b1}};
-    else l2_way_enable_q <= l2_way_enable_next;
-  end
-
-  assign mnt_way_enable = l2_way_enable_q;
+  lt_maint #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_maint (
+      .clk(clk),
+      .rst_n(l2_rst_n),
+      .csr_maint_start(csr_maint_start),
+      .csr_maint_op(csr_maint_op),
+      .csr_maint_part(csr_maint_part),
+      .csr_maint_addr(csr_maint_addr),
+      .csr_maint_set(csr_maint_set),
+      .csr_maint_way(csr_maint_way),
+      .csr_maint_bank(csr_maint_bank),
+      .csr_maint_done_clear(csr_maint_done_clear),
+      .csr_maint_rej_clear(csr_maint_rej_clear),
+      .csr_way_enable_wr(csr_way_enable_wr),
+      .csr_way_enable_bank(csr_way_enable_bank),
+      .csr_way_enable_data(csr_way_enable_data),
+      .ras_disable_valid(ras_disable_valid),
+      .mnt_disable_ready(mnt_disable_ready),
+      .ras_disable_bank(ras_disable_bank),
+      .ras_disable_way(ras_disable_way),
+      .mnt_disable_started(mnt_disable_started),
+      .mnt_ce_clear(mnt_ce_clear),
+      .mnt_alloc_ways(mnt_alloc_ways),
+      .mnt_way_enable(mnt_way_enable),
+      .mnt_busy(mnt_busy),
+      .mnt_done(mnt_done),
+      .mnt_rejected(mnt_rejected),
+      .mnt_writebacks(mnt_writebacks),
+      .mnt_done_set(mnt_done_set),
+      .bk_mnt_valid(bk_mnt_valid),
+      .bk_mnt_ready(bk_mnt_ready),
+      .bk_mnt_op(bk_mnt_op),
+      .bk_mnt_by_addr(bk_mnt_by_addr),
+      .bk_mnt_addr(bk_mnt_addr),
+      .bk_mnt_set(bk_mnt_set),
+      .bk_mnt_way(bk_mnt_way),
+      .bk_mnt_part_en(bk_mnt_part_en),
+      .bk_mnt_part(bk_mnt_part),
+      .bk_mnt_res_valid(bk_mnt_res_valid),
+      .bk_mnt_res_code(bk_mnt_res_code),
+      .bk_mnt_wb_sent(bk_mnt_wb_sent),
+      .bk_mnt_pending(bk_mnt_pending)
+  );
 
   // Effective masks: the override where it leaves an enabled way, else every enabled way
   reg [NUM_BANKS*MASK_W-1:0] l2_eff_mask_q;
@@ -500,13 +537,14 @@ module lt_l2 (
   reg [NUM_WAYS-1:0] l2_override_ways;
   reg l2_use_override;
   integer l2_part;
+  integer l2_bank;
   always @(*) begin
     l2_eff_mask_next = {NUM_BANKS * MASK_W{1'b0}};
     l2_fallback_next = {NUM_CORES{1'b0}};
     for (l2_bank = 0; l2_bank < NUM_BANKS; l2_bank = l2_bank + 1) begin
       for (l2_part = 0; l2_part < NUM_CORES; l2_part = l2_part + 1) begin
         l2_override_ways = csr_override_mask[l2_part*NUM_WAYS+:NUM_WAYS]
-            & l2_way_enable_q[l2_bank*NUM_WAYS+:NUM_WAYS];
+            & mnt_alloc_ways[l2_bank*NUM_WAYS+:NUM_WAYS];
         l2_use_override = csr_part_en && csr_override_en[l2_part];
         if (l2_use_override && (l2_override_ways == {NUM_WAYS{1'b0}}))
           l2_fallback_next[l2_part] = 1'b1;
@@ -514,7 +552,7 @@ module lt_l2 (
           l2_eff_mask_next[(l2_bank*NUM_CORES+l2_part)*NUM_WAYS+:NUM_WAYS] = l2_override_ways;
         else
           l2_eff_mask_next[(l2_bank*NUM_CORES+l2_part)*NUM_WAYS+:NUM_WAYS] =
-              l2_way_enable_q[l2_bank*NUM_WAYS+:NUM_WAYS];
+              mnt_alloc_ways[l2_bank*NUM_WAYS+:NUM_WAYS];
       end
     end
   end

@@ -78,7 +78,7 @@ module lt_maint (
   input wire csr_maint_done_clear;
   input wire csr_maint_rej_clear;
   input wire csr_way_enable_wr;
-  input wire [MAINT_BANK_W-1:0] csr_way_enable_bank;
+  input wire [BANK_W-1:0] csr_way_enable_bank;
   input wire [NUM_WAYS-1:0] csr_way_enable_data;
   input wire ras_disable_valid;
   output wire mnt_disable_ready;
@@ -157,7 +157,7 @@ module lt_maint (
 
   // Decode a WAY_ENABLE write
   // A write that names no way keeps the lowest enabled way, and a write while busy is dropped.
-  wire enable_bank_ok = ({{(32 - MAINT_BANK_W) {1'b0}}, csr_way_enable_bank} < NB);
+  wire enable_bank_ok = ({{(32 - BANK_W) {1'b0}}, csr_way_enable_bank} < NB);
   wire enable_wr = csr_way_enable_wr && !mnt_busy && enable_bank_ok;
   wire [BANK_W-1:0] enable_bank = csr_way_enable_bank[BANK_W-1:0];
   wire [NUM_WAYS-1:0] enable_old = mnt_way_enable[enable_bank*NUM_WAYS+:NUM_WAYS];
