@@ -9,7 +9,8 @@ module lt_evict_chk #(
     parameter int WBB_ENTRIES = 8,
     parameter int WBB_IDX_W = 3,
     parameter int WB_W = 8,
-    parameter int SNP_W = 8
+    parameter int SNP_W = 8,
+    parameter int IPASS_W = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,6 +30,18 @@ module lt_evict_chk #(
     input logic [WBB_ENTRIES-1:0] probing_q,
     input logic [WBB_ENTRIES-1:0] sent_q,
     input logic [WBB_ENTRIES-1:0] ev_release_pulse,
+    input logic [WBB_ENTRIES-1:0] clean_op_q,
+    input logic [WBB_ENTRIES-1:0] merge_q,
+    input logic [WBB_ENTRIES-1:0] finish_q,
+    input logic [WBB_ENTRIES-1:0] pass_q,
+    input logic tp_wbb_cancel_t4,
+    input logic [WBB_IDX_W-1:0] tp_wbb_cancel_idx_t4,
+    input logic tp_wbb_merged_t4,
+    input logic tp_wbb_finish_t4,
+    input logic [WBB_IDX_W-1:0] tp_wbb_pass_idx_t4,
+    input logic ev_ipass_valid,
+    input logic tp_ipass_ready,
+    input logic [IPASS_W-1:0] ev_ipass_payload,
     input logic bk_wb_valid,
     input logic bk_wb_ready,
     input logic [WBB_IDX_W-1:0] bk_wb_entry,
@@ -91,6 +104,50 @@ module lt_evict_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) bk_wb_valid |-> !sent_q[bk_wb_entry])
   else $error("lt_evict_chk: WBB entry %0d offered a second write", bk_wb_entry);
 
+  // Cancel, merge and finish only cleans, and only at the step each one is owed
+  a_cancel_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_wbb_cancel_t4 |-> valid_q[tp_wbb_cancel_idx_t4] && clean_op_q[tp_wbb_cancel_idx_t4] &&
+      !probing_q[tp_wbb_cancel_idx_t4] && !merge_q[tp_wbb_cancel_idx_t4])
+  else
+    $error(
+        "lt_evict_chk: snoop cancel of WBB entry %0d, which is no settled clean",
+        tp_wbb_cancel_idx_t4
+    );
+
+  a_merge_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_wbb_merged_t4 |-> valid_q[tp_wbb_pass_idx_t4] && merge_q[tp_wbb_pass_idx_t4] &&
+      pass_q[tp_wbb_pass_idx_t4])
+  else $error("lt_evict_chk: merge pass for WBB entry %0d that owes none", tp_wbb_pass_idx_t4);
+
+  a_finish_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_wbb_finish_t4 |-> valid_q[tp_wbb_pass_idx_t4] && finish_q[tp_wbb_pass_idx_t4] &&
+      !merge_q[tp_wbb_pass_idx_t4] && pass_q[tp_wbb_pass_idx_t4])
+  else $error("lt_evict_chk: finish pass for WBB entry %0d that owes none", tp_wbb_pass_idx_t4);
+
+  a_clean_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((merge_q | finish_q) & ~(valid_q & clean_op_q)) == '0)
+  else $error("lt_evict_chk: merge or finish owed by an entry that is no clean");
+
+  lt_hs_chk #(
+      .WIDTH(IPASS_W)
+  ) u_ipass_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(ev_ipass_valid),
+      .ready(tp_ipass_ready),
+      .payload(ev_ipass_payload)
+  );
+
+  c_clean_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_wbb_merged_t4);
+
+  c_clean_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_wbb_cancel_t4);
+
   c_wb_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) bk_wb_valid && !bk_wb_ready);
 
@@ -125,7 +182,8 @@ bind lt_evict lt_evict_chk #(
     .WBB_ENTRIES(WBB_ENTRIES),
     .WBB_IDX_W(WBB_IDX_W),
     .WB_W(FREQ_OP_W + WBB_IDX_W + LA_W + LINE_W + LINE_WORDS),
-    .SNP_W(SNP_ENTRY_W + LINE_W + LINE_WORDS)
+    .SNP_W(SNP_ENTRY_W + LINE_W + LINE_WORDS),
+    .IPASS_W(SET_W + WAY_W + IPASS_KIND_W + WBB_IDX_W + LA_W)
 ) u_lt_evict_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -145,6 +203,18 @@ bind lt_evict lt_evict_chk #(
     .probing_q(u_wbb.probing_q),
     .sent_q(u_wbb.sent_q),
     .ev_release_pulse(ev_release_pulse),
+    .clean_op_q(u_wbb.clean_op_q),
+    .merge_q(u_wbb.merge_q),
+    .finish_q(u_wbb.finish_q),
+    .pass_q(u_wbb.pass_q),
+    .tp_wbb_cancel_t4(tp_wbb_cancel_t4),
+    .tp_wbb_cancel_idx_t4(tp_wbb_cancel_idx_t4),
+    .tp_wbb_merged_t4(tp_wbb_merged_t4),
+    .tp_wbb_finish_t4(tp_wbb_finish_t4),
+    .tp_wbb_pass_idx_t4(tp_wbb_pass_idx_t4),
+    .ev_ipass_valid(ev_ipass_valid),
+    .tp_ipass_ready(tp_ipass_ready),
+    .ev_ipass_payload({ev_ipass_set, ev_ipass_way, ev_ipass_kind, ev_ipass_idx, ev_ipass_addr}),
     .bk_wb_valid(bk_wb_valid),
     .bk_wb_ready(bk_wb_ready),
     .bk_wb_entry(bk_wb_entry),
