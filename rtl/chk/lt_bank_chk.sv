@@ -37,7 +37,9 @@ module lt_bank_chk #(
     input logic valid_t4,
     input logic hit_t4,
     input logic [MSHRS-1:0] cam_mshr_t4,
-    input logic [WBB_ENTRIES-1:0] cam_wbb_t4
+    input logic [WBB_ENTRIES-1:0] cam_wbb_t4,
+    input logic [WBB_ENTRIES-1:0] ev_clean,
+    input logic set_way_t4
 );
 
   // Keep the fabric request ports stable until taken
@@ -92,8 +94,10 @@ module lt_bank_chk #(
       valid_t4 |-> !(cam_wbb_t4 != '0 && cam_mshr_t4 != '0))
   else $error("lt_bank_chk: a line is in the WBB and in an MSHR in %m");
 
+  // A clean in flight keeps its line in both, and a pass by set and way looked up no line
   a_wbb_excludes_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_t4 |-> !(cam_wbb_t4 != '0 && hit_t4))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_t4 && !set_way_t4 |-> !((cam_wbb_t4 & ~ev_clean) != '0 && hit_t4))
   else $error("lt_bank_chk: a line is in the WBB and in the tag array in %m");
 
 endmodule
@@ -132,7 +136,9 @@ bind lt_bank lt_bank_chk #(
     .valid_t4(u_tagpipe.valid_t4),
     .hit_t4(u_tagpipe.hit_t4),
     .cam_mshr_t4(u_tagpipe.cam_mshr_t4),
-    .cam_wbb_t4(u_tagpipe.cam_wbb_t4)
+    .cam_wbb_t4(u_tagpipe.cam_wbb_t4),
+    .ev_clean(u_evict.ev_clean),
+    .set_way_t4(u_tagpipe.kind_t4 == OPK_MAINT && u_tagpipe.mnt_sub_t4 != MNT_SUB_ADDR)
 );
 
 /* verilator lint_on SYNCASYNCNET */
