@@ -14,6 +14,7 @@ module lt_evict_chk #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic lookup_t3,
     input logic [NUM_WAYS-1:0] tp_valid_ways_t3,
     input logic [NUM_WAYS-1:0] tp_locked_ways_t3,
     input logic [NUM_WAYS-1:0] tp_alloc_mask_t3,
@@ -59,21 +60,21 @@ module lt_evict_chk #(
 
   // Choose only eligible ways, invalid ones first
   // The T3 inputs are data-path registers without reset and stay unknown until the first
-  // operation reaches T3, so the victim checks apply only to known inputs.
+  // operation reaches T3, so the victim checks apply only to cycles with a lookup at T3.
   a_victim_ok :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_t3 && !$isunknown(
       eligible
   ) |-> ev_victim_ok_t3 == (eligible != '0))
   else $error("lt_evict_chk: victim_ok does not match the eligible ways");
 
   a_victim_in_mask :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_t3 && !$isunknown(
       eligible
   ) && ev_victim_ok_t3 |-> int'(ev_victim_way_t3) < NUM_WAYS && eligible[ev_victim_way_t3])
   else $error("lt_evict_chk: victim way %0d outside the mask or locked", ev_victim_way_t3);
 
   a_victim_prefers_invalid :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_t3 && !$isunknown(
       empty
   ) && (empty != '0) |-> empty[ev_victim_way_t3])
   else $error("lt_evict_chk: valid victim chosen while an invalid way was eligible");
@@ -187,6 +188,7 @@ bind lt_evict lt_evict_chk #(
 ) u_lt_evict_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .lookup_t3(u_plru.valid_t3),
     .tp_valid_ways_t3(tp_valid_ways_t3),
     .tp_locked_ways_t3(tp_locked_ways_t3),
     .tp_alloc_mask_t3(tp_alloc_mask_t3),
