@@ -407,6 +407,19 @@ the pass found an error, so the module only changes the ways it acts on.
      - in
      - ``DAT_FREE_W``
      - free data-pipe queue places
+   * - ``ev_clean``, ``ev_clean_addr``, ``ev_clean_way``
+     - in
+     - ``WBB_ENTRIES`` entries
+     - WBB entries that are cleans in flight, with their line and way
+   * - ``ev_ipass_kind``, ``ev_ipass_idx``, ``ev_ipass_addr``
+     - in
+     - ``IPASS_KIND_W``, ``WBB_IDX_W``, ``LA_W``
+     - what the internal pass in the pipe does (``IPASS_RECOVER``,
+       ``IPASS_MERGE`` or ``IPASS_FINISH``), its WBB entry and line
+   * - ``ev_pass_data_t4``, ``ev_pass_poison_t4``
+     - in
+     - ``LINE_W``, ``LINE_WORDS``
+     - data of that WBB entry
    * - ``mnt_tag_wr_t4``, ``mnt_tag_row_t4``
      - out
      - 1, ``NUM_WAYS`` entries
@@ -430,7 +443,39 @@ the pass found an error, so the module only changes the ways it acts on.
      - out
      - 1, ``DOP_W``, ``WAY_W``, ``IDX_W``, 1
      - queue a data-pipe operation
+   * - ``mnt_wbb_way_t4``, ``mnt_wbb_mnt_t4``
+     - out
+     - ``WAY_W``, 1
+     - way of the line in a clean entry, and an entry started by the
+       maintenance port (it counts in ``bk_mnt_pending`` and
+       ``bk_mnt_wb_sent``)
+   * - ``mnt_dop_scrub_t4``, ``mnt_dop_data_t4``, ``mnt_dop_mask_t4``,
+       ``mnt_dop_poison_t4``
+     - out
+     - 1, ``LINE_W``, ``LINE_W/8``, ``LINE_WORDS``
+     - a scrub read, and the line a merge pass writes
+   * - ``mnt_ipass_done_t4``, ``mnt_wbb_merged_t4``, ``mnt_wbb_finish_t4``,
+       ``mnt_wbb_pass_idx_t4``
+     - out
+     - 1, 1, 1, ``WBB_IDX_W``
+     - the internal pass ended, and the clean entry whose merge or finish
+       it was
    * - ``bk_mnt_res_valid``, ``bk_mnt_res_code``
      - out
      - 1, ``MNT_RES_W``
      - result of a pass from the maintenance port
+
+lt_evict offers the internal passes on the recover input, one at a time, and
+holds their descriptor until the pass reaches T4. A clean whose probe returned
+L1 dirty data asks for a merge pass, which writes that data into the line and
+makes it M. After the COMP of its WRITE_CLEAN it asks for a finish pass, which
+turns a line that is still M into E and frees the entry. A scrub read that
+finds a double-bit error in a clean line asks for a recover pass, which
+invalidates the line through the WBB when it is still clean and free. A
+recover request that finds another one waiting is dropped, and the next
+access to the line finds the error again.
+
+A snoop that finds a clean in flight retries while the clean probes or merges.
+Otherwise lt_tagpipe hides the entry from the snoop decision, which then runs
+on the tag-array rows, and withdraws the WRITE_CLEAN if it has not been
+offered to the fabric port yet.
