@@ -472,8 +472,9 @@ module lt_coh_chk #(
           end
         end
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          // A WAY_ENABLE write while a maintenance command or sweep runs is ignored
           if (apb_paddr == REG_WAY_ENABLE_BASE + APB_ADDR_W'(bank * WAY_ENABLE_STRIDE) &&
-              apb_pwdata[NUM_WAYS-1:0] != '0) begin
+              apb_pwdata[NUM_WAYS-1:0] != '0 && !u_maint.mnt_busy) begin
             way_enable[bank] <= apb_pwdata[NUM_WAYS-1:0];
           end
         end
