@@ -506,9 +506,6 @@ module lt_bank (
   wire [SET_W-1:0] tp_mnt_recover_set;
   wire [WAY_W-1:0] tp_mnt_recover_way;
   wire tp_mnt_recover_ready;
-  wire tp_pass_hold;
-  wire tp_mnt_pending;
-  wire ev_mnt_pending;
   wire [WBB_ENTRIES-1:0] ev_clean;
   wire [WBB_ENTRIES*LA_W-1:0] ev_clean_addr;
   wire [WBB_ENTRIES*WAY_W-1:0] ev_clean_way;
@@ -518,19 +515,28 @@ module lt_bank (
   wire [LA_W-1:0] ev_ipass_addr;
   wire [LINE_W-1:0] ev_pass_data_t4;
   wire [LINE_WORDS-1:0] ev_pass_poison_t4;
+  wire ev_mnt_pending;
+  wire ev_mnt_wb_sent;
   wire tp_dop_scrub_t4;
   wire [WAY_W-1:0] tp_wbb_alloc_way_t4;
   wire tp_wbb_alloc_mnt_t4;
   wire tp_wbb_cancel_t4;
   wire [WBB_IDX_W-1:0] tp_wbb_cancel_idx_t4;
+  wire tp_ipass_done_t4;
   wire tp_wbb_merged_t4;
   wire tp_wbb_finish_t4;
   wire [WBB_IDX_W-1:0] tp_wbb_pass_idx_t4;
-  wire tp_ipass_done_t4;
   wire dat_scrub_recover_valid;
   wire [SET_W-1:0] dat_scrub_recover_set;
   wire [WAY_W-1:0] dat_scrub_recover_way;
 
+  // lt_mshr does not report a refetch after a clean-line DBE yet
+  wire mshr_cpl_refetched = 1'b0;
+
+  wire tp_pass_hold;
+  wire tp_mnt_pending;
+
+  assign bk_mnt_wb_sent = ev_mnt_wb_sent;
   assign bk_mnt_pending = tp_mnt_pending || ev_mnt_pending;
 
   // Pack the merged-store acks as {valid, core, txn}
@@ -624,15 +630,16 @@ module lt_bank (
       .ev_ipass_addr(ev_ipass_addr),
       .ev_pass_data_t4(ev_pass_data_t4),
       .ev_pass_poison_t4(ev_pass_poison_t4),
+      .mshr_cpl_refetched(mshr_cpl_refetched),
       .tp_dop_scrub_t4(tp_dop_scrub_t4),
       .tp_wbb_alloc_way_t4(tp_wbb_alloc_way_t4),
       .tp_wbb_alloc_mnt_t4(tp_wbb_alloc_mnt_t4),
       .tp_wbb_cancel_t4(tp_wbb_cancel_t4),
       .tp_wbb_cancel_idx_t4(tp_wbb_cancel_idx_t4),
+      .tp_ipass_done_t4(tp_ipass_done_t4),
       .tp_wbb_merged_t4(tp_wbb_merged_t4),
       .tp_wbb_finish_t4(tp_wbb_finish_t4),
       .tp_wbb_pass_idx_t4(tp_wbb_pass_idx_t4),
-      .tp_ipass_done_t4(tp_ipass_done_t4),
       .tp_err_valid(tp_err_valid),
       .tp_err_class(tp_err_class),
       .tp_err_array(tp_err_array),
@@ -1089,7 +1096,7 @@ module lt_bank (
       .ev_clean_way(ev_clean_way),
       .ev_clean_wake(ev_clean_wake),
       .ev_mnt_pending(ev_mnt_pending),
-      .ev_mnt_wb_sent(bk_mnt_wb_sent),
+      .ev_mnt_wb_sent(ev_mnt_wb_sent),
       .ev_ipass_valid(tp_mnt_recover_valid),
       .tp_ipass_ready(tp_mnt_recover_ready),
       .ev_ipass_set(tp_mnt_recover_set),
