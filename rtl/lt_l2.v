@@ -292,12 +292,21 @@ module lt_l2 (
   wire [NUM_BANKS-1:0] bk_init_done;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Lookup events are meant for the counters, which this design does not contain yet.
+  // Lookup events are meant for the counters, and maintenance results for lt_maint, which this design does not contain yet.
   wire [NUM_BANKS-1:0] bk_evt_valid;
   wire [NUM_BANKS*PART_W-1:0] bk_evt_part;
   wire [NUM_BANKS-1:0] bk_evt_hit;
   wire [NUM_BANKS-1:0] bk_evt_miss;
-  wire [NUM_BANKS-1:0] bk_err_dropped;
+  wire [NUM_BANKS*CORE_W-1:0] bk_evt_core;
+  wire [NUM_BANKS*LA_W-1:0] bk_evt_addr;
+  wire [NUM_BANKS-1:0] bk_evt_evict_valid;
+  wire [NUM_BANKS*PART_W-1:0] bk_evt_evict_owner;
+  wire [NUM_BANKS*PART_W-1:0] bk_evt_evict_part;
+  wire [NUM_BANKS-1:0] bk_mnt_ready;
+  wire [NUM_BANKS-1:0] bk_mnt_res_valid;
+  wire [NUM_BANKS*MNT_RES_W-1:0] bk_mnt_res_code;
+  wire [NUM_BANKS-1:0] bk_mnt_wb_sent;
+  wire [NUM_BANKS-1:0] bk_mnt_pending;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Error events of the banks
@@ -444,19 +453,21 @@ module lt_l2 (
       .mnt_way_enable(mnt_way_enable)
   );
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The banks do not take scrub passes or hold their error events yet, and maintenance does not take way disable requests.
+  // Error event handshake and scrub passes
   wire [NUM_BANKS-1:0] bk_err_ready;
   wire [NUM_BANKS-1:0] ras_scrub_valid;
   wire [NUM_BANKS*SET_W-1:0] ras_scrub_set;
   wire [NUM_BANKS*WAY_W-1:0] ras_scrub_way;
+  wire [NUM_BANKS-1:0] bk_scrub_ready;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Maintenance, which takes way disable requests, is not in this design yet.
   wire ras_disable_valid;
   wire [BANK_W-1:0] ras_disable_bank;
   wire [WAY_W-1:0] ras_disable_way;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Scrub passes and way disable requests
-  wire [NUM_BANKS-1:0] bk_scrub_ready;
+  // Way disable handshake
   wire mnt_disable_ready;
   wire mnt_disable_started;
   wire [NUM_BANKS*NUM_WAYS-1:0] mnt_ce_clear;
@@ -505,9 +516,6 @@ module lt_l2 (
       .mnt_disable_started(mnt_disable_started),
       .mnt_ce_clear(mnt_ce_clear)
   );
-
-  // The banks take no scrub pass
-  assign bk_scrub_ready = {NUM_BANKS{1'b0}};
 
   // Maintenance takes no way disable request and enables no way again
   assign mnt_ce_clear = {NUM_BANKS * NUM_WAYS{1'b0}};
@@ -897,14 +905,37 @@ module lt_l2 (
           .bk_evt_part(bk_evt_part[bank*PART_W+:PART_W]),
           .bk_evt_hit(bk_evt_hit[bank]),
           .bk_evt_miss(bk_evt_miss[bank]),
+          .bk_evt_core(bk_evt_core[bank*CORE_W+:CORE_W]),
+          .bk_evt_addr(bk_evt_addr[bank*LA_W+:LA_W]),
+          .bk_evt_evict_valid(bk_evt_evict_valid[bank]),
+          .bk_evt_evict_owner(bk_evt_evict_owner[bank*PART_W+:PART_W]),
+          .bk_evt_evict_part(bk_evt_evict_part[bank*PART_W+:PART_W]),
+          .bk_mnt_valid(1'b0),
+          .bk_mnt_ready(bk_mnt_ready[bank]),
+          .bk_mnt_op(MNT_CLEAN),
+          .bk_mnt_by_addr(1'b0),
+          .bk_mnt_addr({LA_W{1'b0}}),
+          .bk_mnt_set({SET_W{1'b0}}),
+          .bk_mnt_way({WAY_W{1'b0}}),
+          .bk_mnt_part_en(1'b0),
+          .bk_mnt_part({PART_W{1'b0}}),
+          .bk_mnt_res_valid(bk_mnt_res_valid[bank]),
+          .bk_mnt_res_code(bk_mnt_res_code[bank*MNT_RES_W+:MNT_RES_W]),
+          .bk_mnt_wb_sent(bk_mnt_wb_sent[bank]),
+          .bk_mnt_pending(bk_mnt_pending[bank]),
+          .bk_way_enable({NUM_WAYS{1'b1}}),
+          .bk_scrub_valid(ras_scrub_valid[bank]),
+          .bk_scrub_ready(bk_scrub_ready[bank]),
+          .bk_scrub_set(ras_scrub_set[bank*SET_W+:SET_W]),
+          .bk_scrub_way(ras_scrub_way[bank*WAY_W+:WAY_W]),
           .bk_err_valid(bk_err_valid[bank]),
+          .bk_err_ready(bk_err_ready[bank]),
           .bk_err_class(bk_err_class[bank*ERR_CLASS_W+:ERR_CLASS_W]),
           .bk_err_array(bk_err_array[bank*ERR_ARRAY_W+:ERR_ARRAY_W]),
           .bk_err_set(bk_err_set[bank*SET_W+:SET_W]),
           .bk_err_way(bk_err_way[bank*WAY_W+:WAY_W]),
           .bk_err_word(bk_err_word[bank*3+:3]),
-          .bk_err_syndrome(bk_err_syndrome[bank*8+:8]),
-          .bk_err_dropped(bk_err_dropped[bank])
+          .bk_err_syndrome(bk_err_syndrome[bank*8+:8])
       );
     end
   endgenerate
