@@ -27,7 +27,16 @@ module lt_csr_chk #(
     csr_irq_enable_q,
     csr_prot_status_q,
     csr_prot_valid_q,
-    part_eff_mask
+    part_eff_mask,
+    csr_epoch_restart,
+    csr_counter_clear,
+    csr_errlog_pop,
+    csr_errlog_ovf_clear,
+    csr_ce_clear,
+    csr_way_enable_wr,
+    csr_maint_start,
+    csr_maint_done_clear,
+    csr_maint_rej_clear
 );
   /* verilator lint_off UNUSEDPARAM */
   `include "lt_defs.vh"
@@ -52,6 +61,15 @@ module lt_csr_chk #(
   input logic [PROT_ERR_W-1:0] csr_prot_status_q;
   input logic csr_prot_valid_q;
   input logic [NUM_BANKS*NUM_CORES*NUM_WAYS-1:0] part_eff_mask;
+  input logic csr_epoch_restart;
+  input logic csr_counter_clear;
+  input logic csr_errlog_pop;
+  input logic csr_errlog_ovf_clear;
+  input logic csr_ce_clear;
+  input logic csr_way_enable_wr;
+  input logic csr_maint_start;
+  input logic csr_maint_done_clear;
+  input logic csr_maint_rej_clear;
 
   // Check from the second edge on, since the design holds no known value before its first edge
   logic clocked;
@@ -105,6 +123,28 @@ module lt_csr_chk #(
   a_prot_info_valid :
   assert property (@(posedge clk) disable iff (!rst_n || !clocked) csr_prot_valid_q == (csr_prot_status_q != '0))
   else $error("lt_csr_chk: PROT_ERR_INFO.VALID disagrees with PROT_ERR_STATUS");
+
+  // Pulses to the units come only from a write that completes without error, one register at a time
+  logic [7:0] unit_pulses;
+  assign unit_pulses = {
+    csr_epoch_restart,
+    csr_counter_clear,
+    csr_errlog_pop,
+    csr_errlog_ovf_clear,
+    csr_ce_clear,
+    csr_way_enable_wr,
+    csr_maint_start,
+    csr_maint_done_clear || csr_maint_rej_clear
+  };
+
+  a_pulse_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      unit_pulses != '0 |-> apb_pready && apb_pwrite && !apb_pslverr)
+  else $error("lt_csr_chk: a unit pulse without a completed register write");
+
+  a_pulse_one_register :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) $onehot0(unit_pulses))
+  else $error("lt_csr_chk: pulses of two registers in one write");
 
   // Every effective mask keeps a way
   for (genvar mask = 0; mask < NUM_BANKS * NUM_CORES; mask++) begin : g_mask

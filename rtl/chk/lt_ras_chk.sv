@@ -33,7 +33,11 @@ module lt_ras_chk #(
     mnt_ce_clear,
     ras_log_head_q,
     ras_evt_valid_q,
-    ras_dis_valid_q
+    ras_dis_valid_q,
+    ras_push_evt,
+    ras_drop_evt,
+    ras_push_dis,
+    ras_drop_dis
 );
   /* verilator lint_off UNUSEDPARAM */
   `include "lt_defs.vh"
@@ -66,6 +70,10 @@ module lt_ras_chk #(
   input logic [2:0] ras_log_head_q;
   input logic ras_evt_valid_q;
   input logic ras_dis_valid_q;
+  input logic ras_push_evt;
+  input logic ras_drop_evt;
+  input logic ras_push_dis;
+  input logic ras_drop_dis;
 
   // Keep the previous cycle in flops, because Verilator flagged held values as changed with $stable
   logic prev_valid;
@@ -185,6 +193,24 @@ module lt_ras_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       prev_valid |-> ras_irq_set[IRQ_WAY_DISABLED] == prev_disable_started)
   else $error("lt_ras_chk: IRQ WAY_DISABLED without a started sweep, or missing");
+
+  // Every event taken from a bank is logged, or dropped with the overflow flag, in the next cycle
+  logic prev_taken;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) prev_taken <= 1'b0;
+    else prev_taken <= (bk_err_valid & bk_err_ready) != '0;
+  end
+
+  a_event_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ras_evt_valid_q == prev_taken && (ras_evt_valid_q == (ras_push_evt || ras_drop_evt))
+      && (ras_dis_valid_q == (ras_push_dis || ras_drop_dis)))
+  else $error("lt_ras_chk: an error event or a way-disabled entry was neither logged nor dropped");
+
+  a_drop_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ras_drop_evt || ras_drop_dis |-> ras_irq_set[IRQ_LOG_OVERFLOW])
+  else $error("lt_ras_chk: a dropped entry did not raise LOG_OVERFLOW");
 
   c_log_full :
   cover property (@(posedge clk) disable iff (!rst_n) int'(ras_errlog_count) == ERRLOG_DEPTH);
