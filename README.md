@@ -55,6 +55,7 @@ block runs on one clock at 320 MHz with one active-low asynchronous reset.
 - A snoop tracker that never takes an MSHR, with the snoop table of the specification, and the coherency connect handshake.
 - SECDED on tag, directory, PLRU and every 64-bit data word; single-bit errors corrected inline and written back; poison carried on every data channel; clean-line double-bit errors on a hit or a partial store recovered by invalidation and refetch; dirty-line double-bit errors sent poisoned.
 - The register block with the full register map of the release, per-core partition IDs and per-partition way-mask overrides feeding the banks' effective masks.
+- Maintenance (lt_maint): clean and clean-invalidate by address and by set/way, partition flush swept over every bank in parallel, and way disable by `WAY_ENABLE` or by the correctable-error threshold (the way leaves allocation, is swept clean-invalidate, then leaves lookup). Cleans probe an exclusive L1, send WRITE_CLEAN and keep the line locked until the COMP; a snoop in between is answered from the tag array and withdraws an unsent WRITE_CLEAN. Scrub reads of valid ways correct single-bit errors, rewrite dirty-line double-bit errors poisoned and drop clean lines with double-bit errors through the WBB.
 
 Units of the release that are not built yet are listed under known issues.
 
@@ -102,14 +103,12 @@ Failing tests (run by `make test`, reported and not counted):
 
 - `review_r4_clean_dbe_hit_probe` and `review2_c4_partial_clean_dbe_probe`: a double-bit error in a clean line, found while the MSHR of a hit probes another holder, is returned and kept poisoned instead of being refetched, which the specification forbids. lt_mshr has a refetch path, but it sends the fabric read while an L1 may still hold the line in S, which could leave two writers across clusters, so it is not connected.
 - `errlog_clean_dbe`: the error log is not built.
-- `model_clean_snp_unsent`, `model_clean_snp_sent`, `model_clean_store`: clean operations (lt_maint) are not built.
 
 Not built yet (specified in `doc/interface.rst` for the release):
 
 - lt_umon and lt_part: shadow tags, hit counters and epoch allocation. Effective masks are all enabled ways, or the software override where it leaves at least one way.
 - lt_ras: patrol scrubber, error log, correctable-error counts per way, way disable at the threshold. The error interrupt status bits are set from the banks' error events.
-- lt_maint: clean and clean-invalidate by address and by set/way, partition flush, and the way-disable sweep. Writing `WAY_ENABLE` changes only the allocation masks.
-- Per-partition counters: `PART_COUNTER`, `UMON_DROPS`, `ERRLOG_*`, `MAINT_STATUS` and `CE_COUNT` read 0, and `MAINT_CMD.START`, `COUNTER_CTRL.CLEAR`, `ERRLOG_POP` and writes to `CE_COUNT` have no effect.
+- Per-partition counters: `PART_COUNTER`, `UMON_DROPS`, `ERRLOG_*` and `CE_COUNT` read 0, and `COUNTER_CTRL.CLEAR`, `ERRLOG_POP` and writes to `CE_COUNT` have no effect.
 - `make synth`, `make pnr`, the equivalence check and the gate-level test: not scripted, so timing at 320 MHz, the layout of one bank reduced to 64 sets with the shared units, and the netlist checks have not been run.
 - `make coverage`: not set up.
 
@@ -132,3 +131,9 @@ Weaknesses found by reading or by runs:
 - A pass that finds errors in several ways logs one of them and counts the rest as dropped events.
 - An MSHR that was hit by a SNP_INV during an upgrade sends a second, redundant invalidate probe after its fill.
 - A WRITE_BACK offered to the fabric unit can no longer be cancelled by a snoop, so the home node drops its data as coming from a non-owner (the specification allows both outcomes).
+- A WRITE_CLEAN already offered to the fabric unit is likewise still sent after a snoop takes the line, and the home node drops it.
+- A way-disable sweep ends with `MAINT_BUSY` clearing but sets neither `MAINT_STATUS.DONE` nor `IRQ_STATUS.MAINT_DONE`, which belong to commands. A set/way command naming a bank, set or way that the configuration lacks finishes at once without touching the cache.
+- `WAY_ENABLE` writes that come while a sweep runs are ignored, so `review_r7_disable_8c8w`, which writes the four banks back to back, disables ways in bank 0 only.
+- lt_maint waits 128 cycles between taking a way out of allocation and its first sweep pass. This covers the stand-in masks and a mask update of up to 64 cycles; a slower mask update would let an allocation land in the way after the sweep passed its set.
+- A flush or set/way pass retries on a way locked by any MSHR, whatever its partition, so a flush under heavy miss traffic can take long. A retried pass is offered again after 15 cycles, or at once when no new pass can go.
+- A scrub read that finds a clean-line double-bit error while another recovery waits in its bank is dropped, and so is a recovery whose line has become dirty, been locked or left; the next access to the line finds the error again.
