@@ -85,9 +85,9 @@ module lt_maint (
   input wire [BANK_W-1:0] ras_disable_bank;
   input wire [WAY_W-1:0] ras_disable_way;
   output wire mnt_disable_started;
-  output reg [NB*NUM_WAYS-1:0] mnt_ce_clear;
-  output reg [NB*NUM_WAYS-1:0] mnt_alloc_ways;
-  output reg [NB*NUM_WAYS-1:0] mnt_way_enable;
+  output wire [NB*NUM_WAYS-1:0] mnt_ce_clear;
+  output wire [NB*NUM_WAYS-1:0] mnt_alloc_ways;
+  output wire [NB*NUM_WAYS-1:0] mnt_way_enable;
   output reg mnt_busy;
   output reg mnt_done;
   output reg mnt_rejected;
@@ -112,6 +112,19 @@ module lt_maint (
     input [NUM_WAYS-1:0] ways;
     begin
       lowest_bit = ways & (~ways + 1'b1);
+    end
+  endfunction
+
+  // Return the ways of one bank
+  function automatic [NUM_WAYS-1:0] bank_ways;
+    input [NB*NUM_WAYS-1:0] ways;
+    input [BANK_W-1:0] bank;
+    integer index;
+    begin
+      bank_ways = {NUM_WAYS{1'b0}};
+      for (index = 0; index < NB; index = index + 1) begin
+        if (bank == index[BANK_W-1:0]) bank_ways = ways[index*NUM_WAYS+:NUM_WAYS];
+      end
     end
   endfunction
 
@@ -160,7 +173,7 @@ module lt_maint (
   wire enable_bank_ok = ({{(32 - BANK_W) {1'b0}}, csr_way_enable_bank} < NB);
   wire enable_wr = csr_way_enable_wr && !mnt_busy && enable_bank_ok;
   wire [BANK_W-1:0] enable_bank = csr_way_enable_bank[BANK_W-1:0];
-  wire [NUM_WAYS-1:0] enable_old = mnt_way_enable[enable_bank*NUM_WAYS+:NUM_WAYS];
+  wire [NUM_WAYS-1:0] enable_old = bank_ways(mnt_way_enable, enable_bank);
   wire [NUM_WAYS-1:0] enable_new = (csr_way_enable_data == {NUM_WAYS{1'b0}}) ? lowest_bit(
       enable_old
   ) : csr_way_enable_data;
@@ -169,7 +182,7 @@ module lt_maint (
 
   // Decode a disable request of lt_ras
   wire [NUM_WAYS-1:0] ras_way_bit = {{(NUM_WAYS - 1) {1'b0}}, 1'b1} << ras_disable_way;
-  wire [NUM_WAYS-1:0] ras_old = mnt_way_enable[ras_disable_bank*NUM_WAYS+:NUM_WAYS];
+  wire [NUM_WAYS-1:0] ras_old = bank_ways(mnt_way_enable, ras_disable_bank);
   wire ras_take = ras_disable_valid && mnt_disable_ready;
   wire ras_sweep = ((ras_old & ras_way_bit) != {NUM_WAYS{1'b0}}) &&
       ((ras_old & ~ras_way_bit) != {NUM_WAYS{1'b0}}) &&
@@ -183,31 +196,35 @@ module lt_maint (
   wire [NUM_WAYS-1:0] sweep_ways = enable_wr ? enable_drop : ras_way_bit;
 
   // Load the bank engines
+  wire [NUM_WAYS-1:0] setway_bit = {{(NUM_WAYS - 1) {1'b0}}, 1'b1} << csr_maint_way[WAY_W-1:0];
   reg [NB-1:0] load;
-  reg load_single;
-  reg [SET_W-1:0] load_set;
   reg [NB*NUM_WAYS-1:0] load_ways;
+  wire load_single = !(start_ok && op_flush) && !(!start_ok && sweep_start);
+  wire [SET_W-1:0] load_set = (start_ok && !op_flush && !op_by_addr) ?
+      csr_maint_set[SET_W-1:0] : {SET_W{1'b0}};
+  integer load_bank;
 
   always @(*) begin
     load = {NB{1'b0}};
-    load_single = 1'b1;
-    load_set = {SET_W{1'b0}};
     load_ways = {NB * NUM_WAYS{1'b0}};
-    if (start_ok && op_flush) begin
-      load = {NB{1'b1}};
-      load_single = 1'b0;
-      load_ways = mnt_way_enable;
-    end else if (start_ok && op_by_addr) begin
-      load[addr_bank] = 1'b1;
-      load_ways[addr_bank*NUM_WAYS] = 1'b1;
-    end else if (start_ok && setway_ok) begin
-      load[csr_maint_bank[BANK_W-1:0]] = 1'b1;
-      load_set = csr_maint_set[SET_W-1:0];
-      load_ways[csr_maint_bank[BANK_W-1:0]*NUM_WAYS+csr_maint_way[WAY_W-1:0]] = 1'b1;
-    end else if (sweep_start) begin
-      load[sweep_bank] = 1'b1;
-      load_single = 1'b0;
-      load_ways[sweep_bank*NUM_WAYS+:NUM_WAYS] = sweep_ways;
+    for (load_bank = 0; load_bank < NB; load_bank = load_bank + 1) begin
+      if (start_ok && op_flush) begin
+        load[load_bank] = 1'b1;
+        load_ways[load_bank*NUM_WAYS+:NUM_WAYS] = mnt_way_enable[load_bank*NUM_WAYS+:NUM_WAYS];
+      end else if (start_ok && op_by_addr) begin
+        if (addr_bank == load_bank[BANK_W-1:0]) begin
+          load[load_bank] = 1'b1;
+          load_ways[load_bank*NUM_WAYS] = 1'b1;
+        end
+      end else if (start_ok) begin
+        if (setway_ok && csr_maint_bank == load_bank[MAINT_BANK_W-1:0]) begin
+          load[load_bank] = 1'b1;
+          load_ways[load_bank*NUM_WAYS+:NUM_WAYS] = setway_bit;
+        end
+      end else if (sweep_start && sweep_bank == load_bank[BANK_W-1:0]) begin
+        load[load_bank] = 1'b1;
+        load_ways[load_bank*NUM_WAYS+:NUM_WAYS] = sweep_ways;
+      end
     end
   end
 
@@ -276,25 +293,41 @@ module lt_maint (
 
   // Enabled ways and allocation ways
   // A dropped way leaves allocation when its sweep starts and leaves lookup when it ends.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mnt_way_enable <= {NB * NUM_WAYS{1'b1}};
-      mnt_alloc_ways <= {NB * NUM_WAYS{1'b1}};
-      mnt_ce_clear   <= {NB * NUM_WAYS{1'b0}};
-    end else begin
-      mnt_ce_clear <= {NB * NUM_WAYS{1'b0}};
-      if (enable_wr) begin
-        mnt_way_enable[enable_bank*NUM_WAYS+:NUM_WAYS] <= enable_old | enable_add;
-        mnt_alloc_ways[enable_bank*NUM_WAYS+:NUM_WAYS] <= enable_new;
-        mnt_ce_clear[enable_bank*NUM_WAYS+:NUM_WAYS]   <= enable_add;
-      end else if (ras_take && ras_sweep) begin
-        mnt_alloc_ways[ras_disable_bank*NUM_WAYS+:NUM_WAYS] <= ras_old & ~ras_way_bit;
-      end else if (finish && !is_command_q) begin
-        mnt_way_enable[sweep_bank_q*NUM_WAYS+:NUM_WAYS] <=
-            mnt_way_enable[sweep_bank_q*NUM_WAYS+:NUM_WAYS] & ~sweep_ways_q;
+  genvar way_bank;
+  generate
+    for (way_bank = 0; way_bank < NB; way_bank = way_bank + 1) begin : g_ways
+      localparam [BANK_W-1:0] BANK_NUM = way_bank;
+      wire enable_here = (enable_bank == BANK_NUM);
+      wire ras_here = (ras_disable_bank == BANK_NUM);
+      wire sweep_here = (sweep_bank_q == BANK_NUM);
+      reg [NUM_WAYS-1:0] enable_q;
+      reg [NUM_WAYS-1:0] alloc_q;
+      reg [NUM_WAYS-1:0] ce_clear_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          enable_q <= {NUM_WAYS{1'b1}};
+          alloc_q <= {NUM_WAYS{1'b1}};
+          ce_clear_q <= {NUM_WAYS{1'b0}};
+        end else begin
+          ce_clear_q <= {NUM_WAYS{1'b0}};
+          if (enable_wr && enable_here) begin
+            enable_q <= enable_old | enable_add;
+            alloc_q <= enable_new;
+            ce_clear_q <= enable_add;
+          end else if (!enable_wr && ras_take && ras_sweep && ras_here) begin
+            alloc_q <= ras_old & ~ras_way_bit;
+          end else if (finish && !is_command_q && sweep_here) begin
+            enable_q <= enable_q & ~sweep_ways_q;
+          end
+        end
       end
+
+      assign mnt_way_enable[way_bank*NUM_WAYS+:NUM_WAYS] = enable_q;
+      assign mnt_alloc_ways[way_bank*NUM_WAYS+:NUM_WAYS] = alloc_q;
+      assign mnt_ce_clear[way_bank*NUM_WAYS+:NUM_WAYS]   = ce_clear_q;
     end
-  end
+  endgenerate
 
   // One pass engine per bank
   wire go = mnt_busy && (wait_q == {WAIT_W{1'b0}});
