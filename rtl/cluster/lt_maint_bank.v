@@ -34,7 +34,8 @@ module lt_maint_bank (
   localparam COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam PASS_W = SET_W + WAY_W;
 
-  // Cycles a retried pass waits while new passes can still go
+  // Cycles between a RETRY result and the next offer of a retried pass, so that a pass
+  // waiting for a long miss does not take every other lookup slot of its bank
   localparam RETRY_HOLD = 15;
   localparam HOLD_W = 4;
 
@@ -91,7 +92,7 @@ module lt_maint_bank (
   wire [COUNT_W+1:0] held = {2'b00, flight_count} + {2'b00, retry_count} + {{(COUNT_W + 1) {1'b0}}, take};
   wire room_new = (held < QUEUE_DEPTH);
   wire new_ok = mnt_go && sweep_left && room_new;
-  wire retry_ok = mnt_go && retry_head_valid && ((hold_q == {HOLD_W{1'b0}}) || !new_ok);
+  wire retry_ok = mnt_go && retry_head_valid && (hold_q == {HOLD_W{1'b0}});
   wire load_retry = offer_free && retry_ok;
   wire load_new = offer_free && !retry_ok && new_ok;
   wire res_retry = bk_mnt_res_valid && (bk_mnt_res_code == MNT_RES_RETRY);
