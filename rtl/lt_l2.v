@@ -455,12 +455,10 @@ module lt_l2 (
   wire [NUM_BANKS*WAY_W-1:0] ras_scrub_way;
   wire [NUM_BANKS-1:0] bk_scrub_ready;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Maintenance, which takes way disable requests, is not in this design yet.
+  // Way disable requests
   wire ras_disable_valid;
   wire [BANK_W-1:0] ras_disable_bank;
   wire [WAY_W-1:0] ras_disable_way;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Way disable handshake
   wire mnt_disable_ready;
