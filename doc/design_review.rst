@@ -63,7 +63,8 @@ First review
      - A hit's response is queued only after its data passes the check, and
        the set stays blocked at T0 until then.
      - ``review_r4_clean_dbe_hit`` (with and without another L1 holding X
-       in E), ``review_r4_clean_dbe_hit_probe``
+       in E), ``review_r4_clean_dbe_hit_probe``, ``review_r4_clean_dbe_upgrade``
+       (known failure, see the README)
    * - R5
      - Core 1 holds X in M. A double-bit error in X's tag entry invalidates
        the way, core 0 reads stale data from the home node, and core 1's
@@ -73,9 +74,8 @@ First review
        code, and a tag error is recovered from it. Only a double error in
        both entries of one way is uncontained, and it is logged.
      - tag and directory double-bit errors in the bank testbench
-       (``dv/unit/bank``). The top-level tests ``review_r5_tag_dbe`` and
-       ``review_r5_uncontained`` are not written yet, because the testbench
-       injects errors into the data array only
+       (``dv/unit/bank``), and at the top level ``err_tag_dbe`` (a dirty
+       line, and a line core 1 holds in M) and ``err_tag_dir_uncontained``
    * - R6
      - A READ is outstanding when ``rst_n`` pulses. After reset a new miss
        reuses the MSHR, the stale fill lands in it, and the home node waits
@@ -177,8 +177,8 @@ Second review
      - The store carries the line's pre-store state. On a clean line with a
        double-bit error the store is not applied, the line is invalidated
        through the WBB without a writeback, and the store replays as a miss.
-     - ``review2_c4_partial_clean_dbe``, ``review2_c4_partial_clean_dbe_probe``
-       (known failure, see the README), pipeline model
+     - ``review2_c4_partial_clean_dbe``, ``review2_c4_partial_clean_dbe_probe``,
+       pipeline model
    * - C5
      - A request parks on a WBB entry whose COMP frees it between the
        request's T1 lookup and its T4 decision, so no wake event ever comes.

@@ -291,18 +291,11 @@ module lt_l2 (
   wire [NUM_CORES*PART_W-1:0] csr_core_part;
   wire [NUM_BANKS-1:0] bk_init_done;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Lookup events are meant for the counters, which this design does not contain yet.
+  // Lookup events for the counters and the utility monitors
   wire [NUM_BANKS-1:0] bk_evt_valid;
   wire [NUM_BANKS*PART_W-1:0] bk_evt_part;
   wire [NUM_BANKS-1:0] bk_evt_hit;
   wire [NUM_BANKS-1:0] bk_evt_miss;
-  wire [NUM_BANKS*CORE_W-1:0] bk_evt_core;
-  wire [NUM_BANKS*LA_W-1:0] bk_evt_addr;
-  wire [NUM_BANKS-1:0] bk_evt_evict_valid;
-  wire [NUM_BANKS*PART_W-1:0] bk_evt_evict_owner;
-  wire [NUM_BANKS*PART_W-1:0] bk_evt_evict_part;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Error events of the banks
   wire [NUM_BANKS-1:0] bk_err_valid;
@@ -312,6 +305,26 @@ module lt_l2 (
   wire [NUM_BANKS*WAY_W-1:0] bk_err_way;
   wire [NUM_BANKS*3-1:0] bk_err_word;
   wire [NUM_BANKS*8-1:0] bk_err_syndrome;
+  wire [NUM_BANKS*CORE_W-1:0] bk_evt_core;
+  wire [NUM_BANKS*LA_W-1:0] bk_evt_addr;
+  wire [NUM_BANKS-1:0] bk_evt_evict_valid;
+  wire [NUM_BANKS*PART_W-1:0] bk_evt_evict_owner;
+  wire [NUM_BANKS*PART_W-1:0] bk_evt_evict_part;
+
+  // Maintenance passes into the banks
+  wire [NUM_BANKS-1:0] bk_mnt_valid;
+  wire [NUM_BANKS*MNT_OP_W-1:0] bk_mnt_op;
+  wire [NUM_BANKS-1:0] bk_mnt_by_addr;
+  wire [NUM_BANKS*LA_W-1:0] bk_mnt_addr;
+  wire [NUM_BANKS*SET_W-1:0] bk_mnt_set;
+  wire [NUM_BANKS*WAY_W-1:0] bk_mnt_way;
+  wire [NUM_BANKS-1:0] bk_mnt_part_en;
+  wire [NUM_BANKS*PART_W-1:0] bk_mnt_part;
+  wire [NUM_BANKS-1:0] bk_mnt_ready;
+  wire [NUM_BANKS-1:0] bk_mnt_res_valid;
+  wire [NUM_BANKS*MNT_RES_W-1:0] bk_mnt_res_code;
+  wire [NUM_BANKS-1:0] bk_mnt_wb_sent;
+  wire [NUM_BANKS-1:0] bk_mnt_pending;
 
   // Every bank must have finished its sweep
   wire l2_init_done = (bk_init_done == {NUM_BANKS{1'b1}});
@@ -448,19 +461,19 @@ module lt_l2 (
       .mnt_way_enable(mnt_way_enable)
   );
 
-  // Error event handshake and scrub passes
+  // Error events and scrub passes between the banks and lt_ras
   wire [NUM_BANKS-1:0] bk_err_ready;
   wire [NUM_BANKS-1:0] ras_scrub_valid;
   wire [NUM_BANKS*SET_W-1:0] ras_scrub_set;
   wire [NUM_BANKS*WAY_W-1:0] ras_scrub_way;
-  wire [NUM_BANKS-1:0] bk_scrub_ready;
 
   // Way disable requests
   wire ras_disable_valid;
   wire [BANK_W-1:0] ras_disable_bank;
   wire [WAY_W-1:0] ras_disable_way;
 
-  // Way disable handshake
+  // Scrub passes and way disable requests
+  wire [NUM_BANKS-1:0] bk_scrub_ready;
   wire mnt_disable_ready;
   wire mnt_disable_started;
   wire [NUM_BANKS*NUM_WAYS-1:0] mnt_ce_clear;
@@ -510,25 +523,8 @@ module lt_l2 (
       .mnt_ce_clear(mnt_ce_clear)
   );
 
-  // Utility monitor and counter outputs at their reset values
-  assign umon_drops = {APB_DATA_W{1'b0}};
-  assign cnt_value  = {NUM_CORES * PART_CNT_KINDS * PART_CNT_W{1'b0}};
-
   // Maintenance commands, way enables and disable sweeps
   wire [NUM_BANKS*NUM_WAYS-1:0] mnt_alloc_ways;
-  wire [NUM_BANKS-1:0] bk_mnt_valid;
-  wire [NUM_BANKS*MNT_OP_W-1:0] bk_mnt_op;
-  wire [NUM_BANKS-1:0] bk_mnt_by_addr;
-  wire [NUM_BANKS*LA_W-1:0] bk_mnt_addr;
-  wire [NUM_BANKS*SET_W-1:0] bk_mnt_set;
-  wire [NUM_BANKS*WAY_W-1:0] bk_mnt_way;
-  wire [NUM_BANKS-1:0] bk_mnt_part_en;
-  wire [NUM_BANKS*PART_W-1:0] bk_mnt_part;
-  wire [NUM_BANKS-1:0] bk_mnt_ready;
-  wire [NUM_BANKS-1:0] bk_mnt_res_valid;
-  wire [NUM_BANKS*MNT_RES_W-1:0] bk_mnt_res_code;
-  wire [NUM_BANKS-1:0] bk_mnt_wb_sent;
-  wire [NUM_BANKS-1:0] bk_mnt_pending;
 
   lt_maint #(
       .NUM_CORES(NUM_CORES),
@@ -580,48 +576,78 @@ module lt_l2 (
       .bk_mnt_pending(bk_mnt_pending)
   );
 
-  // Effective masks: the override where it leaves an enabled way, else every enabled way
-  reg [NUM_BANKS*MASK_W-1:0] l2_eff_mask_q;
-  reg [NUM_BANKS*MASK_W-1:0] l2_eff_mask_next;
-  reg [NUM_CORES-1:0] l2_fallback_q;
-  reg [NUM_CORES-1:0] l2_fallback_next;
-  reg [NUM_WAYS-1:0] l2_override_ways;
-  reg l2_use_override;
-  integer l2_part;
-  integer l2_bank;
-  always @(*) begin
-    l2_eff_mask_next = {NUM_BANKS * MASK_W{1'b0}};
-    l2_fallback_next = {NUM_CORES{1'b0}};
-    for (l2_bank = 0; l2_bank < NUM_BANKS; l2_bank = l2_bank + 1) begin
-      for (l2_part = 0; l2_part < NUM_CORES; l2_part = l2_part + 1) begin
-        l2_override_ways = csr_override_mask[l2_part*NUM_WAYS+:NUM_WAYS]
-            & mnt_alloc_ways[l2_bank*NUM_WAYS+:NUM_WAYS];
-        l2_use_override = csr_part_en && csr_override_en[l2_part];
-        if (l2_use_override && (l2_override_ways == {NUM_WAYS{1'b0}}))
-          l2_fallback_next[l2_part] = 1'b1;
-        if (l2_use_override && (l2_override_ways != {NUM_WAYS{1'b0}}))
-          l2_eff_mask_next[(l2_bank*NUM_CORES+l2_part)*NUM_WAYS+:NUM_WAYS] = l2_override_ways;
-        else
-          l2_eff_mask_next[(l2_bank*NUM_CORES+l2_part)*NUM_WAYS+:NUM_WAYS] =
-              mnt_alloc_ways[l2_bank*NUM_WAYS+:NUM_WAYS];
-      end
-    end
-  end
+  // Partitioning: utility monitors, epoch allocation and per-partition counters
+  wire [NUM_CORES*NUM_WAYS*UMON_CNT_W-1:0] umon_hit_count;
+  wire part_halve;
 
-  always @(posedge clk or negedge l2_rst_n) begin
-    if (!l2_rst_n) begin
-      l2_eff_mask_q <= {NUM_BANKS * MASK_W{1'b1}};
-      l2_fallback_q <= {NUM_CORES{1'b0}};
-    end else begin
-      l2_eff_mask_q <= l2_eff_mask_next;
-      l2_fallback_q <= l2_fallback_next;
-    end
-  end
+  lt_umon #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_umon (
+      .clk(clk),
+      .rst_n(l2_rst_n),
+      .csr_umon_en(csr_umon_en),
+      .csr_counter_clear(csr_counter_clear),
+      .bk_evt_valid(bk_evt_valid),
+      .bk_evt_core(bk_evt_core),
+      .bk_evt_addr(bk_evt_addr),
+      .part_halve(part_halve),
+      .umon_hit_count(umon_hit_count),
+      .umon_drops(umon_drops)
+  );
 
-  assign part_eff_mask = l2_eff_mask_q;
-  assign part_fallback = l2_fallback_q;
-  assign part_epochs = {PART_STATUS_EPOCHS_W{1'b0}};
-  assign part_busy = 1'b0;
+  lt_part #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_part (
+      .clk(clk),
+      .rst_n(l2_rst_n),
+      .csr_part_en(csr_part_en),
+      .csr_umon_en(csr_umon_en),
+      .csr_override_en(csr_override_en),
+      .csr_override_mask(csr_override_mask),
+      .csr_floor(csr_floor),
+      .csr_epoch_len(csr_epoch_len),
+      .csr_epoch_restart(csr_epoch_restart),
+      .csr_core_part(csr_core_part),
+      .mnt_alloc_ways(mnt_alloc_ways),
+      .umon_hit_count(umon_hit_count),
+      .part_halve(part_halve),
+      .part_eff_mask(part_eff_mask),
+      .part_fallback(part_fallback),
+      .part_epochs(part_epochs),
+      .part_busy(part_busy)
+  );
+
+  lt_csr_counters #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_counters (
+      .clk(clk),
+      .rst_n(l2_rst_n),
+      .bk_evt_valid(bk_evt_valid),
+      .bk_evt_hit(bk_evt_hit),
+      .bk_evt_miss(bk_evt_miss),
+      .bk_evt_part(bk_evt_part),
+      .bk_evt_evict_valid(bk_evt_evict_valid),
+      .bk_evt_evict_owner(bk_evt_evict_owner),
+      .bk_evt_evict_part(bk_evt_evict_part),
+      .csr_counter_clear(csr_counter_clear),
+      .csr_counter_freeze(csr_counter_freeze),
+      .cnt_value(cnt_value)
+  );
 
   // Core requests and probe acks
   lt_ingress #(

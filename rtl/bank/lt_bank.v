@@ -330,6 +330,7 @@ module lt_bank (
   wire mshr_cpl_grant;
   wire mshr_cpl_respond;
   wire mshr_cpl_nodata;
+  wire mshr_cpl_refetched;
   wire [STATE_W-1:0] mshr_cpl_state;
   /* verilator lint_off UNUSEDSIGNAL */
   // The completion fields that lt_tagpipe already holds are left for the bound checkers.
@@ -448,11 +449,20 @@ module lt_bank (
   wire [LINE_WORDS-1:0] ev_snp_data_poison;
   wire dat_ev_snp_ready;
   wire dat_err_valid;
-  wire [ERR_CLASS_W-1:0] dat_err_class;
   wire [SET_W-1:0] dat_err_set;
   wire [WAY_W-1:0] dat_err_way;
-  wire [2:0] dat_err_word;
-  wire [7:0] dat_err_syndrome;
+  wire [LINE_WORDS-1:0] dat_err_sbe;
+  wire [LINE_WORDS-1:0] dat_err_dbe;
+  wire [LINE_WORDS*DATA_WORD_ECC_W-1:0] dat_err_syndrome;
+  wire dat_err_recovered;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The error merge below reserves no room yet, so it has no use for the read count.
+  wire [lt_index_bits(DQ_DEPTH + 3)-1:0] dat_reads_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [ERR_CLASS_W-1:0] dat_err_class;
+  reg [2:0] dat_err_word;
+  reg [7:0] dat_err_word_syndrome;
+  reg dat_err_more;
 
   // Victims and the WBB
   wire [NUM_WAYS-1:0] tp_valid_ways_t3;
@@ -529,9 +539,6 @@ module lt_bank (
   wire dat_scrub_recover_valid;
   wire [SET_W-1:0] dat_scrub_recover_set;
   wire [WAY_W-1:0] dat_scrub_recover_way;
-
-  // lt_mshr does not report a refetch after a clean-line DBE yet
-  wire mshr_cpl_refetched = 1'b0;
 
   wire tp_pass_hold;
   wire tp_mnt_pending;
@@ -901,6 +908,7 @@ module lt_bank (
       .mshr_cpl_grant(mshr_cpl_grant),
       .mshr_cpl_respond(mshr_cpl_respond),
       .mshr_cpl_nodata(mshr_cpl_nodata),
+      .mshr_cpl_refetched(mshr_cpl_refetched),
       .mshr_cpl_state(mshr_cpl_state),
       .mshr_cpl_core(mshr_cpl_core),
       .mshr_cpl_txn(mshr_cpl_txn),
@@ -1022,6 +1030,7 @@ module lt_bank (
       .dat_mshr_idx(dat_mshr_idx),
       .dat_mshr_data(dat_mshr_data),
       .dat_mshr_poison(dat_mshr_poison),
+      .dat_mshr_dbe(dat_mshr_dbe),
       .ev_snp_data_valid(ev_snp_data_valid),
       .ev_snp_data_entry(ev_snp_data_entry),
       .ev_snp_data(ev_snp_data),
@@ -1032,11 +1041,13 @@ module lt_bank (
       .bk_snp_rdata(bk_snp_rdata),
       .bk_snp_rdata_poison(bk_snp_rdata_poison),
       .dat_err_valid(dat_err_valid),
-      .dat_err_class(dat_err_class),
       .dat_err_set(dat_err_set),
       .dat_err_way(dat_err_way),
-      .dat_err_word(dat_err_word),
-      .dat_err_syndrome(dat_err_syndrome)
+      .dat_err_sbe(dat_err_sbe),
+      .dat_err_dbe(dat_err_dbe),
+      .dat_err_syndrome(dat_err_syndrome),
+      .dat_err_recovered(dat_err_recovered),
+      .dat_reads_pending(dat_reads_pending)
   );
 
   lt_evict #(
@@ -1138,8 +1149,19 @@ module lt_bank (
       .ev_err_syndrome(ev_err_syndrome)
   );
 
-  // lt_data poisons a clean-line DBE on an MSHR read in place, so the MSHR is never told.
-  assign dat_mshr_dbe = 1'b0;
+  // Take the lowest word in error of a data record, and count the others as dropped
+  integer data_word;
+  always @(*) begin
+    dat_err_word = 3'd0;
+    for (data_word = LINE_WORDS - 1; data_word >= 0; data_word = data_word - 1) begin
+      if (dat_err_sbe[data_word] || dat_err_dbe[data_word]) dat_err_word = data_word[2:0];
+    end
+    dat_err_more = dat_err_valid &&
+        (((dat_err_sbe | dat_err_dbe) & ~(8'd1 << dat_err_word)) != 8'd0);
+    dat_err_word_syndrome = dat_err_syndrome[dat_err_word*DATA_WORD_ECC_W+:DATA_WORD_ECC_W];
+    dat_err_class = dat_err_dbe[dat_err_word] ?
+        (dat_err_recovered ? ERR_UE_RECOVERED : ERR_UE_POISONED) : ERR_CORRECTABLE;
+  end
 
   assign bk_prot_err = mshr_prot_err | ev_prot_err |
       ({{(PROT_ERR_W - 1) {1'b0}}, dir_prot_err} << PROT_PACK_NO_ENTRY);
@@ -1162,7 +1184,9 @@ module lt_bank (
     err_in_valid[0] = tp_err_valid;
     err_in[0] = {tp_err_class, tp_err_array, tp_err_set, tp_err_way, 3'd0, tp_err_syndrome};
     err_in_valid[1] = dat_err_valid;
-    err_in[1] = {dat_err_class, ARR_DATA, dat_err_set, dat_err_way, dat_err_word, dat_err_syndrome};
+    err_in[1] = {
+      dat_err_class, ARR_DATA, dat_err_set, dat_err_way, dat_err_word, dat_err_word_syndrome
+    };
     err_in_valid[2] = ev_err_valid;
     err_in[2] = {ev_err_class, ARR_PLRU, ev_err_set, {WAY_W{1'b0}}, 3'd0, ev_err_syndrome};
     err_pick_found = 1'b0;

@@ -89,7 +89,7 @@ The testbench in `dv/` has an L1 model per core, a home node with DRAM and a pee
 | the same with dirty victims | reported | 0.912 | `make test` (`perf_all_miss_dirty`) |
 | message model | no error, under 5 minutes | 986,392 states, no error | `make model` |
 | pipeline model | no error, under 5 minutes | 1,094,238 states, no error | `make model` |
-| deliberate test bugs (mutants) | every row killed, at most two waived | 20 of 25 killed, 5 survived, none waived | `dv/mutants/run.sh` (all rows); `make mutants` runs the 15 rows of the units whose rows are all killed |
+| deliberate test bugs (mutants) | every row killed, at most two waived | 22 of 25 killed, 3 survived, none waived (M15, M19 and M23 run again after the protocol-error tests were added) | `dv/mutants/run.sh` (all rows); `make mutants` runs the 20 rows of the units whose rows are all killed |
 
 The figures are from the default configuration, seed 1, in the team's simulator.
 
@@ -101,8 +101,15 @@ Each line is a failing test, a missed or unmeasured target, a feature not yet bu
 
 Failing tests (run by `make test`, reported and not counted):
 
-- `review_r4_clean_dbe_hit_probe` and `review2_c4_partial_clean_dbe_probe`: a double-bit error in a clean line, found while the MSHR of a hit probes another holder, is returned and kept poisoned instead of being refetched, which the specification forbids. lt_mshr has a refetch path, but it sends the fabric read while an L1 may still hold the line in S, which could leave two writers across clusters, so it is not connected.
+- `review_r4_clean_dbe_upgrade`: an UPGRADE whose hit probes another S holder finds a clean-line double-bit error. The MSHR invalidates the requester's copy and refetches the line, but the completion pass still answers with a dataless ack, because the tag pipeline does not yet take the MSHR's refetch flag (`mshr_cpl_refetched`). The L1 is then left in I with an E grant.
 - `errlog_clean_dbe`: the error log is not built.
+- `err_accept_random` (default, small, c2w8b1, c8w8b4), `err_sbe_writeback`, `err_scrub_idle`, `err_dirty_poison_paths`, `err_tag_dbe`, `err_tag_dir_uncontained`, `err_plru_dbe`, `err_log_overflow`, `err_ce_threshold`, `err_irq`, `err_sbe_dir_plru` and `err_multi_pass`: the error log, the scrubber and the correctable counts (lt_ras) are not built, so no event reaches `ERRLOG_*` or `CE_COUNT`. The other checks of the directed tests pass (recovery, refetch counts, data and poison), and `err_accept_random` also reports every poisoned read, because it learns each outcome from the log.
+- `err_dir_dbe_probe`: after a double-bit error in the presence vector of an E line held in S by cores 0 and 1, the RD_UNIQUE of core 3 probes cores 0, 1 and 2 but not core 3, while the specification probes every core, the requester included.
+- `part_alloc`, `part_counters`, `part_disjoint`, `part_shrink_hits`, `part_override`, `part_few_ways`, `part_toggle`, `part_umon_drops` and `part_isolation`: the utility monitors, the epoch allocation and the partition counters are not in the block yet.
+- `reset_first_cycle`: an APB read of `STATUS` that waits through reset completes in the first cycle in which the ports accept transfers, but reads `INIT_DONE` clear.
+- `part_alloc`, `part_epoch_len`, `part_counters`, `part_disjoint`, `part_shrink_hits`, `part_override`, `part_few_ways`, `part_toggle`, `part_umon_drops` and `part_isolation`: the utility monitors, the epoch allocation and the partition counters are not in the block yet.
+- `part_owner`: when another partition hits on a line, the line's stored partition ID becomes the hitting partition's, so a later eviction of the line is counted against that partition. The specification names the stored partition ID but does not say when it is written, and the test expects the partition that allocated the line.
+- `maint_reconfig_traffic` (default, c2w8b1, c8w8b4): the final check compares memory with the reference model's stores applied in the order they were recorded, but a WRITE_PARTIAL whose request window overlaps an L1 store or a peer store may legally take effect after it, and the block did so. Each reported line was traced to such a pair of overlapping stores.
 
 Not built yet (specified in `doc/interface.rst` for the release):
 
@@ -115,21 +122,29 @@ Not built yet (specified in `doc/interface.rst` for the release):
 Targets and checks not yet met or not yet measured:
 
 - Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) and requirement 6 (reconfiguration under traffic) have no test yet.
+- `err_accept_random` learns the poison of a data double-bit error from the error log, because the testbench does not track whether the L2 copy is dirty. It checks that poison appears exactly where a poisoned entry says, and never after a recovered one, and it accepts either outcome for a word that a store or an L1 copy may have replaced in the meantime (the count is reported as poison outcomes left open). L1 hits are not checked in it, because an L1 can keep a copy read before the poisoning.
+- An injected error that is rewritten before any read is not required in the log. `err_accept_random` decides this by watching the RAM word, so an error corrected without an event can pass as rewritten if its entry changes more than 2,000 cycles before the log is read.
+- Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) is measured by `part_isolation`, which fails until partitioning is in the block. Requirement 6 (reconfiguration under traffic) has no test yet.
+- Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) has no test yet. Requirement 6 (reconfiguration under traffic) is tested by `maint_reconfig_traffic` and the directed `maint_*` tests, which fail until lt_maint is built and have not yet run against its RTL.
 - Error injection at the top level covers the data array only. Tag, directory and PLRU errors, the uncontained tag-and-directory case and a presence-vector error during a probe are tested in the bank testbench only.
 - `make formal` does not pass: the safety properties hold to depth 28, but the progress property at depth 59 ran out of time and counts as a failure. The proofs keep data at zero, so no value or error path is covered (see `doc/formal.rst`).
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores, the pipeline model covers one set, and the response-slot deadlock shows only in a separate larger run of the pipeline model.
 - The top-level tests run in Verilator on a short list (`dv/tests/verilator.list`), because a Verilator build of the whole design takes 5 to 8 minutes per configuration.
 - `perf_random_hits_evict` (0.631) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
 
-- Five mutants survive (`dv/mutants/mutants.tsv` gives each reason): M05 and M06 in lt_dir, M15 in lt_ingress, M19 in lt_fabric and M23 in lt_csr, mostly because no test checks the protocol-error status or the probe order, so lt_dir, lt_ingress, lt_fabric and lt_csr have not joined the mutant run of CI. The tests each one needs are named in the table.
+- Three mutants survive (`dv/mutants/mutants.tsv` gives each reason): M05 and M06 in lt_dir, because no test checks the probe order, and M23 in lt_csr, because every protocol error the tests raise is also reported by the ingress or fabric detectors, so a fault that drops the banks' reports is not seen. lt_dir and lt_csr have not joined the mutant run of CI.
 
 Weaknesses found by reading or by runs:
 
+- The partition counters stop at 2^32 - 1 and the monitors' hit counters at 65,535, but no test reaches either limit: the first needs over four billion counted requests and the second 65,536 sampled hits at one stack position within about one epoch, which is too slow in simulation.
+- The count model of `part_counters` predicts hits only while every L2 line is E or M and every mask holds every way, so the counters are checked exactly only under those conditions. Replays and secondary misses are not checked against the counters.
+- `part_umon_drops` needs the monitor queue to overflow under hits from four cores. The specification does not say how fast the monitors take events, so a design that takes every bank's event each cycle never drops one and fails that test without breaking the specification.
 - The design read-in (`make elab`) passes, but still warns about indexes that can pass the end of a vector (lt_tagpipe, lt_tp_arb, lt_tp_decide, lt_mshr_fabric, lt_replay, lt_dir_probe) and about tasks that read module signals (lt_tp_decide).
 - A snoop in its probe phase blocks its whole set at T0, which is safe but costs throughput under snoop load.
 - A WRITE_BACK is accepted into a directory entry rebuilt after a double-bit error, which is wrong only if a stale WRITE_BACK meets a directory error.
 - A pass that finds errors in several ways logs one of them and counts the rest as dropped events.
 - An MSHR that was hit by a SNP_INV during an upgrade sends a second, redundant invalidate probe after its fill.
+- The coherence checker takes the grant of a fill beat that the block drops as a protocol error, so an injected beat with a grant other than the real fill's fires its home-view check. `prot_err_causes` repeats the real grant for that reason.
 - A WRITE_BACK offered to the fabric unit can no longer be cancelled by a snoop, so the home node drops its data as coming from a non-owner (the specification allows both outcomes).
 - A WRITE_CLEAN already offered to the fabric unit is likewise still sent after a snoop takes the line, and the home node drops it.
 - A way-disable sweep ends with `MAINT_BUSY` clearing but sets neither `MAINT_STATUS.DONE` nor `IRQ_STATUS.MAINT_DONE`, which belong to commands. A set/way command naming a bank, set or way that the configuration lacks finishes at once without touching the cache.
