@@ -245,6 +245,38 @@ pass of a disable sweep, so that no allocation with the old mask is still in
 a pipeline. An MSHR that chose the way before that holds it, and the sweep's
 pass on it retries until the MSHR completes.
 
+lt_part registers ``part_eff_mask`` from ``mnt_alloc_ways`` of the cycle
+before, so a way leaves every mask one cycle after it leaves
+``mnt_alloc_ways``, well inside those 64 cycles. The bank's rerun of the
+allocation follows within 40 cycles.
+
+Utility monitors and allocation
+-------------------------------
+
+lt_umon keeps the hit counters in flops and lt_part reads them directly. An
+allocation run first sums the counters of each partition's cores, one stack
+position per cycle, into a table of gains. One engine per bank then hands out
+the floors (one floor level per cycle) and the remaining ways (one way per
+cycle) and forms the masks, so every bank finishes within 40 cycles of the
+run's start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 56
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``umon_hit_count``
+     - lt_umon, lt_part
+     - ``UMON_CNT_W`` bits per core and stack position, core *c* position
+       *k* at ``[(c*NUM_WAYS+k)*UMON_CNT_W +: UMON_CNT_W]``
+   * - ``part_halve``
+     - lt_part, lt_umon
+     - pulse: halve every hit counter, in the cycle after the epoch's sum has
+       read the last position. A hit counted in the same cycle is added
+       after the halving
+
 Register block
 --------------
 

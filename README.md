@@ -54,7 +54,8 @@ block runs on one clock at 320 MHz with one active-low asynchronous reset.
 - Masked tree PLRU under a per-partition way mask, an eight-line writeback buffer, WRITE_BACK with COMP freeing the entry directly.
 - A snoop tracker that never takes an MSHR, with the snoop table of the specification, and the coherency connect handshake.
 - SECDED on tag, directory, PLRU and every 64-bit data word; single-bit errors corrected inline and written back; poison carried on every data channel; clean-line double-bit errors on a hit or a partial store recovered by invalidation and refetch; dirty-line double-bit errors sent poisoned.
-- The register block with the full register map of the release, per-core partition IDs and per-partition way-mask overrides feeding the banks' effective masks.
+- The register block with the full register map of the release, per-core partition IDs and per-partition way-mask overrides.
+- Utility monitors with true-LRU shadow tags of every core on 32 sampled sets and hit counters by stack position, and an epoch allocation per bank (floors, marginal gain, contiguous masks) that feeds the banks' effective masks without a flush and runs again for a bank whose ways change. Per-partition hit, miss and inter-partition eviction counters with freeze and clear.
 
 Units of the release that are not built yet are listed under known issues.
 
@@ -106,10 +107,9 @@ Failing tests (run by `make test`, reported and not counted):
 
 Not built yet (specified in `doc/interface.rst` for the release):
 
-- lt_umon and lt_part: shadow tags, hit counters and epoch allocation. Effective masks are all enabled ways, or the software override where it leaves at least one way.
 - lt_ras: patrol scrubber, error log, correctable-error counts per way, way disable at the threshold. The error interrupt status bits are set from the banks' error events.
 - lt_maint: clean and clean-invalidate by address and by set/way, partition flush, and the way-disable sweep. Writing `WAY_ENABLE` changes only the allocation masks.
-- Per-partition counters: `PART_COUNTER`, `UMON_DROPS`, `ERRLOG_*`, `MAINT_STATUS` and `CE_COUNT` read 0, and `MAINT_CMD.START`, `COUNTER_CTRL.CLEAR`, `ERRLOG_POP` and writes to `CE_COUNT` have no effect.
+- `ERRLOG_*`, `MAINT_STATUS` and `CE_COUNT` read 0, and `MAINT_CMD.START`, `ERRLOG_POP` and writes to `CE_COUNT` have no effect.
 - `make synth`, `make pnr`, the equivalence check and the gate-level test: not scripted, so timing at 320 MHz, the layout of one bank reduced to 64 sets with the shared units, and the netlist checks have not been run.
 - `make coverage`: not set up.
 
@@ -132,3 +132,5 @@ Weaknesses found by reading or by runs:
 - A pass that finds errors in several ways logs one of them and counts the rest as dropped events.
 - An MSHR that was hit by a SNP_INV during an upgrade sends a second, redundant invalidate probe after its fill.
 - A WRITE_BACK offered to the fabric unit can no longer be cancelled by a snoop, so the home node drops its data as coming from a non-owner (the specification allows both outcomes).
+- The shadow tags of the utility monitors carry no SECDED. An error there changes only the hit counts that steer the allocation, never data or coherence.
+- The allocation of an epoch sums the hit counters over 18 cycles while monitor events keep arriving, so events in that window can land before or after the sum. A test that predicts the exact masks must stop traffic before the epoch ends.
