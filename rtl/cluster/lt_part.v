@@ -307,7 +307,15 @@ module lt_part (
 
   assign part_eff_mask = part_eff_mask_q;
   assign part_fallback = part_fallback_q;
-  assign part_epochs = part_epochs_q;
-  assign part_busy = part_run_q;
+  assign part_epochs   = part_epochs_q;
+
+  // Stay busy until the last masks of a run have passed the two registers after the engines
+  reg [1:0] part_busy_tail_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) part_busy_tail_q <= 2'b00;
+    else part_busy_tail_q <= {part_busy_tail_q[0], part_run_q};
+  end
+
+  assign part_busy = part_run_q || (part_busy_tail_q != 2'b00);
 
 endmodule
