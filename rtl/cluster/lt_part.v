@@ -117,7 +117,7 @@ module lt_part (
   localparam [POS_W-1:0] SUM_LAST = SUM_LAST_COUNT[POS_W-1:0];
   wire part_any_rerun = (part_rerun != {NUM_BANKS{1'b0}});
   wire part_sum_restart = part_epoch_end || (part_any_rerun && !part_run_q);
-  wire part_sum_last = part_sum_busy_q && (part_sum_pos_q == SUM_LAST) && !part_sum_restart;
+  wire part_sum_last = part_sum_busy_q && (part_sum_pos_q == SUM_LAST);
   wire part_run_done = part_run_q && !part_sum_busy_q && !part_epoch_end && !part_any_rerun &&
       ((part_bank_busy & part_run_banks_q) == {NUM_BANKS{1'b0}});
 

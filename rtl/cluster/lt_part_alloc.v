@@ -171,27 +171,53 @@ module lt_part_alloc (
 
   wire [PART_W-1:0] pa_winner = best_partition(pa_gain);
 
-  // Masks contiguous in the rank of the enabled ways, partition 0 lowest
-  reg [MASK_W-1:0] pa_mask_next;
+  // Rank of every enabled way and the single way of each partition when ways are short
+  // Both are registered from the loaded ways, because the prefix count and the repeated
+  // subtraction in series would not leave the mask compare in the same cycle.
+  reg [NUM_WAYS*COUNT_W-1:0] pa_rank_next;
+  reg [NUM_CORES*COUNT_W-1:0] pa_single_next;
   reg [COUNT_W-1:0] pa_rank;
+  integer way;
+  always @(*) begin
+    pa_rank = {COUNT_W{1'b0}};
+    for (way = 0; way < NUM_WAYS; way = way + 1) begin
+      pa_rank_next[way*COUNT_W+:COUNT_W] = pa_rank;
+      pa_rank = pa_rank + pa_ways_q[way];
+    end
+    for (part = 0; part < NUM_CORES; part = part + 1)
+    pa_single_next[part*COUNT_W+:COUNT_W] = rank_of_single(part[PART_W-1:0], pa_enabled_q);
+  end
+
+  reg [ NUM_WAYS*COUNT_W-1:0] pa_rank_q;
+  reg [NUM_CORES*COUNT_W-1:0] pa_single_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pa_rank_q   <= {NUM_WAYS * COUNT_W{1'b0}};
+      pa_single_q <= {NUM_CORES * COUNT_W{1'b0}};
+    end else begin
+      pa_rank_q   <= pa_rank_next;
+      pa_single_q <= pa_single_next;
+    end
+  end
+
+  // Masks contiguous in the rank of the enabled ways, partition 0 lowest
+  reg [ MASK_W-1:0] pa_mask_next;
   reg [COUNT_W-1:0] pa_first;
   reg [COUNT_W-1:0] pa_last;
-  integer way;
   always @(*) begin
     pa_mask_next = {MASK_W{1'b0}};
     pa_first = {COUNT_W{1'b0}};
     for (part = 0; part < NUM_CORES; part = part + 1) begin
       pa_last = pa_first + pa_count_q[part*COUNT_W+:COUNT_W];
-      pa_rank = {COUNT_W{1'b0}};
       for (way = 0; way < NUM_WAYS; way = way + 1) begin
         if (pa_ways_q[way]) begin
           if (pa_step_q == STEP_SINGLE) begin
-            if (pa_rank == rank_of_single(part[PART_W-1:0], pa_enabled_q))
+            if (pa_rank_q[way*COUNT_W+:COUNT_W] == pa_single_q[part*COUNT_W+:COUNT_W])
               pa_mask_next[part*NUM_WAYS+way] = 1'b1;
-          end else if ((pa_rank >= pa_first) && (pa_rank < pa_last)) begin
+          end else if ((pa_rank_q[way*COUNT_W+:COUNT_W] >= pa_first) &&
+                       (pa_rank_q[way*COUNT_W+:COUNT_W] < pa_last)) begin
             pa_mask_next[part*NUM_WAYS+way] = 1'b1;
           end
-          pa_rank = pa_rank + 1'b1;
         end
       end
       pa_first = pa_last;
@@ -218,19 +244,22 @@ module lt_part_alloc (
         pa_left_q <= pa_enabled_now;
         pa_level_q <= {{(LEVEL_W - 1) {1'b0}}, 1'b1};
         pa_count_q <= {NUM_CORES * COUNT_W{1'b0}};
-        if (pa_enabled_now < NUM_CORES[COUNT_W-1:0]) pa_step_q <= STEP_SINGLE;
-        else pa_step_q <= STEP_FLOOR;
+        pa_step_q <= STEP_FLOOR;
       end else begin
         case (pa_step_q)
           STEP_FLOOR: begin
-            for (part = 0; part < NUM_CORES; part = part + 1) begin
-              pa_count_q[part*COUNT_W+:COUNT_W] <=
+            if (pa_enabled_q < NUM_CORES[COUNT_W-1:0]) begin
+              pa_step_q <= STEP_SINGLE;
+            end else begin
+              for (part = 0; part < NUM_CORES; part = part + 1) begin
+                pa_count_q[part*COUNT_W+:COUNT_W] <=
                   pa_count_q[part*COUNT_W+:COUNT_W] + pa_floor_give[part];
+              end
+              pa_left_q  <= pa_left_q - pa_floor_give_n;
+              pa_level_q <= pa_level_q + 1'b1;
+              if ((pa_floor_want_n == {COUNT_W{1'b0}}) || (pa_floor_want_n >= pa_left_q))
+                pa_step_q <= STEP_GAIN;
             end
-            pa_left_q  <= pa_left_q - pa_floor_give_n;
-            pa_level_q <= pa_level_q + 1'b1;
-            if ((pa_floor_want_n == {COUNT_W{1'b0}}) || (pa_floor_want_n >= pa_left_q))
-              pa_step_q <= STEP_GAIN;
           end
           STEP_GAIN: begin
             if (pa_left_q == {COUNT_W{1'b0}}) begin

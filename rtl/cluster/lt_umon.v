@@ -142,7 +142,17 @@ module lt_umon (
       wire [QUEUE_COUNT_W-1:0] queue_count;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign umon_push[bank] = csr_umon_en && bk_evt_valid[bank] && evt_sampled;
+      // Register the sampled event, so the bank's decision logic does not reach the queue
+      reg evt_push_q;
+      reg [EVENT_W-1:0] evt_data_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) evt_push_q <= 1'b0;
+        else evt_push_q <= csr_umon_en && bk_evt_valid[bank] && evt_sampled;
+      end
+
+      always @(posedge clk) evt_data_q <= evt_data;
+
+      assign umon_push[bank] = evt_push_q;
       assign umon_drop[bank] = umon_push[bank] && !umon_queue_ready[bank];
 
       lt_fifo #(
@@ -159,7 +169,7 @@ module lt_umon (
           .rst_n(rst_n),
           .in_valid(umon_push[bank]),
           .in_ready(umon_queue_ready[bank]),
-          .in_data(evt_data),
+          .in_data(evt_data_q),
           .out_valid(umon_queue_valid[bank]),
           .out_ready(umon_grant[bank]),
           .out_data(umon_queue_data[bank*EVENT_W+:EVENT_W]),
