@@ -161,6 +161,7 @@
   int mnt_fab_writes[addr_t];
   int mnt_fab_reads[addr_t];
   int mnt_clean_owner_writes;
+  bit mnt_check_writes;
   addr_t mnt_txn_addr[int];
   line_t mnt_dn_line[int];
   lpoison_t mnt_dn_poison[int];
@@ -196,7 +197,7 @@
       if (fab_dn_beat && mnt_txn_addr.exists(txn)) begin
         addr_t a;
         a = mnt_txn_addr[txn];
-        if (ref_model.home_of(a) == 2 && home.model.mem.exists(a) && home.model.mem[a] == mnt_dn_line[txn]
+        if (mnt_check_writes && ref_model.home_of(a) == 2 && home.model.mem.exists(a) && home.model.mem[a] == mnt_dn_line[txn]
             && home.model.mem_poison[a] == mnt_dn_poison[txn]) begin
           mnt_clean_owner_writes++;
           fail($sformatf("line %h written to the fabric by its owner with the data memory already holds", a));
@@ -408,6 +409,7 @@
     mnt_take_inputs();
     reset_dut();
     mnt_reset_check = 1;
+    mnt_check_writes = 1;
     for (int c = 0; c < NUM_CORES; c++) begin
       lines[c] = mnt_line(c % NUM_BANKS, 20 + c, 4);
       store(c, lines[c]);
@@ -466,6 +468,7 @@
     mnt_take_inputs();
     reset_dut();
     mnt_reset_check = 1;
+    mnt_check_writes = 1;
     evict_mode = 0;
     home_grant_e = 100;
     reader = NUM_CORES - 1;
@@ -498,8 +501,8 @@
       end
       $display("[%0d] waiting: PRB %b RSP %b FREQ %b FSRSP %b FDAT_DN %b", cycle, core_prb_valid[0],
                core_rsp_valid[reader], fab_req_valid, fab_srsp_valid, fab_dn_valid);
-      if (!(core_prb_valid[0] && core_rsp_valid[reader] && fab_req_valid && fab_srsp_valid))
-        fail("the probe, the response, the fabric read and the snoop answer did not all wait for ready");
+      if (!(core_prb_valid[0] && core_rsp_valid[reader] && fab_req_valid && fab_srsp_valid && fab_dn_valid))
+        fail("the probe, the response, the fabric read and the snoop answer and data did not all wait for ready");
       wait_cycles(round * 3);
 
       // Reset, with every input channel valid through the reset
@@ -545,6 +548,7 @@
     mnt_take_inputs();
     reset_dut();
     mnt_reset_check = 1;
+    mnt_check_writes = 1;
     log_events = 0;
     set_backpressure(70);
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -594,6 +598,7 @@
     mnt_take_inputs();
     reset_dut();
     mnt_reset_check = 1;
+    mnt_check_writes = 1;
     reg_write(REG_IRQ_ENABLE, 0);
 
     // Fill beats and COMPs for no entry, from every bank
@@ -825,6 +830,7 @@
     mnt_take_inputs();
     reset_dut();
     mnt_reset_check = 1;
+    mnt_check_writes = 1;
     low = (NUM_CORES > 2) ? 1 : 0;
     high = NUM_CORES - 1;
     for (int round = 0; round < 4; round++) begin
@@ -893,6 +899,7 @@
     mnt_take_inputs();
     reset_dut();
     mnt_reset_check = 1;
+    mnt_check_writes = 1;
     mnt_noise = 1;
     set_backpressure(70);
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -1089,6 +1096,7 @@
     mnt_take_inputs();
     reset_dut();
     mnt_reset_check = 1;
+    mnt_check_writes = 1;
     evict_mode = 0;
 
     // Clean of a line held M in an L1
@@ -1263,6 +1271,7 @@
     mnt_take_inputs();
     reset_dut();
     mnt_reset_check = 1;
+    mnt_check_writes = 1;
     set_backpressure(80);
     for (int c = 0; c < NUM_CORES; c++) begin
       make_pool(c, 48, 8, 6, 100 * (c + 1));
@@ -1342,6 +1351,7 @@
     mnt_take_inputs();
     reset_dut();
     mnt_reset_check = 1;
+    mnt_check_writes = 1;
     evict_mode = 0;
     present = (1 << NUM_WAYS) - 1;
     for (int round = 0; round < 2; round++) begin
@@ -1428,6 +1438,7 @@
     mnt_take_inputs();
     reset_dut();
     mnt_reset_check = 1;
+    mnt_check_writes = 1;
     log_events = 0;
     set_backpressure(70);
     present = (1 << NUM_WAYS) - 1;
@@ -1523,6 +1534,7 @@
     mnt_take_inputs();
     reset_dut();
     mnt_reset_check = 1;
+    mnt_check_writes = 1;
     for (int round = 0; round < 3; round++) begin
       x = mnt_line(round % NUM_BANKS, 21 + round, 6);
       store(0, x);
@@ -1577,6 +1589,7 @@
     mnt_take_inputs();
     reset_dut();
     mnt_reset_check = 1;
+    mnt_check_writes = 1;
     evict_mode = 0;
     present = (1 << NUM_WAYS) - 1;
     bank = NUM_BANKS - 1;
