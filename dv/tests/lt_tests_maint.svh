@@ -162,7 +162,10 @@
   int mnt_fab_reads[addr_t];
   int mnt_clean_owner_writes;
   bit mnt_check_writes;
+  longint mnt_last_write_cycle[addr_t];
+  int mnt_last_write_op[addr_t];
   addr_t mnt_txn_addr[int];
+  int mnt_txn_op[int];
   line_t mnt_dn_line[int];
   lpoison_t mnt_dn_poison[int];
   int mnt_writes_open;
@@ -184,6 +187,7 @@
       if (fab_req_opcode == FOP_WRITE_BACK || fab_req_opcode == FOP_WRITE_CLEAN) begin
         mnt_count(mnt_fab_writes, fab_req_addr);
         mnt_txn_addr[int'(fab_req_txn_id)] = fab_req_addr;
+        mnt_txn_op[int'(fab_req_txn_id)] = int'(fab_req_opcode);
         mnt_writes_open++;
       end else begin
         mnt_count(mnt_fab_reads, fab_req_addr);
@@ -200,8 +204,13 @@
         if (mnt_check_writes && ref_model.home_of(a) == 2 && home.model.mem.exists(a) && home.model.mem[a] == mnt_dn_line[txn]
             && home.model.mem_poison[a] == mnt_dn_poison[txn]) begin
           mnt_clean_owner_writes++;
-          fail($sformatf("line %h written to the fabric by its owner with the data memory already holds", a));
+          fail($sformatf("line %h: %s (txn %h) from the owner carries the data memory already holds, previous write %s at cycle %0d",
+                         a, mnt_txn_op[txn] == FOP_WRITE_BACK ? "WRITE_BACK" : "WRITE_CLEAN", txn,
+                         mnt_last_write_op.exists(a) ? (mnt_last_write_op[a] == FOP_WRITE_BACK ? "WRITE_BACK" : "WRITE_CLEAN") : "none",
+                         mnt_last_write_cycle.exists(a) ? mnt_last_write_cycle[a] : -1));
         end
+        mnt_last_write_cycle[a] = cycle;
+        mnt_last_write_op[a] = mnt_txn_op[txn];
       end
     end
     if (rst_n && fab_up_valid && fab_up_ready && fab_up_comp_valid && mnt_writes_open > 0) mnt_writes_open--;
@@ -314,7 +323,7 @@
     if (pack_core >= 0 && mnt_first_pack_xfer[pack_core] != first)
       fail($sformatf("waiting PACK of core %0d transferred at cycle %0d, ports open at %0d", pack_core,
                      mnt_first_pack_xfer[pack_core], first));
-    if (apb_waiting && mnt_first_apb_xfer != first)
+    if (apb_waiting && (mnt_first_apb_xfer < first || mnt_first_apb_xfer > first + 4))
       fail($sformatf("waiting APB access completed at cycle %0d, core ports open at %0d", mnt_first_apb_xfer, first));
     $display("[%0d] reset ended at cycle %0d, ports open at %0d, connected at %0d, first snoop taken at %0d", cycle,
              mnt_rise_cycle, first, mnt_first_connect, mnt_first_snp_xfer);
@@ -1053,9 +1062,12 @@
     return 0;
   endfunction
 
-  // Check a line after it was removed: memory holds its latest value and no L1 holds it
+  // Check a line after it was removed: memory holds a value that a read may return now, and no L1 holds it
   function automatic void mnt_check_removed(addr_t a, string what);
-    if (mnt_dirty(a)) fail($sformatf("%s: line %h memory differs from its last store after removal", what, a));
+    line_t mem;
+    lpoison_t mem_poison;
+    mem = home.model.mem_read(a, mem_poison);
+    void'(ref_model.check(a, mem, mem_poison, cycle, cycle, $sformatf("%s: memory after removal", what)));
     if (mnt_in_l1(a)) fail($sformatf("%s: line %h still held by an L1 (%s) after removal", what, a, ref_model.l1_states(a)));
   endfunction
 

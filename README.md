@@ -118,7 +118,7 @@ Not built yet (specified in `doc/interface.rst` for the release):
 
 Targets and checks not yet met or not yet measured:
 
-- Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) has no test yet. Requirement 6 (reconfiguration under traffic) is tested by `maint_reconfig_traffic` and the directed `maint_*` tests, which fail until lt_maint is built and have not yet run against its RTL.
+- Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) has no test yet. Requirement 6 (reconfiguration under traffic) is tested by `maint_reconfig_traffic` and the directed `maint_*` tests, which fail until lt_maint is built.
 - Error injection at the top level covers the data array only. Tag, directory and PLRU errors, the uncontained tag-and-directory case and a presence-vector error during a probe are tested in the bank testbench only.
 - `make formal` does not pass: the safety properties hold to depth 28, but the progress property at depth 59 ran out of time and counts as a failure. The proofs keep data at zero, so no value or error path is covered (see `doc/formal.rst`).
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores, the pipeline model covers one set, and the response-slot deadlock shows only in a separate larger run of the pipeline model.
