@@ -91,6 +91,7 @@ module lt_l2 (
   `include "lt_defs.vh"
   `include "lt_params.vh"
   `include "lt_bank.vh"
+  `include "lt_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam RETURN_W = 2;
@@ -288,27 +289,92 @@ module lt_l2 (
 
   // Configuration and events
   wire [NUM_CORES*PART_W-1:0] csr_core_part;
-  wire [NUM_BANKS*MASK_W-1:0] csr_eff_mask;
   wire [NUM_BANKS-1:0] bk_init_done;
-  wire [NUM_BANKS-1:0] bk_err_valid;
-  wire [NUM_BANKS*ERR_CLASS_W-1:0] bk_err_class;
-  wire [NUM_BANKS-1:0] bk_err_dropped;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Lookup events and error details are meant for the counters and the error log, which this design does not contain yet.
+  // Lookup events for the counters and the utility monitors
   wire [NUM_BANKS-1:0] bk_evt_valid;
   wire [NUM_BANKS*PART_W-1:0] bk_evt_part;
   wire [NUM_BANKS-1:0] bk_evt_hit;
   wire [NUM_BANKS-1:0] bk_evt_miss;
+
+  // Error events of the banks
+  wire [NUM_BANKS-1:0] bk_err_valid;
+  wire [NUM_BANKS*ERR_CLASS_W-1:0] bk_err_class;
   wire [NUM_BANKS*ERR_ARRAY_W-1:0] bk_err_array;
   wire [NUM_BANKS*SET_W-1:0] bk_err_set;
   wire [NUM_BANKS*WAY_W-1:0] bk_err_way;
   wire [NUM_BANKS*3-1:0] bk_err_word;
   wire [NUM_BANKS*8-1:0] bk_err_syndrome;
+  wire [NUM_BANKS*CORE_W-1:0] bk_evt_core;
+  wire [NUM_BANKS*LA_W-1:0] bk_evt_addr;
+  wire [NUM_BANKS-1:0] bk_evt_evict_valid;
+  wire [NUM_BANKS*PART_W-1:0] bk_evt_evict_owner;
+  wire [NUM_BANKS*PART_W-1:0] bk_evt_evict_part;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Maintenance results are for the maintenance unit, which this design does not contain yet.
+  wire [NUM_BANKS-1:0] bk_mnt_ready;
+  wire [NUM_BANKS-1:0] bk_mnt_res_valid;
+  wire [NUM_BANKS*MNT_RES_W-1:0] bk_mnt_res_code;
+  wire [NUM_BANKS-1:0] bk_mnt_wb_sent;
+  wire [NUM_BANKS-1:0] bk_mnt_pending;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Every bank must have finished its sweep
   wire l2_init_done = (bk_init_done == {NUM_BANKS{1'b1}});
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Register block levels and pulses; some go to units that this design does not contain yet.
+  wire csr_part_en;
+  wire csr_umon_en;
+  wire [NUM_CORES-1:0] csr_override_en;
+  wire [MASK_W-1:0] csr_override_mask;
+  wire [NUM_CORES*FLOOR_W-1:0] csr_floor;
+  wire [APB_DATA_W-1:0] csr_epoch_len;
+  wire csr_epoch_restart;
+  wire csr_counter_clear;
+  wire csr_counter_freeze;
+  wire csr_scrub_en;
+  wire [SCRUB_INTERVAL_W-1:0] csr_scrub_interval;
+  wire [CE_THRESHOLD_W-1:0] csr_ce_threshold;
+  wire csr_errlog_pop;
+  wire csr_errlog_ovf_clear;
+  wire csr_ce_clear;
+  wire [BANK_W-1:0] csr_ce_clear_bank;
+  wire [1:0] csr_ce_clear_group;
+  wire csr_way_enable_wr;
+  wire [BANK_W-1:0] csr_way_enable_bank;
+  wire [NUM_WAYS-1:0] csr_way_enable_data;
+  wire csr_maint_start;
+  wire [MAINT_OP_W-1:0] csr_maint_op;
+  wire [MAINT_PART_W-1:0] csr_maint_part;
+  wire [LA_W-1:0] csr_maint_addr;
+  wire [MAINT_SET_W-1:0] csr_maint_set;
+  wire [MAINT_WAY_W-1:0] csr_maint_way;
+  wire [MAINT_BANK_W-1:0] csr_maint_bank;
+  wire csr_maint_done_clear;
+  wire csr_maint_rej_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Unit state read back by the register block
+  wire [NUM_CORES-1:0] part_fallback;
+  wire [PART_STATUS_EPOCHS_W-1:0] part_epochs;
+  wire part_busy;
+  wire [NUM_BANKS*MASK_W-1:0] part_eff_mask;
+  wire [APB_DATA_W-1:0] umon_drops;
+  wire [NUM_CORES*PART_CNT_KINDS*PART_CNT_W-1:0] cnt_value;
+  wire [ERRLOG_COUNT_W-1:0] ras_errlog_count;
+  wire ras_errlog_overflow;
+  wire [APB_DATA_W-1:0] ras_errlog_data0;
+  wire [APB_DATA_W-1:0] ras_errlog_data1;
+  wire [NUM_BANKS*NUM_WAYS*CE_COUNT_W-1:0] ras_ce_count;
+  wire [IRQ_W-1:0] ras_irq_set;
+  wire mnt_busy;
+  wire mnt_done;
+  wire mnt_rejected;
+  wire [MAINT_STATUS_WRITEBACKS_W-1:0] mnt_writebacks;
+  wire mnt_done_set;
+  wire [NUM_BANKS*NUM_WAYS-1:0] mnt_way_enable;
 
   // Registers
   lt_csr #(
@@ -333,9 +399,6 @@ module lt_l2 (
       .bk_init_done(l2_init_done),
       .fab_coh_req(fab_coh_req),
       .fab_coh_ack(fab_coh_ack),
-      .bk_err_valid(bk_err_valid),
-      .bk_err_class(bk_err_class),
-      .bk_err_dropped(bk_err_dropped),
       .bk_prot_err(bk_prot_err),
       .fab_prot_err(fab_prot_err),
       .fab_prot_fill_id(fab_prot_fill_id),
@@ -343,7 +406,235 @@ module lt_l2 (
       .ig_prot_err_valid(ig_prot_err_valid),
       .ig_prot_err_id(ig_prot_err_id),
       .csr_core_part(csr_core_part),
-      .csr_eff_mask(csr_eff_mask)
+      .csr_part_en(csr_part_en),
+      .csr_umon_en(csr_umon_en),
+      .csr_override_en(csr_override_en),
+      .csr_override_mask(csr_override_mask),
+      .csr_floor(csr_floor),
+      .csr_epoch_len(csr_epoch_len),
+      .csr_epoch_restart(csr_epoch_restart),
+      .part_fallback(part_fallback),
+      .part_epochs(part_epochs),
+      .part_busy(part_busy),
+      .part_eff_mask(part_eff_mask),
+      .umon_drops(umon_drops),
+      .csr_counter_clear(csr_counter_clear),
+      .csr_counter_freeze(csr_counter_freeze),
+      .cnt_value(cnt_value),
+      .csr_scrub_en(csr_scrub_en),
+      .csr_scrub_interval(csr_scrub_interval),
+      .csr_ce_threshold(csr_ce_threshold),
+      .csr_errlog_pop(csr_errlog_pop),
+      .csr_errlog_ovf_clear(csr_errlog_ovf_clear),
+      .csr_ce_clear(csr_ce_clear),
+      .csr_ce_clear_bank(csr_ce_clear_bank),
+      .csr_ce_clear_group(csr_ce_clear_group),
+      .ras_errlog_count(ras_errlog_count),
+      .ras_errlog_overflow(ras_errlog_overflow),
+      .ras_errlog_data0(ras_errlog_data0),
+      .ras_errlog_data1(ras_errlog_data1),
+      .ras_ce_count(ras_ce_count),
+      .ras_irq_set(ras_irq_set),
+      .csr_way_enable_wr(csr_way_enable_wr),
+      .csr_way_enable_bank(csr_way_enable_bank),
+      .csr_way_enable_data(csr_way_enable_data),
+      .csr_maint_start(csr_maint_start),
+      .csr_maint_op(csr_maint_op),
+      .csr_maint_part(csr_maint_part),
+      .csr_maint_addr(csr_maint_addr),
+      .csr_maint_set(csr_maint_set),
+      .csr_maint_way(csr_maint_way),
+      .csr_maint_bank(csr_maint_bank),
+      .csr_maint_done_clear(csr_maint_done_clear),
+      .csr_maint_rej_clear(csr_maint_rej_clear),
+      .mnt_busy(mnt_busy),
+      .mnt_done(mnt_done),
+      .mnt_rejected(mnt_rejected),
+      .mnt_writebacks(mnt_writebacks),
+      .mnt_done_set(mnt_done_set),
+      .mnt_way_enable(mnt_way_enable)
+  );
+
+  // Error events and scrub passes between the banks and lt_ras
+  wire [NUM_BANKS-1:0] bk_err_ready;
+  wire [NUM_BANKS-1:0] ras_scrub_valid;
+  wire [NUM_BANKS*SET_W-1:0] ras_scrub_set;
+  wire [NUM_BANKS*WAY_W-1:0] ras_scrub_way;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Way disable requests are for the maintenance unit, which this design does not contain yet.
+  wire ras_disable_valid;
+  wire [BANK_W-1:0] ras_disable_bank;
+  wire [WAY_W-1:0] ras_disable_way;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Scrub passes and way disable requests
+  wire [NUM_BANKS-1:0] bk_scrub_ready;
+  wire mnt_disable_ready;
+  wire mnt_disable_started;
+  wire [NUM_BANKS*NUM_WAYS-1:0] mnt_ce_clear;
+
+  // Error log, correctable counts, way disable and scrubber
+  lt_ras #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_ras (
+      .clk(clk),
+      .rst_n(l2_rst_n),
+      .bk_err_valid(bk_err_valid),
+      .bk_err_ready(bk_err_ready),
+      .bk_err_class(bk_err_class),
+      .bk_err_array(bk_err_array),
+      .bk_err_set(bk_err_set),
+      .bk_err_way(bk_err_way),
+      .bk_err_word(bk_err_word),
+      .bk_err_syndrome(bk_err_syndrome),
+      .bk_scrub_valid(ras_scrub_valid),
+      .bk_scrub_ready(bk_scrub_ready),
+      .bk_scrub_set(ras_scrub_set),
+      .bk_scrub_way(ras_scrub_way),
+      .csr_scrub_en(csr_scrub_en),
+      .csr_scrub_interval(csr_scrub_interval),
+      .csr_ce_threshold(csr_ce_threshold),
+      .csr_errlog_pop(csr_errlog_pop),
+      .csr_errlog_ovf_clear(csr_errlog_ovf_clear),
+      .csr_ce_clear(csr_ce_clear),
+      .csr_ce_clear_bank(csr_ce_clear_bank),
+      .csr_ce_clear_group(csr_ce_clear_group),
+      .ras_errlog_count(ras_errlog_count),
+      .ras_errlog_overflow(ras_errlog_overflow),
+      .ras_errlog_data0(ras_errlog_data0),
+      .ras_errlog_data1(ras_errlog_data1),
+      .ras_ce_count(ras_ce_count),
+      .ras_irq_set(ras_irq_set),
+      .ras_disable_valid(ras_disable_valid),
+      .mnt_disable_ready(mnt_disable_ready),
+      .ras_disable_bank(ras_disable_bank),
+      .ras_disable_way(ras_disable_way),
+      .mnt_disable_started(mnt_disable_started),
+      .mnt_ce_clear(mnt_ce_clear)
+  );
+
+  // Maintenance takes no way disable request and enables no way again
+  assign mnt_ce_clear = {NUM_BANKS * NUM_WAYS{1'b0}};
+  assign mnt_disable_ready = 1'b0;
+  assign mnt_disable_started = 1'b0;
+
+  // Maintenance status at its reset values
+  assign mnt_busy = 1'b0;
+  assign mnt_done = 1'b0;
+  assign mnt_rejected = 1'b0;
+  assign mnt_writebacks = {MAINT_STATUS_WRITEBACKS_W{1'b0}};
+  assign mnt_done_set = 1'b0;
+
+  // Keep the enabled ways of each bank, and the lowest enabled way when a write would clear them all
+  reg [NUM_BANKS*NUM_WAYS-1:0] l2_way_enable_q;
+  reg [NUM_BANKS*NUM_WAYS-1:0] l2_way_enable_next;
+  reg [NUM_WAYS-1:0] l2_enable_keep;
+  integer l2_bank;
+  integer l2_way;
+  always @(*) begin
+    l2_way_enable_next = l2_way_enable_q;
+    for (l2_bank = 0; l2_bank < NUM_BANKS; l2_bank = l2_bank + 1) begin
+      l2_enable_keep = {NUM_WAYS{1'b0}};
+      for (l2_way = NUM_WAYS - 1; l2_way >= 0; l2_way = l2_way - 1) begin
+        if (l2_way_enable_q[l2_bank*NUM_WAYS+l2_way]) begin
+          l2_enable_keep = {NUM_WAYS{1'b0}};
+          l2_enable_keep[l2_way] = 1'b1;
+        end
+      end
+      if (csr_way_enable_wr && (csr_way_enable_bank == l2_bank[BANK_W-1:0])) begin
+        if (csr_way_enable_data == {NUM_WAYS{1'b0}})
+          l2_way_enable_next[l2_bank*NUM_WAYS+:NUM_WAYS] = l2_enable_keep;
+        else l2_way_enable_next[l2_bank*NUM_WAYS+:NUM_WAYS] = csr_way_enable_data;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge l2_rst_n) begin
+    if (!l2_rst_n) l2_way_enable_q <= {NUM_BANKS * NUM_WAYS{1'b1}};
+    else l2_way_enable_q <= l2_way_enable_next;
+  end
+
+  assign mnt_way_enable = l2_way_enable_q;
+
+  // Partitioning: utility monitors, epoch allocation and per-partition counters
+  // The ways allocation may use are the enabled ways until the maintenance unit drives them.
+  wire [NUM_BANKS*NUM_WAYS-1:0] mnt_alloc_ways = mnt_way_enable;
+  wire [NUM_CORES*NUM_WAYS*UMON_CNT_W-1:0] umon_hit_count;
+  wire part_halve;
+
+  lt_umon #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_umon (
+      .clk(clk),
+      .rst_n(l2_rst_n),
+      .csr_umon_en(csr_umon_en),
+      .csr_counter_clear(csr_counter_clear),
+      .bk_evt_valid(bk_evt_valid),
+      .bk_evt_core(bk_evt_core),
+      .bk_evt_addr(bk_evt_addr),
+      .part_halve(part_halve),
+      .umon_hit_count(umon_hit_count),
+      .umon_drops(umon_drops)
+  );
+
+  lt_part #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_part (
+      .clk(clk),
+      .rst_n(l2_rst_n),
+      .csr_part_en(csr_part_en),
+      .csr_umon_en(csr_umon_en),
+      .csr_override_en(csr_override_en),
+      .csr_override_mask(csr_override_mask),
+      .csr_floor(csr_floor),
+      .csr_epoch_len(csr_epoch_len),
+      .csr_epoch_restart(csr_epoch_restart),
+      .csr_core_part(csr_core_part),
+      .mnt_alloc_ways(mnt_alloc_ways),
+      .umon_hit_count(umon_hit_count),
+      .part_halve(part_halve),
+      .part_eff_mask(part_eff_mask),
+      .part_fallback(part_fallback),
+      .part_epochs(part_epochs),
+      .part_busy(part_busy)
+  );
+
+  lt_csr_counters #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_counters (
+      .clk(clk),
+      .rst_n(l2_rst_n),
+      .bk_evt_valid(bk_evt_valid),
+      .bk_evt_hit(bk_evt_hit),
+      .bk_evt_miss(bk_evt_miss),
+      .bk_evt_part(bk_evt_part),
+      .bk_evt_evict_valid(bk_evt_evict_valid),
+      .bk_evt_evict_owner(bk_evt_evict_owner),
+      .bk_evt_evict_part(bk_evt_evict_part),
+      .csr_counter_clear(csr_counter_clear),
+      .csr_counter_freeze(csr_counter_freeze),
+      .cnt_value(cnt_value)
   );
 
   // Core requests and probe acks
@@ -639,20 +930,43 @@ module lt_l2 (
           .bk_snp_pack_poison(bk_snp_pack_poison[bank*NUM_CORES*LINE_WORDS+:NUM_CORES*LINE_WORDS]),
           .bk_snp_probe_done(bk_snp_probe_done[bank*SNP_ENTRIES+:SNP_ENTRIES]),
           .bk_snp_wake(bk_snp_wake[bank]),
-          .bk_eff_mask(csr_eff_mask[bank*MASK_W+:MASK_W]),
+          .bk_eff_mask(part_eff_mask[bank*MASK_W+:MASK_W]),
           .bk_init_done(bk_init_done[bank]),
           .bk_evt_valid(bk_evt_valid[bank]),
           .bk_evt_part(bk_evt_part[bank*PART_W+:PART_W]),
           .bk_evt_hit(bk_evt_hit[bank]),
           .bk_evt_miss(bk_evt_miss[bank]),
+          .bk_evt_core(bk_evt_core[bank*CORE_W+:CORE_W]),
+          .bk_evt_addr(bk_evt_addr[bank*LA_W+:LA_W]),
+          .bk_evt_evict_valid(bk_evt_evict_valid[bank]),
+          .bk_evt_evict_owner(bk_evt_evict_owner[bank*PART_W+:PART_W]),
+          .bk_evt_evict_part(bk_evt_evict_part[bank*PART_W+:PART_W]),
+          .bk_mnt_valid(1'b0),
+          .bk_mnt_ready(bk_mnt_ready[bank]),
+          .bk_mnt_op(MNT_CLEAN),
+          .bk_mnt_by_addr(1'b0),
+          .bk_mnt_addr({LA_W{1'b0}}),
+          .bk_mnt_set({SET_W{1'b0}}),
+          .bk_mnt_way({WAY_W{1'b0}}),
+          .bk_mnt_part_en(1'b0),
+          .bk_mnt_part({PART_W{1'b0}}),
+          .bk_mnt_res_valid(bk_mnt_res_valid[bank]),
+          .bk_mnt_res_code(bk_mnt_res_code[bank*MNT_RES_W+:MNT_RES_W]),
+          .bk_mnt_wb_sent(bk_mnt_wb_sent[bank]),
+          .bk_mnt_pending(bk_mnt_pending[bank]),
+          .bk_way_enable({NUM_WAYS{1'b1}}),
+          .bk_scrub_valid(ras_scrub_valid[bank]),
+          .bk_scrub_ready(bk_scrub_ready[bank]),
+          .bk_scrub_set(ras_scrub_set[bank*SET_W+:SET_W]),
+          .bk_scrub_way(ras_scrub_way[bank*WAY_W+:WAY_W]),
           .bk_err_valid(bk_err_valid[bank]),
+          .bk_err_ready(bk_err_ready[bank]),
           .bk_err_class(bk_err_class[bank*ERR_CLASS_W+:ERR_CLASS_W]),
           .bk_err_array(bk_err_array[bank*ERR_ARRAY_W+:ERR_ARRAY_W]),
           .bk_err_set(bk_err_set[bank*SET_W+:SET_W]),
           .bk_err_way(bk_err_way[bank*WAY_W+:WAY_W]),
           .bk_err_word(bk_err_word[bank*3+:3]),
-          .bk_err_syndrome(bk_err_syndrome[bank*8+:8]),
-          .bk_err_dropped(bk_err_dropped[bank])
+          .bk_err_syndrome(bk_err_syndrome[bank*8+:8])
       );
     end
   endgenerate

@@ -15,6 +15,9 @@ rtl/common/lt_ram_1r1w.v
 rtl/bank/lt_tp_rbuf.v
 rtl/bank/lt_tp_arb.v
 rtl/bank/lt_tp_decide.v
+rtl/bank/lt_tp_mnt.v
+rtl/bank/lt_tp_req.v
+rtl/bank/lt_tp_cpl.v
 rtl/bank/lt_tagpipe.v
 rtl/bank/lt_dir_probe.v
 rtl/bank/lt_dir.v
@@ -30,6 +33,12 @@ rtl/bank/lt_wbb.v
 rtl/bank/lt_evict.v
 rtl/bank/lt_bank.v
 rtl/cluster/lt_csr.v
+rtl/cluster/lt_csr_counters.v
+rtl/cluster/lt_umon.v
+rtl/cluster/lt_part_alloc.v
+rtl/cluster/lt_part.v
+rtl/cluster/lt_ras_scrub.v
+rtl/cluster/lt_ras.v
 rtl/cluster/lt_ingress.v
 rtl/cluster/lt_egress.v
 rtl/cluster/lt_snoop_tracker.v
