@@ -951,13 +951,20 @@ module lt_tagpipe (
     end
   endgenerate
 
-  // Lock the target ways of MSHRs in this set
+  // Lock the target ways of MSHRs in this set, and the ways of cleans in flight
+  // A clean keeps its line in the tag array until its COMP, so that way must not be chosen as a
+  // victim, or the line would be written back a second time.
   reg [NUM_WAYS-1:0] locked_t2;
+  integer clean_index;
   always @(*) begin
     locked_t2 = {NUM_WAYS{1'b0}};
     for (index = 0; index < M; index = index + 1) begin
       if (sh_valid_q[index] && set_of(sh_addr_q[index]) == set_of(addr_t2))
         locked_t2[sh_way_q[index]] = 1'b1;
+    end
+    for (clean_index = 0; clean_index < WBB_ENTRIES; clean_index = clean_index + 1) begin
+      if (ev_clean[clean_index] && set_of(ev_clean_addr[clean_index*LA_W+:LA_W]) == set_of(addr_t2))
+        locked_t2[ev_clean_way[clean_index*WAY_W+:WAY_W]] = 1'b1;
     end
   end
 
