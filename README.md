@@ -110,7 +110,6 @@ Failing tests (run by `make test`, reported and not counted):
 - `reset_first_cycle`: an APB read of `STATUS` that waits through reset completes in the first cycle in which the ports accept transfers, but reads `INIT_DONE` clear.
 - `part_alloc`, `part_epoch_len`, `part_counters`, `part_disjoint`, `part_shrink_hits`, `part_override`, `part_few_ways`, `part_toggle`, `part_umon_drops` and `part_isolation`: the utility monitors, the epoch allocation and the partition counters are not in the block yet.
 - `part_owner`: when another partition hits on a line, the line's stored partition ID becomes the hitting partition's, so a later eviction of the line is counted against that partition. The specification names the stored partition ID but does not say when it is written, and the test expects the partition that allocated the line.
-- `maint_reconfig_traffic` (default, c2w8b1, c8w8b4): the final check compares memory with the reference model's stores applied in the order they were recorded, but a WRITE_PARTIAL whose request window overlaps an L1 store or a peer store may legally take effect after it, and the block did so. Each reported line was traced to such a pair of overlapping stores.
 
 Not built yet (specified in `doc/interface.rst` for the release):
 
