@@ -120,7 +120,7 @@ Not built yet (specified in `doc/interface.rst` for the release):
 
 Targets and checks not yet met or not yet measured:
 
-- Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) is measured by `part_isolation`, which fails until partitioning is in the block. Requirement 6 (reconfiguration under traffic) is tested by `maint_reconfig_traffic` and the directed `maint_*` tests, which fail until lt_maint is built.
+- Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) is measured by `part_isolation`, which fails until partitioning is in the block.
 - `err_accept_random` learns the poison of a data double-bit error from the error log, because the testbench does not track whether the L2 copy is dirty. It checks that poison appears exactly where a poisoned entry says, and never after a recovered one, and it accepts either outcome for a word that a store or an L1 copy may have replaced in the meantime (the count is reported as poison outcomes left open). L1 hits are not checked in it, because an L1 can keep a copy read before the poisoning.
 - An injected error that is rewritten before any read is not required in the log. `err_accept_random` decides this by watching the RAM word, so an error corrected without an event can pass as rewritten if its entry changes more than 2,000 cycles before the log is read.
 - Error injection at the top level covers the data array only. Tag, directory and PLRU errors, the uncontained tag-and-directory case and a presence-vector error during a probe are tested in the bank testbench only.
