@@ -146,7 +146,7 @@ Weaknesses found by reading or by runs:
 - A WRITE_CLEAN already offered to the fabric unit is likewise still sent after a snoop takes the line, and the home node drops it.
 - A way-disable sweep ends with `MAINT_BUSY` clearing but sets neither `MAINT_STATUS.DONE` nor `IRQ_STATUS.MAINT_DONE`, which belong to commands. A set/way command naming a bank, set or way that the configuration lacks finishes at once without touching the cache.
 - `WAY_ENABLE` writes that come while a sweep runs are ignored, so `review_r7_disable_8c8w`, which writes the four banks back to back, disables ways in bank 0 only.
-- lt_maint waits 128 cycles between taking a way out of allocation and its first sweep pass. This covers the stand-in masks and a mask update of up to 64 cycles; a slower mask update would let an allocation land in the way after the sweep passed its set.
+- lt_maint waits 128 cycles between taking a way out of allocation and its first sweep pass. This covers a mask update of up to 64 cycles in lt_part, and a slower update would let an allocation land in the way after the sweep passed its set.
 - A flush or set/way pass retries on a way locked by any MSHR, whatever its partition, so a flush under heavy miss traffic can take long. A retried pass is offered again 15 cycles after the last RETRY result of its bank.
 - A scrub read that finds a clean-line double-bit error while another recovery waits in its bank is dropped, and so is a recovery whose line has become dirty, been locked or left; the next access to the line finds the error again.
 - The shadow tags of the utility monitors carry no SECDED. An error there changes only the hit counts that steer the allocation, never data or coherence.
