@@ -488,6 +488,7 @@ class lt_l1_core;
     int t;
     t = int'(x.txn);
     if (!x.last) return;
+    if (x.opcode == OP_WRITE_BACK) ref_model.l1_data_given(x.addr);
     log_event("REQ", x.addr, core, int'(x.opcode));
     txns[t].sent = 1;
     txns[t].issued = cycle;
@@ -549,6 +550,7 @@ class lt_l1_core;
 
   function void pack_taken();
     if (pack_q[0].beat == 1'b0) log_event("PACK_SENT", pack_addr_q[0], core, int'(pack_q[0].state));
+    if (pack_q[0].beat == 1'b1) ref_model.l1_data_given(pack_addr_q[0]);
     if (pack_q[0].state != ST_M || pack_q[0].beat) void'(pack_addr_q.pop_front());
     void'(pack_q.pop_front());
     progress();

@@ -297,13 +297,17 @@
     longint m_last[addr_t];
     longint ambiguous;
 
-    // Remember when an L1 last held the line in M
+    // Remember when an L1 last held the line in M or handed M data to the L2
     virtual function void set_l1(int core, addr_t a, int state);
       bit was_m;
       was_m = 0;
       for (int c = 0; c < NUM_CORES; c++) if (l1_of(a, c) == ST_M) was_m = 1;
       super.set_l1(core, a, state);
       if (state == ST_M || was_m) m_last[a] = cycle;
+    endfunction
+
+    virtual function void l1_data_given(addr_t a);
+      m_last[a] = cycle;
     endfunction
 
     function bit l1_owns(addr_t a);

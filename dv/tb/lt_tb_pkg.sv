@@ -480,6 +480,10 @@ package lt_tb_pkg;
         fail($sformatf("line %h: L1 states %s break one writer or many readers", a, l1_states(a)));
     endfunction
 
+    // Hook for an L1 that has handed M data to the L2 (WRITE_BACK or probe ack)
+    virtual function void l1_data_given(addr_t a);
+    endfunction
+
     function void reset_l1();
       l1_state.delete();
     endfunction
