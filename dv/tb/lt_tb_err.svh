@@ -429,6 +429,7 @@
   int inject_dbe_pct = 40;
   longint log_unmatched;
   longint overwritten_count;
+  int rewritten_by_array[5];
   int ce_tally[MAX_BANKS][MAX_WAYS];
   bit inject_running;
   longint left_count;
@@ -549,6 +550,8 @@
         if (injections[i].changed >= 0 && cycle - injections[i].changed > grace) begin
           injections[i].overwritten = 1;
           overwritten_count++;
+          rewritten_by_array[injections[i].array]++;
+          note($sformatf("rewritten without an event: %s", inj_text(injections[i])));
           if (injections[i].pend >= 0) err_model.resolve_clean(injections[i].pend, "was rewritten without an event");
         end
       end

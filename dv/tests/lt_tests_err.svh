@@ -640,6 +640,9 @@
         if (injections[i].logged >= 0) logged++;
         if (injections[i].cls == ERR_UE_POISONED) poisoned++;
       end
+      $display("rewritten without an event, by array: tag %0d, directory %0d, PLRU %0d, data %0d",
+               rewritten_by_array[ARR_TAG], rewritten_by_array[ARR_DIR], rewritten_by_array[ARR_PLRU],
+               rewritten_by_array[ARR_DATA]);
       $display("FIGURE err_accept_random: %0d errors injected, %0d logged (%0d poisoned), %0d rewritten and %0d left unread in an invalid way, %0d log overflows, %0d poison outcomes left open",
                injections.size(), logged, poisoned, overwritten_count, left_count, log_overflows, err_model.ambiguous);
     end
