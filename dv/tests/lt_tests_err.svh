@@ -619,6 +619,9 @@
     foreach (injections[i])
       if (injections[i].logged < 0 && !injections[i].overwritten) begin
         if (log_overflows > 0) $display("note: %s not logged, the log overflowed", inj_text(injections[i]));
+        else if (injections[i].changed >= 0)
+          fail($sformatf("%s never logged, its code word rewritten at cycle %0d", inj_text(injections[i]),
+                         injections[i].changed));
         else fail($sformatf("%s never logged, its code word still corrupt after the closing scrub",
                             inj_text(injections[i])));
       end
