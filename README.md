@@ -118,7 +118,7 @@ Not built yet (specified in `doc/interface.rst` for the release):
 Targets and checks not yet met or not yet measured:
 
 - Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) and requirement 6 (reconfiguration under traffic) have no test yet.
-- `err_accept_random` learns the poison of a data double-bit error from the error log, because the testbench does not track whether the L2 copy is dirty. It checks that poison appears exactly where a poisoned entry says, and never after a recovered one, and it accepts either outcome for a word that a store or an L1 copy may have replaced in the meantime (the count is reported as poison outcomes left open). L1 hits are not checked in it, because an L1 can keep a copy read before the poisoning.
+- `err_accept_random` learns the poison of a data double-bit error from the error log, because the testbench does not track whether the L2 copy is dirty. It checks that poison appears exactly where a poisoned entry says, and never after a recovered one, and it accepts either outcome for a word that a store or an L1 copy may have replaced in the meantime (the count is reported as poison outcomes left open). L1 hits are not checked in it, because an L1 can keep a copy read before the poisoning. It keeps at most one open error per set, in the sets of its address pools, and reads the tag array model to learn which line a data error belongs to.
 - An injected error that is rewritten before any read is not required in the log. `err_accept_random` decides this by watching the RAM word, so an error corrected without an event can pass as rewritten if its entry changes more than 2,000 cycles before the log is read.
 - `make formal` does not pass: the safety properties hold to depth 28, but the progress property at depth 59 ran out of time and counts as a failure. The proofs keep data at zero, so no value or error path is covered (see `doc/formal.rst`).
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores, the pipeline model covers one set, and the response-slot deadlock shows only in a separate larger run of the pipeline model.
