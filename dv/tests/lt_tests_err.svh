@@ -628,6 +628,20 @@
 
     check_ce_counts();
 
+    // Every logged class, and only those, has its IRQ_STATUS bit
+    begin
+      logic [31:0] irq;
+      bit seen[4];
+      foreach (injections[i]) if (injections[i].cls >= 0 && injections[i].cls < 4) seen[injections[i].cls] = 1;
+      reg_read(REG_IRQ_STATUS, irq);
+      for (int k = 0; k < 4; k++)
+        if (irq[k] != seen[k])
+          fail($sformatf("IRQ_STATUS bit %0d is %0d, but the log %s an event of class %0d", k, irq[k],
+                         seen[k] ? "gave" : "gave no", k));
+      if (irq[IRQ_LOG_OVERFLOW] != (log_overflows > 0))
+        fail($sformatf("IRQ_STATUS.LOG_OVERFLOW is %0d after %0d overflows", irq[IRQ_LOG_OVERFLOW], log_overflows));
+    end
+
     // Read every line once more
     progress();
     for (int c = 0; c < NUM_CORES; c++) foreach (pool[c][i]) flush(c, pool[c][i]);
