@@ -90,14 +90,37 @@ module lt_bank (
     bk_evt_part,
     bk_evt_hit,
     bk_evt_miss,
+    bk_evt_core,
+    bk_evt_addr,
+    bk_evt_evict_valid,
+    bk_evt_evict_owner,
+    bk_evt_evict_part,
+    bk_mnt_valid,
+    bk_mnt_ready,
+    bk_mnt_op,
+    bk_mnt_by_addr,
+    bk_mnt_addr,
+    bk_mnt_set,
+    bk_mnt_way,
+    bk_mnt_part_en,
+    bk_mnt_part,
+    bk_mnt_res_valid,
+    bk_mnt_res_code,
+    bk_mnt_wb_sent,
+    bk_mnt_pending,
+    bk_way_enable,
+    bk_scrub_valid,
+    bk_scrub_ready,
+    bk_scrub_set,
+    bk_scrub_way,
     bk_err_valid,
+    bk_err_ready,
     bk_err_class,
     bk_err_array,
     bk_err_set,
     bk_err_way,
     bk_err_word,
-    bk_err_syndrome,
-    bk_err_dropped
+    bk_err_syndrome
 );
   parameter NUM_CORES = 4;
   parameter NUM_WAYS = 16;
@@ -220,14 +243,39 @@ module lt_bank (
   output wire [PART_W-1:0] bk_evt_part;
   output wire bk_evt_hit;
   output wire bk_evt_miss;
+  output wire [CORE_W-1:0] bk_evt_core;
+  output wire [LA_W-1:0] bk_evt_addr;
+  output wire bk_evt_evict_valid;
+  output wire [PART_W-1:0] bk_evt_evict_owner;
+  output wire [PART_W-1:0] bk_evt_evict_part;
+
+  input wire bk_mnt_valid;
+  output wire bk_mnt_ready;
+  input wire [MNT_OP_W-1:0] bk_mnt_op;
+  input wire bk_mnt_by_addr;
+  input wire [LA_W-1:0] bk_mnt_addr;
+  input wire [SET_W-1:0] bk_mnt_set;
+  input wire [WAY_W-1:0] bk_mnt_way;
+  input wire bk_mnt_part_en;
+  input wire [PART_W-1:0] bk_mnt_part;
+  output wire bk_mnt_res_valid;
+  output wire [MNT_RES_W-1:0] bk_mnt_res_code;
+  output wire bk_mnt_wb_sent;
+  output wire bk_mnt_pending;
+  input wire [NUM_WAYS-1:0] bk_way_enable;
+  input wire bk_scrub_valid;
+  output wire bk_scrub_ready;
+  input wire [SET_W-1:0] bk_scrub_set;
+  input wire [WAY_W-1:0] bk_scrub_way;
+
   output wire bk_err_valid;
+  input wire bk_err_ready;
   output wire [ERR_CLASS_W-1:0] bk_err_class;
   output wire [ERR_ARRAY_W-1:0] bk_err_array;
   output wire [SET_W-1:0] bk_err_set;
   output wire [WAY_W-1:0] bk_err_way;
   output wire [2:0] bk_err_word;
   output wire [7:0] bk_err_syndrome;
-  output wire bk_err_dropped;
 
   // Pipeline to arrays
   wire tp_init_valid;
@@ -282,6 +330,7 @@ module lt_bank (
   wire mshr_cpl_grant;
   wire mshr_cpl_respond;
   wire mshr_cpl_nodata;
+  wire mshr_cpl_refetched;
   wire [STATE_W-1:0] mshr_cpl_state;
   /* verilator lint_off UNUSEDSIGNAL */
   // The completion fields that lt_tagpipe already holds are left for the bound checkers.
@@ -400,11 +449,20 @@ module lt_bank (
   wire [LINE_WORDS-1:0] ev_snp_data_poison;
   wire dat_ev_snp_ready;
   wire dat_err_valid;
-  wire [ERR_CLASS_W-1:0] dat_err_class;
   wire [SET_W-1:0] dat_err_set;
   wire [WAY_W-1:0] dat_err_way;
-  wire [2:0] dat_err_word;
-  wire [7:0] dat_err_syndrome;
+  wire [LINE_WORDS-1:0] dat_err_sbe;
+  wire [LINE_WORDS-1:0] dat_err_dbe;
+  wire [LINE_WORDS*DATA_WORD_ECC_W-1:0] dat_err_syndrome;
+  wire dat_err_recovered;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The error merge below reserves no room yet, so it has no use for the read count.
+  wire [lt_index_bits(DQ_DEPTH + 3)-1:0] dat_reads_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [ERR_CLASS_W-1:0] dat_err_class;
+  reg [2:0] dat_err_word;
+  reg [7:0] dat_err_word_syndrome;
+  reg dat_err_more;
 
   // Victims and the WBB
   wire [NUM_WAYS-1:0] tp_valid_ways_t3;
@@ -446,9 +504,47 @@ module lt_bank (
   wire [SET_W-1:0] tp_err_set;
   wire [WAY_W-1:0] tp_err_way;
   wire [7:0] tp_err_syndrome;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The holding registers keep one event per source, and a further one overwrites it.
   wire tp_err_more;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   integer merge;
+
+  // Maintenance hooks of lt_evict, idle until the WBB keeps cleans
+  wire tp_mnt_recover_valid = 1'b0;
+  wire [SET_W-1:0] tp_mnt_recover_set = {SET_W{1'b0}};
+  wire [WAY_W-1:0] tp_mnt_recover_way = {WAY_W{1'b0}};
+  wire [WBB_ENTRIES-1:0] ev_clean = {WBB_ENTRIES{1'b0}};
+  wire [WBB_ENTRIES*LA_W-1:0] ev_clean_addr = {(WBB_ENTRIES * LA_W) {1'b0}};
+  wire [WBB_ENTRIES*WAY_W-1:0] ev_clean_way = {(WBB_ENTRIES * WAY_W) {1'b0}};
+  wire ev_clean_wake = 1'b0;
+  wire [IPASS_KIND_W-1:0] ev_ipass_kind = IPASS_RECOVER;
+  wire [WBB_IDX_W-1:0] ev_ipass_idx = {WBB_IDX_W{1'b0}};
+  wire [LA_W-1:0] ev_ipass_addr = {LA_W{1'b0}};
+  wire [LINE_W-1:0] ev_pass_data_t4 = {LINE_W{1'b0}};
+  wire [LINE_WORDS-1:0] ev_pass_poison_t4 = {LINE_WORDS{1'b0}};
+  wire ev_mnt_pending = 1'b0;
+  wire ev_mnt_wb_sent = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // lt_evict takes these once its WBB keeps cleans.
+  wire tp_mnt_recover_ready;
+  wire tp_dop_scrub_t4;
+  wire [WAY_W-1:0] tp_wbb_alloc_way_t4;
+  wire tp_wbb_alloc_mnt_t4;
+  wire tp_wbb_cancel_t4;
+  wire [WBB_IDX_W-1:0] tp_wbb_cancel_idx_t4;
+  wire tp_ipass_done_t4;
+  wire tp_wbb_merged_t4;
+  wire tp_wbb_finish_t4;
+  wire [WBB_IDX_W-1:0] tp_wbb_pass_idx_t4;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire tp_pass_hold;
+  wire tp_mnt_pending;
+
+  assign bk_mnt_wb_sent = ev_mnt_wb_sent;
+  assign bk_mnt_pending = tp_mnt_pending || ev_mnt_pending;
 
   // Pack the merged-store acks as {valid, core, txn}
   always @(*) begin
@@ -505,6 +601,52 @@ module lt_bank (
       .bk_evt_part(bk_evt_part),
       .bk_evt_hit(bk_evt_hit),
       .bk_evt_miss(bk_evt_miss),
+      .bk_evt_core(bk_evt_core),
+      .bk_evt_addr(bk_evt_addr),
+      .bk_evt_evict_valid(bk_evt_evict_valid),
+      .bk_evt_evict_owner(bk_evt_evict_owner),
+      .bk_evt_evict_part(bk_evt_evict_part),
+      .bk_mnt_valid(bk_mnt_valid),
+      .bk_mnt_ready(bk_mnt_ready),
+      .bk_mnt_op(bk_mnt_op),
+      .bk_mnt_by_addr(bk_mnt_by_addr),
+      .bk_mnt_addr(bk_mnt_addr),
+      .bk_mnt_set(bk_mnt_set),
+      .bk_mnt_way(bk_mnt_way),
+      .bk_mnt_part_en(bk_mnt_part_en),
+      .bk_mnt_part(bk_mnt_part),
+      .bk_mnt_res_valid(bk_mnt_res_valid),
+      .bk_mnt_res_code(bk_mnt_res_code),
+      .bk_mnt_pending(tp_mnt_pending),
+      .bk_scrub_valid(bk_scrub_valid),
+      .bk_scrub_ready(bk_scrub_ready),
+      .bk_scrub_set(bk_scrub_set),
+      .bk_scrub_way(bk_scrub_way),
+      .bk_way_enable(bk_way_enable),
+      .tp_mnt_recover_valid(tp_mnt_recover_valid),
+      .tp_mnt_recover_ready(tp_mnt_recover_ready),
+      .tp_mnt_recover_set(tp_mnt_recover_set),
+      .tp_mnt_recover_way(tp_mnt_recover_way),
+      .tp_pass_hold(tp_pass_hold),
+      .ev_clean(ev_clean),
+      .ev_clean_addr(ev_clean_addr),
+      .ev_clean_way(ev_clean_way),
+      .ev_clean_wake(ev_clean_wake),
+      .ev_ipass_kind(ev_ipass_kind),
+      .ev_ipass_idx(ev_ipass_idx),
+      .ev_ipass_addr(ev_ipass_addr),
+      .ev_pass_data_t4(ev_pass_data_t4),
+      .ev_pass_poison_t4(ev_pass_poison_t4),
+      .mshr_cpl_refetched(mshr_cpl_refetched),
+      .tp_dop_scrub_t4(tp_dop_scrub_t4),
+      .tp_wbb_alloc_way_t4(tp_wbb_alloc_way_t4),
+      .tp_wbb_alloc_mnt_t4(tp_wbb_alloc_mnt_t4),
+      .tp_wbb_cancel_t4(tp_wbb_cancel_t4),
+      .tp_wbb_cancel_idx_t4(tp_wbb_cancel_idx_t4),
+      .tp_ipass_done_t4(tp_ipass_done_t4),
+      .tp_wbb_merged_t4(tp_wbb_merged_t4),
+      .tp_wbb_finish_t4(tp_wbb_finish_t4),
+      .tp_wbb_pass_idx_t4(tp_wbb_pass_idx_t4),
       .tp_err_valid(tp_err_valid),
       .tp_err_class(tp_err_class),
       .tp_err_array(tp_err_array),
@@ -766,6 +908,7 @@ module lt_bank (
       .mshr_cpl_grant(mshr_cpl_grant),
       .mshr_cpl_respond(mshr_cpl_respond),
       .mshr_cpl_nodata(mshr_cpl_nodata),
+      .mshr_cpl_refetched(mshr_cpl_refetched),
       .mshr_cpl_state(mshr_cpl_state),
       .mshr_cpl_core(mshr_cpl_core),
       .mshr_cpl_txn(mshr_cpl_txn),
@@ -883,6 +1026,7 @@ module lt_bank (
       .dat_mshr_idx(dat_mshr_idx),
       .dat_mshr_data(dat_mshr_data),
       .dat_mshr_poison(dat_mshr_poison),
+      .dat_mshr_dbe(dat_mshr_dbe),
       .ev_snp_data_valid(ev_snp_data_valid),
       .ev_snp_data_entry(ev_snp_data_entry),
       .ev_snp_data(ev_snp_data),
@@ -893,11 +1037,13 @@ module lt_bank (
       .bk_snp_rdata(bk_snp_rdata),
       .bk_snp_rdata_poison(bk_snp_rdata_poison),
       .dat_err_valid(dat_err_valid),
-      .dat_err_class(dat_err_class),
       .dat_err_set(dat_err_set),
       .dat_err_way(dat_err_way),
-      .dat_err_word(dat_err_word),
-      .dat_err_syndrome(dat_err_syndrome)
+      .dat_err_sbe(dat_err_sbe),
+      .dat_err_dbe(dat_err_dbe),
+      .dat_err_syndrome(dat_err_syndrome),
+      .dat_err_recovered(dat_err_recovered),
+      .dat_reads_pending(dat_reads_pending)
   );
 
   lt_evict #(
@@ -973,8 +1119,19 @@ module lt_bank (
       .ev_err_syndrome(ev_err_syndrome)
   );
 
-  // lt_data poisons a clean-line DBE on an MSHR read in place, so the MSHR is never told.
-  assign dat_mshr_dbe = 1'b0;
+  // Take the lowest word in error of a data record, and count the others as dropped
+  integer data_word;
+  always @(*) begin
+    dat_err_word = 3'd0;
+    for (data_word = LINE_WORDS - 1; data_word >= 0; data_word = data_word - 1) begin
+      if (dat_err_sbe[data_word] || dat_err_dbe[data_word]) dat_err_word = data_word[2:0];
+    end
+    dat_err_more = dat_err_valid &&
+        (((dat_err_sbe | dat_err_dbe) & ~(8'd1 << dat_err_word)) != 8'd0);
+    dat_err_word_syndrome = dat_err_syndrome[dat_err_word*DATA_WORD_ECC_W+:DATA_WORD_ECC_W];
+    dat_err_class = dat_err_dbe[dat_err_word] ?
+        (dat_err_recovered ? ERR_UE_RECOVERED : ERR_UE_POISONED) : ERR_CORRECTABLE;
+  end
 
   assign bk_prot_err = mshr_prot_err | ev_prot_err |
       ({{(PROT_ERR_W - 1) {1'b0}}, dir_prot_err} << PROT_PACK_NO_ENTRY);
@@ -987,7 +1144,6 @@ module lt_bank (
   reg [1:0] err_ptr_q;
   reg err_out_valid_q;
   reg [ERR_W-1:0] err_out_q;
-  reg err_dropped_q;
   reg err_pick_found;
   reg [1:0] err_pick;
   integer source;
@@ -998,7 +1154,9 @@ module lt_bank (
     err_in_valid[0] = tp_err_valid;
     err_in[0] = {tp_err_class, tp_err_array, tp_err_set, tp_err_way, 3'd0, tp_err_syndrome};
     err_in_valid[1] = dat_err_valid;
-    err_in[1] = {dat_err_class, ARR_DATA, dat_err_set, dat_err_way, dat_err_word, dat_err_syndrome};
+    err_in[1] = {
+      dat_err_class, ARR_DATA, dat_err_set, dat_err_way, dat_err_word, dat_err_word_syndrome
+    };
     err_in_valid[2] = ev_err_valid;
     err_in[2] = {ev_err_class, ARR_PLRU, ev_err_set, {WAY_W{1'b0}}, 3'd0, ev_err_syndrome};
     err_pick_found = 1'b0;
@@ -1018,28 +1176,22 @@ module lt_bank (
       err_held_q <= {ERR_SOURCES{1'b0}};
       err_ptr_q <= 2'd0;
       err_out_valid_q <= 1'b0;
-      err_dropped_q <= 1'b0;
     end else begin
-      err_out_valid_q <= err_pick_found;
-      err_dropped_q   <= tp_err_more;
-      if (err_pick_found) begin
+      if (bk_err_ready || !err_out_valid_q) err_out_valid_q <= err_pick_found;
+      if (err_pick_found && (bk_err_ready || !err_out_valid_q)) begin
         err_held_q[err_pick] <= 1'b0;
         err_ptr_q <= (err_pick == LAST_SOURCE) ? 2'd0 : err_pick + 2'd1;
       end
       for (source = 0; source < ERR_SOURCES; source = source + 1) begin
         if (err_in_valid[source]) begin
-          if (err_held_q[source] && !(err_pick_found && err_pick == source[1:0])) begin
-            err_dropped_q <= 1'b1;
-          end else begin
-            err_held_q[source] <= 1'b1;
-          end
+          err_held_q[source] <= 1'b1;
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (err_pick_found) err_out_q <= err_hold_q[err_pick];
+    if (err_pick_found && (bk_err_ready || !err_out_valid_q)) err_out_q <= err_hold_q[err_pick];
     for (source = 0; source < ERR_SOURCES; source = source + 1) begin
       if (err_in_valid[source] && !(err_held_q[source] && !(err_pick_found && err_pick == source[1:0])))
         err_hold_q[source] <= err_in[source];
@@ -1049,6 +1201,6 @@ module lt_bank (
   assign bk_err_valid = err_out_valid_q;
   assign {bk_err_class, bk_err_array, bk_err_set, bk_err_way, bk_err_word, bk_err_syndrome} =
       err_out_q;
-  assign bk_err_dropped = err_dropped_q;
+  assign tp_pass_hold = 1'b0;
 
 endmodule
