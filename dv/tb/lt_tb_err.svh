@@ -33,17 +33,20 @@
     value = peek_value;
   endtask
 
-  // Flip two bits of one RAM word in the same half cycle, so no access sees only one of them
+  // Flip one or two bits of one RAM word in the same half cycle, so no access sees only one of them, and keep the
+  // word as it stands right after the flip
   bit pair_pending;
   int pair_array;
   int pair_bank;
   int pair_entry;
   int pair_bits[2];
+  int pair_count;
+  logic [1023:0] pair_after;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_inject_pair
     always @(negedge clk) begin
       if (pair_pending && pair_bank == b) begin
-        foreach (pair_bits[i])
+        for (int i = 0; i < pair_count; i++)
           case (pair_array)
             ARR_DATA:
               dut.g_bank[b].u_bank.u_data.u_data_ram.mem[pair_entry][pair_bits[i]] =
@@ -58,7 +61,13 @@
               dut.g_bank[b].u_bank.u_dir.u_dir_ram.mem[pair_entry][pair_bits[i]] =
                 ~dut.g_bank[b].u_bank.u_dir.u_dir_ram.mem[pair_entry][pair_bits[i]];
           endcase
-        flips_done += 2;
+        case (pair_array)
+          ARR_DATA: pair_after = dut.g_bank[b].u_bank.u_data.u_data_ram.mem[pair_entry];
+          ARR_PLRU: pair_after = dut.g_bank[b].u_bank.u_evict.u_plru.u_plru_ram.mem[pair_entry];
+          ARR_TAG: pair_after = dut.g_bank[b].u_bank.u_tagpipe.u_tag_ram.mem[pair_entry];
+          default: pair_after = dut.g_bank[b].u_bank.u_dir.u_dir_ram.mem[pair_entry];
+        endcase
+        flips_done += pair_count;
         pair_pending = 0;
       end
     end
@@ -100,14 +109,24 @@
     flip(array, bank, ram_entry(array, set, way), code_base(array, way, word) + bit_index);
   endtask
 
-  task automatic flip_code_pair(int array, int bank, int set, int way, int word, int first, int second);
+  // Flip bits of one code word and return the code word right after the flip (second -1 for a single bit)
+  task automatic flip_capture(int array, int bank, int set, int way, int word, int first, int second,
+                              output logic [127:0] code);
     pair_array = array;
     pair_bank = bank;
     pair_entry = ram_entry(array, set, way);
     pair_bits[0] = code_base(array, way, word) + first;
     pair_bits[1] = code_base(array, way, word) + second;
+    pair_count = (second < 0) ? 1 : 2;
     pair_pending = 1;
     while (pair_pending) @(posedge clk);
+    code = '0;
+    for (int i = 0; i < code_width(array); i++) code[i] = pair_after[code_base(array, way, word) + i];
+  endtask
+
+  task automatic flip_code_pair(int array, int bank, int set, int way, int word, int first, int second);
+    logic [127:0] code;
+    flip_capture(array, bank, set, way, word, first, second, code);
   endtask
 
   // Decode the tag entry of one way: returns the state, and the line address when valid
@@ -527,11 +546,9 @@
     end
     first = rnd(code_width(x.array));
     second = (first + 1 + rnd(code_width(x.array) - 1)) % code_width(x.array);
-    if (x.bits == 2) flip_code_pair(x.array, x.bank, x.set, x.way, x.word, first, second);
-    else flip_code(x.array, x.bank, x.set, x.way, x.word, first);
+    flip_capture(x.array, x.bank, x.set, x.way, x.word, first, (x.bits == 2) ? second : -1, x.code);
     x.cycle = cycle;
     if (x.array == ARR_DATA && x.bits == 2) x.pend = err_model.add_pend(x.addr, x.word);
-    peek_code(x.array, x.bank, x.set, x.way, x.word, x.code);
     x.logged = -1;
     x.cls = -1;
     x.changed = -1;
