@@ -74,8 +74,7 @@
     store(2, y);
     wait_event("PRB", y, 0, start);
     start = cycle;
-    flip_double(ARR_DIR, bank, set_index(21), way_y, 0, DIR_PRES_LSB + 1, DIR_PRES_LSB + 2);
-    peek_code(ARR_DIR, bank, set_index(21), way_y, 0, code);
+    flip_capture(ARR_DIR, bank, set_index(21), way_y, 0, DIR_PRES_LSB + 1, DIR_PRES_LSB + 2, code);
     wait_cycles(20);
     pack_hold[0] = 0;
     wait_idle();
