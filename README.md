@@ -101,9 +101,11 @@ Each line is a failing test, a missed or unmeasured target, a feature not yet bu
 Failing tests (run by `make test`, reported and not counted):
 
 - `review_r4_clean_dbe_upgrade`: an UPGRADE whose hit probes another S holder finds a clean-line double-bit error. The MSHR invalidates the requester's copy and refetches the line, but the completion pass still answers with a dataless ack, because the tag pipeline does not yet take the MSHR's refetch flag (`mshr_cpl_refetched`). The L1 is then left in I with an E grant.
-- `errlog_clean_dbe`: the error log is not built.
-- `err_accept_random` (default, small, c2w8b1, c8w8b4), `err_sbe_writeback`, `err_scrub_idle`, `err_dirty_poison_paths`, `err_tag_dbe`, `err_tag_dir_uncontained`, `err_plru_dbe`, `err_log_overflow`, `err_ce_threshold`, `err_irq`, `err_sbe_dir_plru` and `err_multi_pass`: the error log, the scrubber and the correctable counts (lt_ras) are not built, so no event reaches `ERRLOG_*` or `CE_COUNT`. The other checks of the directed tests pass (recovery, refetch counts, data and poison), and `err_accept_random` also reports every poisoned read, because it learns each outcome from the log.
-- `err_dir_dbe_probe`: after a double-bit error in the presence vector of an E line held in S by cores 0 and 1, the RD_UNIQUE of core 3 probes cores 0, 1 and 2 but not core 3, while the specification probes every core, the requester included.
+- `err_accept_random` (default, small, c8w8b4) and `err_scrub_idle`: the patrol scrubber logs tag, directory and PLRU errors but reads no data word, so a data error in a line that no request reads again is still in the array after the closing scrub and never logged.
+- `err_accept_random` (c2w8b1, seed 3): the bank checker `a_wbb_excludes_tag` (a line in the WBB and in the tag array) fires at cycle 10096, just after a single-bit error injected at cycle 10087 in the tag entry of way 2 of set 7 and the WRITE_BACK of line 0x7 of that set at cycle 10095, and again at cycle 18270.
+- `err_dir_dbe_probe`: after a double-bit error in the presence vector of an E line held in S by cores 0 and 1, the RD_UNIQUE of core 3 probes cores 0, 1 and 2 but not core 3, while the specification probes every core, the requester included. After a presence-vector double-bit error injected while a hit's probe waits for its ack, the error is logged but no core is probed again.
+- `err_ce_threshold`: the correctable counts reach `CE_THRESHOLD`, but the way-disable sweep (lt_maint) is not built, so `WAY_ENABLE` keeps the way and no way-disabled entry is logged.
+- `err_multi_pass`: a lookup that finds single-bit errors in the tag entries of two ways logs only one of them, and so does a read that finds single-bit errors in two words of one line.
 - `model_clean_snp_unsent`, `model_clean_snp_sent`, `model_clean_store`: clean operations (lt_maint) are not built.
 - `part_alloc`, `part_counters`, `part_disjoint`, `part_shrink_hits`, `part_override`, `part_few_ways`, `part_toggle`, `part_umon_drops` and `part_isolation`: the utility monitors, the epoch allocation and the partition counters are not in the block yet.
 - `maint_clean_ops`, `maint_flush_partition`, `maint_way_disable`, `maint_reconfig_traffic` and `maint_reset_cmd`: maintenance commands and the way-disable sweep (lt_maint) are not built.
@@ -126,7 +128,6 @@ Targets and checks not yet met or not yet measured:
 - An injected error that is rewritten before any read is not required in the log. `err_accept_random` decides this by watching the RAM word, so an error corrected without an event can pass as rewritten if its entry changes more than 2,000 cycles before the log is read.
 - Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) is measured by `part_isolation`, which fails until partitioning is in the block. Requirement 6 (reconfiguration under traffic) has no test yet.
 - Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) has no test yet. Requirement 6 (reconfiguration under traffic) is tested by `maint_reconfig_traffic` and the directed `maint_*` tests, which fail until lt_maint is built and have not yet run against its RTL.
-- Error injection at the top level covers the data array only. Tag, directory and PLRU errors, the uncontained tag-and-directory case and a presence-vector error during a probe are tested in the bank testbench only.
 - `make formal` does not pass: the safety properties hold to depth 28, but the progress property at depth 59 ran out of time and counts as a failure. The proofs keep data at zero, so no value or error path is covered (see `doc/formal.rst`).
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores, the pipeline model covers one set, and the response-slot deadlock shows only in a separate larger run of the pipeline model.
 - The top-level tests run in Verilator on a short list (`dv/tests/verilator.list`), because a Verilator build of the whole design takes 5 to 8 minutes per configuration.
