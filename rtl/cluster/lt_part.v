@@ -117,7 +117,7 @@ module lt_part (
   localparam [POS_W-1:0] SUM_LAST = SUM_LAST_COUNT[POS_W-1:0];
   wire part_any_rerun = (part_rerun != {NUM_BANKS{1'b0}});
   wire part_sum_restart = part_epoch_end || (part_any_rerun && !part_run_q);
-  wire part_sum_last = part_sum_busy_q && (part_sum_pos_q == SUM_LAST) && !part_sum_restart;
+  wire part_sum_last = part_sum_busy_q && (part_sum_pos_q == SUM_LAST);
   wire part_run_done = part_run_q && !part_sum_busy_q && !part_epoch_end && !part_any_rerun &&
       ((part_bank_busy & part_run_banks_q) == {NUM_BANKS{1'b0}});
 
@@ -307,7 +307,15 @@ module lt_part (
 
   assign part_eff_mask = part_eff_mask_q;
   assign part_fallback = part_fallback_q;
-  assign part_epochs = part_epochs_q;
-  assign part_busy = part_run_q;
+  assign part_epochs   = part_epochs_q;
+
+  // Stay busy until the last masks of a run have passed the two registers after the engines
+  reg [1:0] part_busy_tail_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) part_busy_tail_q <= 2'b00;
+    else part_busy_tail_q <= {part_busy_tail_q[0], part_run_q};
+  end
+
+  assign part_busy = part_run_q || (part_busy_tail_q != 2'b00);
 
 endmodule
