@@ -103,9 +103,10 @@ Each line is a failing test, a missed or unmeasured target, a feature not yet bu
 Failing tests (run by `make test`, reported and not counted):
 
 - `review_r4_clean_dbe_upgrade`: an UPGRADE whose hit probes another S holder finds a clean-line double-bit error. The MSHR invalidates the requester's copy and refetches the line, but the completion pass still answers with a dataless ack, because the tag pipeline does not yet take the MSHR's refetch flag (`mshr_cpl_refetched`). The L1 is then left in I with an E grant.
-- `errlog_clean_dbe`: the error log is not built.
-- `err_accept_random` (default, small, c2w8b1, c8w8b4), `err_sbe_writeback`, `err_scrub_idle`, `err_dirty_poison_paths`, `err_tag_dbe`, `err_tag_dir_uncontained`, `err_plru_dbe`, `err_log_overflow`, `err_ce_threshold`, `err_irq`, `err_sbe_dir_plru` and `err_multi_pass`: the error log, the scrubber and the correctable counts (lt_ras) are not built, so no event reaches `ERRLOG_*` or `CE_COUNT`. The other checks of the directed tests pass (recovery, refetch counts, data and poison), and `err_accept_random` also reports every poisoned read, because it learns each outcome from the log.
-- `err_dir_dbe_probe`: after a double-bit error in the presence vector of an E line held in S by cores 0 and 1, the RD_UNIQUE of core 3 probes cores 0, 1 and 2 but not core 3, while the specification probes every core, the requester included.
+- `err_accept_random` (default, small, c8w8b4) and `err_scrub_idle`: the patrol scrubber logs tag, directory and PLRU errors but reads no data word, so a data error in a line that no request reads again is still in the array after the closing scrub and never logged.
+- `err_accept_random` (c2w8b1, seed 3): the bank checker `a_wbb_excludes_tag` (a line in the WBB and in the tag array) fires at cycle 10096, just after a single-bit error injected at cycle 10087 in the tag entry of way 2 of set 7 and the WRITE_BACK of line 0x7 of that set at cycle 10095, and again at cycle 18270.
+- `err_dir_dbe_probe`: after a double-bit error in the presence vector of an E line held in S by cores 0 and 1, the RD_UNIQUE of core 3 probes cores 0, 1 and 2 but not core 3, while the specification probes every core, the requester included. After a presence-vector double-bit error injected while a hit's probe waits for its ack, the error is logged but no core is probed again.
+- `err_multi_pass`: a lookup that finds single-bit errors in the tag entries of two ways logs only one of them, and so does a read that finds single-bit errors in two words of one line.
 - `part_alloc`, `part_counters`, `part_disjoint`, `part_shrink_hits`, `part_override`, `part_few_ways`, `part_toggle`, `part_umon_drops` and `part_isolation`: the utility monitors, the epoch allocation and the partition counters are not in the block yet.
 - `reset_first_cycle`: an APB read of `STATUS` that waits through reset completes in the first cycle in which the ports accept transfers, but reads `INIT_DONE` clear.
 - `part_alloc`, `part_epoch_len`, `part_counters`, `part_disjoint`, `part_shrink_hits`, `part_override`, `part_few_ways`, `part_toggle`, `part_umon_drops` and `part_isolation`: the utility monitors, the epoch allocation and the partition counters are not in the block yet.
@@ -121,9 +122,8 @@ Not built yet (specified in `doc/interface.rst` for the release):
 Targets and checks not yet met or not yet measured:
 
 - Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) is measured by `part_isolation`, which fails until partitioning is in the block.
-- `err_accept_random` learns the poison of a data double-bit error from the error log, because the testbench does not track whether the L2 copy is dirty. It checks that poison appears exactly where a poisoned entry says, and never after a recovered one, and it accepts either outcome for a word that a store or an L1 copy may have replaced in the meantime (the count is reported as poison outcomes left open). L1 hits are not checked in it, because an L1 can keep a copy read before the poisoning.
+- `err_accept_random` learns the poison of a data double-bit error from the error log, because the testbench does not track whether the L2 copy is dirty. It checks that poison appears exactly where a poisoned entry says, and never after a recovered one, and it accepts either outcome for a word that a store or an L1 copy may have replaced in the meantime (the count is reported as poison outcomes left open). L1 hits are not checked in it, because an L1 can keep a copy read before the poisoning. It keeps at most one open error per set, in the sets of its address pools, and reads the tag array model to learn which line a data error belongs to.
 - An injected error that is rewritten before any read is not required in the log. `err_accept_random` decides this by watching the RAM word, so an error corrected without an event can pass as rewritten if its entry changes more than 2,000 cycles before the log is read.
-- Error injection at the top level covers the data array only. Tag, directory and PLRU errors, the uncontained tag-and-directory case and a presence-vector error during a probe are tested in the bank testbench only.
 - `make formal` does not pass: the safety properties hold to depth 28, but the progress property at depth 59 ran out of time and counts as a failure. The proofs keep data at zero, so no value or error path is covered (see `doc/formal.rst`).
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores, the pipeline model covers one set, and the response-slot deadlock shows only in a separate larger run of the pipeline model.
 - The top-level tests run in Verilator on a short list (`dv/tests/verilator.list`), because a Verilator build of the whole design takes 5 to 8 minutes per configuration.
