@@ -103,8 +103,7 @@ Each line is a failing test, a missed or unmeasured target, a feature not yet bu
 Failing tests (run by `make test`, reported and not counted):
 
 - `review_r4_clean_dbe_upgrade`: an UPGRADE whose hit probes another S holder finds a clean-line double-bit error. The MSHR invalidates the requester's copy and refetches the line, but the completion pass still answers with a dataless ack, because the tag pipeline does not yet take the MSHR's refetch flag (`mshr_cpl_refetched`). The L1 is then left in I with an E grant.
-- `err_accept_random` (default, small, c8w8b4) and `err_scrub_idle`: the patrol scrubber logs tag, directory and PLRU errors but reads no data word, so a data error in a line that no request reads again is still in the array after the closing scrub and never logged.
-- `err_accept_random` (c2w8b1, seed 3): the bank checker `a_wbb_excludes_tag` (a line in the WBB and in the tag array) fires at cycle 10096, just after a single-bit error injected at cycle 10087 in the tag entry of way 2 of set 7 and the WRITE_BACK of line 0x7 of that set at cycle 10095, and again at cycle 18270.
+- `err_accept_random` (c2w8b1, seed 3): the log holds one uncorrectable-recovered data entry (bank 0, set 0, way 1, word 3) more than the test injected. A scrub read and a later request read may both find the error before the line's recover pass removes it, but this has not been traced.
 - `err_dir_dbe_probe`: after a double-bit error in the presence vector of an E line held in S by cores 0 and 1, the RD_UNIQUE of core 3 probes cores 0, 1 and 2 but not core 3, while the specification probes every core, the requester included. After a presence-vector double-bit error injected while a hit's probe waits for its ack, the error is logged but no core is probed again.
 - `err_multi_pass`: a lookup that finds single-bit errors in the tag entries of two ways logs only one of them, and so does a read that finds single-bit errors in two words of one line.
 - `part_alloc`, `part_counters`, `part_disjoint`, `part_shrink_hits`, `part_override`, `part_few_ways`, `part_toggle`, `part_umon_drops` and `part_isolation`: the utility monitors, the epoch allocation and the partition counters are not in the block yet.
