@@ -55,6 +55,7 @@ block runs on one clock at 320 MHz with one active-low asynchronous reset.
 - A snoop tracker that never takes an MSHR, with the snoop table of the specification, and the coherency connect handshake.
 - SECDED on tag, directory, PLRU and every 64-bit data word; single-bit errors corrected inline and written back; poison carried on every data channel; clean-line double-bit errors on a hit or a partial store recovered by invalidation and refetch; dirty-line double-bit errors sent poisoned.
 - The register block with the full register map of the release, per-core partition IDs and per-partition way-mask overrides feeding the banks' effective masks.
+- The error log of eight entries with its overflow flag, correctable counts per bank and way that stop at 255, the error interrupt bits of every logged class, a way-disable request when a count reaches `CE_THRESHOLD`, and a patrol scrubber that offers each bank one pass per `SCRUB_CTRL.INTERVAL` cycles (lt_ras).
 
 Units of the release that are not built yet are listed under known issues.
 
@@ -101,15 +102,15 @@ Each line is a failing test, a missed or unmeasured target, a feature not yet bu
 Failing tests (run by `make test`, reported and not counted):
 
 - `review_r4_clean_dbe_hit_probe` and `review2_c4_partial_clean_dbe_probe`: a double-bit error in a clean line, found while the MSHR of a hit probes another holder, is returned and kept poisoned instead of being refetched, which the specification forbids. lt_mshr has a refetch path, but it sends the fabric read while an L1 may still hold the line in S, which could leave two writers across clusters, so it is not connected.
-- `errlog_clean_dbe`: the error log is not built.
 - `model_clean_snp_unsent`, `model_clean_snp_sent`, `model_clean_store`: clean operations (lt_maint) are not built.
 
 Not built yet (specified in `doc/interface.rst` for the release):
 
 - lt_umon and lt_part: shadow tags, hit counters and epoch allocation. Effective masks are all enabled ways, or the software override where it leaves at least one way.
-- lt_ras: patrol scrubber, error log, correctable-error counts per way, way disable at the threshold. The error interrupt status bits are set from the banks' error events.
+- Way disable at the threshold: lt_ras raises the request, but no unit takes it until lt_maint is in, so the way stays enabled and no way-disabled entry is logged.
+- Scrubbing of data: the banks take scrub passes, but a scrub pass reads no data until the maintenance decision of the bank is in, so the scrubber finds no data error.
 - lt_maint: clean and clean-invalidate by address and by set/way, partition flush, and the way-disable sweep. Writing `WAY_ENABLE` changes only the allocation masks.
-- Per-partition counters: `PART_COUNTER`, `UMON_DROPS`, `ERRLOG_*`, `MAINT_STATUS` and `CE_COUNT` read 0, and `MAINT_CMD.START`, `COUNTER_CTRL.CLEAR`, `ERRLOG_POP` and writes to `CE_COUNT` have no effect.
+- Per-partition counters: `PART_COUNTER`, `UMON_DROPS` and `MAINT_STATUS` read 0, and `MAINT_CMD.START` and `COUNTER_CTRL.CLEAR` have no effect.
 - `make synth`, `make pnr`, the equivalence check and the gate-level test: not scripted, so timing at 320 MHz, the layout of one bank reduced to 64 sets with the shared units, and the netlist checks have not been run.
 - `make coverage`: not set up.
 
