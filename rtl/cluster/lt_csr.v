@@ -263,7 +263,7 @@ module lt_csr (
       || csr_sel_override || csr_sel_floor || csr_sel_eff_mask || csr_sel_way_enable
       || csr_sel_counter || csr_sel_ce_count;
 
-  // Bank and partition indices that the configuration has
+  // Bank indices that the configuration has
   wire csr_way_bank_ok = ({1'b0, csr_enable_bank} < NUM_BANKS[BANK_REG_W:0]);
   wire csr_ce_bank_ok = ({1'b0, csr_ce_bank} < NUM_BANKS[BANK_REG_W:0]);
 
