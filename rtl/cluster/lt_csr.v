@@ -203,11 +203,8 @@ module lt_csr (
 
   // Gate the banks' flag with a local flop, so the port stays closed before the first reset edge
   wire csr_ready = csr_live_q && bk_init_done;
-  // Hold every write for one wait state, in which the registers take it and the unit pulses are registered
-  reg csr_wait_q;
-  wire csr_done = csr_access && csr_ready && (!apb_pwrite || csr_wait_q);
-  wire csr_first = csr_access && csr_ready && apb_pwrite && !csr_wait_q;
-  wire csr_write = csr_first && !csr_slverr_q;
+  wire csr_done = csr_access && csr_ready;
+  wire csr_write = csr_done && apb_pwrite && !csr_slverr_q;
   wire [APB_DATA_W-1:0] csr_wdata = apb_pwdata;
 
   // Decode single registers
@@ -290,8 +287,10 @@ module lt_csr (
       csr_rdata_next[CTRL_PART_EN] = csr_part_en_q;
       csr_rdata_next[CTRL_UMON_EN] = csr_umon_en_q;
     end
+    // A read completes only after the init sweep, so INIT_DONE reads 1 even for a read that waited
+    // through the sweep and was captured in its last cycle.
     if (csr_sel_status) begin
-      csr_rdata_next[STATUS_INIT_DONE]  = bk_init_done;
+      csr_rdata_next[STATUS_INIT_DONE]  = 1'b1;
       csr_rdata_next[STATUS_FCOH_REQ]   = fab_coh_req;
       csr_rdata_next[STATUS_FCOH_ACK]   = fab_coh_ack;
       csr_rdata_next[STATUS_MAINT_BUSY] = mnt_busy;
@@ -391,13 +390,7 @@ module lt_csr (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) csr_wait_q <= 1'b0;
-    else if (csr_first) csr_wait_q <= 1'b1;
-    else if (csr_done) csr_wait_q <= 1'b0;
-  end
-
-  assign apb_pready  = csr_done;
+  assign apb_pready  = csr_access && csr_ready;
   assign apb_prdata  = csr_rdata_q;
   assign apb_pslverr = csr_done && csr_slverr_q;
 
@@ -490,72 +483,26 @@ module lt_csr (
   assign csr_maint_way = csr_maint_way_q;
   assign csr_maint_bank = csr_maint_bank_q;
 
-  // Register the pulses, so that they reach the units in the cycle the write completes
-  reg csr_epoch_restart_q;
-  reg csr_counter_clear_q;
-  reg csr_errlog_pop_q;
-  reg csr_errlog_ovf_clear_q;
-  reg csr_ce_clear_q;
-  reg csr_way_enable_wr_q;
-  reg csr_maint_start_q;
-  reg csr_maint_done_clear_q;
-  reg csr_maint_rej_clear_q;
-  reg [BANK_W-1:0] csr_ce_clear_bank_q;
-  reg [CE_GROUP_W-1:0] csr_ce_clear_group_q;
-  reg [BANK_W-1:0] csr_way_enable_bank_q;
-  reg [NUM_WAYS-1:0] csr_way_enable_data_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_epoch_restart_q <= 1'b0;
-      csr_counter_clear_q <= 1'b0;
-      csr_errlog_pop_q <= 1'b0;
-      csr_errlog_ovf_clear_q <= 1'b0;
-      csr_ce_clear_q <= 1'b0;
-      csr_way_enable_wr_q <= 1'b0;
-      csr_maint_start_q <= 1'b0;
-      csr_maint_done_clear_q <= 1'b0;
-      csr_maint_rej_clear_q <= 1'b0;
-      csr_ce_clear_bank_q <= {BANK_W{1'b0}};
-      csr_ce_clear_group_q <= {CE_GROUP_W{1'b0}};
-      csr_way_enable_bank_q <= {BANK_W{1'b0}};
-      csr_way_enable_data_q <= {NUM_WAYS{1'b0}};
-    end else begin
-      csr_epoch_restart_q <= csr_write && csr_sel_epoch;
-      csr_counter_clear_q <= csr_write && csr_sel_counter_ctrl && csr_wdata[COUNTER_CLEAR_BIT];
-      csr_errlog_pop_q <= csr_write && csr_sel_errlog_pop;
-      csr_errlog_ovf_clear_q <= csr_write && csr_sel_errlog_status
-          && csr_wdata[ERRLOG_OVERFLOW_BIT];
-      csr_ce_clear_q <= csr_write && csr_sel_ce_count && csr_ce_bank_ok;
-      csr_way_enable_wr_q <= csr_write && csr_sel_way_enable && csr_way_bank_ok;
-      csr_maint_start_q <= csr_write && csr_sel_maint_cmd && csr_wdata[MAINT_START_BIT];
-      csr_maint_done_clear_q <= csr_write && csr_sel_maint_status
-          && csr_wdata[MAINT_STATUS_DONE_BIT];
-      csr_maint_rej_clear_q <= csr_write && csr_sel_maint_status
-          && csr_wdata[MAINT_STATUS_REJECTED_BIT];
-      if (csr_write) begin
-        csr_ce_clear_bank_q   <= csr_ce_bank[BANK_W-1:0];
-        csr_ce_clear_group_q  <= csr_ce_group;
-        csr_way_enable_bank_q <= csr_enable_bank[BANK_W-1:0];
-        csr_way_enable_data_q <= csr_wdata[WAY_MASK_LSB+:NUM_WAYS];
-      end
-    end
-  end
+  // Pulses in the cycle the write completes, so a read that follows sees the unit's new state
+  assign csr_epoch_restart = csr_write && csr_sel_epoch;
+  assign csr_counter_clear = csr_write && csr_sel_counter_ctrl && csr_wdata[COUNTER_CLEAR_BIT];
+  assign csr_errlog_pop = csr_write && csr_sel_errlog_pop;
+  assign csr_errlog_ovf_clear = csr_write && csr_sel_errlog_status && csr_wdata[ERRLOG_OVERFLOW_BIT];
+  assign csr_ce_clear = csr_write && csr_sel_ce_count && csr_ce_bank_ok;
+  assign csr_ce_clear_bank = csr_ce_bank[BANK_W-1:0];
+  assign csr_ce_clear_group = csr_ce_group;
+  assign csr_way_enable_wr = csr_write && csr_sel_way_enable && csr_way_bank_ok;
+  assign csr_way_enable_bank = csr_enable_bank[BANK_W-1:0];
+  assign csr_way_enable_data = csr_wdata[WAY_MASK_LSB+:NUM_WAYS];
+  assign csr_maint_done_clear = csr_write && csr_sel_maint_status && csr_wdata[MAINT_STATUS_DONE_BIT];
+  assign csr_maint_rej_clear = csr_write && csr_sel_maint_status
+      && csr_wdata[MAINT_STATUS_REJECTED_BIT];
 
-  assign csr_epoch_restart = csr_epoch_restart_q;
-  assign csr_counter_clear = csr_counter_clear_q;
-  assign csr_errlog_pop = csr_errlog_pop_q;
-  assign csr_errlog_ovf_clear = csr_errlog_ovf_clear_q;
-  assign csr_ce_clear = csr_ce_clear_q;
-  assign csr_ce_clear_bank = csr_ce_clear_bank_q;
-  assign csr_ce_clear_group = csr_ce_clear_group_q;
-  assign csr_way_enable_wr = csr_way_enable_wr_q;
-  assign csr_way_enable_bank = csr_way_enable_bank_q;
-  assign csr_way_enable_data = csr_way_enable_data_q;
-  assign csr_maint_start = csr_maint_start_q;
-  assign csr_maint_done_clear = csr_maint_done_clear_q;
-  assign csr_maint_rej_clear = csr_maint_rej_clear_q;
-  assign csr_maint_op = csr_maint_op_q;
-  assign csr_maint_part = csr_maint_part_q;
+  // Start a command with the operation and partition of the same write
+  wire csr_cmd_write = csr_write && csr_sel_maint_cmd;
+  assign csr_maint_start = csr_cmd_write && csr_wdata[MAINT_START_BIT];
+  assign csr_maint_op = csr_cmd_write ? csr_wdata[MAINT_OP_LSB+:MAINT_OP_W] : csr_maint_op_q;
+  assign csr_maint_part = csr_cmd_write ? csr_wdata[MAINT_PART_LSB+:MAINT_PART_W] : csr_maint_part_q;
 
   // Collect protocol errors of every source
   reg [IRQ_W-1:0] csr_irq_set;

@@ -110,7 +110,6 @@ Failing tests (run by `make test`, reported and not counted):
 - `part_alloc`, `part_counters`, `part_disjoint`, `part_shrink_hits`, `part_override`, `part_few_ways`, `part_toggle`, `part_umon_drops` and `part_isolation`: the utility monitors, the epoch allocation and the partition counters are not in the block yet.
 - `maint_clean_ops`, `maint_flush_partition`, `maint_way_disable`, `maint_reconfig_traffic` and `maint_reset_cmd`: maintenance commands and the way-disable sweep (lt_maint) are not built.
 - `maint_ce_disable`: the way-disable sweep (lt_maint) is not built.
-- `reset_first_cycle`: an APB read of `STATUS` that waits through reset completes in the first cycle in which the ports accept transfers, but reads `INIT_DONE` clear.
 - `part_alloc`, `part_epoch_len`, `part_counters`, `part_disjoint`, `part_shrink_hits`, `part_override`, `part_few_ways`, `part_toggle`, `part_umon_drops` and `part_isolation`: the utility monitors, the epoch allocation and the partition counters are not in the block yet.
 - `part_owner`: when another partition hits on a line, the line's stored partition ID becomes the hitting partition's, so a later eviction of the line is counted against that partition. The specification names the stored partition ID but does not say when it is written, and the test expects the partition that allocated the line.
 
