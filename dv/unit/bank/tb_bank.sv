@@ -389,6 +389,26 @@ module tb_bank;
     end
   end
 
+  // Watch the protocol-error flags, which only a stray message sent on purpose may raise
+  bit prot_expected = 1'b0;
+  int prot_seen[PROT_ERR_W];
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int cause = 0; cause < PROT_ERR_W; cause++) begin
+        if (bk_prot_err[cause]) begin
+          prot_seen[cause]++;
+          if (!prot_expected) check(1'b0, $sformatf("protocol error %0d raised", cause));
+        end
+      end
+    end
+  end
+
+  // Hold the probe channel back at random while a case asks for it
+  bit prb_stall = 1'b0;
+  always @(posedge clk) begin
+    bk_prb_ready <= !prb_stall || ($urandom_range(0, 2) != 0);
+  end
+
   // L1 probe responder
   typedef struct {
     longint due;
@@ -1174,6 +1194,28 @@ module tb_bank;
   endtask
 
   // Reset the bank with traffic in flight, then use it in the first cycle after the sweep
+  // Send a probe ack that no issuer waits for: it is dropped and flagged once
+  task automatic test_stray_ack;
+    pack_t ack;
+    $display("[%0d] test probe ack with no probe", cycle);
+    repeat (20) @(posedge clk);
+    for (int cause = 0; cause < PROT_ERR_W; cause++) prot_seen[cause] = 0;
+    prot_expected = 1'b1;
+    ack.due = cycle;
+    ack.issuer = PRB_ISSUER_W'(ISSUER_WBB_BASE + 3);
+    ack.state = ST_M;
+    ack.data = '1;
+    pack_queue[NUM_CORES-1].push_back(ack);
+    repeat (8) @(posedge clk);
+    prot_expected = 1'b0;
+    check(prot_seen[PROT_PACK_NO_ENTRY] == 1, $sformatf(
+          "a stray probe ack flagged once, seen %0d times", prot_seen[PROT_PACK_NO_ENTRY]));
+    check(
+        prot_seen[PROT_FUP_NO_ENTRY] + prot_seen[PROT_COMP_NO_ENTRY] +
+              prot_seen[PROT_FUP_BAD_BEAT] == 0,
+        "no other protocol error for a stray ack");
+  endtask
+
   task automatic test_reset_in_traffic;
     logic [LA_W-1:0] addr = line_in_set(1, 130);
     $display("[%0d] test reset with misses in flight", cycle);
@@ -1271,7 +1313,6 @@ module tb_bank;
     bk_pack_data = '0;
     bk_pack_poison = '0;
     bk_slot_return = '0;
-    bk_prb_ready = 1'b1;
     bk_rd_ready = 1'b1;
     bk_wb_ready = 1'b1;
     bk_fill_valid = 1'b0;
@@ -1317,8 +1358,11 @@ module tb_bank;
     test_upgrade_snoop_race;
     test_clean_data_dbe;
     test_clean_data_dbe_held;
+    test_stray_ack;
     test_random(1000, 1'b0);
+    prb_stall = 1'b1;
     test_random(1000, 1'b1);
+    prb_stall = 1'b0;
     test_reset_in_traffic;
 
     repeat (20) @(posedge clk);
