@@ -88,7 +88,7 @@ The testbench in `dv/` has an L1 model per core, a home node with DRAM and a pee
 | the same with dirty victims | reported | 0.912 | `make test` (`perf_all_miss_dirty`) |
 | message model | no error, under 5 minutes | 986,392 states, no error | `make model` |
 | pipeline model | no error, under 5 minutes | 1,094,238 states, no error | `make model` |
-| deliberate test bugs (mutants) | every row killed, at most two waived | 20 of 25 killed, 5 survived, none waived | `dv/mutants/run.sh` (all rows); `make mutants` runs the 15 rows of the units whose rows are all killed |
+| deliberate test bugs (mutants) | every row killed, at most two waived | 22 of 25 killed, 3 survived, none waived | `dv/mutants/run.sh` (all rows, then M05 and M06 again once their checks were in); `make mutants` runs the 18 rows of the units whose rows are all killed |
 
 The figures are from the default configuration, seed 1, in the team's simulator.
 
@@ -122,7 +122,7 @@ Targets and checks not yet met or not yet measured:
 - The top-level tests run in Verilator on a short list (`dv/tests/verilator.list`), because a Verilator build of the whole design takes 5 to 8 minutes per configuration.
 - `perf_random_hits_evict` (0.631) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
 
-- Five mutants survive (`dv/mutants/mutants.tsv` gives each reason): M05 and M06 in lt_dir, M15 in lt_ingress, M19 in lt_fabric and M23 in lt_csr, mostly because no test checks the protocol-error status or the probe order, so lt_dir, lt_ingress, lt_fabric and lt_csr have not joined the mutant run of CI. The tests each one needs are named in the table.
+- Three mutants survive (`dv/mutants/mutants.tsv` gives each reason): M15 in lt_ingress, M19 in lt_fabric and M23 in lt_csr, so lt_ingress, lt_fabric and lt_csr have not joined the mutant run of CI. The tests each one needs are named in the table.
 
 Weaknesses found by reading or by runs:
 
