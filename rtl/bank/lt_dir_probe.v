@@ -137,7 +137,7 @@ module lt_dir_probe (
     for (step = ISSUERS - 1; step >= 0; step = step - 1) begin
       candidate = {{(32 - PRB_ISSUER_W) {1'b0}}, rr_ptr_q} + step;
       if (candidate >= ISSUERS) candidate = candidate - ISSUERS;
-      if (pick_pool[candidate]) begin
+      if (pick_pool[candidate[PRB_ISSUER_W-1:0]]) begin
         pick_found  = 1'b1;
         pick_issuer = candidate[PRB_ISSUER_W-1:0];
       end

@@ -200,26 +200,26 @@ module lt_mshr (
   input wire tp_mshr_cpl_t4;
   input wire [MSHR_W-1:0] tp_mshr_cpl_idx_t4;
   input wire tp_mshr_cpl_present_t4;
-  output wire [LINE_W-1:0] mshr_cpl_data;
-  output wire [LINE_WORDS-1:0] mshr_cpl_poison;
-  output wire mshr_cpl_grant;
-  output wire mshr_cpl_respond;
-  output wire mshr_cpl_nodata;
-  output wire mshr_cpl_refetched;
-  output wire [STATE_W-1:0] mshr_cpl_state;
-  output wire [CORE_W-1:0] mshr_cpl_core;
-  output wire [TXN_W-1:0] mshr_cpl_txn;
-  output wire [REQ_OP_W-1:0] mshr_cpl_opcode;
-  output wire [MSHR_KIND_W-1:0] mshr_cpl_kind;
-  output wire [LA_W-1:0] mshr_cpl_addr;
-  output wire [WAY_W-1:0] mshr_cpl_way;
-  output wire [PART_W-1:0] mshr_cpl_part;
-  output wire [NUM_CORES-1:0] mshr_cpl_probe_cores;
-  output wire mshr_cpl_probe_type;
-  output wire mshr_cpl_compack;
-  output wire [MERGE_MAX-1:0] mshr_cpl_ack_valid;
-  output wire [MERGE_MAX*CORE_W-1:0] mshr_cpl_ack_core;
-  output wire [MERGE_MAX*TXN_W-1:0] mshr_cpl_ack_txn;
+  output reg [LINE_W-1:0] mshr_cpl_data;
+  output reg [LINE_WORDS-1:0] mshr_cpl_poison;
+  output reg mshr_cpl_grant;
+  output reg mshr_cpl_respond;
+  output reg mshr_cpl_nodata;
+  output reg mshr_cpl_refetched;
+  output reg [STATE_W-1:0] mshr_cpl_state;
+  output reg [CORE_W-1:0] mshr_cpl_core;
+  output reg [TXN_W-1:0] mshr_cpl_txn;
+  output reg [REQ_OP_W-1:0] mshr_cpl_opcode;
+  output reg [MSHR_KIND_W-1:0] mshr_cpl_kind;
+  output reg [LA_W-1:0] mshr_cpl_addr;
+  output reg [WAY_W-1:0] mshr_cpl_way;
+  output reg [PART_W-1:0] mshr_cpl_part;
+  output reg [NUM_CORES-1:0] mshr_cpl_probe_cores;
+  output reg mshr_cpl_probe_type;
+  output reg mshr_cpl_compack;
+  output reg [MERGE_MAX-1:0] mshr_cpl_ack_valid;
+  output reg [MERGE_MAX*CORE_W-1:0] mshr_cpl_ack_core;
+  output reg [MERGE_MAX*TXN_W-1:0] mshr_cpl_ack_txn;
 
   // Probe acks and data
   input wire [NUM_CORES-1:0] dir_pack_valid;
@@ -306,6 +306,9 @@ module lt_mshr (
   wire [M-1:0] probe_grant;
   wire [M-1:0] probe_issue;
   reg [MSHR_W-1:0] probe_grant_idx;
+  reg [NUM_CORES-1:0] probe_grant_cores;
+  reg probe_grant_type;
+  reg [LA_W-1:0] probe_grant_addr;
   wire [M-1:0] freq_sent;
 
   reg fill_waiting;
@@ -463,26 +466,53 @@ module lt_mshr (
   end
 
   // Drive the completion pass
-  assign mshr_cpl_data = entry_line_data[tp_mshr_cpl_idx_t4*LINE_W+:LINE_W];
-  assign mshr_cpl_poison = entry_line_poison[tp_mshr_cpl_idx_t4*LINE_WORDS+:LINE_WORDS];
-  assign mshr_cpl_grant = entry_grant[tp_mshr_cpl_idx_t4];
-  assign mshr_cpl_respond = mshr_respond[tp_mshr_cpl_idx_t4];
-  assign mshr_cpl_nodata = entry_upgrade_only[tp_mshr_cpl_idx_t4] && tp_mshr_cpl_present_t4;
-  assign mshr_cpl_refetched = entry_refetched[tp_mshr_cpl_idx_t4];
-  assign mshr_cpl_state = entry_install_state[tp_mshr_cpl_idx_t4*STATE_W+:STATE_W];
-  assign mshr_cpl_core = mshr_core[tp_mshr_cpl_idx_t4*CORE_W+:CORE_W];
-  assign mshr_cpl_txn = entry_txn[tp_mshr_cpl_idx_t4*TXN_W+:TXN_W];
-  assign mshr_cpl_opcode = entry_opcode[tp_mshr_cpl_idx_t4*REQ_OP_W+:REQ_OP_W];
-  assign mshr_cpl_kind = mshr_kind[tp_mshr_cpl_idx_t4*MSHR_KIND_W+:MSHR_KIND_W];
-  assign mshr_cpl_addr = mshr_addr[tp_mshr_cpl_idx_t4*LA_W+:LA_W];
-  assign mshr_cpl_way = mshr_way[tp_mshr_cpl_idx_t4*WAY_W+:WAY_W];
-  assign mshr_cpl_part = entry_part[tp_mshr_cpl_idx_t4*PART_W+:PART_W];
-  assign mshr_cpl_probe_cores = entry_probe_cores[tp_mshr_cpl_idx_t4*NUM_CORES+:NUM_CORES];
-  assign mshr_cpl_probe_type = entry_probe_type[tp_mshr_cpl_idx_t4];
-  assign mshr_cpl_compack = entry_fop_valid[tp_mshr_cpl_idx_t4];
-  assign mshr_cpl_ack_valid = entry_ack_valid[tp_mshr_cpl_idx_t4*MERGE_MAX+:MERGE_MAX];
-  assign mshr_cpl_ack_core = entry_ack_core[tp_mshr_cpl_idx_t4*MERGE_MAX*CORE_W+:MERGE_MAX*CORE_W];
-  assign mshr_cpl_ack_txn = entry_ack_txn[tp_mshr_cpl_idx_t4*MERGE_MAX*TXN_W+:MERGE_MAX*TXN_W];
+  integer cpl_entry;
+  always @(*) begin
+    mshr_cpl_data = {LINE_W{1'b0}};
+    mshr_cpl_poison = {LINE_WORDS{1'b0}};
+    mshr_cpl_grant = GRANT_S;
+    mshr_cpl_respond = 1'b0;
+    mshr_cpl_nodata = 1'b0;
+    mshr_cpl_refetched = 1'b0;
+    mshr_cpl_state = ST_I;
+    mshr_cpl_core = {CORE_W{1'b0}};
+    mshr_cpl_txn = {TXN_W{1'b0}};
+    mshr_cpl_opcode = {REQ_OP_W{1'b0}};
+    mshr_cpl_kind = MSHR_MISS;
+    mshr_cpl_addr = {LA_W{1'b0}};
+    mshr_cpl_way = {WAY_W{1'b0}};
+    mshr_cpl_part = {PART_W{1'b0}};
+    mshr_cpl_probe_cores = {NUM_CORES{1'b0}};
+    mshr_cpl_probe_type = PRB_INVALIDATE;
+    mshr_cpl_compack = 1'b0;
+    mshr_cpl_ack_valid = {MERGE_MAX{1'b0}};
+    mshr_cpl_ack_core = {(MERGE_MAX * CORE_W) {1'b0}};
+    mshr_cpl_ack_txn = {(MERGE_MAX * TXN_W) {1'b0}};
+    for (cpl_entry = 0; cpl_entry < M; cpl_entry = cpl_entry + 1) begin
+      if (tp_mshr_cpl_idx_t4 == cpl_entry[MSHR_W-1:0]) begin
+        mshr_cpl_data = entry_line_data[cpl_entry*LINE_W+:LINE_W];
+        mshr_cpl_poison = entry_line_poison[cpl_entry*LINE_WORDS+:LINE_WORDS];
+        mshr_cpl_grant = entry_grant[cpl_entry];
+        mshr_cpl_respond = mshr_respond[cpl_entry];
+        mshr_cpl_nodata = entry_upgrade_only[cpl_entry] && tp_mshr_cpl_present_t4;
+        mshr_cpl_refetched = entry_refetched[cpl_entry];
+        mshr_cpl_state = entry_install_state[cpl_entry*STATE_W+:STATE_W];
+        mshr_cpl_core = mshr_core[cpl_entry*CORE_W+:CORE_W];
+        mshr_cpl_txn = entry_txn[cpl_entry*TXN_W+:TXN_W];
+        mshr_cpl_opcode = entry_opcode[cpl_entry*REQ_OP_W+:REQ_OP_W];
+        mshr_cpl_kind = mshr_kind[cpl_entry*MSHR_KIND_W+:MSHR_KIND_W];
+        mshr_cpl_addr = mshr_addr[cpl_entry*LA_W+:LA_W];
+        mshr_cpl_way = mshr_way[cpl_entry*WAY_W+:WAY_W];
+        mshr_cpl_part = entry_part[cpl_entry*PART_W+:PART_W];
+        mshr_cpl_probe_cores = entry_probe_cores[cpl_entry*NUM_CORES+:NUM_CORES];
+        mshr_cpl_probe_type = entry_probe_type[cpl_entry];
+        mshr_cpl_compack = entry_fop_valid[cpl_entry];
+        mshr_cpl_ack_valid = entry_ack_valid[cpl_entry*MERGE_MAX+:MERGE_MAX];
+        mshr_cpl_ack_core = entry_ack_core[cpl_entry*MERGE_MAX*CORE_W+:MERGE_MAX*CORE_W];
+        mshr_cpl_ack_txn = entry_ack_txn[cpl_entry*MERGE_MAX*TXN_W+:MERGE_MAX*TXN_W];
+      end
+    end
+  end
 
   // Send the deferred probes of upgrades and refetches one at a time
   wire probe_free = !mshr_probe_valid || mshr_probe_ready;
@@ -508,9 +538,17 @@ module lt_mshr (
 
   integer probe_entry;
   always @(*) begin
-    probe_grant_idx = {MSHR_W{1'b0}};
+    probe_grant_idx   = {MSHR_W{1'b0}};
+    probe_grant_cores = {NUM_CORES{1'b0}};
+    probe_grant_type  = PRB_INVALIDATE;
+    probe_grant_addr  = {LA_W{1'b0}};
     for (probe_entry = 0; probe_entry < M; probe_entry = probe_entry + 1) begin
-      if (probe_grant[probe_entry]) probe_grant_idx = probe_entry[MSHR_W-1:0];
+      if (probe_grant[probe_entry]) begin
+        probe_grant_idx   = probe_entry[MSHR_W-1:0];
+        probe_grant_cores = entry_send_cores[probe_entry*NUM_CORES+:NUM_CORES];
+        probe_grant_type  = entry_send_type[probe_entry];
+        probe_grant_addr  = mshr_addr[probe_entry*LA_W+:LA_W];
+      end
     end
   end
 
@@ -526,9 +564,9 @@ module lt_mshr (
       if (probe_load) begin
         mshr_probe_issuer <= ISSUER_MSHR_BASE[PRB_ISSUER_W-1:0] |
             {{(PRB_ISSUER_W - MSHR_W) {1'b0}}, probe_grant_idx};
-        mshr_probe_cores <= entry_send_cores[probe_grant_idx*NUM_CORES+:NUM_CORES];
-        mshr_probe_type <= entry_send_type[probe_grant_idx];
-        mshr_probe_addr <= mshr_addr[probe_grant_idx*LA_W+:LA_W];
+        mshr_probe_cores <= probe_grant_cores;
+        mshr_probe_type <= probe_grant_type;
+        mshr_probe_addr <= probe_grant_addr;
       end
     end
   end

@@ -61,6 +61,8 @@ module lt_mshr_fabric (
   wire [M-1:0] rd_grant;
   wire [M-1:0] compack_grant;
   reg [MSHR_W-1:0] rd_grant_idx;
+  reg [FREQ_OP_W-1:0] rd_grant_fop;
+  reg [LA_W-1:0] rd_grant_addr;
   reg [MSHR_W-1:0] compack_grant_idx;
 
   wire rd_free = !bk_rd_valid || bk_rd_ready;
@@ -73,12 +75,18 @@ module lt_mshr_fabric (
   integer index;
   always @(*) begin
     rd_grant_idx = {MSHR_W{1'b0}};
+    rd_grant_fop = FREQ_OP_W'(0);
+    rd_grant_addr = {LA_W{1'b0}};
     compack_grant_idx = {MSHR_W{1'b0}};
     for (index = 0; index < M; index = index + 1) begin
       compack_owed[index] = compack_pending_q[index] ||
           (bk_compack_valid && bk_compack_mshr == index[MSHR_W-1:0]);
       rd_sent[index] = bk_rd_valid && bk_rd_ready && bk_rd_mshr == index[MSHR_W-1:0];
-      if (rd_grant[index]) rd_grant_idx = index[MSHR_W-1:0];
+      if (rd_grant[index]) begin
+        rd_grant_idx  = index[MSHR_W-1:0];
+        rd_grant_fop  = mshr_fop[index*FREQ_OP_W+:FREQ_OP_W];
+        rd_grant_addr = mshr_addr[index*LA_W+:LA_W];
+      end
       if (compack_grant[index]) compack_grant_idx = index[MSHR_W-1:0];
     end
   end
@@ -131,9 +139,9 @@ module lt_mshr_fabric (
     end else if (rd_free) begin
       bk_rd_valid <= rd_load;
       if (rd_load) begin
-        bk_rd_opcode <= mshr_fop[rd_grant_idx*FREQ_OP_W+:FREQ_OP_W];
+        bk_rd_opcode <= rd_grant_fop;
         bk_rd_mshr   <= rd_grant_idx;
-        bk_rd_addr   <= mshr_addr[rd_grant_idx*LA_W+:LA_W];
+        bk_rd_addr   <= rd_grant_addr;
       end
     end
   end

@@ -107,6 +107,7 @@ module lt_replay (
   reg [WBB_ENTRIES-1:0] release_window;
   reg [SET_W-1:0] release_set;
   reg park_met;
+  reg park_mshr_gone;
 
   // A replay that left the queue keeps its place in line while its request is still in the
   // request buffer (a hit waiting for its data check, or a recovery after a double-bit error),
@@ -129,11 +130,14 @@ module lt_replay (
   // Count free MSHRs
   integer mshr_index;
   always @(*) begin
-    free_count = {COUNT_W{1'b0}};
+    free_count  = {COUNT_W{1'b0}};
+    release_set = {SET_W{1'b0}};
     for (mshr_index = 0; mshr_index < M; mshr_index = mshr_index + 1) begin
       free_count = free_count + {{(COUNT_W - 1) {1'b0}}, !mshr_valid[mshr_index]};
+      if (mshr_release_idx == mshr_index[MSHR_W-1:0]) begin
+        release_set = mshr_addr[mshr_index*LA_W+BANK_BITS+:SET_W];
+      end
     end
-    release_set = mshr_addr[mshr_release_idx*LA_W+BANK_BITS+:SET_W];
   end
 
   // Look up the line at T1
@@ -147,16 +151,21 @@ module lt_replay (
 
   // Check the wake condition against live state at parking
   integer history;
+  integer named;
   always @(*) begin
+    park_mshr_gone = 1'b1;
+    for (named = 0; named < M; named = named + 1) begin
+      if (tp_park_mshr_t4 == named[MSHR_W-1:0]) begin
+        park_mshr_gone = !mshr_valid[named] || (mshr_addr[named*LA_W+:LA_W] != tp_park_addr_t4);
+      end
+    end
     release_window = ev_release_pulse;
     for (history = 0; history < HISTORY; history = history + 1) begin
       release_window = release_window | release_history_q[history];
     end
     case (tp_park_wake_t4)
       WAKE_NOW, WAKE_LINE: park_met = 1'b1;
-      WAKE_MSHR:
-      park_met = !mshr_valid[tp_park_mshr_t4] ||
-          (mshr_addr[tp_park_mshr_t4*LA_W+:LA_W] != tp_park_addr_t4);
+      WAKE_MSHR: park_met = park_mshr_gone;
       WAKE_WBB: park_met = release_window[tp_park_wbb_t4];
       WAKE_WAY: park_met = (release_window != {WBB_ENTRIES{1'b0}});
       default: park_met = 1'b0;
