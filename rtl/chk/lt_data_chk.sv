@@ -8,6 +8,7 @@ module lt_data_chk #(
     parameter int SET_W = 9,
     parameter int DAT_BUSY_N = 11,
     parameter int FREE_W = 4,
+    parameter int READS_W = 4,
     parameter int RSP_W = 8
 ) (
     input logic clk,
@@ -23,6 +24,11 @@ module lt_data_chk #(
     input logic ram_en,
     input logic ram_we,
     input logic hold,
+    input logic d1_valid,
+    input logic d2_valid,
+    input logic [READS_W-1:0] reads_pending,
+    input logic err_valid,
+    input logic err_any,
     input logic [DAT_BUSY_N-1:0] dat_busy_valid,
     input logic [DAT_BUSY_N*SET_W-1:0] dat_busy_set,
     input logic dat_done_valid,
@@ -86,6 +92,17 @@ module lt_data_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) bk_rsp_valid |-> !$isunknown(bk_rsp_payload))
   else $error("lt_data_chk: response with unknown fields");
 
+  // Count no more reads than the queue and D1 and D2 hold
+  a_reads_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(reads_pending) <= int'(queue_count) + int'(d1_valid) + int'(d2_valid))
+  else $error("lt_data_chk: %0d reads counted, more than the data pipe holds", reads_pending);
+
+  // Send an error record only with a word in error
+  a_err_record :
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_any)
+  else $error("lt_data_chk: error record with no word in error");
+
   c_hold :
   cover property (@(posedge clk) disable iff (!rst_n) hold);
 
@@ -102,6 +119,7 @@ bind lt_data lt_data_chk #(
     .SET_W(SET_W),
     .DAT_BUSY_N(DAT_BUSY_N),
     .FREE_W(DAT_FREE_W),
+    .READS_W(READS_W),
     .RSP_W(CORE_W + TXN_W + 2 + LA_W)
 ) u_lt_data_chk (
     .clk(clk),
@@ -117,6 +135,11 @@ bind lt_data lt_data_chk #(
     .ram_en(ram_en),
     .ram_we(ram_we),
     .hold(hold),
+    .d1_valid(d1_valid),
+    .d2_valid(d2_valid),
+    .reads_pending(reads_pending),
+    .err_valid(dat_err_valid),
+    .err_any((dat_err_sbe | dat_err_dbe) != '0),
     .dat_busy_valid(dat_busy_valid),
     .dat_busy_set(dat_busy_set),
     .dat_done_valid(dat_done_valid),
