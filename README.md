@@ -88,7 +88,7 @@ The testbench in `dv/` has an L1 model per core, a home node with DRAM and a pee
 | the same with dirty victims | reported | 0.912 | `make test` (`perf_all_miss_dirty`) |
 | message model | no error, under 5 minutes | 986,392 states, no error | `make model` |
 | pipeline model | no error, under 5 minutes | 1,094,238 states, no error | `make model` |
-| deliberate test bugs (mutants) | every row killed, at most two waived | 22 of 25 killed, 3 survived, none waived | `dv/mutants/run.sh` (all rows, then M05 and M06 again once their checks were in); `make mutants` runs the 18 rows of the units whose rows are all killed |
+| deliberate test bugs (mutants) | every row killed, at most two waived | 22 of 25 killed, 3 survived, none waived | `dv/mutants/run.sh` (all rows, then M05 to M09 and the new M26 again after the RTL and checks changed); `make mutants` runs the 18 rows of the units whose rows are all killed |
 
 The figures are from the default configuration, seed 1, in the team's simulator.
 
