@@ -92,7 +92,7 @@ The testbench in `dv/` has an L1 model per core, a home node with DRAM and a pee
 
 The figures are from the default configuration, seed 1, in the team's simulator.
 
-In `make test` the three unit testbenches pass (lt_data, lt_mshr, and the bank with all five bank units), and the top-level list gives 58 passed, 0 failed, with the six known failures below run and reported but not counted. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration.
+In `make test` the three unit testbenches pass (lt_data, lt_mshr, and the bank with all five bank units), and the top-level list gives 63 passed, 0 failed, with the five known failures below run and reported but not counted. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration.
 
 ## Known issues
 
