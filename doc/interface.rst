@@ -1109,6 +1109,10 @@ way, skips ways locked by an MSHR and never leaves the mask. Masks change
 without a flush. Lines left outside their partition's new mask stay valid
 until they are evicted.
 
+Each line keeps the partition ID of the request whose miss allocated its way.
+Hits, upgrades and stores of other partitions leave it unchanged, so the line
+is counted and flushed as a line of that partition until it is evicted.
+
 The effective masks are as follows, for each bank with E enabled ways and P
 = ``NUM_CORES`` partitions:
 
@@ -1146,7 +1150,10 @@ When the enabled ways of a bank change (a ``WAY_ENABLE`` write or a way
 disable by the threshold) while ``CTRL.PART_EN`` and ``CTRL.UMON_EN`` are set
 and at least one epoch has ended, steps 1 to 4 run again for that bank with
 the counters as they stand. The counters are not halved and ``EPOCHS`` does
-not count it.
+not count it. A computed mask never keeps a way that has left allocation. When
+none of its ways is left, for instance because the ways changed while
+``CTRL.UMON_EN`` was clear, the partition uses every enabled way of that bank
+until the next allocation.
 
 The utility monitors sample 32 sets across the cache, or all sets when the
 cache has fewer. With T = ``NUM_BANKS`` x ``SETS_PER_BANK`` sets in all and
