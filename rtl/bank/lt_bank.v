@@ -462,7 +462,6 @@ module lt_bank (
   reg [ERR_CLASS_W-1:0] dat_err_class;
   reg [2:0] dat_err_word;
   reg [7:0] dat_err_word_syndrome;
-  reg dat_err_more;
 
   // Victims and the WBB
   wire [NUM_WAYS-1:0] tp_valid_ways_t3;
@@ -1119,15 +1118,13 @@ module lt_bank (
       .ev_err_syndrome(ev_err_syndrome)
   );
 
-  // Take the lowest word in error of a data record, and count the others as dropped
+  // Take the lowest word in error of a data record
   integer data_word;
   always @(*) begin
     dat_err_word = 3'd0;
     for (data_word = LINE_WORDS - 1; data_word >= 0; data_word = data_word - 1) begin
       if (dat_err_sbe[data_word] || dat_err_dbe[data_word]) dat_err_word = data_word[2:0];
     end
-    dat_err_more = dat_err_valid &&
-        (((dat_err_sbe | dat_err_dbe) & ~(8'd1 << dat_err_word)) != 8'd0);
     dat_err_word_syndrome = dat_err_syndrome[dat_err_word*DATA_WORD_ECC_W+:DATA_WORD_ECC_W];
     dat_err_class = dat_err_dbe[dat_err_word] ?
         (dat_err_recovered ? ERR_UE_RECOVERED : ERR_UE_POISONED) : ERR_CORRECTABLE;
