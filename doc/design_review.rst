@@ -64,7 +64,6 @@ First review
        the set stays blocked at T0 until then.
      - ``review_r4_clean_dbe_hit`` (with and without another L1 holding X
        in E), ``review_r4_clean_dbe_hit_probe``, ``review_r4_clean_dbe_upgrade``
-       (known failure, see the README)
    * - R5
      - Core 1 holds X in M. A double-bit error in X's tag entry invalidates
        the way, core 0 reads stale data from the home node, and core 1's
