@@ -54,8 +54,9 @@ block runs on one clock at 320 MHz with one active-low asynchronous reset.
 - Masked tree PLRU under a per-partition way mask, an eight-line writeback buffer, WRITE_BACK with COMP freeing the entry directly.
 - A snoop tracker that never takes an MSHR, with the snoop table of the specification, and the coherency connect handshake.
 - SECDED on tag, directory, PLRU and every 64-bit data word; single-bit errors corrected inline and written back; poison carried on every data channel; clean-line double-bit errors on a hit or a partial store recovered by invalidation and refetch; dirty-line double-bit errors sent poisoned.
-- The register block with the full register map of the release, per-core partition IDs and per-partition way-mask overrides feeding the banks' effective masks.
+- The register block with the full register map of the release, per-core partition IDs and per-partition way-mask overrides.
 - The error log of eight entries with its overflow flag, correctable counts per bank and way that stop at 255, the error interrupt bits of every logged class, a way-disable request when a count reaches `CE_THRESHOLD`, and a patrol scrubber that offers each bank one pass per `SCRUB_CTRL.INTERVAL` cycles (lt_ras).
+- Utility monitors with true-LRU shadow tags of every core on 32 sampled sets and hit counters by stack position, and an epoch allocation per bank (floors, marginal gain, contiguous masks) that feeds the banks' effective masks without a flush and runs again for a bank whose ways change. Per-partition hit, miss and inter-partition eviction counters with freeze and clear.
 
 Units of the release that are not built yet are listed under known issues.
 
@@ -89,11 +90,11 @@ The testbench in `dv/` has an L1 model per core, a home node with DRAM and a pee
 | the same with dirty victims | reported | 0.912 | `make test` (`perf_all_miss_dirty`) |
 | message model | no error, under 5 minutes | 986,392 states, no error | `make model` |
 | pipeline model | no error, under 5 minutes | 1,094,238 states, no error | `make model` |
-| deliberate test bugs (mutants) | every row killed, at most two waived | 22 of 25 killed, 3 survived, none waived (M15, M19 and M23 run again after the protocol-error tests were added) | `dv/mutants/run.sh` (all rows); `make mutants` runs the 20 rows of the units whose rows are all killed |
+| deliberate test bugs (mutants) | every row killed, at most two waived | 24 of 25 killed, 1 survived, none waived | `dv/mutants/run.sh` (all rows, then M05 to M09, M15, M19 and the new M26 again after their tests or lines changed); `make mutants` runs the 23 rows of the units whose rows are all killed |
 
 The figures are from the default configuration, seed 1, in the team's simulator.
 
-In `make test` the three unit testbenches pass (lt_data, lt_mshr, and the bank with all five bank units), and the top-level list gives 58 passed, 0 failed, with the six known failures below run and reported but not counted. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration.
+In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the top-level list gives 58 passed, 0 failed, with the six known failures below run and reported but not counted. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration.
 
 ## Known issues
 
@@ -102,9 +103,11 @@ Each line is a failing test, a missed or unmeasured target, a feature not yet bu
 Failing tests (run by `make test`, reported and not counted):
 
 - `review_r4_clean_dbe_upgrade`: an UPGRADE whose hit probes another S holder finds a clean-line double-bit error. The MSHR invalidates the requester's copy and refetches the line, but the completion pass still answers with a dataless ack, because the tag pipeline does not yet take the MSHR's refetch flag (`mshr_cpl_refetched`). The L1 is then left in I with an E grant.
-- `err_accept_random` (default, small, c2w8b1, c8w8b4) and `err_scrub_idle`: a scrub pass reads no data until the maintenance decision of the bank is in, so a data error that no request reads is neither corrected nor logged.
-- `err_ce_threshold`: lt_ras raises the way-disable request when the count reaches `CE_THRESHOLD`, but no unit takes it until lt_maint is in, so the way stays enabled and no way-disabled entry is logged.
-- `err_multi_pass`: a pass that finds errors in several ways reports one of them.
+- `err_accept_random` (default, small, c8w8b4) and `err_scrub_idle`: the patrol scrubber logs tag, directory and PLRU errors but reads no data word, so a data error in a line that no request reads again is still in the array after the closing scrub and never logged.
+- `err_accept_random` (c2w8b1, seed 3): the bank checker `a_wbb_excludes_tag` (a line in the WBB and in the tag array) fires at cycle 10096, just after a single-bit error injected at cycle 10087 in the tag entry of way 2 of set 7 and the WRITE_BACK of line 0x7 of that set at cycle 10095, and again at cycle 18270.
+- `err_dir_dbe_probe`: after a double-bit error in the presence vector of an E line held in S by cores 0 and 1, the RD_UNIQUE of core 3 probes cores 0, 1 and 2 but not core 3, while the specification probes every core, the requester included. After a presence-vector double-bit error injected while a hit's probe waits for its ack, the error is logged but no core is probed again.
+- `err_ce_threshold`: the correctable counts reach `CE_THRESHOLD` and lt_ras raises the way-disable request, but the way-disable sweep (lt_maint) is not built, so `WAY_ENABLE` keeps the way and no way-disabled entry is logged.
+- `err_multi_pass`: a lookup that finds single-bit errors in the tag entries of two ways logs only one of them, and so does a read that finds single-bit errors in two words of one line.
 - `err_dir_dbe_probe`: after a double-bit error in the presence vector of an E line held in S by cores 0 and 1, the RD_UNIQUE of core 3 probes cores 0, 1 and 2 but not core 3, while the specification probes every core, the requester included.
 - `model_clean_snp_unsent`, `model_clean_snp_sent`, `model_clean_store`: clean operations (lt_maint) are not built.
 - `part_alloc`, `part_counters`, `part_disjoint`, `part_shrink_hits`, `part_override`, `part_few_ways`, `part_toggle`, `part_umon_drops` and `part_isolation`: the utility monitors, the epoch allocation and the partition counters are not in the block yet.
@@ -115,38 +118,38 @@ Failing tests (run by `make test`, reported and not counted):
 
 Not built yet (specified in `doc/interface.rst` for the release):
 
-- lt_umon and lt_part: shadow tags, hit counters and epoch allocation. Effective masks are all enabled ways, or the software override where it leaves at least one way.
-- Way disable at the threshold: lt_ras raises the request, but no unit takes it until lt_maint is in, so the way stays enabled and no way-disabled entry is logged.
-- Scrubbing of data: the banks take scrub passes, but a scrub pass reads no data until the maintenance decision of the bank is in, so the scrubber finds no data error.
+- Way disable at the threshold: lt_ras raises the request, but no unit takes it until lt_maint is in.
+- Scrubbing of data: the banks take scrub passes and log tag, directory and PLRU errors, but a scrub pass reads no data word until the maintenance decision of the bank is in.
 - lt_maint: clean and clean-invalidate by address and by set/way, partition flush, and the way-disable sweep. Writing `WAY_ENABLE` changes only the allocation masks.
-- Per-partition counters: `PART_COUNTER`, `UMON_DROPS` and `MAINT_STATUS` read 0, and `MAINT_CMD.START` and `COUNTER_CTRL.CLEAR` have no effect.
+- `MAINT_STATUS` reads 0 and `MAINT_CMD.START` has no effect.
 - `make synth`, `make pnr`, the equivalence check and the gate-level test: not scripted, so timing at 320 MHz, the layout of one bank reduced to 64 sets with the shared units, and the netlist checks have not been run.
 - `make coverage`: not set up.
 
 Targets and checks not yet met or not yet measured:
 
-- Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) and requirement 6 (reconfiguration under traffic) have no test yet.
-- `err_accept_random` learns the poison of a data double-bit error from the error log, because the testbench does not track whether the L2 copy is dirty. It checks that poison appears exactly where a poisoned entry says, and never after a recovered one, and it accepts either outcome for a word that a store or an L1 copy may have replaced in the meantime (the count is reported as poison outcomes left open). L1 hits are not checked in it, because an L1 can keep a copy read before the poisoning.
+- Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) is measured by `part_isolation`, which fails until partitioning is in the block. Requirement 6 (reconfiguration under traffic) is tested by `maint_reconfig_traffic` and the directed `maint_*` tests, which fail until lt_maint is built.
+- `err_accept_random` learns the poison of a data double-bit error from the error log, because the testbench does not track whether the L2 copy is dirty. It checks that poison appears exactly where a poisoned entry says, and never after a recovered one, and it accepts either outcome for a word that a store or an L1 copy may have replaced in the meantime (the count is reported as poison outcomes left open). L1 hits are not checked in it, because an L1 can keep a copy read before the poisoning. It keeps at most one open error per set, in the sets of its address pools, and reads the tag array model to learn which line a data error belongs to.
 - An injected error that is rewritten before any read is not required in the log. `err_accept_random` decides this by watching the RAM word, so an error corrected without an event can pass as rewritten if its entry changes more than 2,000 cycles before the log is read.
-- Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) is measured by `part_isolation`, which fails until partitioning is in the block. Requirement 6 (reconfiguration under traffic) has no test yet.
-- Requirement 3 (isolation, victim hit rate at least 0.98 of its rate alone) has no test yet. Requirement 6 (reconfiguration under traffic) is tested by `maint_reconfig_traffic` and the directed `maint_*` tests, which fail until lt_maint is built and have not yet run against its RTL.
-- Error injection at the top level covers the data array only. Tag, directory and PLRU errors, the uncontained tag-and-directory case and a presence-vector error during a probe are tested in the bank testbench only.
 - `make formal` does not pass: the safety properties hold to depth 28, but the progress property at depth 59 ran out of time and counts as a failure. The proofs keep data at zero, so no value or error path is covered (see `doc/formal.rst`).
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores, the pipeline model covers one set, and the response-slot deadlock shows only in a separate larger run of the pipeline model.
 - The top-level tests run in Verilator on a short list (`dv/tests/verilator.list`), because a Verilator build of the whole design takes 5 to 8 minutes per configuration.
 - `perf_random_hits_evict` (0.631) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
 
-- Three mutants survive (`dv/mutants/mutants.tsv` gives each reason): M05 and M06 in lt_dir, because no test checks the probe order, and M23 in lt_csr, because every protocol error the tests raise is also reported by the ingress or fabric detectors, so a fault that drops the banks' reports is not seen. lt_dir and lt_csr have not joined the mutant run of CI.
+- One mutant survives (`dv/mutants/mutants.tsv` gives the reason): M23 in lt_csr, because every protocol error the tests raise is also reported by the ingress or fabric detectors, so a fault that drops the banks' reports is not seen. lt_csr has not joined the mutant run of CI.
 
 Weaknesses found by reading or by runs:
 
 - The partition counters stop at 2^32 - 1 and the monitors' hit counters at 65,535, but no test reaches either limit: the first needs over four billion counted requests and the second 65,536 sampled hits at one stack position within about one epoch, which is too slow in simulation.
 - The count model of `part_counters` predicts hits only while every L2 line is E or M and every mask holds every way, so the counters are checked exactly only under those conditions. Replays and secondary misses are not checked against the counters.
 - `part_umon_drops` needs the monitor queue to overflow under hits from four cores. The specification does not say how fast the monitors take events, so a design that takes every bank's event each cycle never drops one and fails that test without breaking the specification.
-- The design read-in (`make elab`) passes, but still warns about indexes that can pass the end of a vector (lt_tagpipe, lt_tp_arb, lt_tp_decide, lt_mshr_fabric, lt_replay, lt_dir_probe) and about tasks that read module signals (lt_tp_decide).
+- The design read-in (`make elab`) passes, but still warns about indexes that can pass the end of a vector (lt_tagpipe, lt_tp_arb, lt_tp_decide) and about tasks that read module signals (lt_tp_decide).
 - A snoop in its probe phase blocks its whole set at T0, which is safe but costs throughput under snoop load.
 - A WRITE_BACK is accepted into a directory entry rebuilt after a double-bit error, which is wrong only if a stale WRITE_BACK meets a directory error.
 - A pass that finds errors in several ways logs one of them and counts the rest as dropped events.
+- A data read with errors in several words reports all of them in one record, but the bank's error merge still passes on only the lowest word, and the other words are not reported.
+- A clean-line double-bit error found by the data read of a hit that probes another holder is refetched by that hit's own MSHR in the same way, not through the WBB and a replay as a miss. The ports see the same invalidate probes, no write back and one fabric read, but an RD_SHARED then gets `GRANT_S` where a miss would get `GRANT_E` after DATA_E, and the directory can keep listing a core that the refetch invalidated, which costs a needless probe later.
 - An MSHR that was hit by a SNP_INV during an upgrade sends a second, redundant invalidate probe after its fill.
 - The coherence checker takes the grant of a fill beat that the block drops as a protocol error, so an injected beat with a grant other than the real fill's fires its home-view check. `prot_err_causes` repeats the real grant for that reason.
 - A WRITE_BACK offered to the fabric unit can no longer be cancelled by a snoop, so the home node drops its data as coming from a non-owner (the specification allows both outcomes).
+- The shadow tags of the utility monitors carry no SECDED. An error there changes only the hit counts that steer the allocation, never data or coherence.
+- The allocation of an epoch sums the hit counters over 18 cycles while monitor events keep arriving, so events in that window can land before or after the sum. A test that predicts the exact masks must stop traffic before the epoch ends.
