@@ -55,6 +55,7 @@ block runs on one clock at 320 MHz with one active-low asynchronous reset.
 - A snoop tracker that never takes an MSHR, with the snoop table of the specification, and the coherency connect handshake.
 - SECDED on tag, directory, PLRU and every 64-bit data word; single-bit errors corrected inline and written back; poison carried on every data channel; clean-line double-bit errors on a hit or a partial store recovered by invalidation and refetch; dirty-line double-bit errors sent poisoned.
 - The register block with the full register map of the release, per-core partition IDs and per-partition way-mask overrides.
+- The error log of eight entries with its overflow flag, correctable counts per bank and way that stop at 255, the error interrupt bits of every logged class, a way-disable request when a count reaches `CE_THRESHOLD`, and a patrol scrubber that offers each bank one pass per `SCRUB_CTRL.INTERVAL` cycles (lt_ras).
 - Utility monitors with true-LRU shadow tags of every core on 32 sampled sets and hit counters by stack position, and an epoch allocation per bank (floors, marginal gain, contiguous masks) that feeds the banks' effective masks without a flush and runs again for a bank whose ways change. Per-partition hit, miss and inter-partition eviction counters with freeze and clear.
 - Maintenance (lt_maint): clean and clean-invalidate by address and by set/way, partition flush swept over every bank in parallel, and way disable by `WAY_ENABLE` or by the correctable-error threshold (the way leaves allocation, is swept clean-invalidate, then leaves lookup). Cleans probe an exclusive L1, send WRITE_CLEAN and keep the line locked until the COMP; a snoop in between is answered from the tag array and withdraws an unsent WRITE_CLEAN. Scrub reads of valid ways correct single-bit errors, rewrite dirty-line double-bit errors poisoned and drop clean lines with double-bit errors through the WBB.
 
@@ -90,7 +91,7 @@ The testbench in `dv/` has an L1 model per core, a home node with DRAM and a pee
 | the same with dirty victims | reported | 0.912 | `make test` (`perf_all_miss_dirty`) |
 | message model | no error, under 5 minutes | 986,392 states, no error | `make model` |
 | pipeline model | no error, under 5 minutes | 1,094,238 states, no error | `make model` |
-| deliberate test bugs (mutants) | every row killed, at most two waived | 22 of 25 killed, 3 survived, none waived (M15, M19 and M23 run again after the protocol-error tests were added) | `dv/mutants/run.sh` (all rows); `make mutants` runs the 20 rows of the units whose rows are all killed |
+| deliberate test bugs (mutants) | every row killed, at most two waived | 24 of 25 killed, 1 survived, none waived | `dv/mutants/run.sh` (all rows, then M05 to M09, M15, M19 and the new M26 again after their tests or lines changed); `make mutants` runs the 23 rows of the units whose rows are all killed |
 
 The figures are from the default configuration, seed 1, in the team's simulator.
 
@@ -113,8 +114,6 @@ Failing tests (run by `make test`, reported and not counted):
 
 Not built yet (specified in `doc/interface.rst` for the release):
 
-- lt_ras: patrol scrubber, error log, correctable-error counts per way, way disable at the threshold. The error interrupt status bits are set from the banks' error events.
-- `ERRLOG_*` and `CE_COUNT` read 0, and `ERRLOG_POP` and writes to `CE_COUNT` have no effect.
 - `make synth`, `make pnr`, the equivalence check and the gate-level test: not scripted, so timing at 320 MHz, the layout of one bank reduced to 64 sets with the shared units, and the netlist checks have not been run.
 - `make coverage`: not set up.
 
@@ -128,17 +127,19 @@ Targets and checks not yet met or not yet measured:
 - The top-level tests run in Verilator on a short list (`dv/tests/verilator.list`), because a Verilator build of the whole design takes 5 to 8 minutes per configuration.
 - `perf_random_hits_evict` (0.631) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
 
-- Three mutants survive (`dv/mutants/mutants.tsv` gives each reason): M05 and M06 in lt_dir, because no test checks the probe order, and M23 in lt_csr, because every protocol error the tests raise is also reported by the ingress or fabric detectors, so a fault that drops the banks' reports is not seen. lt_dir and lt_csr have not joined the mutant run of CI.
+- One mutant survives (`dv/mutants/mutants.tsv` gives the reason): M23 in lt_csr, because every protocol error the tests raise is also reported by the ingress or fabric detectors, so a fault that drops the banks' reports is not seen. lt_csr has not joined the mutant run of CI.
 
 Weaknesses found by reading or by runs:
 
 - The partition counters stop at 2^32 - 1 and the monitors' hit counters at 65,535, but no test reaches either limit: the first needs over four billion counted requests and the second 65,536 sampled hits at one stack position within about one epoch, which is too slow in simulation.
 - The count model of `part_counters` predicts hits only while every L2 line is E or M and every mask holds every way, so the counters are checked exactly only under those conditions. Replays and secondary misses are not checked against the counters.
 - `part_umon_drops` needs the monitor queue to overflow under hits from four cores. The specification does not say how fast the monitors take events, so a design that takes every bank's event each cycle never drops one and fails that test without breaking the specification.
-- The design read-in (`make elab`) passes, but still warns about indexes that can pass the end of a vector (lt_tagpipe, lt_tp_arb, lt_tp_decide, lt_mshr_fabric, lt_replay, lt_dir_probe) and about tasks that read module signals (lt_tp_decide).
+- The design read-in (`make elab`) passes, but still warns about indexes that can pass the end of a vector (lt_tagpipe, lt_tp_arb, lt_tp_decide) and about tasks that read module signals (lt_tp_decide).
 - A snoop in its probe phase blocks its whole set at T0, which is safe but costs throughput under snoop load.
 - A WRITE_BACK is accepted into a directory entry rebuilt after a double-bit error, which is wrong only if a stale WRITE_BACK meets a directory error.
 - A pass that finds errors in several ways logs one of them and counts the rest as dropped events.
+- A data read with errors in several words reports all of them in one record, but the bank's error merge still passes on only the lowest word, and the other words are not reported.
+- A clean-line double-bit error found by the data read of a hit that probes another holder is refetched by that hit's own MSHR in the same way, not through the WBB and a replay as a miss. The ports see the same invalidate probes, no write back and one fabric read, but an RD_SHARED then gets `GRANT_S` where a miss would get `GRANT_E` after DATA_E, and the directory can keep listing a core that the refetch invalidated, which costs a needless probe later.
 - An MSHR that was hit by a SNP_INV during an upgrade sends a second, redundant invalidate probe after its fill.
 - The coherence checker takes the grant of a fill beat that the block drops as a protocol error, so an injected beat with a grant other than the real fill's fires its home-view check. `prot_err_causes` repeats the real grant for that reason.
 - A WRITE_BACK offered to the fabric unit can no longer be cancelled by a snoop, so the home node drops its data as coming from a non-owner (the specification allows both outcomes).
