@@ -991,7 +991,15 @@
       ops_left[c] = 1000;
     end
     wait_cycles(1000);
-    for (int b = 0; b < NUM_BANKS; b++) reg_write(REG_WAY_ENABLE_BASE + 4 * b, (1 << (NUM_WAYS / 2 - 1)) - 1);
+    // A WAY_ENABLE write during a sweep is ignored, so wait for each bank's sweep to end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic [31:0] status;
+      reg_write(REG_WAY_ENABLE_BASE + 4 * b, (1 << (NUM_WAYS / 2 - 1)) - 1);
+      status = 32'(1 << STATUS_MAINT_BUSY);
+      for (int polls = 0; status[STATUS_MAINT_BUSY] && polls < 20000; polls++) reg_read(REG_STATUS, status);
+      if (status[STATUS_MAINT_BUSY]) fail($sformatf("way-disable sweep of bank %0d still running", b));
+      reg_expect(REG_WAY_ENABLE_BASE + 4 * b, (1 << (NUM_WAYS / 2 - 1)) - 1);
+    end
     wait_cycles(100);
     check_masks();
     while (ops_left[0] > 0 && cycle < max_cycles) wait_cycles(100);
