@@ -143,9 +143,6 @@ module lt_bank (
   localparam ACK_LIST_W = MERGE_MAX * ACK_ENTRY_W;
   localparam DAT_FREE_W = lt_index_bits(DQ_DEPTH + 1);
   localparam DAT_BUSY_N = DQ_DEPTH + 3;
-  localparam ERR_SOURCES = 3;
-  localparam [1:0] LAST_SOURCE = ERR_SOURCES - 1;
-  localparam ERR_W = ERR_CLASS_W + ERR_ARRAY_W + SET_W + WAY_W + 3 + 8;
 
   input wire clk;
   input wire rst_n;
@@ -484,20 +481,22 @@ module lt_bank (
   wire [PROT_ERR_W-1:0] ev_prot_err;
   wire ev_err_valid;
   wire [ERR_CLASS_W-1:0] ev_err_class;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A PLRU error belongs to the pass at T4, whose set comes with the pass record.
   wire [SET_W-1:0] ev_err_set;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [7:0] ev_err_syndrome;
 
   // Tag pipeline errors
-  wire tp_err_valid;
-  wire [ERR_CLASS_W-1:0] tp_err_class;
-  wire [ERR_ARRAY_W-1:0] tp_err_array;
-  wire [SET_W-1:0] tp_err_set;
-  wire [WAY_W-1:0] tp_err_way;
-  wire [7:0] tp_err_syndrome;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The holding registers keep one event per source, and a further one overwrites it.
-  wire tp_err_more;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire tp_err_valid_t4;
+  wire [SET_W-1:0] tp_err_set_t4;
+  wire [NUM_WAYS-1:0] tp_err_tag_sbe_t4;
+  wire [NUM_WAYS-1:0] tp_err_tag_dbe_t4;
+  wire [NUM_WAYS-1:0] tp_err_dir_sbe_t4;
+  wire [NUM_WAYS-1:0] tp_err_dir_dbe_t4;
+  wire [NUM_WAYS*TAG_ECC_W-1:0] tp_err_tag_syn_t4;
+  wire [NUM_WAYS*DIR_ECC_W-1:0] tp_err_dir_syn_t4;
+  wire [2:0] tp_pipe_count;
 
   integer merge;
 
@@ -640,13 +639,15 @@ module lt_bank (
       .tp_wbb_merged_t4(tp_wbb_merged_t4),
       .tp_wbb_finish_t4(tp_wbb_finish_t4),
       .tp_wbb_pass_idx_t4(tp_wbb_pass_idx_t4),
-      .tp_err_valid(tp_err_valid),
-      .tp_err_class(tp_err_class),
-      .tp_err_array(tp_err_array),
-      .tp_err_set(tp_err_set),
-      .tp_err_way(tp_err_way),
-      .tp_err_syndrome(tp_err_syndrome),
-      .tp_err_more(tp_err_more),
+      .tp_err_valid_t4(tp_err_valid_t4),
+      .tp_err_set_t4(tp_err_set_t4),
+      .tp_err_tag_sbe_t4(tp_err_tag_sbe_t4),
+      .tp_err_tag_dbe_t4(tp_err_tag_dbe_t4),
+      .tp_err_dir_sbe_t4(tp_err_dir_sbe_t4),
+      .tp_err_dir_dbe_t4(tp_err_dir_dbe_t4),
+      .tp_err_tag_syn_t4(tp_err_tag_syn_t4),
+      .tp_err_dir_syn_t4(tp_err_dir_syn_t4),
+      .tp_pipe_count(tp_pipe_count),
       .tp_init_valid(tp_init_valid),
       .tp_init_set(tp_init_set),
       .tp_rd_en_t0(tp_rd_en_t0),
@@ -1114,69 +1115,66 @@ module lt_bank (
   assign bk_prot_err = mshr_prot_err | ev_prot_err |
       ({{(PROT_ERR_W - 1) {1'b0}}, dir_prot_err} << PROT_PACK_NO_ENTRY);
 
-  // Merge error events through one holding register per source
-  reg [ERR_SOURCES-1:0] err_held_q;
-  reg [ERR_W-1:0] err_hold_q[0:ERR_SOURCES-1];
-  reg [ERR_SOURCES-1:0] err_in_valid;
-  reg [ERR_W-1:0] err_in[0:ERR_SOURCES-1];
-  reg [1:0] err_ptr_q;
-  reg err_out_valid_q;
-  reg [ERR_W-1:0] err_out_q;
-  reg err_pick_found;
-  reg [1:0] err_pick;
-  integer source;
-  integer step;
-  integer candidate;
+  // Turn each data-error event of lt_data into a record of one word, and count the operations
+  // in the data pipe as the reads that can still send one.
+  localparam READS_W = lt_index_bits(DAT_BUSY_N + 1);
+  wire [LINE_WORDS-1:0] dat_err_bit = {{(LINE_WORDS - 1) {1'b0}}, 1'b1} << dat_err_word;
+  wire dat_err_uncorrectable = (dat_err_class != ERR_CORRECTABLE);
+  reg [READS_W-1:0] dat_reads_pending;
+  integer busy;
 
   always @(*) begin
-    err_in_valid[0] = tp_err_valid;
-    err_in[0] = {tp_err_class, tp_err_array, tp_err_set, tp_err_way, 3'd0, tp_err_syndrome};
-    err_in_valid[1] = dat_err_valid;
-    err_in[1] = {dat_err_class, ARR_DATA, dat_err_set, dat_err_way, dat_err_word, dat_err_syndrome};
-    err_in_valid[2] = ev_err_valid;
-    err_in[2] = {ev_err_class, ARR_PLRU, ev_err_set, {WAY_W{1'b0}}, 3'd0, ev_err_syndrome};
-    err_pick_found = 1'b0;
-    err_pick = 2'd0;
-    for (step = ERR_SOURCES - 1; step >= 0; step = step - 1) begin
-      candidate = {30'd0, err_ptr_q} + step;
-      if (candidate >= ERR_SOURCES) candidate = candidate - ERR_SOURCES;
-      if (err_held_q[candidate]) begin
-        err_pick_found = 1'b1;
-        err_pick = candidate[1:0];
-      end
+    dat_reads_pending = {READS_W{1'b0}};
+    for (busy = 0; busy < DAT_BUSY_N; busy = busy + 1) begin
+      dat_reads_pending = dat_reads_pending + {{(READS_W - 1) {1'b0}}, dat_busy_valid[busy]};
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_held_q <= {ERR_SOURCES{1'b0}};
-      err_ptr_q <= 2'd0;
-      err_out_valid_q <= 1'b0;
-    end else begin
-      if (bk_err_ready || !err_out_valid_q) err_out_valid_q <= err_pick_found;
-      if (err_pick_found && (bk_err_ready || !err_out_valid_q)) begin
-        err_held_q[err_pick] <= 1'b0;
-        err_ptr_q <= (err_pick == LAST_SOURCE) ? 2'd0 : err_pick + 2'd1;
-      end
-      for (source = 0; source < ERR_SOURCES; source = source + 1) begin
-        if (err_in_valid[source]) begin
-          err_held_q[source] <= 1'b1;
-        end
-      end
-    end
-  end
+  // Queue the error events
+  wire err_pass_room;
+  assign tp_pass_hold = !err_pass_room;
 
-  always @(posedge clk) begin
-    if (err_pick_found && (bk_err_ready || !err_out_valid_q)) err_out_q <= err_hold_q[err_pick];
-    for (source = 0; source < ERR_SOURCES; source = source + 1) begin
-      if (err_in_valid[source] && !(err_held_q[source] && !(err_pick_found && err_pick == source[1:0])))
-        err_hold_q[source] <= err_in[source];
-    end
-  end
-
-  assign bk_err_valid = err_out_valid_q;
-  assign {bk_err_class, bk_err_array, bk_err_set, bk_err_way, bk_err_word, bk_err_syndrome} =
-      err_out_q;
-  assign tp_pass_hold = 1'b0;
+  lt_bank_err #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH),
+      .PIPE_STAGES(4),
+      .READS_W(READS_W)
+  ) u_err (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tp_err_valid_t4(tp_err_valid_t4),
+      .tp_err_set_t4(tp_err_set_t4),
+      .tp_err_tag_sbe_t4(tp_err_tag_sbe_t4),
+      .tp_err_tag_dbe_t4(tp_err_tag_dbe_t4),
+      .tp_err_dir_sbe_t4(tp_err_dir_sbe_t4),
+      .tp_err_dir_dbe_t4(tp_err_dir_dbe_t4),
+      .tp_err_tag_syn_t4(tp_err_tag_syn_t4),
+      .tp_err_dir_syn_t4(tp_err_dir_syn_t4),
+      .ev_err_valid(ev_err_valid),
+      .ev_err_class(ev_err_class),
+      .ev_err_syndrome(ev_err_syndrome),
+      .dat_err_valid(dat_err_valid),
+      .dat_err_set(dat_err_set),
+      .dat_err_way(dat_err_way),
+      .dat_err_sbe(dat_err_uncorrectable ? {LINE_WORDS{1'b0}} : dat_err_bit),
+      .dat_err_dbe(dat_err_uncorrectable ? dat_err_bit : {LINE_WORDS{1'b0}}),
+      .dat_err_syndrome({LINE_WORDS{dat_err_syndrome}}),
+      .dat_err_recovered(dat_err_class == ERR_UE_RECOVERED),
+      .pipe_count(tp_pipe_count),
+      .dat_reads_pending(dat_reads_pending),
+      .err_pass_room(err_pass_room),
+      .bk_err_valid(bk_err_valid),
+      .bk_err_ready(bk_err_ready),
+      .bk_err_class(bk_err_class),
+      .bk_err_array(bk_err_array),
+      .bk_err_set(bk_err_set),
+      .bk_err_way(bk_err_way),
+      .bk_err_word(bk_err_word),
+      .bk_err_syndrome(bk_err_syndrome)
+  );
 
 endmodule

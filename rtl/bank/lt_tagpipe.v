@@ -81,13 +81,15 @@ module lt_tagpipe (
     tp_wbb_merged_t4,
     tp_wbb_finish_t4,
     tp_wbb_pass_idx_t4,
-    tp_err_valid,
-    tp_err_class,
-    tp_err_array,
-    tp_err_set,
-    tp_err_way,
-    tp_err_syndrome,
-    tp_err_more,
+    tp_err_valid_t4,
+    tp_err_set_t4,
+    tp_err_tag_sbe_t4,
+    tp_err_tag_dbe_t4,
+    tp_err_dir_sbe_t4,
+    tp_err_dir_dbe_t4,
+    tp_err_tag_syn_t4,
+    tp_err_dir_syn_t4,
+    tp_pipe_count,
     tp_init_valid,
     tp_init_set,
     tp_rd_en_t0,
@@ -241,7 +243,6 @@ module lt_tagpipe (
   localparam PIPE_STAGES = 4;
   localparam BUSY_N = PIPE_STAGES + DAT_BUSY_N;
   localparam ROW_W = NUM_WAYS * TAG_CODE_W;
-  localparam SYN_W = 8;
   localparam [SET_W-1:0] LAST_SET = {SET_W{1'b1}};
 
   input wire clk;
@@ -329,13 +330,15 @@ module lt_tagpipe (
   output wire tp_wbb_finish_t4;
   output wire [WBB_IDX_W-1:0] tp_wbb_pass_idx_t4;
 
-  output reg tp_err_valid;
-  output reg [ERR_CLASS_W-1:0] tp_err_class;
-  output reg [ERR_ARRAY_W-1:0] tp_err_array;
-  output wire [SET_W-1:0] tp_err_set;
-  output reg [WAY_W-1:0] tp_err_way;
-  output reg [SYN_W-1:0] tp_err_syndrome;
-  output reg tp_err_more;
+  output wire tp_err_valid_t4;
+  output wire [SET_W-1:0] tp_err_set_t4;
+  output wire [NUM_WAYS-1:0] tp_err_tag_sbe_t4;
+  output wire [NUM_WAYS-1:0] tp_err_tag_dbe_t4;
+  output wire [NUM_WAYS-1:0] tp_err_dir_sbe_t4;
+  output wire [NUM_WAYS-1:0] tp_err_dir_dbe_t4;
+  output wire [NUM_WAYS*TAG_ECC_W-1:0] tp_err_tag_syn_t4;
+  output wire [NUM_WAYS*DIR_ECC_W-1:0] tp_err_dir_syn_t4;
+  output wire [2:0] tp_pipe_count;
 
   output wire tp_init_valid;
   output wire [SET_W-1:0] tp_init_set;
@@ -1424,76 +1427,15 @@ module lt_tagpipe (
     end
   endgenerate
 
-  // Error events
-  assign tp_err_set = set_of(addr_t4);
-
-  // Count the ways in error beyond the one reported
-  reg [NUM_WAYS-1:0] err_ways_t4;
-  always @(*) begin
-    err_ways_t4 = tag_sbe_t4 | tag_dbe_t4 | dir_sbe_t4 | dir_dbe_t4;
-    tp_err_more = valid_t4 && ((err_ways_t4 & (err_ways_t4 - 1'b1)) != {NUM_WAYS{1'b0}});
-    for (way = 0; way < NUM_WAYS; way = way + 1) begin
-      if ((tag_sbe_t4[way] || tag_dbe_t4[way]) && (dir_sbe_t4[way] || dir_dbe_t4[way]) &&
-          !(tag_dbe_t4[way] && dir_dbe_t4[way])) begin
-        tp_err_more = tp_err_more || valid_t4;
-      end
-    end
-  end
-
-  // Report one array error per pass, the most severe first
-  always @(*) begin
-    tp_err_valid = 1'b0;
-    tp_err_class = ERR_CORRECTABLE;
-    tp_err_array = ARR_TAG;
-    tp_err_way = {WAY_W{1'b0}};
-    tp_err_syndrome = {SYN_W{1'b0}};
-    if (valid_t4) begin
-      for (way = NUM_WAYS - 1; way >= 0; way = way - 1) begin
-        if (dir_sbe_t4[way]) begin
-          tp_err_valid = 1'b1;
-          tp_err_class = ERR_CORRECTABLE;
-          tp_err_array = ARR_DIR;
-          tp_err_way = way[WAY_W-1:0];
-          tp_err_syndrome = {{(SYN_W - DIR_ECC_W) {1'b0}}, dir_syn_t4[way*DIR_ECC_W+:DIR_ECC_W]};
-        end
-      end
-      for (way = NUM_WAYS - 1; way >= 0; way = way - 1) begin
-        if (tag_sbe_t4[way]) begin
-          tp_err_valid = 1'b1;
-          tp_err_class = ERR_CORRECTABLE;
-          tp_err_array = ARR_TAG;
-          tp_err_way = way[WAY_W-1:0];
-          tp_err_syndrome = {{(SYN_W - TAG_ECC_W) {1'b0}}, tag_syn_t4[way*TAG_ECC_W+:TAG_ECC_W]};
-        end
-      end
-      for (way = NUM_WAYS - 1; way >= 0; way = way - 1) begin
-        if (dir_dbe_t4[way]) begin
-          tp_err_valid = 1'b1;
-          tp_err_class = ERR_UE_RECOVERED;
-          tp_err_array = ARR_DIR;
-          tp_err_way = way[WAY_W-1:0];
-          tp_err_syndrome = {{(SYN_W - DIR_ECC_W) {1'b0}}, dir_syn_t4[way*DIR_ECC_W+:DIR_ECC_W]};
-        end
-      end
-      for (way = NUM_WAYS - 1; way >= 0; way = way - 1) begin
-        if (tag_dbe_t4[way]) begin
-          tp_err_valid = 1'b1;
-          tp_err_class = ERR_UE_RECOVERED;
-          tp_err_array = ARR_TAG;
-          tp_err_way = way[WAY_W-1:0];
-          tp_err_syndrome = {{(SYN_W - TAG_ECC_W) {1'b0}}, tag_syn_t4[way*TAG_ECC_W+:TAG_ECC_W]};
-        end
-      end
-      for (way = NUM_WAYS - 1; way >= 0; way = way - 1) begin
-        if (tag_dbe_t4[way] && dir_dbe_t4[way]) begin
-          tp_err_valid = 1'b1;
-          tp_err_class = ERR_UE_UNCONTAINED;
-          tp_err_array = ARR_TAG_AND_DIR;
-          tp_err_way = way[WAY_W-1:0];
-          tp_err_syndrome = {{(SYN_W - TAG_ECC_W) {1'b0}}, tag_syn_t4[way*TAG_ECC_W+:TAG_ECC_W]};
-        end
-      end
-    end
-  end
+  // Hand the errors of each pass to the bank's error queue
+  assign tp_err_valid_t4 = valid_t4 && fix_t4;
+  assign tp_err_set_t4 = set_of(addr_t4);
+  assign tp_err_tag_sbe_t4 = tag_sbe_t4;
+  assign tp_err_tag_dbe_t4 = tag_dbe_t4;
+  assign tp_err_dir_sbe_t4 = dir_sbe_t4;
+  assign tp_err_dir_dbe_t4 = dir_dbe_t4;
+  assign tp_err_tag_syn_t4 = tag_syn_t4;
+  assign tp_err_dir_syn_t4 = dir_syn_t4;
+  assign tp_pipe_count = pipe_count;
 
 endmodule

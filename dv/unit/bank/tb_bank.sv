@@ -13,6 +13,7 @@ module tb_bank;
   `include "lt_params.vh"
   `include "lt_bank.vh"
   `include "lt_hash.vh"
+  `include "lt_regs.vh"
 
   localparam FILL_LATENCY = 20;
   localparam COMP_LATENCY = 12;
@@ -1302,6 +1303,189 @@ module tb_bank;
       evict_line(0, index, line_in_set(index, 170 + index));
   endtask
 
+
+  // Maintenance results and scrub passes
+  int mnt_results = 0;
+  logic [MNT_RES_W-1:0] mnt_last_code;
+
+  always @(posedge clk) begin
+    if (rst_n && bk_mnt_res_valid) begin
+      mnt_results++;
+      mnt_last_code = bk_mnt_res_code;
+    end
+  end
+
+  // Offer one maintenance pass and wait for its result
+  task automatic mnt_pass(input bit by_addr, input logic [LA_W-1:0] addr, input int set,
+                          input int way, output logic [MNT_RES_W-1:0] code, output int wait_cycles);
+    int results = mnt_results;
+    longint start = cycle;
+    bk_mnt_valid <= 1'b1;
+    bk_mnt_op <= MNT_CLEAN_INV;
+    bk_mnt_by_addr <= by_addr;
+    bk_mnt_addr <= addr;
+    bk_mnt_set <= SET_W'(set);
+    bk_mnt_way <= WAY_W'(way);
+    bk_mnt_part_en <= 1'b0;
+    do @(posedge clk); while (!bk_mnt_ready);
+    wait_cycles = int'(cycle - start);
+    bk_mnt_valid <= 1'b0;
+    @(posedge clk);
+    check(bk_mnt_pending, "maintenance pending while its pass is in the pipeline");
+    while (mnt_results == results && cycle - start < 100) @(posedge clk);
+    check(mnt_results == results + 1, "one maintenance result per pass");
+    code = mnt_last_code;
+    @(posedge clk);
+    check(!bk_mnt_pending, "maintenance pending ends with the result");
+  endtask
+
+  // Offer one scrub pass and let it pass T4
+  task automatic scrub_pass(input int set, input int way, output int wait_cycles);
+    longint start = cycle;
+    bk_scrub_valid <= 1'b1;
+    bk_scrub_set   <= SET_W'(set);
+    bk_scrub_way   <= WAY_W'(way);
+    do @(posedge clk); while (!bk_scrub_ready);
+    wait_cycles = int'(cycle - start);
+    bk_scrub_valid <= 1'b0;
+    repeat (12) @(posedge clk);
+  endtask
+
+  // Return the total of one array and class in the error events seen
+  function automatic int seen(input logic [ERR_ARRAY_W-1:0] array,
+                              input logic [ERR_CLASS_W-1:0] class_code);
+    return errors_seen[array][class_code];
+  endfunction
+
+  task automatic test_maint_passes;
+    logic [MNT_RES_W-1:0] code;
+    int wait_cycles;
+    $display("[%0d] test maintenance passes by address and by set and way", cycle);
+    mnt_pass(1'b1, line_in_set(2, 400), 0, 0, code, wait_cycles);
+    check(code == MNT_RES_DONE, "address pass answered DONE");
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      mnt_pass(1'b0, '0, 5, way, code, wait_cycles);
+      check(code == MNT_RES_DONE, $sformatf("set and way pass %0d answered DONE", way));
+    end
+  endtask
+
+  task automatic test_scrub_errors;
+    int wait_cycles;
+    int tag_ce = seen(ARR_TAG, ERR_CORRECTABLE);
+    int dir_ce = seen(ARR_DIR, ERR_CORRECTABLE);
+    int both = seen(ARR_TAG_AND_DIR, ERR_UE_UNCONTAINED);
+    int tag_ue = seen(ARR_TAG, ERR_UE_RECOVERED);
+    int dir_ue = seen(ARR_DIR, ERR_UE_RECOVERED);
+    $display("[%0d] test one error event per entry from a scrub pass", cycle);
+    flip_tag(3, 0, 2, -1);
+    flip_tag(3, 1, 4, -1);
+    flip_dir(3, 2, 5, -1);
+    flip_tag(3, 3, 1, -1);
+    flip_dir(3, 3, 1, -1);
+    scrub_pass(3, 0, wait_cycles);
+    check(seen(ARR_TAG, ERR_CORRECTABLE) == tag_ce + 3, "three tag SBE events from one pass");
+    check(seen(ARR_DIR, ERR_CORRECTABLE) == dir_ce + 2, "two directory SBE events from one pass");
+    scrub_pass(3, 1, wait_cycles);
+    check(seen(ARR_TAG, ERR_CORRECTABLE) == tag_ce + 3 && seen(ARR_DIR, ERR_CORRECTABLE
+          ) == dir_ce + 2, "scrub wrote the corrected entries back");
+
+    // Give a DBE in both copies of an empty way a single event
+    flip_tag(6, 1, 0, 3);
+    flip_dir(6, 1, 0, 3);
+    scrub_pass(6, 0, wait_cycles);
+    check(seen(ARR_TAG_AND_DIR, ERR_UE_UNCONTAINED) == both + 1,
+          "tag and directory DBE of one way is one event");
+    check(seen(ARR_TAG, ERR_UE_RECOVERED) == tag_ue && seen(ARR_DIR, ERR_UE_RECOVERED) == dir_ue,
+          "no separate tag or directory event for it");
+  endtask
+
+  task automatic test_error_backpressure;
+    int wait_cycles;
+    int tag_ce = seen(ARR_TAG, ERR_CORRECTABLE);
+    $display("[%0d] test error events held while the log is not ready", cycle);
+    bk_err_ready = 1'b0;
+    for (int set = 0; set < 4; set++) begin
+      for (int way = 0; way < NUM_WAYS; way++) flip_tag(set, way, 2 + way, -1);
+      scrub_pass(set, 0, wait_cycles);
+    end
+    repeat (20) @(posedge clk);
+    check(bk_err_valid, "an event waits for ready");
+    check(seen(ARR_TAG, ERR_CORRECTABLE) == tag_ce, "no event taken without ready");
+    bk_err_ready = 1'b1;
+    repeat (4 * NUM_WAYS + 20) @(posedge clk);
+    check(seen(ARR_TAG, ERR_CORRECTABLE) == tag_ce + 4 * NUM_WAYS, $sformatf(
+          "every held event delivered (%0d of %0d)",
+          seen(
+              ARR_TAG, ERR_CORRECTABLE
+          ) - tag_ce,
+          4 * NUM_WAYS
+          ));
+  endtask
+
+  // Return the state of one way's tag entry as the array holds it
+  function automatic logic [STATE_W-1:0] way_state(input int set, input int way);
+    return dut.u_tagpipe.u_tag_ram.mem[set][way*TAG_CODE_W+TAG_STATE_LSB+:STATE_W];
+  endfunction
+
+  task automatic test_way_disable;
+    int wait_cycles;
+    int tag_ce;
+    int disabled = -1;
+    $display("[%0d] test a disabled way in lookup, victim choice and error counting", cycle);
+    for (int way = NUM_WAYS - 1; way >= 0; way--) begin
+      bit empty = 1'b1;
+      for (int set = 0; set < SETS_PER_BANK; set++) if (way_state(set, way) != ST_I) empty = 1'b0;
+      if (empty) disabled = way;
+    end
+    check(disabled >= 0, "a way holds no line before it is disabled");
+    if (disabled < 0) return;
+    bk_way_enable[disabled] = 1'b0;
+    for (int index = 0; index < NUM_WAYS + 2; index++) begin
+      read_line(0, OP_RD_SHARED, index, line_in_set(1, 500 + index), GRANT_E);
+      check(way_state(1, disabled) == ST_I, $sformatf(
+            "disabled way stays empty after fill %0d", index));
+    end
+    tag_ce = seen(ARR_TAG, ERR_CORRECTABLE);
+    flip_tag(1, disabled, 2, -1);
+    scrub_pass(1, disabled, wait_cycles);
+    check(seen(ARR_TAG, ERR_CORRECTABLE) == tag_ce, "no event from a disabled way");
+    for (int index = 0; index < NUM_WAYS + 2; index++)
+      evict_line(0, index, line_in_set(1, 500 + index));
+    flip_tag(1, disabled, 2, -1);
+    bk_way_enable = '1;
+  endtask
+
+  task automatic test_pass_starvation;
+    int wait_cycles;
+    int worst = 0;
+    logic [MNT_RES_W-1:0] code;
+    $display("[%0d] test maintenance and scrub passes against a stream of requests", cycle);
+    for (int round = 0; round < 8; round++) begin
+      for (int txn = 0; txn < 4; txn++) begin
+        for (int core = 0; core < NUM_CORES; core++) begin
+          send(core, OP_RD_SHARED, txn, line_in_set(4 + txn, 700 + round * 8 + core), '0, '0);
+        end
+      end
+      repeat (2 + round) @(posedge clk);
+      if (round % 2 == 0) scrub_pass(round % 4, round % NUM_WAYS, wait_cycles);
+      else mnt_pass(1'b0, '0, round % 4, round % NUM_WAYS, code, wait_cycles);
+      if (wait_cycles > worst) worst = wait_cycles;
+      for (int txn = 0; txn < 4; txn++) begin
+        for (int core = 0; core < NUM_CORES; core++) begin
+          wait_rsp(core, txn);
+        end
+      end
+      for (int txn = 0; txn < 4; txn++) begin
+        for (int core = 0; core < NUM_CORES; core++) begin
+          evict_line(core, 8 + txn, line_in_set(4 + txn, 700 + round * 8 + core));
+        end
+      end
+    end
+    $display("[%0d] longest wait of a pass at T0: %0d cycles", cycle, worst);
+    check(worst <= T0_STARVE_BOUND, $sformatf(
+          "pass selected within %0d cycles (took %0d)", T0_STARVE_BOUND, worst));
+  endtask
+
   // Main sequence
   initial begin
     bk_err_ready = 1'b1;
@@ -1381,6 +1565,11 @@ module tb_bank;
     test_random(1000, 1'b0);
     test_random(1000, 1'b1);
     test_reset_in_traffic;
+    test_maint_passes;
+    test_scrub_errors;
+    test_error_backpressure;
+    test_way_disable;
+    test_pass_starvation;
 
     repeat (20) @(posedge clk);
     if (failed != 0) $error("bank testbench saw %0d failed checks", failed);
