@@ -143,6 +143,8 @@ module lt_bank (
   localparam ACK_LIST_W = MERGE_MAX * ACK_ENTRY_W;
   localparam DAT_FREE_W = lt_index_bits(DQ_DEPTH + 1);
   localparam DAT_BUSY_N = DQ_DEPTH + 3;
+  localparam ERR_PASS_DEPTH = 6;
+  localparam ERR_DATA_DEPTH = DQ_DEPTH + 3;
 
   input wire clk;
   input wire rst_n;
@@ -1142,7 +1144,9 @@ module lt_bank (
       .MSHRS_PER_BANK(MSHRS_PER_BANK),
       .PA_WIDTH(PA_WIDTH),
       .PIPE_STAGES(4),
-      .READS_W(READS_W)
+      .READS_W(READS_W),
+      .PASS_DEPTH(ERR_PASS_DEPTH),
+      .DATA_DEPTH(ERR_DATA_DEPTH)
   ) u_err (
       .clk(clk),
       .rst_n(rst_n),

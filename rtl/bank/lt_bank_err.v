@@ -41,6 +41,8 @@ module lt_bank_err (
   parameter PA_WIDTH = 44;
   parameter PIPE_STAGES = 4;
   parameter READS_W = 4;
+  parameter PASS_DEPTH = PIPE_STAGES + 2;
+  parameter DATA_DEPTH = 11;
 
   /* verilator lint_off UNUSEDPARAM */
   // The shared include files define more than the error queue uses.
@@ -50,8 +52,6 @@ module lt_bank_err (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SYN_W = 8;
-  localparam PASS_DEPTH = PIPE_STAGES + 2;
-  localparam DATA_DEPTH = DQ_DEPTH + 3;
   localparam PASS_PTR_W = lt_index_bits(PASS_DEPTH);
   localparam DATA_PTR_W = lt_index_bits(DATA_DEPTH);
   localparam PASS_CNT_W = lt_index_bits(PASS_DEPTH + 1);
@@ -60,10 +60,14 @@ module lt_bank_err (
   localparam TAG_SYN_ROW_W = NUM_WAYS * TAG_ECC_W;
   localparam DIR_SYN_ROW_W = NUM_WAYS * DIR_ECC_W;
   localparam DATA_SYN_ROW_W = LINE_WORDS * DATA_WORD_ECC_W;
-  localparam [PASS_CNT_W-1:0] PASS_FULL = PASS_DEPTH;
-  localparam [DATA_CNT_W-1:0] DATA_FULL = DATA_DEPTH;
-  localparam [PASS_PTR_W-1:0] PASS_LAST = PASS_DEPTH - 1;
-  localparam [DATA_PTR_W-1:0] DATA_LAST = DATA_DEPTH - 1;
+  localparam integer PASS_LAST_I = PASS_DEPTH - 1;
+  localparam integer DATA_LAST_I = DATA_DEPTH - 1;
+  localparam integer PASS_FULL_I = PASS_DEPTH;
+  localparam integer DATA_FULL_I = DATA_DEPTH;
+  localparam [PASS_CNT_W-1:0] PASS_FULL = PASS_FULL_I[PASS_CNT_W-1:0];
+  localparam [DATA_CNT_W-1:0] DATA_FULL = DATA_FULL_I[DATA_CNT_W-1:0];
+  localparam [PASS_PTR_W-1:0] PASS_LAST = PASS_LAST_I[PASS_PTR_W-1:0];
+  localparam [DATA_PTR_W-1:0] DATA_LAST = DATA_LAST_I[DATA_PTR_W-1:0];
 
   input wire clk;
   input wire rst_n;

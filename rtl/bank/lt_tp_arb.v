@@ -155,6 +155,9 @@ module lt_tp_arb (
   reg aux_taken;
 
   reg cpl_found;
+  reg cpl_ahead;
+  reg aux_ahead;
+  reg new_ahead;
   reg [MSHR_W-1:0] cpl_idx;
   reg recover_found;
   reg [SLOT_W-1:0] recover_idx;
@@ -165,7 +168,6 @@ module lt_tp_arb (
   integer index;
   integer other;
   integer step;
-  integer candidate;
 
   // Return whether a set is held by an operation in flight
   function automatic set_busy;
@@ -317,19 +319,24 @@ module lt_tp_arb (
 
   // Rotate over completions, recoveries and cores
   always @(*) begin
-    cpl_found = 1'b0;
+    // Take the first eligible entry at or after the pointer, else the first one
+    cpl_ahead = 1'b0;
     cpl_idx   = {MSHR_W{1'b0}};
     for (step = M - 1; step >= 0; step = step - 1) begin
-      candidate = {{(32 - MSHR_W) {1'b0}}, cpl_ptr_q} + step;
-      if (candidate >= M) candidate = candidate - M;
-      if (cpl_elig[candidate]) begin
-        cpl_found = 1'b1;
-        cpl_idx   = candidate[MSHR_W-1:0];
+      if (cpl_elig[step] && step >= {{(32 - MSHR_W) {1'b0}}, cpl_ptr_q}) begin
+        cpl_ahead = 1'b1;
+        cpl_idx   = step[MSHR_W-1:0];
       end
     end
+    for (step = M - 1; step >= 0; step = step - 1) begin
+      if (cpl_elig[step] && !cpl_ahead) begin
+        cpl_idx = step[MSHR_W-1:0];
+      end
+    end
+    cpl_found = (cpl_elig != {M{1'b0}});
 
     recover_found = 1'b0;
-    recover_idx   = {SLOT_W{1'b0}};
+    recover_idx = {SLOT_W{1'b0}};
     for (step = NUM_SLOTS - 1; step >= 0; step = step - 1) begin
       if (recover_elig[step]) begin
         recover_found = 1'b1;
@@ -337,28 +344,49 @@ module lt_tp_arb (
       end
     end
 
-    aux_found = 1'b0;
-    aux_pick = {AUX_N{1'b0}};
+    aux_ahead = 1'b0;
     aux_pick_idx = 2'd0;
     for (step = AUX_N - 1; step >= 0; step = step - 1) begin
-      candidate = {30'd0, aux_ptr_q} + step;
-      if (candidate >= AUX_N) candidate = candidate - AUX_N;
-      if (aux_elig[candidate]) begin
-        aux_found = 1'b1;
-        aux_pick = {{(AUX_N - 1) {1'b0}}, 1'b1} << candidate;
-        aux_pick_idx = candidate[1:0];
+      if (aux_elig[step] && step >= {30'd0, aux_ptr_q}) begin
+        aux_ahead = 1'b1;
+        aux_pick_idx = step[1:0];
       end
     end
+    for (step = AUX_N - 1; step >= 0; step = step - 1) begin
+      if (aux_elig[step] && !aux_ahead) aux_pick_idx = step[1:0];
+    end
+    aux_found  = (aux_elig != {AUX_N{1'b0}});
+    aux_pick   = aux_found ? ({{(AUX_N - 1) {1'b0}}, 1'b1} << aux_pick_idx) : {AUX_N{1'b0}};
     aux_urgent = (aux_wait_q >= AUX_URGENT);
 
-    new_found  = 1'b0;
+    new_ahead  = 1'b0;
     new_core   = {CORE_W{1'b0}};
     for (step = NUM_CORES - 1; step >= 0; step = step - 1) begin
-      candidate = {{(32 - CORE_W) {1'b0}}, core_ptr_q} + step;
-      if (candidate >= NUM_CORES) candidate = candidate - NUM_CORES;
-      if (core_has[candidate]) begin
-        new_found = 1'b1;
-        new_core  = candidate[CORE_W-1:0];
+      if (core_has[step] && step >= {{(32 - CORE_W) {1'b0}}, core_ptr_q}) begin
+        new_ahead = 1'b1;
+        new_core  = step[CORE_W-1:0];
+      end
+    end
+    for (step = NUM_CORES - 1; step >= 0; step = step - 1) begin
+      if (core_has[step] && !new_ahead) new_core = step[CORE_W-1:0];
+    end
+    new_found = (core_has != {NUM_CORES{1'b0}});
+  end
+
+  // Read the fields of the picked completion
+  reg [LA_W-1:0] cpl_addr;
+  reg cpl_respond;
+  reg [CORE_W-1:0] cpl_core;
+
+  always @(*) begin
+    cpl_addr = {LA_W{1'b0}};
+    cpl_respond = 1'b0;
+    cpl_core = {CORE_W{1'b0}};
+    for (index = 0; index < M; index = index + 1) begin
+      if (cpl_idx == index[MSHR_W-1:0]) begin
+        cpl_addr = sh_addr[index*LA_W+:LA_W];
+        cpl_respond = sh_respond[index];
+        cpl_core = sh_core[index*CORE_W+:CORE_W];
       end
     end
   end
@@ -383,9 +411,9 @@ module lt_tp_arb (
         sel_valid_t0 = 1'b1;
         sel_kind_t0  = OPK_MSHR_CPL;
         sel_mshr_t0  = cpl_idx;
-        sel_addr_t0  = sh_addr[cpl_idx*LA_W+:LA_W];
-        sel_rsp_t0   = sh_respond[cpl_idx];
-        sel_core_t0  = sh_core[cpl_idx*CORE_W+:CORE_W];
+        sel_addr_t0  = cpl_addr;
+        sel_rsp_t0   = cpl_respond;
+        sel_core_t0  = cpl_core;
       end else if (snp_elig) begin
         sel_valid_t0 = 1'b1;
         sel_kind_t0  = (bk_snp_kind == SNP_KIND_COMPLETE) ? OPK_SNP_CPL : OPK_SNP_LOOKUP;

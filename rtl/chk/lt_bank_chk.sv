@@ -10,7 +10,12 @@ module lt_bank_chk #(
     parameter int MSHR_W = 4,
     parameter int WBB_IDX_W = 3,
     parameter int LINE_W = 512,
-    parameter int LINE_WORDS = 8
+    parameter int LINE_WORDS = 8,
+    parameter int NUM_WAYS = 16,
+    parameter int WAY_W = 4,
+    parameter int SET_W = 9,
+    parameter int PASS_DEPTH = 6,
+    parameter int DATA_DEPTH = 11
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,8 +42,76 @@ module lt_bank_chk #(
     input logic valid_t4,
     input logic hit_t4,
     input logic [MSHRS-1:0] cam_mshr_t4,
-    input logic [WBB_ENTRIES-1:0] cam_wbb_t4
+    input logic [WBB_ENTRIES-1:0] cam_wbb_t4,
+    input logic bk_mnt_valid,
+    input logic bk_mnt_ready,
+    input logic bk_mnt_res_valid,
+    input logic bk_scrub_valid,
+    input logic bk_scrub_ready,
+    input logic [NUM_WAYS-1:0] bk_way_enable,
+    input logic bk_err_valid,
+    input logic bk_err_ready,
+    input logic [3+3+SET_W+WAY_W+3+8-1:0] bk_err_payload,
+    input logic [2:0] kind_t4,
+    input logic [WAY_W-1:0] hit_way_t4,
+    input logic alloc_t4,
+    input logic [WAY_W-1:0] alloc_way_t4,
+    input logic pass_push,
+    input logic pass_pop,
+    input logic [$clog2(PASS_DEPTH+1)-1:0] pass_count,
+    input logic data_push,
+    input logic data_pop,
+    input logic [$clog2(DATA_DEPTH+1)-1:0] data_count
 );
+
+  localparam logic [2:0] KIND_REQ = 3'd1;
+
+  // Hold each error event until lt_ras takes it
+  lt_hs_chk #(
+      .WIDTH(3 + 3 + SET_W + WAY_W + 3 + 8)
+  ) u_err_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(bk_err_valid),
+      .ready(bk_err_ready),
+      .payload(bk_err_payload)
+  );
+
+  // Take a pass only while it is offered, and answer a maintenance pass at its T4
+  a_mnt_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) bk_mnt_ready |-> bk_mnt_valid)
+  else $error("lt_bank_chk: maintenance pass taken while not offered in %m");
+
+  a_scrub_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) bk_scrub_ready |-> bk_scrub_valid)
+  else $error("lt_bank_chk: scrub pass taken while not offered in %m");
+
+  a_mnt_result :
+  assert property (@(posedge clk) disable iff (!rst_n) bk_mnt_res_valid == $past(
+      bk_mnt_valid && bk_mnt_ready, 4
+  ))
+  else $error("lt_bank_chk: maintenance result not at T4 of its pass in %m");
+
+  // Never hit or allocate in a disabled way
+  a_hit_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_t4 && kind_t4 == KIND_REQ && hit_t4 |-> bk_way_enable[hit_way_t4])
+  else $error("lt_bank_chk: request hit in a disabled way in %m");
+
+  a_alloc_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_t4 |-> bk_way_enable[alloc_way_t4])
+  else $error("lt_bank_chk: allocation in a disabled way in %m");
+
+  // Never push an error record into a full queue
+  a_pass_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_push |-> (pass_count < PASS_DEPTH) || pass_pop)
+  else $error("lt_bank_chk: pass error record lost in %m");
+
+  a_data_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_push |-> (data_count < DATA_DEPTH) || data_pop)
+  else $error("lt_bank_chk: data error record lost in %m");
 
   // Keep the fabric request ports stable until taken
   lt_hs_chk #(
@@ -105,7 +178,12 @@ bind lt_bank lt_bank_chk #(
     .MSHR_W(MSHR_W),
     .WBB_IDX_W(WBB_IDX_W),
     .LINE_W(LINE_W),
-    .LINE_WORDS(LINE_WORDS)
+    .LINE_WORDS(LINE_WORDS),
+    .NUM_WAYS(NUM_WAYS),
+    .WAY_W(WAY_W),
+    .SET_W(SET_W),
+    .PASS_DEPTH(ERR_PASS_DEPTH),
+    .DATA_DEPTH(ERR_DATA_DEPTH)
 ) u_lt_bank_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -132,7 +210,28 @@ bind lt_bank lt_bank_chk #(
     .valid_t4(u_tagpipe.valid_t4),
     .hit_t4(u_tagpipe.hit_t4),
     .cam_mshr_t4(u_tagpipe.cam_mshr_t4),
-    .cam_wbb_t4(u_tagpipe.cam_wbb_t4)
+    .cam_wbb_t4(u_tagpipe.cam_wbb_t4),
+    .bk_mnt_valid(bk_mnt_valid),
+    .bk_mnt_ready(bk_mnt_ready),
+    .bk_mnt_res_valid(bk_mnt_res_valid),
+    .bk_scrub_valid(bk_scrub_valid),
+    .bk_scrub_ready(bk_scrub_ready),
+    .bk_way_enable(bk_way_enable),
+    .bk_err_valid(bk_err_valid),
+    .bk_err_ready(bk_err_ready),
+    .bk_err_payload({
+      bk_err_class, bk_err_array, bk_err_set, bk_err_way, bk_err_word, bk_err_syndrome
+    }),
+    .kind_t4(u_tagpipe.kind_t4),
+    .hit_way_t4(u_tagpipe.hit_way_t4),
+    .alloc_t4(tp_mshr_alloc_t4),
+    .alloc_way_t4(tp_mshr_alloc_way_t4),
+    .pass_push(u_err.pass_push),
+    .pass_pop(u_err.pass_pop),
+    .pass_count(u_err.pass_count_q),
+    .data_push(u_err.data_push),
+    .data_pop(u_err.data_pop),
+    .data_count(u_err.data_count_q)
 );
 
 /* verilator lint_on SYNCASYNCNET */

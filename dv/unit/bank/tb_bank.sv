@@ -1403,7 +1403,7 @@ module tb_bank;
     int wait_cycles;
     int tag_ce = seen(ARR_TAG, ERR_CORRECTABLE);
     $display("[%0d] test error events held while the log is not ready", cycle);
-    bk_err_ready = 1'b0;
+    bk_err_ready <= 1'b0;
     for (int set = 0; set < 4; set++) begin
       for (int way = 0; way < NUM_WAYS; way++) flip_tag(set, way, 2 + way, -1);
       scrub_pass(set, 0, wait_cycles);
@@ -1411,7 +1411,7 @@ module tb_bank;
     repeat (20) @(posedge clk);
     check(bk_err_valid, "an event waits for ready");
     check(seen(ARR_TAG, ERR_CORRECTABLE) == tag_ce, "no event taken without ready");
-    bk_err_ready = 1'b1;
+    bk_err_ready <= 1'b1;
     repeat (4 * NUM_WAYS + 20) @(posedge clk);
     check(seen(ARR_TAG, ERR_CORRECTABLE) == tag_ce + 4 * NUM_WAYS, $sformatf(
           "every held event delivered (%0d of %0d)",
@@ -1439,7 +1439,7 @@ module tb_bank;
     end
     check(disabled >= 0, "a way holds no line before it is disabled");
     if (disabled < 0) return;
-    bk_way_enable[disabled] = 1'b0;
+    bk_way_enable[disabled] <= 1'b0;
     for (int index = 0; index < NUM_WAYS + 2; index++) begin
       read_line(0, OP_RD_SHARED, index, line_in_set(1, 500 + index), GRANT_E);
       check(way_state(1, disabled) == ST_I, $sformatf(
@@ -1452,7 +1452,7 @@ module tb_bank;
     for (int index = 0; index < NUM_WAYS + 2; index++)
       evict_line(0, index, line_in_set(1, 500 + index));
     flip_tag(1, disabled, 2, -1);
-    bk_way_enable = '1;
+    bk_way_enable <= '1;
   endtask
 
   task automatic test_pass_starvation;
@@ -1488,7 +1488,7 @@ module tb_bank;
 
   // Main sequence
   initial begin
-    bk_err_ready = 1'b1;
+    bk_err_ready <= 1'b1;
     bk_mnt_valid = 1'b0;
     bk_mnt_op = MNT_CLEAN;
     bk_mnt_by_addr = 1'b0;
@@ -1497,7 +1497,7 @@ module tb_bank;
     bk_mnt_way = '0;
     bk_mnt_part_en = 1'b0;
     bk_mnt_part = '0;
-    bk_way_enable = '1;
+    bk_way_enable <= '1;
     bk_scrub_valid = 1'b0;
     bk_scrub_set = '0;
     bk_scrub_way = '0;
