@@ -402,6 +402,18 @@ the pass found an error, so the module only changes the ways it acts on.
      - in
      - ``DAT_FREE_W``
      - free data-pipe queue places
+   * - ``ev_clean``, ``ev_clean_addr``, ``ev_clean_way``
+     - in
+     - ``WBB_ENTRIES``, ``LA_W`` and ``WAY_W`` each
+     - WBB entries that are cleans in flight, with their line and way
+   * - ``ev_ipass_kind``, ``ev_ipass_idx``, ``ev_ipass_addr``
+     - in
+     - ``IPASS_KIND_W``, ``WBB_IDX_W``, ``LA_W``
+     - the internal pass that lt_evict offers on the recover port
+   * - ``ev_pass_data_t4``, ``ev_pass_poison_t4``
+     - in
+     - ``LINE_W``, ``LINE_WORDS``
+     - WBB data of that entry
    * - ``mnt_tag_wr_t4``, ``mnt_tag_row_t4``
      - out
      - 1, ``NUM_WAYS`` entries
@@ -415,6 +427,17 @@ the pass found an error, so the module only changes the ways it acts on.
      - out
      - 1, ``LA_W``, 1, 1, ``NUM_CORES``, ``WBB_KIND_W``
      - allocate WBB entry ``ev_free_idx``
+   * - ``mnt_wbb_way_t4``, ``mnt_wbb_mnt_t4``
+     - out
+     - ``WAY_W``, 1
+     - way of the allocated line, and the allocation comes from a
+       maintenance pass
+   * - ``mnt_ipass_done_t4``, ``mnt_wbb_merged_t4``, ``mnt_wbb_finish_t4``,
+       ``mnt_wbb_pass_idx_t4``
+     - out
+     - 1, 1, 1, ``WBB_IDX_W``
+     - the internal pass has run, merged its WBB entry back into the line, or
+       finished that entry
    * - ``mnt_probe_t4``, ``mnt_probe_issuer_t4``, ``mnt_probe_cores_t4``,
        ``mnt_probe_type_t4``
      - out
@@ -425,6 +448,11 @@ the pass found an error, so the module only changes the ways it acts on.
      - out
      - 1, ``DOP_W``, ``WAY_W``, ``IDX_W``, 1
      - queue a data-pipe operation
+   * - ``mnt_dop_scrub_t4``, ``mnt_dop_data_t4``, ``mnt_dop_mask_t4``,
+       ``mnt_dop_poison_t4``
+     - out
+     - 1, ``LINE_W``, ``LINE_W/8``, ``LINE_WORDS``
+     - the operation is a scrub read, and the line a write takes
    * - ``bk_mnt_res_valid``, ``bk_mnt_res_code``
      - out
      - 1, ``MNT_RES_W``

@@ -126,9 +126,11 @@ Targets and checks not yet met or not yet measured:
 
 Weaknesses found by reading or by runs:
 
-- The design read-in (`make elab`) passes, but still warns about indexes that can pass the end of a vector (lt_tagpipe, lt_tp_arb, lt_tp_decide, lt_mshr_fabric, lt_replay, lt_dir_probe) and about tasks that read module signals (lt_tp_decide).
+- The design read-in (`make elab`) passes, but still warns about indexes that can pass the end of a vector (lt_mshr, lt_mshr_fabric, lt_replay, lt_dir_probe).
 - A snoop in its probe phase blocks its whole set at T0, which is safe but costs throughput under snoop load.
 - A WRITE_BACK is accepted into a directory entry rebuilt after a double-bit error, which is wrong only if a stale WRITE_BACK meets a directory error.
-- A pass that finds errors in several ways logs one of them and counts the rest as dropped events.
+- A maintenance or scrub pass waiting at T0 goes ahead of every other pass after four cycles, and new requests are held back while its set is busy, so it is taken within the specification's 16 cycles only while its set is not held longer. A snoop in its probe phase or a run of completions to that set can delay it further.
+- lt_data still reports data errors one word per cycle, and the bank queues each as a record of its own while it reserves one record per data-pipe operation. A read with several words in error can therefore need more room than was reserved, which the bank checker reports as a lost record. lt_data is to report one record per read.
+- The bank ties off the maintenance hooks of the WBB (clean entries, the recover pass and its descriptor), so the maintenance decision module answers every pass DONE and acts on no line.
 - An MSHR that was hit by a SNP_INV during an upgrade sends a second, redundant invalidate probe after its fill.
 - A WRITE_BACK offered to the fabric unit can no longer be cancelled by a snoop, so the home node drops its data as coming from a non-owner (the specification allows both outcomes).
