@@ -145,6 +145,7 @@ module lt_bank (
   localparam DAT_BUSY_N = DQ_DEPTH + 3;
   localparam ERR_PASS_DEPTH = 6;
   localparam ERR_DATA_DEPTH = DQ_DEPTH + 3;
+  localparam READS_W = lt_index_bits(DQ_DEPTH + 3);
 
   input wire clk;
   input wire rst_n;
@@ -329,6 +330,7 @@ module lt_bank (
   wire mshr_cpl_grant;
   wire mshr_cpl_respond;
   wire mshr_cpl_nodata;
+  wire mshr_cpl_refetched;
   wire [STATE_W-1:0] mshr_cpl_state;
   /* verilator lint_off UNUSEDSIGNAL */
   // The completion fields that lt_tagpipe already holds are left for the bound checkers.
@@ -447,11 +449,13 @@ module lt_bank (
   wire [LINE_WORDS-1:0] ev_snp_data_poison;
   wire dat_ev_snp_ready;
   wire dat_err_valid;
-  wire [ERR_CLASS_W-1:0] dat_err_class;
   wire [SET_W-1:0] dat_err_set;
   wire [WAY_W-1:0] dat_err_way;
-  wire [2:0] dat_err_word;
-  wire [7:0] dat_err_syndrome;
+  wire [LINE_WORDS-1:0] dat_err_sbe;
+  wire [LINE_WORDS-1:0] dat_err_dbe;
+  wire [LINE_WORDS*DATA_WORD_ECC_W-1:0] dat_err_syndrome;
+  wire dat_err_recovered;
+  wire [READS_W-1:0] dat_reads_pending;
 
   // Victims and the WBB
   wire [NUM_WAYS-1:0] tp_valid_ways_t3;
@@ -530,9 +534,6 @@ module lt_bank (
   wire tp_wbb_finish_t4;
   wire [WBB_IDX_W-1:0] tp_wbb_pass_idx_t4;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // lt_mshr does not report a refetch after a clean-line DBE yet
-  wire mshr_cpl_refetched = 1'b0;
 
   wire tp_pass_hold;
   wire tp_mnt_pending;
@@ -904,6 +905,7 @@ module lt_bank (
       .mshr_cpl_grant(mshr_cpl_grant),
       .mshr_cpl_respond(mshr_cpl_respond),
       .mshr_cpl_nodata(mshr_cpl_nodata),
+      .mshr_cpl_refetched(mshr_cpl_refetched),
       .mshr_cpl_state(mshr_cpl_state),
       .mshr_cpl_core(mshr_cpl_core),
       .mshr_cpl_txn(mshr_cpl_txn),
@@ -1021,6 +1023,7 @@ module lt_bank (
       .dat_mshr_idx(dat_mshr_idx),
       .dat_mshr_data(dat_mshr_data),
       .dat_mshr_poison(dat_mshr_poison),
+      .dat_mshr_dbe(dat_mshr_dbe),
       .ev_snp_data_valid(ev_snp_data_valid),
       .ev_snp_data_entry(ev_snp_data_entry),
       .ev_snp_data(ev_snp_data),
@@ -1031,11 +1034,13 @@ module lt_bank (
       .bk_snp_rdata(bk_snp_rdata),
       .bk_snp_rdata_poison(bk_snp_rdata_poison),
       .dat_err_valid(dat_err_valid),
-      .dat_err_class(dat_err_class),
       .dat_err_set(dat_err_set),
       .dat_err_way(dat_err_way),
-      .dat_err_word(dat_err_word),
-      .dat_err_syndrome(dat_err_syndrome)
+      .dat_err_sbe(dat_err_sbe),
+      .dat_err_dbe(dat_err_dbe),
+      .dat_err_syndrome(dat_err_syndrome),
+      .dat_err_recovered(dat_err_recovered),
+      .dat_reads_pending(dat_reads_pending)
   );
 
   lt_evict #(
@@ -1111,26 +1116,8 @@ module lt_bank (
       .ev_err_syndrome(ev_err_syndrome)
   );
 
-  // lt_data poisons a clean-line DBE on an MSHR read in place, so the MSHR is never told.
-  assign dat_mshr_dbe = 1'b0;
-
   assign bk_prot_err = mshr_prot_err | ev_prot_err |
       ({{(PROT_ERR_W - 1) {1'b0}}, dir_prot_err} << PROT_PACK_NO_ENTRY);
-
-  // Turn each data-error event of lt_data into a record of one word, and count the operations
-  // in the data pipe as the reads that can still send one.
-  localparam READS_W = lt_index_bits(DAT_BUSY_N + 1);
-  wire [LINE_WORDS-1:0] dat_err_bit = {{(LINE_WORDS - 1) {1'b0}}, 1'b1} << dat_err_word;
-  wire dat_err_uncorrectable = (dat_err_class != ERR_CORRECTABLE);
-  reg [READS_W-1:0] dat_reads_pending;
-  integer busy;
-
-  always @(*) begin
-    dat_reads_pending = {READS_W{1'b0}};
-    for (busy = 0; busy < DAT_BUSY_N; busy = busy + 1) begin
-      dat_reads_pending = dat_reads_pending + {{(READS_W - 1) {1'b0}}, dat_busy_valid[busy]};
-    end
-  end
 
   // Queue the error events
   wire err_pass_room;
@@ -1164,10 +1151,10 @@ module lt_bank (
       .dat_err_valid(dat_err_valid),
       .dat_err_set(dat_err_set),
       .dat_err_way(dat_err_way),
-      .dat_err_sbe(dat_err_uncorrectable ? {LINE_WORDS{1'b0}} : dat_err_bit),
-      .dat_err_dbe(dat_err_uncorrectable ? dat_err_bit : {LINE_WORDS{1'b0}}),
-      .dat_err_syndrome({LINE_WORDS{dat_err_syndrome}}),
-      .dat_err_recovered(dat_err_class == ERR_UE_RECOVERED),
+      .dat_err_sbe(dat_err_sbe),
+      .dat_err_dbe(dat_err_dbe),
+      .dat_err_syndrome(dat_err_syndrome),
+      .dat_err_recovered(dat_err_recovered),
       .pipe_count(tp_pipe_count),
       .dat_reads_pending(dat_reads_pending),
       .err_pass_room(err_pass_room),
