@@ -133,12 +133,13 @@ module lt_bank_err (
 
   reg pick_data_q;
 
-  // Hold new passes unless every pass in flight and every read can still leave a record
+  // Hold new passes unless every pass in flight and every read can still leave a record. The one
+  // added place is for a read that has left the pending count and sends its record next cycle.
   assign err_pass_room =
       ({{(32 - PASS_CNT_W) {1'b0}}, PASS_FULL - pass_count_q} >
        {{(32 - PIPE_CNT_W) {1'b0}}, pipe_count}) &&
       ({{(32 - DATA_CNT_W) {1'b0}}, DATA_FULL - data_count_q} >
-       {{(32 - READS_W) {1'b0}}, dat_reads_pending} + {{(32 - PIPE_CNT_W) {1'b0}}, pipe_count});
+       {{(32 - READS_W) {1'b0}}, dat_reads_pending} + {{(32 - PIPE_CNT_W) {1'b0}}, pipe_count} + 1);
 
   wire pass_push = tp_err_valid_t4 || ev_err_valid;
   wire data_push = dat_err_valid && ((dat_err_sbe | dat_err_dbe) != {LINE_WORDS{1'b0}});
