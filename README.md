@@ -100,9 +100,8 @@ Each line is a failing test, a missed or unmeasured target, a feature not yet bu
 
 Failing tests (run by `make test`, reported and not counted):
 
-- `review_r4_clean_dbe_upgrade`: an UPGRADE whose hit probes another S holder finds a clean-line double-bit error. The MSHR invalidates the requester's copy and refetches the line, but the completion pass still answers with a dataless ack, because the tag pipeline does not yet take the MSHR's refetch flag (`mshr_cpl_refetched`). The L1 is then left in I with an E grant.
 - `errlog_clean_dbe`: the error log is not built.
-- `err_accept_random` (default, small, c2w8b1, c8w8b4), `err_sbe_writeback`, `err_scrub_idle`, `err_dirty_poison_paths`, `err_tag_dbe`, `err_tag_dir_uncontained`, `err_plru_dbe`, `err_log_overflow`, `err_ce_threshold`, `err_irq`, `err_sbe_dir_plru` and `err_multi_pass`: the error log, the scrubber and the correctable counts (lt_ras) are not built, so no event reaches `ERRLOG_*` or `CE_COUNT`. The other checks of the directed tests pass (recovery, refetch counts, data and poison), and `err_accept_random` also reports every poisoned read, because it learns each outcome from the log.
+- `err_accept_random` (default, small, c2w8b1, c8w8b4), `err_sbe_writeback`, `err_scrub_idle`, `err_dirty_poison_paths`, `err_tag_dbe`, `err_tag_dir_uncontained`, `err_plru_dbe`, `err_log_overflow`, `err_ce_threshold`, `err_irq` and `err_sbe_dir_plru`: the error log, the scrubber and the correctable counts (lt_ras) are not built, so no event reaches `ERRLOG_*` or `CE_COUNT`. The other checks of the directed tests pass (recovery, refetch counts, data and poison), and `err_accept_random` also reports every poisoned read, because it learns each outcome from the log.
 - `err_dir_dbe_probe`: after a double-bit error in the presence vector of an E line held in S by cores 0 and 1, the RD_UNIQUE of core 3 probes cores 0, 1 and 2 but not core 3, while the specification probes every core, the requester included.
 - `model_clean_snp_unsent`, `model_clean_snp_sent`, `model_clean_store`: clean operations (lt_maint) are not built.
 - `part_alloc`, `part_counters`, `part_disjoint`, `part_shrink_hits`, `part_override`, `part_few_ways`, `part_toggle`, `part_umon_drops` and `part_isolation`: the utility monitors, the epoch allocation and the partition counters are not in the block yet.
