@@ -18,6 +18,7 @@ module lt_tp_cpl (
     sh_probed_t4,
     cpl_pres_t4,
     cpl_unknown_t4,
+    cpl_part_t4,
     hit_t4,
     hit_way_t4,
     hit_tag_t4,
@@ -100,6 +101,7 @@ module lt_tp_cpl (
   input wire [NUM_CORES-1:0] sh_probed_t4;
   input wire [NUM_CORES-1:0] cpl_pres_t4;
   input wire cpl_unknown_t4;
+  input wire [PART_W-1:0] cpl_part_t4;
   input wire hit_t4;
   input wire [WAY_W-1:0] hit_way_t4;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -193,6 +195,9 @@ module lt_tp_cpl (
   wire upgrade_dataless = mshr_cpl_nodata || (!mshr_cpl_refetched &&
       sh_kind_t4 == MSHR_HIT_PROBE && sh_opcode_t4 == OP_UPGRADE && cpl_present_t4);
 
+  // A fill takes the requester's partition, and a line that was hit keeps the one it has
+  wire [PART_W-1:0] cpl_owner = (sh_kind_t4 == MSHR_MISS) ? sh_part_t4 : cpl_part_t4;
+
   // Classify the snoop
   reg snp_answer;
   reg snp_upgrade_inv;
@@ -262,7 +267,7 @@ module lt_tp_cpl (
       cs_plru_touch = 1'b1;
       cs_wr = 1'b1;
       cs_wr_way = sh_way_t4;
-      cs_wr_tag = make_tag(addr_t4, mshr_cpl_state, sh_part_t4);
+      cs_wr_tag = make_tag(addr_t4, mshr_cpl_state, cpl_owner);
       cs_wr_pres = sh_core_bit;
       cs_wr_excl = 1'b1;
       if (sh_opcode_t4 == OP_RD_SHARED && mshr_cpl_grant != GRANT_E) begin

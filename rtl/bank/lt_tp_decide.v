@@ -371,6 +371,7 @@ module lt_tp_decide (
   reg [TAG_ENTRY_W-1:0] victim_tag;
   reg [NUM_CORES-1:0] victim_pres;
   reg [DIR_ENTRY_W-1:0] cpl_dir;
+  reg [PART_W-1:0] cpl_part;
   integer way;
 
   always @(*) begin
@@ -379,6 +380,7 @@ module lt_tp_decide (
     victim_tag = {TAG_ENTRY_W{1'b0}};
     victim_pres = {NUM_CORES{1'b0}};
     cpl_dir = {DIR_ENTRY_W{1'b0}};
+    cpl_part = {PART_W{1'b0}};
     for (way = 0; way < NUM_WAYS; way = way + 1) begin
       if (hit_way_t4 == way[WAY_W-1:0]) begin
         hit_tag = tag_row_t4[way*TAG_ENTRY_W+:TAG_ENTRY_W];
@@ -388,7 +390,10 @@ module lt_tp_decide (
         victim_tag  = tag_row_t4[way*TAG_ENTRY_W+:TAG_ENTRY_W];
         victim_pres = dir_row_t4[way*DIR_ENTRY_W+DIR_PRES_LSB+:NUM_CORES];
       end
-      if (sh_way_t4 == way[WAY_W-1:0]) cpl_dir = dir_row_t4[way*DIR_ENTRY_W+:DIR_ENTRY_W];
+      if (sh_way_t4 == way[WAY_W-1:0]) begin
+        cpl_dir  = dir_row_t4[way*DIR_ENTRY_W+:DIR_ENTRY_W];
+        cpl_part = tag_row_t4[way*TAG_ENTRY_W+TAG_PART_LSB+:PART_W];
+      end
     end
   end
 
@@ -627,6 +632,7 @@ module lt_tp_decide (
       .sh_probed_t4(sh_probed_t4),
       .cpl_pres_t4(cpl_pres),
       .cpl_unknown_t4(cpl_unknown),
+      .cpl_part_t4(cpl_part),
       .hit_t4(hit_t4),
       .hit_way_t4(hit_way_t4),
       .hit_tag_t4(hit_tag),
