@@ -260,7 +260,7 @@ module lt_csr (
       || csr_sel_override || csr_sel_floor || csr_sel_eff_mask || csr_sel_way_enable
       || csr_sel_counter || csr_sel_ce_count;
 
-  // Bank and partition indices that the configuration has
+  // Bank indices that the configuration has
   wire csr_way_bank_ok = ({1'b0, csr_enable_bank} < NUM_BANKS[BANK_REG_W:0]);
   wire csr_ce_bank_ok = ({1'b0, csr_ce_bank} < NUM_BANKS[BANK_REG_W:0]);
 
@@ -287,8 +287,10 @@ module lt_csr (
       csr_rdata_next[CTRL_PART_EN] = csr_part_en_q;
       csr_rdata_next[CTRL_UMON_EN] = csr_umon_en_q;
     end
+    // A read completes only after the init sweep, so INIT_DONE reads 1 even for a read that waited
+    // through the sweep and was captured in its last cycle.
     if (csr_sel_status) begin
-      csr_rdata_next[STATUS_INIT_DONE]  = bk_init_done;
+      csr_rdata_next[STATUS_INIT_DONE]  = 1'b1;
       csr_rdata_next[STATUS_FCOH_REQ]   = fab_coh_req;
       csr_rdata_next[STATUS_FCOH_ACK]   = fab_coh_ack;
       csr_rdata_next[STATUS_MAINT_BUSY] = mnt_busy;
