@@ -441,7 +441,7 @@ the pass found an error, so the module only changes the ways it acts on.
      - free data-pipe queue places
    * - ``ev_clean``, ``ev_clean_addr``, ``ev_clean_way``
      - in
-     - ``WBB_ENTRIES`` entries
+     - ``WBB_ENTRIES``, ``LA_W`` and ``WAY_W`` each
      - WBB entries that are cleans in flight, with their line and way
    * - ``ev_ipass_kind``, ``ev_ipass_idx``, ``ev_ipass_addr``
      - in
@@ -465,6 +465,17 @@ the pass found an error, so the module only changes the ways it acts on.
      - out
      - 1, ``LA_W``, 1, 1, ``NUM_CORES``, ``WBB_KIND_W``
      - allocate WBB entry ``ev_free_idx``
+   * - ``mnt_wbb_way_t4``, ``mnt_wbb_mnt_t4``
+     - out
+     - ``WAY_W``, 1
+     - way of the allocated line, and the allocation comes from a
+       maintenance pass
+   * - ``mnt_ipass_done_t4``, ``mnt_wbb_merged_t4``, ``mnt_wbb_finish_t4``,
+       ``mnt_wbb_pass_idx_t4``
+     - out
+     - 1, 1, 1, ``WBB_IDX_W``
+     - the internal pass has run, merged its WBB entry back into the line, or
+       finished that entry
    * - ``mnt_probe_t4``, ``mnt_probe_issuer_t4``, ``mnt_probe_cores_t4``,
        ``mnt_probe_type_t4``
      - out

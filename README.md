@@ -107,6 +107,11 @@ Failing tests (run by `make test`, reported and not counted):
 - `err_accept_random` (c2w8b1, seed 3): the log holds one uncorrectable-recovered data entry (bank 0, set 0, way 1, word 3) more than the test injected. A scrub read and a later request read may both find the error before the line's recover pass removes it, but this has not been traced.
 - `err_dir_dbe_probe`: after a double-bit error in the presence vector of an E line held in S by cores 0 and 1, the RD_UNIQUE of core 3 probes cores 0, 1 and 2 but not core 3, while the specification probes every core, the requester included. After a presence-vector double-bit error injected while a hit's probe waits for its ack, the error is logged but no core is probed again.
 - `err_multi_pass`: a lookup that finds single-bit errors in the tag entries of two ways logs only one of them, and so does a read that finds single-bit errors in two words of one line.
+- `err_accept_random` (default, small, c8w8b4) and `err_scrub_idle`: the patrol scrubber logs tag, directory and PLRU errors but reads no data word, so a data error in a line that no request reads again is still in the array after the closing scrub and never logged.
+- `err_accept_random` (c2w8b1, seed 3): the bank checker `a_wbb_excludes_tag` (a line in the WBB and in the tag array) fires at cycle 10096, just after a single-bit error injected at cycle 10087 in the tag entry of way 2 of set 7 and the WRITE_BACK of line 0x7 of that set at cycle 10095, and again at cycle 18270.
+- `err_dir_dbe_probe`: after a double-bit error in the presence vector of an E line held in S by cores 0 and 1, the RD_UNIQUE of core 3 probes cores 0, 1 and 2 but not core 3, while the specification probes every core, the requester included. After a presence-vector double-bit error injected while a hit's probe waits for its ack, the error is logged but no core is probed again.
+- `err_ce_threshold`: the correctable counts reach `CE_THRESHOLD` and lt_ras raises the way-disable request, but the way-disable sweep (lt_maint) is not built, so `WAY_ENABLE` keeps the way and no way-disabled entry is logged.
+- `model_clean_snp_unsent`, `model_clean_snp_sent`, `model_clean_store`: clean operations (lt_maint) are not built.
 - `part_alloc`, `part_counters`, `part_disjoint`, `part_shrink_hits`, `part_override`, `part_few_ways`, `part_toggle`, `part_umon_drops` and `part_isolation`: the utility monitors, the epoch allocation and the partition counters are not in the block yet.
 - `reset_first_cycle`: an APB read of `STATUS` that waits through reset completes in the first cycle in which the ports accept transfers, but reads `INIT_DONE` clear.
 - `part_alloc`, `part_epoch_len`, `part_counters`, `part_disjoint`, `part_shrink_hits`, `part_override`, `part_few_ways`, `part_toggle`, `part_umon_drops` and `part_isolation`: the utility monitors, the epoch allocation and the partition counters are not in the block yet.
@@ -134,11 +139,10 @@ Weaknesses found by reading or by runs:
 - The partition counters stop at 2^32 - 1 and the monitors' hit counters at 65,535, but no test reaches either limit: the first needs over four billion counted requests and the second 65,536 sampled hits at one stack position within about one epoch, which is too slow in simulation.
 - The count model of `part_counters` predicts hits only while every L2 line is E or M and every mask holds every way, so the counters are checked exactly only under those conditions. Replays and secondary misses are not checked against the counters.
 - `part_umon_drops` needs the monitor queue to overflow under hits from four cores. The specification does not say how fast the monitors take events, so a design that takes every bank's event each cycle never drops one and fails that test without breaking the specification.
-- The design read-in (`make elab`) passes, but still warns about indexes that can pass the end of a vector (lt_tagpipe, lt_tp_arb, lt_tp_decide) and about tasks that read module signals (lt_tp_decide).
 - A snoop in its probe phase blocks its whole set at T0, which is safe but costs throughput under snoop load.
 - A WRITE_BACK is accepted into a directory entry rebuilt after a double-bit error, which is wrong only if a stale WRITE_BACK meets a directory error.
-- A pass that finds errors in several ways logs one of them and counts the rest as dropped events.
-- A data read with errors in several words reports all of them in one record, but the bank's error merge still passes on only the lowest word, and the other words are not reported.
+- A maintenance or scrub pass waiting at T0 goes ahead of every other pass after four cycles, and new requests are held back while its set is busy, so it is taken within the specification's 16 cycles only while its set is not held longer. A snoop in its probe phase or a run of completions to that set can delay it further.
+- The bank ties off the maintenance hooks of the WBB (clean entries, the recover pass and its descriptor), so the maintenance decision module answers every pass DONE and acts on no line.
 - A clean-line double-bit error found by the data read of a hit that probes another holder is refetched by that hit's own MSHR in the same way, not through the WBB and a replay as a miss. The ports see the same invalidate probes, no write back and one fabric read, but an RD_SHARED then gets `GRANT_S` where a miss would get `GRANT_E` after DATA_E, and the directory can keep listing a core that the refetch invalidated, which costs a needless probe later.
 - An MSHR that was hit by a SNP_INV during an upgrade sends a second, redundant invalidate probe after its fill.
 - The coherence checker takes the grant of a fill beat that the block drops as a protocol error, so an injected beat with a grant other than the real fill's fires its home-view check. `prot_err_causes` repeats the real grant for that reason.
