@@ -235,15 +235,52 @@ Reliability, maintenance and partitioning
    * - ``mnt_way_enable``
      - lt_maint, banks and lt_csr
      - per bank, ``bk_way_enable`` and the value ``WAY_ENABLE`` reads
+   * - ``mnt_ce_clear``
+     - lt_maint, lt_ras
+     - pulse per bank and way, laid out like ``mnt_way_enable``: a ``WAY_ENABLE``
+       write enabled the way again, and lt_ras clears its correctable count
    * - ``part_eff_mask``
      - lt_part, banks and lt_csr
      - per bank and partition, ``NUM_WAYS`` bits each, partition *p* of bank
        *b* at ``[(b*NUM_CORES+p)*NUM_WAYS +: NUM_WAYS]``
 
-lt_maint waits 64 cycles after changing ``mnt_alloc_ways`` before the first
-pass of a disable sweep, so that no allocation with the old mask is still in
-a pipeline. An MSHR that chose the way before that holds it, and the sweep's
+lt_maint waits 128 cycles after changing ``mnt_alloc_ways`` before the first
+pass of a disable sweep. lt_part needs up to 64 of them to apply the new
+masks, and the rest let an allocation made with the old mask leave the
+pipeline. An MSHR that chose the way before that holds it, and the sweep's
 pass on it retries until the MSHR completes.
+
+lt_part registers ``part_eff_mask`` from ``mnt_alloc_ways`` of the cycle
+before, so a way leaves every mask one cycle after it leaves
+``mnt_alloc_ways``, well inside those 64 cycles. The bank's rerun of the
+allocation follows within 40 cycles.
+
+Utility monitors and allocation
+-------------------------------
+
+lt_umon keeps the hit counters in flops and lt_part reads them directly. An
+allocation run first sums the counters of each partition's cores, one stack
+position per cycle, into a table of gains. One engine per bank then hands out
+the floors (one floor level per cycle) and the remaining ways (one way per
+cycle) and forms the masks, so every bank finishes within 40 cycles of the
+run's start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 56
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``umon_hit_count``
+     - lt_umon, lt_part
+     - ``UMON_CNT_W`` bits per core and stack position, core *c* position
+       *k* at ``[(c*NUM_WAYS+k)*UMON_CNT_W +: UMON_CNT_W]``
+   * - ``part_halve``
+     - lt_part, lt_umon
+     - pulse: halve every hit counter, in the cycle after the epoch's sum has
+       read the last position. A hit counted in the same cycle is added
+       after the halving
 
 Register block
 --------------
@@ -402,6 +439,19 @@ the pass found an error, so the module only changes the ways it acts on.
      - in
      - ``DAT_FREE_W``
      - free data-pipe queue places
+   * - ``ev_clean``, ``ev_clean_addr``, ``ev_clean_way``
+     - in
+     - ``WBB_ENTRIES``, ``LA_W`` and ``WAY_W`` each
+     - WBB entries that are cleans in flight, with their line and way
+   * - ``ev_ipass_kind``, ``ev_ipass_idx``, ``ev_ipass_addr``
+     - in
+     - ``IPASS_KIND_W``, ``WBB_IDX_W``, ``LA_W``
+     - what the internal pass in the pipe does (``IPASS_RECOVER``,
+       ``IPASS_MERGE`` or ``IPASS_FINISH``), its WBB entry and line
+   * - ``ev_pass_data_t4``, ``ev_pass_poison_t4``
+     - in
+     - ``LINE_W``, ``LINE_WORDS``
+     - data of that WBB entry
    * - ``mnt_tag_wr_t4``, ``mnt_tag_row_t4``
      - out
      - 1, ``NUM_WAYS`` entries
@@ -415,6 +465,17 @@ the pass found an error, so the module only changes the ways it acts on.
      - out
      - 1, ``LA_W``, 1, 1, ``NUM_CORES``, ``WBB_KIND_W``
      - allocate WBB entry ``ev_free_idx``
+   * - ``mnt_wbb_way_t4``, ``mnt_wbb_mnt_t4``
+     - out
+     - ``WAY_W``, 1
+     - way of the allocated line, and the allocation comes from a
+       maintenance pass
+   * - ``mnt_ipass_done_t4``, ``mnt_wbb_merged_t4``, ``mnt_wbb_finish_t4``,
+       ``mnt_wbb_pass_idx_t4``
+     - out
+     - 1, 1, 1, ``WBB_IDX_W``
+     - the internal pass has run, merged its WBB entry back into the line, or
+       finished that entry
    * - ``mnt_probe_t4``, ``mnt_probe_issuer_t4``, ``mnt_probe_cores_t4``,
        ``mnt_probe_type_t4``
      - out
@@ -425,7 +486,39 @@ the pass found an error, so the module only changes the ways it acts on.
      - out
      - 1, ``DOP_W``, ``WAY_W``, ``IDX_W``, 1
      - queue a data-pipe operation
+   * - ``mnt_wbb_way_t4``, ``mnt_wbb_mnt_t4``
+     - out
+     - ``WAY_W``, 1
+     - way of the line in a clean entry, and an entry started by the
+       maintenance port (it counts in ``bk_mnt_pending`` and
+       ``bk_mnt_wb_sent``)
+   * - ``mnt_dop_scrub_t4``, ``mnt_dop_data_t4``, ``mnt_dop_mask_t4``,
+       ``mnt_dop_poison_t4``
+     - out
+     - 1, ``LINE_W``, ``LINE_W/8``, ``LINE_WORDS``
+     - a scrub read, and the line a merge pass writes
+   * - ``mnt_ipass_done_t4``, ``mnt_wbb_merged_t4``, ``mnt_wbb_finish_t4``,
+       ``mnt_wbb_pass_idx_t4``
+     - out
+     - 1, 1, 1, ``WBB_IDX_W``
+     - the internal pass ended, and the clean entry whose merge or finish
+       it was
    * - ``bk_mnt_res_valid``, ``bk_mnt_res_code``
      - out
      - 1, ``MNT_RES_W``
      - result of a pass from the maintenance port
+
+lt_evict offers the internal passes on the recover input, one at a time, and
+holds their descriptor until the pass reaches T4. A clean whose probe returned
+L1 dirty data asks for a merge pass, which writes that data into the line and
+makes it M. After the COMP of its WRITE_CLEAN it asks for a finish pass, which
+turns a line that is still M into E and frees the entry. A scrub read that
+finds a double-bit error in a clean line asks for a recover pass, which
+invalidates the line through the WBB when it is still clean and free. A
+recover request that finds another one waiting is dropped, and the next
+access to the line finds the error again.
+
+A snoop that finds a clean in flight retries while the clean probes or merges.
+Otherwise lt_tagpipe hides the entry from the snoop decision, which then runs
+on the tag-array rows, and withdraws the WRITE_CLEAN if it has not been
+offered to the fabric port yet.

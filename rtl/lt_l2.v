@@ -311,14 +311,20 @@ module lt_l2 (
   wire [NUM_BANKS*PART_W-1:0] bk_evt_evict_owner;
   wire [NUM_BANKS*PART_W-1:0] bk_evt_evict_part;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Maintenance results are for the maintenance unit, which this design does not contain yet.
+  // Maintenance passes into the banks
+  wire [NUM_BANKS-1:0] bk_mnt_valid;
+  wire [NUM_BANKS*MNT_OP_W-1:0] bk_mnt_op;
+  wire [NUM_BANKS-1:0] bk_mnt_by_addr;
+  wire [NUM_BANKS*LA_W-1:0] bk_mnt_addr;
+  wire [NUM_BANKS*SET_W-1:0] bk_mnt_set;
+  wire [NUM_BANKS*WAY_W-1:0] bk_mnt_way;
+  wire [NUM_BANKS-1:0] bk_mnt_part_en;
+  wire [NUM_BANKS*PART_W-1:0] bk_mnt_part;
   wire [NUM_BANKS-1:0] bk_mnt_ready;
   wire [NUM_BANKS-1:0] bk_mnt_res_valid;
   wire [NUM_BANKS*MNT_RES_W-1:0] bk_mnt_res_code;
   wire [NUM_BANKS-1:0] bk_mnt_wb_sent;
   wire [NUM_BANKS-1:0] bk_mnt_pending;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Every bank must have finished its sweep
   wire l2_init_done = (bk_init_done == {NUM_BANKS{1'b1}});
@@ -461,12 +467,10 @@ module lt_l2 (
   wire [NUM_BANKS*SET_W-1:0] ras_scrub_set;
   wire [NUM_BANKS*WAY_W-1:0] ras_scrub_way;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Way disable requests are for the maintenance unit, which this design does not contain yet.
+  // Way disable requests
   wire ras_disable_valid;
   wire [BANK_W-1:0] ras_disable_bank;
   wire [WAY_W-1:0] ras_disable_way;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Scrub passes and way disable requests
   wire [NUM_BANKS-1:0] bk_scrub_ready;
@@ -519,52 +523,60 @@ module lt_l2 (
       .mnt_ce_clear(mnt_ce_clear)
   );
 
-  // Maintenance takes no way disable request and enables no way again
-  assign mnt_ce_clear = {NUM_BANKS * NUM_WAYS{1'b0}};
-  assign mnt_disable_ready = 1'b0;
-  assign mnt_disable_started = 1'b0;
+  // Maintenance commands, way enables and disable sweeps
+  wire [NUM_BANKS*NUM_WAYS-1:0] mnt_alloc_ways;
 
-  // Maintenance status at its reset values
-  assign mnt_busy = 1'b0;
-  assign mnt_done = 1'b0;
-  assign mnt_rejected = 1'b0;
-  assign mnt_writebacks = {MAINT_STATUS_WRITEBACKS_W{1'b0}};
-  assign mnt_done_set = 1'b0;
-
-  // Keep the enabled ways of each bank, and the lowest enabled way when a write would clear them all
-  reg [NUM_BANKS*NUM_WAYS-1:0] l2_way_enable_q;
-  reg [NUM_BANKS*NUM_WAYS-1:0] l2_way_enable_next;
-  reg [NUM_WAYS-1:0] l2_enable_keep;
-  integer l2_bank;
-  integer l2_way;
-  always @(*) begin
-    l2_way_enable_next = l2_way_enable_q;
-    for (l2_bank = 0; l2_bank < NUM_BANKS; l2_bank = l2_bank + 1) begin
-      l2_enable_keep = {NUM_WAYS{1'b0}};
-      for (l2_way = NUM_WAYS - 1; l2_way >= 0; l2_way = l2_way - 1) begin
-        if (l2_way_enable_q[l2_bank*NUM_WAYS+l2_way]) begin
-          l2_enable_keep = {NUM_WAYS{1'b0}};
-          l2_enable_keep[l2_way] = 1'b1;
-        end
-      end
-      if (csr_way_enable_wr && (csr_way_enable_bank == l2_bank[BANK_W-1:0])) begin
-        if (csr_way_enable_data == {NUM_WAYS{1'b0}})
-          l2_way_enable_next[l2_bank*NUM_WAYS+:NUM_WAYS] = l2_enable_keep;
-        else l2_way_enable_next[l2_bank*NUM_WAYS+:NUM_WAYS] = csr_way_enable_data;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge l2_rst_n) begin
-    if (!l2_rst_n) l2_way_enable_q <= {NUM_BANKS * NUM_WAYS{1'b1}};
-    else l2_way_enable_q <= l2_way_enable_next;
-  end
-
-  assign mnt_way_enable = l2_way_enable_q;
+  lt_maint #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_maint (
+      .clk(clk),
+      .rst_n(l2_rst_n),
+      .csr_maint_start(csr_maint_start),
+      .csr_maint_op(csr_maint_op),
+      .csr_maint_part(csr_maint_part),
+      .csr_maint_addr(csr_maint_addr),
+      .csr_maint_set(csr_maint_set),
+      .csr_maint_way(csr_maint_way),
+      .csr_maint_bank(csr_maint_bank),
+      .csr_maint_done_clear(csr_maint_done_clear),
+      .csr_maint_rej_clear(csr_maint_rej_clear),
+      .csr_way_enable_wr(csr_way_enable_wr),
+      .csr_way_enable_bank(csr_way_enable_bank),
+      .csr_way_enable_data(csr_way_enable_data),
+      .ras_disable_valid(ras_disable_valid),
+      .mnt_disable_ready(mnt_disable_ready),
+      .ras_disable_bank(ras_disable_bank),
+      .ras_disable_way(ras_disable_way),
+      .mnt_disable_started(mnt_disable_started),
+      .mnt_ce_clear(mnt_ce_clear),
+      .mnt_alloc_ways(mnt_alloc_ways),
+      .mnt_way_enable(mnt_way_enable),
+      .mnt_busy(mnt_busy),
+      .mnt_done(mnt_done),
+      .mnt_rejected(mnt_rejected),
+      .mnt_writebacks(mnt_writebacks),
+      .mnt_done_set(mnt_done_set),
+      .bk_mnt_valid(bk_mnt_valid),
+      .bk_mnt_ready(bk_mnt_ready),
+      .bk_mnt_op(bk_mnt_op),
+      .bk_mnt_by_addr(bk_mnt_by_addr),
+      .bk_mnt_addr(bk_mnt_addr),
+      .bk_mnt_set(bk_mnt_set),
+      .bk_mnt_way(bk_mnt_way),
+      .bk_mnt_part_en(bk_mnt_part_en),
+      .bk_mnt_part(bk_mnt_part),
+      .bk_mnt_res_valid(bk_mnt_res_valid),
+      .bk_mnt_res_code(bk_mnt_res_code),
+      .bk_mnt_wb_sent(bk_mnt_wb_sent),
+      .bk_mnt_pending(bk_mnt_pending)
+  );
 
   // Partitioning: utility monitors, epoch allocation and per-partition counters
-  // The ways allocation may use are the enabled ways until the maintenance unit drives them.
-  wire [NUM_BANKS*NUM_WAYS-1:0] mnt_alloc_ways = mnt_way_enable;
   wire [NUM_CORES*NUM_WAYS*UMON_CNT_W-1:0] umon_hit_count;
   wire part_halve;
 
@@ -941,20 +953,20 @@ module lt_l2 (
           .bk_evt_evict_valid(bk_evt_evict_valid[bank]),
           .bk_evt_evict_owner(bk_evt_evict_owner[bank*PART_W+:PART_W]),
           .bk_evt_evict_part(bk_evt_evict_part[bank*PART_W+:PART_W]),
-          .bk_mnt_valid(1'b0),
+          .bk_mnt_valid(bk_mnt_valid[bank]),
           .bk_mnt_ready(bk_mnt_ready[bank]),
-          .bk_mnt_op(MNT_CLEAN),
-          .bk_mnt_by_addr(1'b0),
-          .bk_mnt_addr({LA_W{1'b0}}),
-          .bk_mnt_set({SET_W{1'b0}}),
-          .bk_mnt_way({WAY_W{1'b0}}),
-          .bk_mnt_part_en(1'b0),
-          .bk_mnt_part({PART_W{1'b0}}),
+          .bk_mnt_op(bk_mnt_op[bank*MNT_OP_W+:MNT_OP_W]),
+          .bk_mnt_by_addr(bk_mnt_by_addr[bank]),
+          .bk_mnt_addr(bk_mnt_addr[bank*LA_W+:LA_W]),
+          .bk_mnt_set(bk_mnt_set[bank*SET_W+:SET_W]),
+          .bk_mnt_way(bk_mnt_way[bank*WAY_W+:WAY_W]),
+          .bk_mnt_part_en(bk_mnt_part_en[bank]),
+          .bk_mnt_part(bk_mnt_part[bank*PART_W+:PART_W]),
           .bk_mnt_res_valid(bk_mnt_res_valid[bank]),
           .bk_mnt_res_code(bk_mnt_res_code[bank*MNT_RES_W+:MNT_RES_W]),
           .bk_mnt_wb_sent(bk_mnt_wb_sent[bank]),
           .bk_mnt_pending(bk_mnt_pending[bank]),
-          .bk_way_enable({NUM_WAYS{1'b1}}),
+          .bk_way_enable(mnt_way_enable[bank*NUM_WAYS+:NUM_WAYS]),
           .bk_scrub_valid(ras_scrub_valid[bank]),
           .bk_scrub_ready(bk_scrub_ready[bank]),
           .bk_scrub_set(ras_scrub_set[bank*SET_W+:SET_W]),

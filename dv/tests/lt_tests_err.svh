@@ -74,8 +74,7 @@
     store(2, y);
     wait_event("PRB", y, 0, start);
     start = cycle;
-    flip_double(ARR_DIR, bank, set_index(21), way_y, 0, DIR_PRES_LSB + 1, DIR_PRES_LSB + 2);
-    peek_code(ARR_DIR, bank, set_index(21), way_y, 0, code);
+    flip_capture(ARR_DIR, bank, set_index(21), way_y, 0, DIR_PRES_LSB + 1, DIR_PRES_LSB + 2, code);
     wait_cycles(20);
     pack_hold[0] = 0;
     wait_idle();
@@ -619,11 +618,28 @@
     foreach (injections[i])
       if (injections[i].logged < 0 && !injections[i].overwritten) begin
         if (log_overflows > 0) $display("note: %s not logged, the log overflowed", inj_text(injections[i]));
+        else if (injections[i].changed >= 0)
+          fail($sformatf("%s never logged, its code word rewritten at cycle %0d", inj_text(injections[i]),
+                         injections[i].changed));
         else fail($sformatf("%s never logged, its code word still corrupt after the closing scrub",
                             inj_text(injections[i])));
       end
 
     check_ce_counts();
+
+    // Every logged class, and only those, has its IRQ_STATUS bit
+    begin
+      logic [31:0] irq;
+      bit seen[4];
+      foreach (injections[i]) if (injections[i].cls >= 0 && injections[i].cls < 4) seen[injections[i].cls] = 1;
+      reg_read(REG_IRQ_STATUS, irq);
+      for (int k = 0; k < 4; k++)
+        if (irq[k] != seen[k])
+          fail($sformatf("IRQ_STATUS bit %0d is %0d, but the log %s an event of class %0d", k, irq[k],
+                         seen[k] ? "gave" : "gave no", k));
+      if (irq[IRQ_LOG_OVERFLOW] != (log_overflows > 0))
+        fail($sformatf("IRQ_STATUS.LOG_OVERFLOW is %0d after %0d overflows", irq[IRQ_LOG_OVERFLOW], log_overflows));
+    end
 
     // Read every line once more
     progress();
@@ -640,6 +656,9 @@
         if (injections[i].logged >= 0) logged++;
         if (injections[i].cls == ERR_UE_POISONED) poisoned++;
       end
+      $display("rewritten without an event, by array: tag %0d, directory %0d, PLRU %0d, data %0d",
+               rewritten_by_array[ARR_TAG], rewritten_by_array[ARR_DIR], rewritten_by_array[ARR_PLRU],
+               rewritten_by_array[ARR_DATA]);
       $display("FIGURE err_accept_random: %0d errors injected, %0d logged (%0d poisoned), %0d rewritten and %0d left unread in an invalid way, %0d log overflows, %0d poison outcomes left open",
                injections.size(), logged, poisoned, overwritten_count, left_count, log_overflows, err_model.ambiguous);
     end
