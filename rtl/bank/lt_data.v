@@ -98,6 +98,7 @@ module lt_data (
   localparam RAM_DEPTH = SETS_PER_BANK * PLRU_WAYS;
   localparam ACK_FIFO_DEPTH = 2;
   localparam READS_W = lt_index_bits(DQ_DEPTH + 3);
+  localparam FIFO_DEPTH = DQ_DEPTH - 1;
 
   // Operation record fields
   localparam OPF_KIND = 0;
@@ -246,11 +247,14 @@ module lt_data (
     tp_dop_kind_t4
   };
 
-  // Operation queue
-  reg [OP_W-1:0] queue_op[0:DQ_DEPTH-1];
-  reg [DQ_DEPTH-1:0] queue_valid;
+  // Operation queue, a head register and the places behind it
+  reg [OP_W-1:0] queue_op[0:FIFO_DEPTH-1];
+  reg [FIFO_DEPTH-1:0] queue_valid;
   reg [QUEUE_PTR_W-1:0] queue_wr_ptr;
   reg [QUEUE_PTR_W-1:0] queue_rd_ptr;
+  reg [DAT_FREE_W-1:0] fifo_count;
+  reg head_valid;
+  reg [OP_W-1:0] head_op;
   reg [DAT_FREE_W-1:0] queue_count;
 
   // Pipeline stages
@@ -279,46 +283,54 @@ module lt_data (
   reg [LINE_WORDS*DATA_WORD_ECC_W-1:0] syndrome_d3;
   reg [READS_W-1:0] reads_pending;
 
-  wire queue_empty = (queue_count == {DAT_FREE_W{1'b0}});
-  wire [OP_W-1:0] head_op = queue_op[queue_rd_ptr];
+  wire fifo_empty = (fifo_count == {DAT_FREE_W{1'b0}});
   wire [DOP_W-1:0] head_kind = head_op[OPF_KIND+:DOP_W];
+  wire [DOP_W-1:0] kind_t4 = tp_dop_kind_t4;
 
   wire d3_retire;
   wire hold = d3_valid && !d3_retire;
   wire port_taken = d3_valid && write_d3;
 
-  // Issue from the queue head only
-  // Every operation from T4 is queued first, so that the array address and enable come from
-  // flops and never from the T4 decision.
-  wire [OP_W-1:0] issue_op = head_op;
-  wire [DOP_W-1:0] issue_kind = head_kind;
-  wire issue_ready = !hold && (!uses_port(issue_kind) || !port_taken);
-  wire issue = !queue_empty && issue_ready;
+  // Issue from the head register only
+  // Every operation from T4 passes through the head register, so that the array address,
+  // enable and write data come from flops and never from the T4 decision or the queue pointers.
+  wire issue_ready = !hold && (!uses_port(head_kind) || !port_taken);
+  wire issue = head_valid && issue_ready;
   wire push = tp_dop_valid_t4;
   wire pop = issue;
+  wire head_load = !head_valid || issue;
+  wire fifo_pop = head_load && !fifo_empty;
+  wire fifo_push = push && !(head_load && fifo_empty);
 
-  // Queue every operation
+  // Queue every operation, straight into the head register when it is free
   always @(posedge clk) begin
-    if (push) queue_op[queue_wr_ptr] <= op_t4;
+    if (fifo_push) queue_op[queue_wr_ptr] <= op_t4;
+    if (fifo_pop) head_op <= queue_op[queue_rd_ptr];
+    else if (head_load && push) head_op <= op_t4;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_valid  <= {DQ_DEPTH{1'b0}};
+      head_valid   <= 1'b0;
+      queue_valid  <= {FIFO_DEPTH{1'b0}};
       queue_wr_ptr <= {QUEUE_PTR_W{1'b0}};
       queue_rd_ptr <= {QUEUE_PTR_W{1'b0}};
+      fifo_count   <= {DAT_FREE_W{1'b0}};
       queue_count  <= {DAT_FREE_W{1'b0}};
     end else begin
-      if (push) begin
+      if (head_load) head_valid <= !fifo_empty || push;
+      if (fifo_push) begin
         queue_valid[queue_wr_ptr] <= 1'b1;
-        if (queue_wr_ptr == DQ_DEPTH[QUEUE_PTR_W-1:0] - 1'b1) queue_wr_ptr <= {QUEUE_PTR_W{1'b0}};
+        if (queue_wr_ptr == FIFO_DEPTH[QUEUE_PTR_W-1:0] - 1'b1) queue_wr_ptr <= {QUEUE_PTR_W{1'b0}};
         else queue_wr_ptr <= queue_wr_ptr + 1'b1;
       end
-      if (pop) begin
+      if (fifo_pop) begin
         queue_valid[queue_rd_ptr] <= 1'b0;
-        if (queue_rd_ptr == DQ_DEPTH[QUEUE_PTR_W-1:0] - 1'b1) queue_rd_ptr <= {QUEUE_PTR_W{1'b0}};
+        if (queue_rd_ptr == FIFO_DEPTH[QUEUE_PTR_W-1:0] - 1'b1) queue_rd_ptr <= {QUEUE_PTR_W{1'b0}};
         else queue_rd_ptr <= queue_rd_ptr + 1'b1;
       end
+      if (fifo_push && !fifo_pop) fifo_count <= fifo_count + 1'b1;
+      else if (fifo_pop && !fifo_push) fifo_count <= fifo_count - 1'b1;
       if (push && !pop) queue_count <= queue_count + 1'b1;
       else if (pop && !push) queue_count <= queue_count - 1'b1;
     end
@@ -330,11 +342,11 @@ module lt_data (
   wire [LINE_W-1:0] wr_data = port_taken ? data_d3 : head_op[OPF_DATA+:LINE_W];
   wire [LINE_WORDS-1:0] wr_poison = port_taken ? poison_d3 : head_op[OPF_POISON+:LINE_WORDS];
   wire [DATA_ENTRY_W-1:0] wr_code;
-  wire ram_en = port_taken || (issue && uses_port(issue_kind));
-  wire ram_we = port_taken || (issue_kind == DOP_WR_LINE);
+  wire ram_en = port_taken || (issue && uses_port(head_kind));
+  wire ram_we = port_taken || (head_kind == DOP_WR_LINE);
   wire [DATA_ADDR_W-1:0] ram_addr = port_taken ?
       {ctrl_d3[OPF_SET+:SET_W], ctrl_d3[OPF_WAY+:WAY_W]} :
-      {issue_op[OPF_SET+:SET_W], issue_op[OPF_WAY+:WAY_W]};
+      {head_op[OPF_SET+:SET_W], head_op[OPF_WAY+:WAY_W]};
   wire [DATA_ENTRY_W-1:0] ram_rdata;
 
   lt_data_enc #(
@@ -375,7 +387,7 @@ module lt_data (
       d1_fresh <= 1'b0;
       d2_valid <= 1'b0;
     end else begin
-      d1_fresh <= issue && is_read(issue_kind);
+      d1_fresh <= issue && is_read(head_kind);
       if (!hold) begin
         d1_valid <= issue;
         d2_valid <= d1_valid;
@@ -388,7 +400,7 @@ module lt_data (
   always @(posedge clk) begin
     if (d1_fresh) code_d1 <= ram_rdata;
     if (!hold) begin
-      if (issue) op_d1 <= issue_op;
+      if (issue) op_d1 <= head_op;
       if (d1_valid) op_d2 <= op_d1;
       if (d1_valid && is_read(op_d1[OPF_KIND+:DOP_W])) code_d2 <= d1_fresh ? ram_rdata : code_d1;
     end
@@ -467,7 +479,7 @@ module lt_data (
   end
 
   // Count the reads that have not passed the check
-  wire read_in = tp_dop_valid_t4 && is_read(tp_dop_kind_t4);
+  wire read_in = tp_dop_valid_t4 && is_read(kind_t4);
   wire read_out = !hold && d2_valid && read_d2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -607,12 +619,14 @@ module lt_data (
   // probe to the same core ahead of it. Acks need no such care.
   genvar place;
   generate
-    for (place = 0; place < DQ_DEPTH; place = place + 1) begin : g_busy_queue
+    for (place = 0; place < FIFO_DEPTH; place = place + 1) begin : g_busy_queue
       assign dat_busy_valid[place] = queue_valid[place] && holds_set(queue_op[place][CTRL_W-1:0]);
       assign dat_busy_set[place*SET_W+:SET_W] = queue_op[place][OPF_SET+:SET_W];
     end
   endgenerate
 
+  assign dat_busy_valid[FIFO_DEPTH] = head_valid && holds_set(head_op[CTRL_W-1:0]);
+  assign dat_busy_set[FIFO_DEPTH*SET_W+:SET_W] = head_op[OPF_SET+:SET_W];
   assign dat_busy_valid[DQ_DEPTH] = d1_valid && holds_set(op_d1[CTRL_W-1:0]);
   assign dat_busy_set[DQ_DEPTH*SET_W+:SET_W] = op_d1[OPF_SET+:SET_W];
   assign dat_busy_valid[DQ_DEPTH+1] = d2_valid && holds_set(op_d2[CTRL_W-1:0]);
