@@ -339,9 +339,11 @@ module lt_data (
   assign dat_free = DQ_DEPTH[DAT_FREE_W-1:0] - queue_count;
 
   // Drive the array port, the stage D3 write first
-  wire [LINE_W-1:0] wr_data = port_taken ? data_d3 : head_op[OPF_DATA+:LINE_W];
-  wire [LINE_WORDS-1:0] wr_poison = port_taken ? poison_d3 : head_op[OPF_POISON+:LINE_WORDS];
-  wire [DATA_ENTRY_W-1:0] wr_code;
+  // Both writers are encoded from their own flops and the code words are chosen afterwards, so
+  // that the D3 port select drives one mux level and not the encoder trees.
+  wire [DATA_ENTRY_W-1:0] d3_code;
+  wire [DATA_ENTRY_W-1:0] head_code;
+  wire [DATA_ENTRY_W-1:0] wr_code = port_taken ? d3_code : head_code;
   wire ram_en = port_taken || (issue && uses_port(head_kind));
   wire ram_we = port_taken || (head_kind == DOP_WR_LINE);
   wire [DATA_ADDR_W-1:0] ram_addr = port_taken ?
@@ -356,10 +358,23 @@ module lt_data (
       .SETS_PER_BANK(SETS_PER_BANK),
       .MSHRS_PER_BANK(MSHRS_PER_BANK),
       .PA_WIDTH(PA_WIDTH)
-  ) u_enc (
-      .line_data  (wr_data),
-      .line_poison(wr_poison),
-      .line_code  (wr_code)
+  ) u_enc_d3 (
+      .line_data  (data_d3),
+      .line_poison(poison_d3),
+      .line_code  (d3_code)
+  );
+
+  lt_data_enc #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_enc_head (
+      .line_data  (head_op[OPF_DATA+:LINE_W]),
+      .line_poison(head_op[OPF_POISON+:LINE_WORDS]),
+      .line_code  (head_code)
   );
 
   lt_ram_1p #(
