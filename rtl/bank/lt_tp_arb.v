@@ -265,14 +265,6 @@ module lt_tp_arb (
   wire [SET_W-1:0] set_t1 = busy_set[SET_W-1:0];
   reg [SET_W-1:0] ahead_set;
   integer ahead;
-  reg [AUX_N-1:0] aux_held_next;
-  reg snp_held_next;
-  reg [AUX_N-1:0] aux_held_q;
-  reg [AUX_N*SET_W-1:0] aux_set_q;
-  reg snp_held_q;
-  reg [SET_W-1:0] snp_set_q;
-  reg snp_kind_q;
-  reg [SNP_ENTRY_W-1:0] snp_entry_q;
 
   always @(*) begin
     for (ahead = 0; ahead < M; ahead = ahead + 1) begin
@@ -287,37 +279,6 @@ module lt_tp_arb (
       slot_recovering_next[ahead] =
           recover_busy(ahead_set, 1'b0, {SLOT_W{1'b0}}, recover_hold, rb_addr);
     end
-    for (ahead = 0; ahead < AUX_N; ahead = ahead + 1) begin
-      ahead_set = set_of(aux_addr[ahead*LA_W+:LA_W]);
-      aux_held_next[ahead] = set_busy(ahead_set, busy_valid, busy_set) ||
-          snoop_busy(ahead_set, 1'b0, {SNP_ENTRY_W{1'b0}}, snp_busy_valid, snp_busy_set) ||
-          recover_busy(ahead_set, 1'b0, {SLOT_W{1'b0}}, recover_hold, rb_addr);
-    end
-    ahead_set = set_of(bk_snp_addr);
-    snp_held_next = set_busy(ahead_set, busy_valid, busy_set) || snoop_busy(
-        ahead_set, bk_snp_kind == SNP_KIND_COMPLETE, bk_snp_entry, snp_busy_valid, snp_busy_set) ||
-        recover_busy(ahead_set, 1'b0, {SLOT_W{1'b0}}, recover_hold, rb_addr);
-  end
-
-  // Keep the checks of the offered maintenance, scrub and snoop passes with what they checked
-  // An offer that differs from the last cycle's is held for one cycle.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aux_held_q <= {AUX_N{1'b1}};
-      snp_held_q <= 1'b1;
-    end else begin
-      aux_held_q <= aux_held_next;
-      snp_held_q <= snp_held_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    for (ahead = 0; ahead < AUX_N; ahead = ahead + 1) begin
-      aux_set_q[ahead*SET_W+:SET_W] <= set_of(aux_addr[ahead*LA_W+:LA_W]);
-    end
-    snp_set_q   <= set_of(bk_snp_addr);
-    snp_kind_q  <= bk_snp_kind;
-    snp_entry_q <= bk_snp_entry;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -352,13 +313,14 @@ module lt_tp_arb (
     end
     for (index = 0; index < AUX_N; index = index + 1) begin
       candidate_set = set_of(aux_addr[index*LA_W+:LA_W]);
-      aux_elig[index] = aux_valid[index] && !aux_held_q[index] &&
-          (candidate_set == aux_set_q[index*SET_W+:SET_W]) &&
-          !(busy_valid[0] && candidate_set == set_t1);
+      aux_elig[index] = aux_valid[index] && !set_busy(candidate_set, busy_valid, busy_set) &&
+          !snoop_busy(candidate_set, 1'b0, {SNP_ENTRY_W{1'b0}}, snp_busy_valid, snp_busy_set) &&
+          !recover_busy(candidate_set, 1'b0, {SLOT_W{1'b0}}, recover_hold, rb_addr);
     end
     candidate_set = set_of(bk_snp_addr);
-    snp_held = snp_held_q || (candidate_set != snp_set_q) || (bk_snp_kind != snp_kind_q) ||
-        (bk_snp_entry != snp_entry_q) || (busy_valid[0] && candidate_set == set_t1);
+    snp_held = set_busy(candidate_set, busy_valid, busy_set) || snoop_busy(
+        candidate_set, bk_snp_kind == SNP_KIND_COMPLETE, bk_snp_entry, snp_busy_valid, snp_busy_set)
+        || recover_busy(candidate_set, 1'b0, {SLOT_W{1'b0}}, recover_hold, rb_addr);
   end
 
   // Mark eligible candidates
