@@ -73,6 +73,7 @@ You need Verilator 5.052, slang, Verible, GNU make and a C++ compiler, and the t
 | `make model` | checks both Murphi models with rumur (outside CI) |
 | `make formal` | the bounded proofs at the proof configuration (outside CI) |
 | `make mutants` | runs the deliberate test bugs of the units that have joined CI |
+| `make synth` | synthesizes the default configuration at the slow corner against the 320 MHz clock and prints the worst slack of each path class (outside CI) |
 
 The top-level tests are listed in `dv/tests/tests.list` with the configuration of each (`dv/tests/configs.list`). One test runs by hand with `LT_TEST_LIST=<file> bash dv/run_tests.sh`.
 
@@ -84,11 +85,11 @@ The testbench in `dv/` has an L1 model per core, a home node with DRAM and a pee
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| unloaded hit, request transfer to first response beat | at most 14 cycles | 11 cycles | `make test` (`perf_hit_latency`) |
-| random-address hits from four cores, L1s dropping clean lines silently | at least 0.85 of two lines per cycle | 0.918 | `make test` (`perf_random_hits`) |
-| the same with L1s that send EVICT | reported | 0.631 | `make test` (`perf_random_hits_evict`) |
-| all-miss loads, FDAT_UP cycles with a fill beat, 64-cycle home node | at least 0.80 | 0.980 | `make test` (`perf_all_miss`) |
-| the same with dirty victims | reported | 0.912 | `make test` (`perf_all_miss_dirty`) |
+| unloaded hit, request transfer to first response beat | at most 14 cycles | 13 cycles | `make test` (`perf_hit_latency`) |
+| random-address hits from four cores, L1s dropping clean lines silently | at least 0.85 of two lines per cycle | 0.879 | `make test` (`perf_random_hits`) |
+| the same with L1s that send EVICT | reported | 0.610 | `make test` (`perf_random_hits_evict`) |
+| all-miss loads, FDAT_UP cycles with a fill beat, 64-cycle home node | at least 0.80 | 0.991 | `make test` (`perf_all_miss`) |
+| the same with dirty victims | reported | 0.918 | `make test` (`perf_all_miss_dirty`) |
 | message model | no error, under 5 minutes | 986,392 states, no error | `make model` |
 | pipeline model | no error, under 5 minutes | 1,094,238 states, no error | `make model` |
 | deliberate test bugs (mutants) | every row killed, at most two waived | 24 of 25 killed, 1 survived, none waived | `dv/mutants/run.sh` (all rows, then M05 to M09, M15, M19 and the new M26 again after their tests or lines changed); `make mutants` runs the 23 rows of the units whose rows are all killed |
@@ -118,7 +119,8 @@ Failing tests (run by `make test`, reported and not counted):
 
 Not built yet (specified in `doc/interface.rst` for the release):
 
-- `make synth`, `make pnr`, the equivalence check and the gate-level test: not scripted, so timing at 320 MHz, the layout of one bank reduced to 64 sets with the shared units, and the netlist checks have not been run.
+- `make pnr`, the equivalence check and the gate-level test: not scripted, so the layout of one bank reduced to 64 sets with the shared units and the netlist checks have not been run.
+- `make synth` does not meet 320 MHz at the slow corner yet. The last run gave a worst setup slack of -141 ps and a total negative slack of -4,893 ps, with 90 failing endpoints. The failing paths run from the APB address input into the maintenance unit's per-bank set registers (-141 ps) and from the data unit's D3 write select through the write encoder into the data array (-75 ps), and every tag pipeline path meets the clock. The data unit now encodes its two write sources separately, which has not been synthesized yet.
 - `make coverage`: not set up.
 
 Targets and checks not yet met or not yet measured:
