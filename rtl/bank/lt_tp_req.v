@@ -209,6 +209,9 @@ module lt_tp_req (
   // WRITE_BACK into it is taken, because only an L1 holding the line modified sends one.
   wire hit_unknown = hit_excl_t4 && ((hit_pres_t4 & (hit_pres_t4 - 1'b1)) != 0);
   wire holder = (hit_pres_t4 & core_bit) != 0;
+
+  // A rebuilt entry probes the requester too, so that the acks give every core's state
+  wire [NUM_CORES-1:0] probe_set = hit_unknown ? hit_pres_t4 : others;
   wire [STATE_W-1:0] victim_state = victim_tag_t4[TAG_STATE_LSB+:STATE_W];
   wire victim_valid = (victim_state != ST_I);
   wire victim_dirty = (victim_state == ST_M);
@@ -333,7 +336,7 @@ module lt_tp_req (
             req_alloc_kind = (!is_shared && !hit_owned) ? MSHR_UPGRADE : MSHR_HIT_PROBE;
             req_alloc_way = hit_way_t4;
             req_alloc_fetch = (!is_shared && !hit_owned);
-            req_alloc_probe_cores = others;
+            req_alloc_probe_cores = probe_set;
             req_alloc_pre_state = hit_state;
             if (is_shared) req_alloc_grant = hit_owned ? GRANT_E : GRANT_S;
             if (is_shared || hit_owned) begin
@@ -346,7 +349,7 @@ module lt_tp_req (
             // An upgrade probes the other holders itself once its fill is in.
             if (others != 0 && (is_shared || hit_owned)) begin
               req_probe = 1'b1;
-              req_probe_cores = others;
+              req_probe_cores = probe_set;
               req_probe_type = req_alloc_probe_type;
             end
 
