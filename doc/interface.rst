@@ -1039,7 +1039,11 @@ error of the block and is not logged.
      - tag copy restored from the tag entry, presence set to every core with
        the exclusive flag, every core probed (the requester included, and
        with a downgrade when the operation needs nothing more), entry rebuilt
-       from the acks' prior states
+       from the acks' prior states. When the error is found by the
+       completion pass of an RD_UNIQUE, UPGRADE or WRITE_PARTIAL, that pass
+       writes the entry whole (only the requester listed, or none) and no
+       core is probed, because the MSHR's own probes have already removed
+       every other copy
      - uncorrectable, recovered
    * - DBE in a PLRU word
      - word reset to zero

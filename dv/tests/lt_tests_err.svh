@@ -85,10 +85,11 @@
     errlog_collect(0);
     wait_cycles(200);
     errlog_poll();
+    // The RD_UNIQUE's completion pass finds the error and writes the entry whole, so only the new
+    // owner is probed when the other cores read the line
     if (log_entries.size() > 0) begin
       expect_log(ERR_UE_RECOVERED, ARR_DIR, bank, set_index(21), way_y, 0);
-      for (int c = 0; c < NUM_CORES; c++)
-        expect_true(count_since("PRB", y, c, start) >= 1, $sformatf("core %0d probed for line %h", c, y));
+      expect_true(count_since("PRB", y, 2, start) >= 1, $sformatf("core 2 probed for line %h", y));
     end else begin
       peek_code(ARR_DIR, bank, set_index(21), way_y, 0, now_code);
       expect_true(now_code != code, "the directory entry with the error was rewritten when no event was logged");
