@@ -84,7 +84,9 @@ First review
        with the L2 and forgets it as a holder before acknowledging the
        disconnect, and the L2 uses the port only after reconnecting.
      - ``review_r6_reset_outstanding`` (misses, writebacks and snoops
-       outstanding, access in the first cycle after reset)
+       outstanding, access in the first cycle after reset),
+       ``reset_first_cycle``, ``reset_wait_ready``, ``reset_mid_traffic``,
+       ``maint_reset_cmd``
    * - R7
      - An override gives partition 0 only way 0. Way 0 of bank 2 is
        disabled by the error threshold, and core 0's misses in bank 2 park
@@ -95,7 +97,8 @@ First review
        falls back to the computed mask, with a flag, when that is empty.
        Masks overlap when ways are fewer than partitions. The last way of a
        bank stays enabled.
-     - ``review_r7_disable_override_way``, ``review_r7_disable_8c8w``
+     - ``review_r7_disable_override_way``, ``review_r7_disable_8c8w``,
+       ``maint_way_disable``, ``maint_ce_disable``, ``part_few_ways``
    * - R8
      - Every COMP took an FDAT_UP transfer, so with dirty victims fills used
        at most two thirds of the channel, below the 80% target.
@@ -143,8 +146,7 @@ Second review
        COMP, answers with the current data and cancels a WRITE_CLEAN not yet
        sent.
      - ``model_clean_snp_unsent``, ``model_clean_snp_sent``,
-       ``model_clean_store`` (known failures until maintenance is built),
-       message model
+       ``model_clean_store``, ``maint_clean_ops``, message model
    * - C2
      - A hit's response waits for the data array while a later operation on
        the same set reaches T4 and queues a probe to the same core, so the
@@ -166,8 +168,9 @@ Second review
        the only holder with the exclusive flag. Otherwise its data is
        dropped, the core's presence bit is cleared, the line state is kept
        and the request is acked.
-     - ``review2_c3_wb_after_snp_shared``, ``model_wb_cross_snp_shared``,
-       ``model_wb_cross_snp_inv``
+     - ``review2_c3_wb_after_snp_shared`` (the WRITE_BACK waits in the
+       request buffer while SNP_SHARED holds core 0's probe),
+       ``model_wb_cross_snp_shared``, ``model_wb_cross_snp_inv``
    * - C4
      - A WRITE_PARTIAL to a clean line finds a double-bit error in the
        read-modify-write and writes the line back poisoned and dirty,
@@ -195,6 +198,51 @@ Second review
        at most four stores, and a further store waits and runs as a hit.
      - ``review2_c6_merged_acks`` (32 WRITE_PARTIALs from one core with RSP
        held low)
+
+Error handling at the top level
+-------------------------------
+
+Reviews R4 and R5 and the requirement on errors rest on the error table of
+the interface specification. Every row of that table is exercised at the top
+level by the tests below, with bits flipped in the behavioral RAM models
+while the cores run. ``err_accept_random`` covers all rows at once under
+random traffic with peer snoops and the scrubber running, at the default
+configuration and three others.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Error table row
+     - Directed tests
+   * - SBE in a tag, directory or PLRU entry
+     - ``err_sbe_writeback``, ``err_sbe_dir_plru``, ``err_multi_pass``
+   * - SBE in a data word
+     - ``err_sbe_random``, ``err_sbe_writeback``, ``err_scrub_idle``,
+       ``err_multi_pass``
+   * - DBE in a data word of a clean line, found by a hit or a WRITE_PARTIAL
+     - ``review_r4_clean_dbe_hit``, ``review_r4_clean_dbe_hit_probe``,
+       ``review_r4_clean_dbe_upgrade``, ``review2_c4_partial_clean_dbe``,
+       ``review2_c4_partial_clean_dbe_probe``, ``errlog_clean_dbe``
+   * - DBE in a data word of a dirty line
+     - ``err_dbe_dirty_poison``, ``err_dirty_poison_paths`` (RSP, WRITE_BACK
+       and a peer snoop)
+   * - DBE in a clean line found by the scrubber or a victim read
+     - ``err_scrub_idle``
+   * - DBE in a directory entry
+     - ``err_dir_dbe_probe`` (also during a probe)
+   * - DBE in a PLRU word
+     - ``err_plru_dbe``
+   * - DBE in a tag entry
+     - ``err_tag_dbe`` (a dirty line, and a line an L1 holds in M)
+   * - DBE in the tag and directory entries of one way
+     - ``err_tag_dir_uncontained``
+   * - correctable count reaches ``CE_THRESHOLD``
+     - ``err_ce_threshold``, ``maint_ce_disable``
+   * - protocol errors
+     - ``prot_err_causes``, ``prot_err_first``, ``prot_idle_fields``
+   * - log overflow, pop and the interrupt
+     - ``err_log_overflow``, ``err_irq``
 
 Protocol models
 ---------------
@@ -232,7 +280,7 @@ removed. The last column names the directed test that covers each trace.
      - ``review2_c2_probe_after_hit``
    * - CX6
      - clean lock released when WRITE_CLEAN is sent (C1)
-     - ``model_clean_store`` (known failure until maintenance is built)
+     - ``model_clean_store``
 
 .. list-table::
    :header-rows: 1
