@@ -33,12 +33,13 @@ lint-format:
 	done; exit $$status
 
 # Unit and top-level tests
-# The top-level list runs in the team's simulator (wrapper in tools/), and a
-# short list runs in Verilator so that the testbench keeps building there.
+# The unit benches and the top-level list run in the team's simulator (wrapper in
+# tools/), and a short top-level list runs in Verilator so that the testbench keeps
+# building there.
 test: test-unit test-top test-top-verilator
 
 test-unit:
-	bash dv/unit/run_units.sh
+	LT_SIM=$(TB_SIM) bash dv/unit/run_units.sh
 
 test-top:
 	LT_SIM=$(TB_SIM) bash dv/run_tests.sh

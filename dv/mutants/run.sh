@@ -12,6 +12,8 @@ root=$(cd "$here/../.." && pwd)
 table="$here/mutants.tsv"
 work="${LT_BUILD_DIR:-$root/build}/mutants"
 jobs=$(( $(nproc) / 2 ))
+# Simulator wrapper for unit testbenches and the top-level runner, or Verilator when unset
+sim=${LT_SIM:-}
 ci_only=0
 update=0
 keep=0
@@ -95,14 +97,23 @@ run_test() {
         echo "run error"$'\t'"no bench $bench in benches.list"
         return
       fi
-      if ! (cd "$copy" && timeout "$build_limit" verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint \
+      if [ -n "$sim" ]; then
+        if ! (cd "$copy" && timeout "$build_limit" "$sim" unit-build obj "$top" -f "$list" > build.log 2>&1); then
+          echo "build error"$'\t'"$(grep -m 1 -i 'error' "$copy/build.log" | cut -c1-160)"
+          return
+        fi
+      elif ! (cd "$copy" && timeout "$build_limit" verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint \
           -Wno-style --top-module "$top" -Mdir obj -o sim -MAKEFLAGS "$make_flags" -f "$list" \
           > build.log 2>&1); then
         echo "build error"$'\t'"$(grep -m 1 '%Error' "$copy/build.log" | cut -c1-160)"
         return
       fi
       local start=$(date +%s) status
-      (cd "$copy" && timeout "$limit" obj/sim +verilator+seed+1 > "$log" 2>&1)
+      if [ -n "$sim" ]; then
+        (cd "$copy" && timeout "$limit" "$sim" unit-run obj > "$log" 2>&1)
+      else
+        (cd "$copy" && timeout "$limit" obj/sim +verilator+seed+1 > "$log" 2>&1)
+      fi
       status=$?
       echo $(( $(date +%s) - start )) > "$copy/run.seconds"
       classify $status "$log" "$pass"

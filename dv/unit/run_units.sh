@@ -10,13 +10,25 @@ mkdir -p "$build"
 # The benches and their pass lines are listed once, for this runner and the mutant runner
 benches=dv/mutants/benches.list
 
+# Simulator: Verilator by default, or the wrapper named in LT_SIM with its unit-build and unit-run modes
+sim=${LT_SIM:-}
+
 passed=0
 failed=0
 while read -r name top list pass; do
   case "$name" in ''|'#'*) continue ;; esac
   echo "unit $name: building"
-  if ! timeout 1200 verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
-      --top-module "$top" -Mdir "$build/$name" -o sim -f "$list" < /dev/null > "$build/$name.build.log" 2>&1; then
+  if [ -n "$sim" ]; then
+    built=0
+    timeout 1200 "$sim" unit-build "$build/$name" "$top" -f "$list" < /dev/null > "$build/$name.build.log" 2>&1 \
+      && built=1
+  else
+    built=0
+    timeout 1200 verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
+      --top-module "$top" -Mdir "$build/$name" -o sim -f "$list" < /dev/null > "$build/$name.build.log" 2>&1 \
+      && built=1
+  fi
+  if [ $built -eq 0 ]; then
     echo "unit $name: FAIL (build, see $build/$name.build.log)"
     tail -n 20 "$build/$name.build.log"
     failed=$((failed + 1))
@@ -25,7 +37,11 @@ while read -r name top list pass; do
 
   # Run it: the bench must finish and report no failure
   echo "unit $name: running"
-  timeout 900 "$build/$name/sim" < /dev/null > "$build/$name.run.log" 2>&1
+  if [ -n "$sim" ]; then
+    timeout 900 "$sim" unit-run "$build/$name" < /dev/null > "$build/$name.run.log" 2>&1
+  else
+    timeout 900 "$build/$name/sim" < /dev/null > "$build/$name.run.log" 2>&1
+  fi
   status=$?
   if [ $status -eq 0 ] && ! grep -qE "FAIL|ERROR|Error|[1-9][0-9]* failed" "$build/$name.run.log" \
       && grep -qE "$pass" "$build/$name.run.log"; then
