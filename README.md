@@ -120,7 +120,7 @@ Failing tests (run by `make test`, reported and not counted):
 Not built yet (specified in `doc/interface.rst` for the release):
 
 - `make pnr`, the equivalence check and the gate-level test: not scripted, so the layout of one bank reduced to 64 sets with the shared units and the netlist checks have not been run.
-- `make synth` does not meet 320 MHz at the slow corner yet. The last run gave a worst setup slack of -141 ps and a total negative slack of -4,893 ps, with 90 failing endpoints. The failing paths run from the APB address input into the maintenance unit's per-bank set registers (-141 ps) and from the data unit's D3 write select through the write encoder into the data array (-75 ps), and every tag pipeline path meets the clock. The data unit now encodes its two write sources separately, which has not been synthesized yet.
+- `make synth` does not meet 320 MHz at the slow corner yet. The last run gave a worst setup slack of -113 ps and a total negative slack of -1,446 ps, with 19 failing endpoints. Eighteen of them run from the APB address input into the maintenance unit's per-bank set registers (-113 ps). The other runs from the T4 hit way into the registered tag row (-2 ps). The data unit and every other bank path meet the clock.
 - `make coverage`: not set up.
 
 Targets and checks not yet met or not yet measured:
