@@ -137,6 +137,7 @@ Targets and checks not yet met or not yet measured:
 
 Weaknesses found by reading or by runs:
 
+- The design read-in (`make elab`) warns that the read of the data unit's seven-place queue behind its head register can pass the end of the array. The read pointer wraps at the seventh place, so the warning does not mark a fault.
 - The partition counters stop at 2^32 - 1 and the monitors' hit counters at 65,535, but no test reaches either limit: the first needs over four billion counted requests and the second 65,536 sampled hits at one stack position within about one epoch, which is too slow in simulation.
 - The count model of `part_counters` predicts hits only while every L2 line is E or M and every mask holds every way, so the counters are checked exactly only under those conditions. Replays and secondary misses are not checked against the counters.
 - `part_umon_drops` needs the monitor queue to overflow under hits from four cores. The specification does not say how fast the monitors take events, so a design that takes every bank's event each cycle never drops one and fails that test without breaking the specification.
