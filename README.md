@@ -104,7 +104,7 @@ Each line is a failing test, a missed or unmeasured target, a feature not yet bu
 
 Failing tests (run by `make test`, reported and not counted):
 
-- `err_accept_random` (c8w8b4, seed 4): three RD_SHARED and two RD_UNIQUE reads of line 0xca return a word without the poison that the error log predicts, from cycle 7090. The test passed before the T0 arbitration checks were registered one cycle ahead and the array reads and writes moved to T1 and T5, and the cause is not yet traced.
+- `err_accept_random` (c8w8b4, seed 4): three RD_SHARED and two RD_UNIQUE reads of line 0xca return a word without the poison that the error log predicts, from cycle 7090. The test passes without the pipeline timing changes (registered T0 set checks, array reads at T1, array writes at T5, data issue from a head register), and it also passed with them while the maintenance and snoop offers were checked one cycle ahead as well. The cause is not yet traced.
 - `review_r4_clean_dbe_upgrade`: an UPGRADE whose hit probes another S holder finds a clean-line double-bit error. The MSHR invalidates the requester's copy and refetches the line, but the completion pass still answers with a dataless ack, because the tag pipeline does not yet take the MSHR's refetch flag (`mshr_cpl_refetched`). The L1 is then left in I with an E grant.
 - `err_accept_random` (c2w8b1, seed 3): the log holds one uncorrectable-recovered data entry (bank 0, set 0, way 1, word 3) more than the test injected. A scrub read and a later request read may both find the error before the line's recover pass removes it, but this has not been traced.
 - `err_dir_dbe_probe`: after a double-bit error in the presence vector of an E line held in S by cores 0 and 1, the RD_UNIQUE of core 3 probes cores 0, 1 and 2 but not core 3, while the specification probes every core, the requester included. After a presence-vector double-bit error injected while a hit's probe waits for its ack, the error is logged but no core is probed again.
