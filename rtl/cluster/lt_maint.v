@@ -157,26 +157,69 @@ module lt_maint (
   wire finish = mnt_busy && all_idle && idle_q;
 
   // Decode a command start
-  wire start_ok = csr_maint_start && !mnt_busy && (csr_maint_op <= MAINT_FLUSH_PART);
-  wire start_bad = csr_maint_start && !start_ok;
-  wire op_by_addr = (csr_maint_op == MAINT_CLEAN_ADDR) || (csr_maint_op == MAINT_CLEAN_INV_ADDR);
-  wire op_flush = (csr_maint_op == MAINT_FLUSH_PART);
-  wire [MNT_OP_W-1:0] op_kind = ((csr_maint_op == MAINT_CLEAN_ADDR) ||
-                                 (csr_maint_op == MAINT_CLEAN_SETWAY)) ? MNT_CLEAN : MNT_CLEAN_INV;
-  wire [BANK_W-1:0] addr_bank = lt_bank_of(csr_maint_addr);
-  wire setway_ok = ({{(32 - MAINT_BANK_W) {1'b0}}, csr_maint_bank} < NB) &&
-      ({{(32 - MAINT_WAY_W) {1'b0}}, csr_maint_way} < NUM_WAYS) &&
-      ({{(32 - MAINT_SET_W) {1'b0}}, csr_maint_set} < SETS_PER_BANK);
+  // Register the command and the WAY_ENABLE write, so no APB decode path reaches the bank engines
+  reg csr_maint_start_q;
+  reg [MAINT_OP_W-1:0] csr_maint_op_q;
+  reg [PART_W-1:0] csr_maint_part_q;
+  reg [LA_W-1:0] csr_maint_addr_q;
+  reg [MAINT_SET_W-1:0] csr_maint_set_q;
+  reg [MAINT_WAY_W-1:0] csr_maint_way_q;
+  reg [MAINT_BANK_W-1:0] csr_maint_bank_q;
+  reg csr_maint_done_clear_q;
+  reg csr_maint_rej_clear_q;
+  reg csr_way_enable_wr_q;
+  reg [BANK_W-1:0] csr_way_enable_bank_q;
+  reg [NUM_WAYS-1:0] csr_way_enable_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_maint_start_q <= 1'b0;
+      csr_maint_done_clear_q <= 1'b0;
+      csr_maint_rej_clear_q <= 1'b0;
+      csr_way_enable_wr_q <= 1'b0;
+    end else begin
+      csr_maint_start_q <= csr_maint_start;
+      csr_maint_done_clear_q <= csr_maint_done_clear;
+      csr_maint_rej_clear_q <= csr_maint_rej_clear;
+      csr_way_enable_wr_q <= csr_way_enable_wr;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (csr_maint_start) begin
+      csr_maint_op_q   <= csr_maint_op;
+      csr_maint_part_q <= csr_maint_part;
+      csr_maint_addr_q <= csr_maint_addr;
+      csr_maint_set_q  <= csr_maint_set;
+      csr_maint_way_q  <= csr_maint_way;
+      csr_maint_bank_q <= csr_maint_bank;
+    end
+    if (csr_way_enable_wr) begin
+      csr_way_enable_bank_q <= csr_way_enable_bank;
+      csr_way_enable_data_q <= csr_way_enable_data;
+    end
+  end
+
+  wire start_ok = csr_maint_start_q && !mnt_busy && (csr_maint_op_q <= MAINT_FLUSH_PART);
+  wire start_bad = csr_maint_start_q && !start_ok;
+  wire op_by_addr = (csr_maint_op_q == MAINT_CLEAN_ADDR) || (csr_maint_op_q == MAINT_CLEAN_INV_ADDR);
+  wire op_flush = (csr_maint_op_q == MAINT_FLUSH_PART);
+  wire [MNT_OP_W-1:0] op_kind = ((csr_maint_op_q == MAINT_CLEAN_ADDR) ||
+                                 (csr_maint_op_q == MAINT_CLEAN_SETWAY)) ? MNT_CLEAN : MNT_CLEAN_INV;
+  wire [BANK_W-1:0] addr_bank = lt_bank_of(csr_maint_addr_q);
+  wire setway_ok = ({{(32 - MAINT_BANK_W) {1'b0}}, csr_maint_bank_q} < NB) &&
+      ({{(32 - MAINT_WAY_W) {1'b0}}, csr_maint_way_q} < NUM_WAYS) &&
+      ({{(32 - MAINT_SET_W) {1'b0}}, csr_maint_set_q} < SETS_PER_BANK);
 
   // Decode a WAY_ENABLE write
   // A write that names no way keeps the lowest enabled way, and a write while busy is dropped.
-  wire enable_bank_ok = ({{(32 - BANK_W) {1'b0}}, csr_way_enable_bank} < NB);
-  wire enable_wr = csr_way_enable_wr && !mnt_busy && enable_bank_ok;
-  wire [BANK_W-1:0] enable_bank = csr_way_enable_bank[BANK_W-1:0];
+  wire enable_bank_ok = ({{(32 - BANK_W) {1'b0}}, csr_way_enable_bank_q} < NB);
+  wire enable_wr = csr_way_enable_wr_q && !mnt_busy && enable_bank_ok;
+  wire [BANK_W-1:0] enable_bank = csr_way_enable_bank_q[BANK_W-1:0];
   wire [NUM_WAYS-1:0] enable_old = bank_ways(mnt_way_enable, enable_bank);
-  wire [NUM_WAYS-1:0] enable_new = (csr_way_enable_data == {NUM_WAYS{1'b0}}) ? lowest_bit(
+  wire [NUM_WAYS-1:0] enable_new = (csr_way_enable_data_q == {NUM_WAYS{1'b0}}) ? lowest_bit(
       enable_old
-  ) : csr_way_enable_data;
+  ) : csr_way_enable_data_q;
   wire [NUM_WAYS-1:0] enable_add = enable_new & ~enable_old;
   wire [NUM_WAYS-1:0] enable_drop = enable_old & ~enable_new;
 
@@ -188,7 +231,7 @@ module lt_maint (
       ((ras_old & ~ras_way_bit) != {NUM_WAYS{1'b0}}) &&
       ({{(32 - BANK_W) {1'b0}}, ras_disable_bank} < NB);
 
-  assign mnt_disable_ready   = !mnt_busy && !csr_maint_start && !csr_way_enable_wr;
+  assign mnt_disable_ready   = !mnt_busy && !csr_maint_start_q && !csr_way_enable_wr_q;
   assign mnt_disable_started = ras_sweep;
 
   wire sweep_start = (enable_wr && (enable_drop != {NUM_WAYS{1'b0}})) || (ras_take && ras_sweep);
@@ -196,12 +239,12 @@ module lt_maint (
   wire [NUM_WAYS-1:0] sweep_ways = enable_wr ? enable_drop : ras_way_bit;
 
   // Load the bank engines
-  wire [NUM_WAYS-1:0] setway_bit = {{(NUM_WAYS - 1) {1'b0}}, 1'b1} << csr_maint_way[WAY_W-1:0];
+  wire [NUM_WAYS-1:0] setway_bit = {{(NUM_WAYS - 1) {1'b0}}, 1'b1} << csr_maint_way_q[WAY_W-1:0];
   reg [NB-1:0] load;
   reg [NB*NUM_WAYS-1:0] load_ways;
   wire load_single = !(start_ok && op_flush) && !(!start_ok && sweep_start);
   wire [SET_W-1:0] load_set = (start_ok && !op_flush && !op_by_addr) ?
-      csr_maint_set[SET_W-1:0] : {SET_W{1'b0}};
+      csr_maint_set_q[SET_W-1:0] : {SET_W{1'b0}};
   integer load_bank;
 
   always @(*) begin
@@ -217,7 +260,7 @@ module lt_maint (
           load_ways[load_bank*NUM_WAYS] = 1'b1;
         end
       end else if (start_ok) begin
-        if (setway_ok && csr_maint_bank == load_bank[MAINT_BANK_W-1:0]) begin
+        if (setway_ok && csr_maint_bank_q == load_bank[MAINT_BANK_W-1:0]) begin
           load[load_bank] = 1'b1;
           load_ways[load_bank*NUM_WAYS+:NUM_WAYS] = setway_bit;
         end
@@ -251,8 +294,8 @@ module lt_maint (
       idle_q <= all_idle;
       if (wait_q != {WAIT_W{1'b0}}) wait_q <= wait_q - 1'b1;
 
-      if (csr_maint_done_clear) mnt_done <= 1'b0;
-      if (csr_maint_rej_clear) mnt_rejected <= 1'b0;
+      if (csr_maint_done_clear_q) mnt_done <= 1'b0;
+      if (csr_maint_rej_clear_q) mnt_rejected <= 1'b0;
       if (start_bad) mnt_rejected <= 1'b1;
 
       if (mnt_writebacks + count_ones(bk_mnt_wb_sent) < mnt_writebacks)
@@ -266,9 +309,9 @@ module lt_maint (
         is_command_q <= 1'b1;
         op_q <= op_kind;
         by_addr_q <= op_by_addr;
-        addr_q <= csr_maint_addr;
+        addr_q <= csr_maint_addr_q;
         part_en_q <= op_flush;
-        part_q <= csr_maint_part;
+        part_q <= csr_maint_part_q;
         sweep_ways_q <= {NUM_WAYS{1'b0}};
         wait_q <= {WAIT_W{1'b0}};
       end else if (sweep_start) begin
