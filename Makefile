@@ -44,8 +44,11 @@ test-unit:
 test-top:
 	LT_SIM=$(TB_SIM) bash dv/run_tests.sh
 
+# The testbench module compiles to one C++ file of over 20 MB, which takes more than ten
+# minutes at -O1, so the short list is built at -O0.
 test-top-verilator:
-	LT_BUILD_DIR=$(BUILD)/verilator LT_TEST_LIST=dv/tests/verilator.list bash dv/run_tests.sh
+	LT_BUILD_DIR=$(BUILD)/verilator LT_TEST_LIST=dv/tests/verilator.list \
+	  LT_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" bash dv/run_tests.sh
 
 # Protocol models, outside CI
 model:

@@ -48,7 +48,7 @@ build_config() {
     built[$config]=bad
     return 1
   fi
-  if timeout 1800 verilator --binary --timing --assert -j ${LT_JOBS:-2} --x-assign unique --x-initial unique \
+  if timeout 3600 verilator --binary --timing --assert -j ${LT_JOBS:-2} --x-assign unique --x-initial unique \
       -Wno-fatal -Wno-lint -Wno-style --top-module lt_tb -Mdir "$build/$config" -o lt_tb \
       -MAKEFLAGS "${LT_MAKEFLAGS:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0}" \
       "${args[@]}" < /dev/null > "$build/$config/build.log" 2>&1 \
