@@ -78,6 +78,8 @@ module lt_tp_cpl (
   `include "lt_defs.vh"
   `include "lt_params.vh"
   `include "lt_bank.vh"
+  `include "lt_hash.vh"
+  `include "lt_entry.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam IDX_W = FTXN_INDEX_W;
@@ -152,19 +154,6 @@ module lt_tp_cpl (
   output reg [SNP_RES_W-1:0] cs_snp_result_code;
   output reg cs_snp_result_state;
   output reg cs_snp_result_data;
-
-  // Build a tag entry for this bank's line address
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The set and bank bits of the address are implied by the row.
-  function automatic [TAG_ENTRY_W-1:0] make_tag;
-    input [LA_W-1:0] line_addr;
-    input [STATE_W-1:0] state;
-    input [PART_W-1:0] part;
-    begin
-      make_tag = {line_addr[LA_W-1:BANK_BITS+SET_W], state, part};
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Return the cores whose prior state was I in an issuer's last acks
   function automatic [NUM_CORES-1:0] gone_cores;
@@ -267,7 +256,7 @@ module lt_tp_cpl (
       cs_plru_touch = 1'b1;
       cs_wr = 1'b1;
       cs_wr_way = sh_way_t4;
-      cs_wr_tag = make_tag(addr_t4, mshr_cpl_state, cpl_owner);
+      cs_wr_tag = lt_bank_tag_entry(addr_t4, mshr_cpl_state, cpl_owner);
       cs_wr_pres = sh_core_bit;
       cs_wr_excl = 1'b1;
       if (sh_opcode_t4 == OP_RD_SHARED && mshr_cpl_grant != GRANT_E) begin
@@ -353,7 +342,7 @@ module lt_tp_cpl (
           cs_snp_result_state = hit_t4 ? FSRSP_STATE_S : FSRSP_STATE_I;
           if (hit_t4) begin
             cs_wr = 1'b1;
-            cs_wr_tag = make_tag(addr_t4, ST_S, hit_tag_t4[TAG_PART_LSB+:PART_W]);
+            cs_wr_tag = lt_bank_tag_entry(addr_t4, ST_S, hit_tag_t4[TAG_PART_LSB+:PART_W]);
             cs_wr_pres = snp_cpl_t4 ? (hit_pres_t4 & ~snoop_gone) : hit_pres_t4;
           end
           if (l1_dirty && hit_t4) begin

@@ -80,6 +80,7 @@ module lt_tp_mnt (
   `include "lt_params.vh"
   `include "lt_bank.vh"
   `include "lt_hash.vh"
+  `include "lt_entry.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam M = MSHRS_PER_BANK;
@@ -157,38 +158,6 @@ module lt_tp_mnt (
   output wire bk_mnt_res_valid;
   output reg [MNT_RES_W-1:0] bk_mnt_res_code;
 
-  // Build a tag entry for this bank's line address
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The set and bank bits of the address are implied by the row.
-  function automatic [TAG_ENTRY_W-1:0] make_tag;
-    input [LA_W-1:0] line_addr;
-    input [STATE_W-1:0] state;
-    input [PART_W-1:0] part;
-    begin
-      make_tag = {line_addr[LA_W-1:BANK_BITS+SET_W], state, part};
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Rebuild the line address of a way in this set
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the tag field of the entry and the set bits of the address are read.
-  function automatic [LA_W-1:0] line_of_way;
-    input [TAG_ENTRY_W-1:0] entry;
-    input [LA_W-1:0] set_addr;
-    reg [LA_W-1:0] upper;
-    begin
-      upper = {LA_W{1'b0}};
-      upper[LA_W-1:BANK_BITS+SET_W] = entry[TAG_TAG_LSB+:TAG_W];
-      upper[BANK_BITS+:SET_W] = set_addr[BANK_BITS+:SET_W];
-      line_of_way = upper;
-      if (BANK_BITS > 0) begin
-        line_of_way[BANK_W-1:0] = BANK_ID[BANK_W-1:0] ^ lt_bank_fold(upper);
-      end
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Return whether a clean in flight holds a line
   function automatic clean_holds;
     input [LA_W-1:0] line_addr;
@@ -213,7 +182,9 @@ module lt_tp_mnt (
   wire way_excl = way_dir[DIR_EXCL_BIT];
   wire way_dirty = (way_state == ST_M);
   wire by_addr = (mnt_sub_t4 == MNT_SUB_ADDR);
-  wire [LA_W-1:0] way_line = by_addr ? addr_t4 : line_of_way(way_tag, addr_t4);
+  wire [LA_W-1:0] way_line = by_addr ? addr_t4 : lt_bank_line_of_way(
+      way_tag, addr_t4, BANK_ID[BANK_W-1:0]
+  );
 
   // Holders of the line or way
   // A pass by set and way looked up a set number in the CAMs, so only the MSHR way locks and
@@ -346,9 +317,10 @@ module lt_tp_mnt (
             mnt_dop_kind_t4 = DOP_WR_LINE;
             mnt_tag_wr_t4 = 1'b1;
             mnt_dir_wr_t4 = 1'b1;
-            mnt_tag_row_t4[way*TAG_ENTRY_W+:TAG_ENTRY_W] = make_tag(ev_ipass_addr, ST_M, way_part);
+            mnt_tag_row_t4[way*TAG_ENTRY_W+:TAG_ENTRY_W] =
+                lt_bank_tag_entry(ev_ipass_addr, ST_M, way_part);
             mnt_dir_row_t4[way*DIR_ENTRY_W+DIR_COPY_LSB+:TAG_ENTRY_W] =
-                make_tag(ev_ipass_addr, ST_M, way_part);
+                lt_bank_tag_entry(ev_ipass_addr, ST_M, way_part);
           end
         end
 
@@ -358,9 +330,10 @@ module lt_tp_mnt (
           if (ipass_hit && way_dirty) begin
             mnt_tag_wr_t4 = 1'b1;
             mnt_dir_wr_t4 = 1'b1;
-            mnt_tag_row_t4[way*TAG_ENTRY_W+:TAG_ENTRY_W] = make_tag(ev_ipass_addr, ST_E, way_part);
+            mnt_tag_row_t4[way*TAG_ENTRY_W+:TAG_ENTRY_W] =
+                lt_bank_tag_entry(ev_ipass_addr, ST_E, way_part);
             mnt_dir_row_t4[way*DIR_ENTRY_W+DIR_COPY_LSB+:TAG_ENTRY_W] =
-                make_tag(ev_ipass_addr, ST_E, way_part);
+                lt_bank_tag_entry(ev_ipass_addr, ST_E, way_part);
           end
         end
       endcase

@@ -87,6 +87,7 @@ module lt_tp_req (
   `include "lt_params.vh"
   `include "lt_bank.vh"
   `include "lt_hash.vh"
+  `include "lt_entry.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam IDX_W = FTXN_INDEX_W;
@@ -165,38 +166,6 @@ module lt_tp_req (
   output reg req_probe_type;
   output reg req_plru_touch;
   output reg [WAY_W-1:0] req_plru_way;
-
-  // Build a tag entry for this bank's line address
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The set and bank bits of the address are implied by the row.
-  function automatic [TAG_ENTRY_W-1:0] make_tag;
-    input [LA_W-1:0] line_addr;
-    input [STATE_W-1:0] state;
-    input [PART_W-1:0] part;
-    begin
-      make_tag = {line_addr[LA_W-1:BANK_BITS+SET_W], state, part};
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Rebuild the line address of a way in this set
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the tag field of the entry and the set bits of the address are read.
-  function automatic [LA_W-1:0] line_of_way;
-    input [TAG_ENTRY_W-1:0] entry;
-    input [LA_W-1:0] set_addr;
-    reg [LA_W-1:0] upper;
-    begin
-      upper = {LA_W{1'b0}};
-      upper[LA_W-1:BANK_BITS+SET_W] = entry[TAG_TAG_LSB+:TAG_W];
-      upper[BANK_BITS+:SET_W] = set_addr[BANK_BITS+:SET_W];
-      line_of_way = upper;
-      if (BANK_BITS > 0) begin
-        line_of_way[BANK_W-1:0] = BANK_ID[BANK_W-1:0] ^ lt_bank_fold(upper);
-      end
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wire [NUM_CORES-1:0] core_bit = {{(NUM_CORES - 1) {1'b0}}, 1'b1} << core_t4;
   wire [STATE_W-1:0] hit_state = hit_tag_t4[TAG_STATE_LSB+:STATE_W];
@@ -298,7 +267,7 @@ module lt_tp_req (
     req_dop_idx = {IDX_W{1'b0}};
     req_dop_full = 1'b0;
     req_wbb_alloc = 1'b0;
-    req_wbb_addr = line_of_way(victim_tag_t4, addr_t4);
+    req_wbb_addr = lt_bank_line_of_way(victim_tag_t4, addr_t4, BANK_ID[BANK_W-1:0]);
     req_wbb_dirty = 1'b0;
     req_wbb_drop = 1'b0;
     req_wbb_kind = WBB_VICTIM;
@@ -370,7 +339,7 @@ module lt_tp_req (
           req_rb_state = RB_DATA;
           req_plru_touch = 1'b1;
           req_wr = 1'b1;
-          req_wr_tag = make_tag(addr_t4, ST_M, hit_part);
+          req_wr_tag = lt_bank_tag_entry(addr_t4, ST_M, hit_part);
         end else begin
           req_dop = 1'b1;
           req_dop_kind = DOP_RD_HIT;
@@ -406,7 +375,7 @@ module lt_tp_req (
           req_rb_upd = 1'b1;
           req_rb_state = RB_DATA;
           req_wr = 1'b1;
-          req_wr_tag = make_tag(addr_t4, ST_M, hit_part);
+          req_wr_tag = lt_bank_tag_entry(addr_t4, ST_M, hit_part);
           req_wr_pres = others;
           req_wr_excl = hit_unknown && (others != 0);
         end else begin
