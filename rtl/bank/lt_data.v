@@ -99,6 +99,8 @@ module lt_data (
   localparam ACK_FIFO_DEPTH = 2;
   localparam READS_W = lt_index_bits(DQ_DEPTH + 3);
   localparam FIFO_DEPTH = DQ_DEPTH - 1;
+  localparam SEEN_DEPTH = 4;
+  localparam SEEN_PTR_W = lt_index_bits(SEEN_DEPTH);
 
   // Operation record fields
   localparam OPF_KIND = 0;
@@ -280,6 +282,7 @@ module lt_data (
   reg [LINE_WORDS-1:0] err_sbe_d3;
   reg [LINE_WORDS-1:0] err_dbe_d3;
   reg err_recovered_d3;
+  reg [LINE_WORDS-1:0] bad_words_d3;
   reg [LINE_WORDS*DATA_WORD_ECC_W-1:0] syndrome_d3;
   reg [READS_W-1:0] reads_pending;
 
@@ -466,6 +469,81 @@ module lt_data (
   wire rsp_d2 = (op_d2[OPF_RESPOND] || op_d2[OPF_UPGRADE]) && !recover_d2;
   wire slot_d2 = holds_slot(kind_d2, op_d2[OPF_ACK]) && !scrub_d2;
 
+  // Remember the words of lines left unreadable
+  // A clean line with a double-bit error keeps its bad code words until the line is written
+  // again, so every later read would find them. Its words are logged by the first read only.
+  reg [SEEN_DEPTH-1:0] seen_valid;
+  reg [SET_W-1:0] seen_set[0:SEEN_DEPTH-1];
+  reg [WAY_W-1:0] seen_way[0:SEEN_DEPTH-1];
+  reg [LINE_WORDS-1:0] seen_words[0:SEEN_DEPTH-1];
+  reg [SEEN_PTR_W-1:0] seen_ptr;
+
+  wire [SET_W-1:0] set_d3 = ctrl_d3[OPF_SET+:SET_W];
+  wire [WAY_W-1:0] way_d3 = ctrl_d3[OPF_WAY+:WAY_W];
+  wire rewrite_d3 = write_d3 || (ctrl_d3[OPF_KIND+:DOP_W] == DOP_WR_LINE);
+  wire keep_d3 = err_recovered_d3;
+  wire [SEEN_DEPTH-1:0] seen_hit_d3;
+  wire [SEEN_DEPTH-1:0] seen_hit_d2;
+  reg [LINE_WORDS-1:0] seen_words_d2;
+  integer seen_index;
+  integer seen_entry;
+
+  genvar seen_place;
+  generate
+    for (seen_place = 0; seen_place < SEEN_DEPTH; seen_place = seen_place + 1) begin : g_seen
+      assign seen_hit_d3[seen_place] = seen_valid[seen_place] && (seen_set[seen_place] == set_d3) &&
+          (seen_way[seen_place] == way_d3);
+      assign seen_hit_d2[seen_place] = seen_valid[seen_place] &&
+          (seen_set[seen_place] == op_d2[OPF_SET+:SET_W]) && (seen_way[seen_place] == op_d2[OPF_WAY+:WAY_W]);
+    end
+  endgenerate
+
+  // Look up the D2 line, with the update D3 makes as it retires
+  wire same_line_d3 = d3_valid && (set_d3 == op_d2[OPF_SET+:SET_W]) && (way_d3 == op_d2[OPF_WAY+:WAY_W]);
+
+  always @(*) begin
+    seen_words_d2 = {LINE_WORDS{1'b0}};
+    for (seen_index = 0; seen_index < SEEN_DEPTH; seen_index = seen_index + 1) begin
+      if (seen_hit_d2[seen_index]) seen_words_d2 = seen_words_d2 | seen_words[seen_index];
+    end
+    if (same_line_d3 && rewrite_d3) seen_words_d2 = {LINE_WORDS{1'b0}};
+    else if (same_line_d3 && keep_d3) seen_words_d2 = seen_words_d2 | bad_words_d3;
+  end
+
+  wire [LINE_WORDS-1:0] log_sbe_d2 = err_sbe_d2 & ~seen_words_d2;
+  wire [LINE_WORDS-1:0] log_dbe_d2 = err_dbe_d2 & ~seen_words_d2;
+  wire log_any_d2 = ((log_sbe_d2 | log_dbe_d2) != {LINE_WORDS{1'b0}});
+
+  // Add the words of a kept line as D3 retires, and forget the line once it is written
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_valid <= {SEEN_DEPTH{1'b0}};
+      seen_ptr   <= {SEEN_PTR_W{1'b0}};
+    end else if (d3_retire) begin
+      if (rewrite_d3) begin
+        seen_valid <= seen_valid & ~seen_hit_d3;
+      end else if (keep_d3 && (seen_hit_d3 == {SEEN_DEPTH{1'b0}})) begin
+        seen_valid[seen_ptr] <= 1'b1;
+        if (seen_ptr == SEEN_DEPTH[SEEN_PTR_W-1:0] - 1'b1) seen_ptr <= {SEEN_PTR_W{1'b0}};
+        else seen_ptr <= seen_ptr + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (d3_retire && !rewrite_d3 && keep_d3) begin
+      for (seen_entry = 0; seen_entry < SEEN_DEPTH; seen_entry = seen_entry + 1) begin
+        if (seen_hit_d3[seen_entry])
+          seen_words[seen_entry] <= seen_words[seen_entry] | bad_words_d3;
+      end
+      if (seen_hit_d3 == {SEEN_DEPTH{1'b0}}) begin
+        seen_set[seen_ptr]   <= set_d3;
+        seen_way[seen_ptr]   <= way_d3;
+        seen_words[seen_ptr] <= bad_words_d3;
+      end
+    end
+  end
+
   wire [ACK_SOURCES-1:0] acks_d2;
   genvar ack_index;
   generate
@@ -486,7 +564,7 @@ module lt_data (
     end else if (!hold) begin
       d3_valid <= d2_valid;
       ack_pending_d3 <= (d2_valid && !recover_d2) ? acks_d2 : {ACK_SOURCES{1'b0}};
-      err_valid_d3 <= d2_valid && any_err_d2;
+      err_valid_d3 <= d2_valid && log_any_d2;
     end else begin
       ack_pending_d3 <= ack_left;
       err_valid_d3   <= 1'b0;
@@ -514,9 +592,10 @@ module lt_data (
       recover_d3 <= recover_d2;
       scrub_recover_d3 <= discard_d2 && scrub_d2;
       mshr_bad_d3 <= discard_d2 && (kind_d2 == DOP_RD_MSHR);
-      err_sbe_d3 <= err_sbe_d2;
-      err_dbe_d3 <= err_dbe_d2;
+      err_sbe_d3 <= log_sbe_d2;
+      err_dbe_d3 <= log_dbe_d2;
       err_recovered_d3 <= discard_d2;
+      bad_words_d3 <= err_sbe_d2 | err_dbe_d2;
       syndrome_d3 <= syndrome_d2;
     end
   end

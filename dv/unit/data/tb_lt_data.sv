@@ -232,6 +232,18 @@ module tb_lt_data;
   int flip_count[SETS_PER_BANK][NUM_WAYS][LINE_WORDS];
   int flip_bit[SETS_PER_BANK][NUM_WAYS][LINE_WORDS][2];
 
+  // Lines left unwritten with words in error, the last four the unit kept
+  typedef struct {
+    int set;
+    int way;
+    logic [LINE_WORDS-1:0] words;
+    bit live;
+  } kept_t;
+
+  kept_t kept_lines[$];
+  int errors_owed;
+  err_t last_err;
+
   // Expected outputs, in the order the unit must produce them
   rsp_t exp_rsp[$];
   int exp_ack[$];
@@ -342,6 +354,39 @@ module tb_lt_data;
     flip_count[set][way][word]++;
   endtask
 
+  // Return the logged words of a kept line
+  function automatic logic [LINE_WORDS-1:0] kept_words(int set, int way);
+    foreach (kept_lines[i]) begin
+      if (kept_lines[i].live && kept_lines[i].set == set && kept_lines[i].way == way)
+        return kept_lines[i].words;
+    end
+    return '0;
+  endfunction
+
+  // Forget a line once it is written
+  function automatic void forget_line(int set, int way);
+    foreach (kept_lines[i]) begin
+      if (kept_lines[i].set == set && kept_lines[i].way == way) kept_lines[i].live = 0;
+    end
+  endfunction
+
+  // Add the words in error of a line read and not rewritten
+  function automatic void keep_line(int set, int way, logic [LINE_WORDS-1:0] words);
+    kept_t k;
+    foreach (kept_lines[i]) begin
+      if (kept_lines[i].live && kept_lines[i].set == set && kept_lines[i].way == way) begin
+        kept_lines[i].words |= words;
+        return;
+      end
+    end
+    k.set   = set;
+    k.way   = way;
+    k.words = words;
+    k.live  = 1;
+    kept_lines.push_back(k);
+    if (kept_lines.size() > 4) void'(kept_lines.pop_front());
+  endfunction
+
   // Model one operation and record every output it owes
   task automatic expect_op(op_t op);
     logic [LINE_W-1:0] line;
@@ -353,6 +398,7 @@ module tb_lt_data;
     bit recover;
     bit write;
     bit any_error;
+    logic [LINE_WORDS-1:0] seen;
     int syndrome[LINE_WORDS];
 
     line = op.data;
@@ -368,6 +414,7 @@ module tb_lt_data;
       model_known[op.set][op.way]  = '1;
       model_poison[op.set][op.way] = op.poison;
       for (int w = 0; w < LINE_WORDS; w++) flip_count[op.set][op.way][w] = 0;
+      forget_line(op.set, op.way);
     end else if (is_read(op.kind)) begin
       line   = model_data[op.set][op.way];
       known  = model_known[op.set][op.way];
@@ -415,18 +462,23 @@ module tb_lt_data;
         for (int w = 0; w < LINE_WORDS; w++) flip_count[op.set][op.way][w] = 0;
       end
 
-      // Report every word in error in one record per read
-      if (any_error) begin
+      // Report the words in error not yet logged, in one record per read
+      seen = kept_words(op.set, op.way);
+      if (write) forget_line(op.set, op.way);
+      else if (discard) keep_line(op.set, op.way, sbe | dbe);
+      if (((sbe | dbe) & ~seen) != '0) begin
         err_t e;
         e.set = op.set;
         e.way = op.way;
-        e.sbe = sbe;
-        e.dbe = dbe;
+        e.sbe = sbe & ~seen;
+        e.dbe = dbe & ~seen;
         e.recovered = discard;
         for (int w = 0; w < LINE_WORDS; w++) begin
           e.syndrome[w*DATA_WORD_ECC_W+:DATA_WORD_ECC_W] = DATA_WORD_ECC_W'(syndrome[w]);
         end
         exp_err.push_back(e);
+        errors_owed++;
+        last_err = e;
       end
     end
 
@@ -737,6 +789,7 @@ module tb_lt_data;
     cycle = 0;
     cases_passed = 0;
     cases_failed = 0;
+    errors_owed = 0;
     tp_dop_valid_t4 = 0;
     ev_snp_data_valid = 0;
     ev_snp_data_entry = '0;
@@ -843,6 +896,82 @@ module tb_lt_data;
       send(new_op(DOP_RD_HIT, s, way));
       drain();
       check_array_line(s, way);
+    end
+    end_case();
+
+    // Log the words of a clean line with a double flip once, whatever reads it before its rewrite
+    begin_case("double_bit_clean_logged_once");
+    for (int i = 0; i < 8; i++) begin
+      automatic int s = $urandom_range(0, SETS_PER_BANK - 1);
+      automatic int way = $urandom_range(0, NUM_WAYS - 1);
+      automatic int w = $urandom_range(0, LINE_WORDS - 1);
+      automatic int errors = errors_owed;
+      inject(s, way, w, $urandom_range(0, 31));
+      inject(s, way, w, $urandom_range(32, CODE_W - 1));
+      op = new_op(DOP_RD_HIT, s, way);
+      op.dirty = 0;
+      send(op);
+      check(errors_owed == errors + 1, "first read of the line is logged");
+      op = new_op(DOP_RD_MSHR, s, way);
+      op.dirty = 0;
+      send(op);
+      op = new_op(DOP_RD_VICTIM, s, way);
+      op.dirty = 0;
+      send(op);
+      check(errors_owed == errors + 1, "later reads of the line are not logged");
+      drain();
+      inject(s, way, (w + 1) % LINE_WORDS, 3);
+      op = new_op(DOP_RD_MSHR, s, way);
+      op.dirty = 0;
+      send(op);
+      check(
+          errors_owed == errors + 2 && last_err.sbe == LINE_WORDS'(1 << ((w + 1) % LINE_WORDS)) &&
+            last_err.dbe == '0,
+          "a new word in error of the kept line is logged alone");
+      drain();
+      send(new_op(DOP_WR_LINE, s, way));
+      drain();
+      inject(s, way, w, 5);
+      inject(s, way, w, 40);
+      op = new_op(DOP_RD_MSHR, s, way);
+      op.dirty = 0;
+      send(op);
+      check(errors_owed == errors + 3, "a new error after the rewrite is logged");
+      drain();
+      send(new_op(DOP_WR_LINE, s, way));
+      drain();
+      check_array_line(s, way);
+    end
+    end_case();
+
+    // Keep the last four such lines, and log the oldest of five again
+    begin_case("double_bit_clean_kept_lines");
+    begin
+      automatic int lines  [5];
+      automatic int errors;
+      for (int k = 0; k < 5; k++) begin
+        lines[k] = k % SETS_PER_BANK;
+        inject(lines[k], k, 2, 7);
+        inject(lines[k], k, 2, 50);
+      end
+      for (int k = 0; k < 5; k++) begin
+        op = new_op(DOP_RD_MSHR, lines[k], k);
+        op.dirty = 0;
+        send(op);
+      end
+      drain();
+      for (int k = 4; k >= 0; k--) begin
+        errors = errors_owed;
+        op = new_op(DOP_RD_VICTIM, lines[k], k);
+        op.dirty = 0;
+        send(op);
+        check(errors_owed == errors + (k == 0 ? 1 : 0), $sformatf("read again of kept line %0d", k
+              ));
+        drain();
+      end
+      for (int k = 0; k < 5; k++) send(new_op(DOP_WR_LINE, lines[k], k));
+      drain();
+      for (int k = 0; k < 5; k++) check_array_line(lines[k], k);
     end
     end_case();
 
