@@ -229,6 +229,11 @@ configuration and three others.
        and a peer snoop)
    * - DBE in a clean line found by the scrubber or a victim read
      - ``err_scrub_idle``
+   * - the same clean-line DBE found again by a later read before the line
+       is written (logged once)
+     - the data unit testbench (``double_bit_clean_logged_once``,
+       ``double_bit_clean_kept_lines``), and ``err_accept_random`` under
+       random traffic. No directed top-level test yet
    * - DBE in a directory entry
      - ``err_dir_dbe_probe`` (also during a probe)
    * - DBE in a PLRU word

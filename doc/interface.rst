@@ -1069,6 +1069,15 @@ Each word in error is one event. A correctable event of a tag, directory or
 data entry also adds one to the correctable count of its bank and way
 (``CE_COUNT``). Every logged class sets its bit in ``IRQ_STATUS``.
 
+A word in error is one event however often it is read. A clean line with a
+DBE is not rewritten, so its words keep their bad code until the line is
+written again, and more than one read can find them before the line's
+recovery removes it (a scrub read and a request, for example). Only the
+first of those reads logs the line's words in error, and a later read logs
+only words that have gone bad since. Each bank lists the last four lines
+found this way, and a write of a line takes it off the list. A line found
+again after four newer ones have been listed is logged again.
+
 A DBE in a data word is judged clean or dirty by the line's L2 state before
 the access, so a WRITE_PARTIAL to a clean line that finds a DBE is not
 applied and replays. A hit that finds a clean-line DBE keeps its place in the

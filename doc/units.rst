@@ -205,6 +205,11 @@ that queue could overflow, which costs nothing while errors are rare.
      - 8
      - syndrome of the decode, zero-extended
 
+lt_data lists the set, way and logged words of the last four lines that a
+read left unwritten with words in error (a clean line with a DBE). A later
+read of a listed line reports only its other words in error and adds them to
+the list, and a write of the line takes it off.
+
 Every correctable event of the tag, directory or data array adds one to the
 ``CE_COUNT`` of its bank and way, also when the log is full.
 

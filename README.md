@@ -59,7 +59,7 @@ active-low asynchronous reset.
 - 4 to 16 MSHRs per bank running concurrently, secondary-miss merge, store merge into a pending miss, same-line ordering and a replay queue, and the response-slot rule that keeps parked requests from blocking completions.
 - Masked tree PLRU under a per-bank, per-partition way mask, an eight-line writeback buffer, WRITE_BACK with COMP freeing the entry directly.
 - A snoop tracker that never takes an MSHR, with the snoop table of the specification, and the coherency connect handshake.
-- SECDED on tag, directory, PLRU and every 64-bit data word. Single-bit errors are corrected inline and written back. Poison is carried on every data channel. A clean-line double-bit error found by a hit, a probing hit or a partial store is recovered by invalidation and refetch, and one found by the scrubber or a victim read by invalidation. A dirty-line double-bit error is sent and rewritten poisoned. Tag errors are restored from the directory copy, directory errors rebuilt from probe acks, PLRU errors reset. Every entry or word in error is one event, and no event is lost between a bank and the log.
+- SECDED on tag, directory, PLRU and every 64-bit data word. Single-bit errors are corrected inline and written back. Poison is carried on every data channel. A clean-line double-bit error found by a hit, a probing hit or a partial store is recovered by invalidation and refetch, and one found by the scrubber or a victim read by invalidation. A dirty-line double-bit error is sent and rewritten poisoned. Tag errors are restored from the directory copy, directory errors rebuilt from probe acks, PLRU errors reset. Every entry or word in error is one event, also when more than one read finds it before its line is recovered, and no event is lost between a bank and the log.
 - lt_ras: the error log of eight entries with its overflow flag, correctable counts per bank and way, way disable at `CE_THRESHOLD`, the error interrupt, and a patrol scrubber per bank.
 - lt_umon and lt_part: true-LRU shadow tags of every core on 32 sampled sets with hit counters by stack position, and an epoch allocation per bank (floors, marginal gain, contiguous masks) that feeds the banks' effective masks without a flush, with software overrides and their fallback. Per-partition hit, miss and inter-partition eviction counters with freeze and clear.
 - lt_maint: clean and clean-invalidate by address and by set/way, partition flush swept over every bank in parallel, and way disable by `WAY_ENABLE` or by the error threshold (the way leaves allocation, is swept, then leaves lookup). Cleans probe an exclusive L1, send WRITE_CLEAN and keep the line locked until the COMP.
@@ -113,7 +113,7 @@ The figures are from the default configuration, seed 1, in the team's simulator,
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
-In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the top-level list gives 137 passed, 0 failed, with the three known failures below run and reported but not counted. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration. In a clean-clone run of `bash .ci/run` on 8 cores, lint, elab, the unit and top-level tests and the mutants passed within 460 s while the Verilator short list was still building. That build at -O1 did not finish within 20 minutes, so the short list is now built at -O0, which took 9 minutes by itself (6 of them in Verilator's own translation), and a full CI run is expected to take 10 to 13 minutes. The target is ten.
+In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the last full run of the top-level list gave 137 passed, 0 failed, with three known failures run and reported but not counted. One of them, `err_accept_random` at c2w8b1 seed 3, passes now and is counted. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration. In a clean-clone run of `bash .ci/run` on 8 cores, lint, elab, the unit and top-level tests and the mutants passed within 460 s while the Verilator short list was still building. That build at -O1 did not finish within 20 minutes, so the short list is now built at -O0, which took 9 minutes by itself (6 of them in Verilator's own translation), and a full CI run is expected to take 10 to 13 minutes. The target is ten.
 
 ## Known issues
 
@@ -121,8 +121,7 @@ Each line is a failing test, a missed or unmeasured target, a feature not yet bu
 
 Failing tests (run by `make test`, reported and not counted):
 
-- `err_accept_random` (c2w8b1, seed 3): the log holds one uncorrectable-recovered data entry (bank 0, set 0, way 1, word 3) more than the test injected. A scrub read and a later request read may both find the error before the line's recovery removes it. Not traced.
-- `err_accept_random` (c8w8b4, seed 4): line 0xca, which holds a double-bit error logged as poisoned, is read by core 5 without poison from cycle 7090. It passed before the pipeline timing changes that close timing. Not traced.
+- `err_accept_random` (c8w8b4, seed 4): line 0xca is read by core 5 without the poison that the reference model expects, from cycle 7090. The block is right and the model is wrong. The double-bit error hit the L2 copy of a line whose M data core 5 had already queued as a WRITE_BACK, and that WRITE_BACK then replaced the poisoned word. The model treats the L1 data as handed over when the WRITE_BACK is queued rather than when the block takes it.
 - `err_accept_random` (small, seed 16): line 0x51d is read by core 1 with wrong data at cycle 5457 (byte 1 reads 0xf6 where the model expects 0x1d, no poison). Under random error injection a rare case therefore still returns wrong data or misses poison, which the first requirement forbids. Of twelve further seeds run by hand on the final design (small 14 to 19, c8w8b4 4 to 9), this one and the listed c8w8b4 seed 4 failed; before the timing changes c8w8b4 seed 8 had failed with wrong data for line 0x145. Not traced.
 
 Not built yet:
@@ -146,7 +145,7 @@ Weaknesses found by reading or by runs:
 - A maintenance or scrub pass waiting at T0 goes ahead of every other pass after four cycles, and new requests are held back while its set is busy, so it is taken within the specification's 16 cycles only while its set is not held longer. A snoop in its probe phase or a run of completions to that set can delay it further.
 - A WRITE_BACK is accepted into a directory entry rebuilt after a double-bit error, which is wrong only if a stale WRITE_BACK meets a directory error. A WRITE_BACK or EVICT that finds a rebuilt entry does not probe the other cores, so the entry stays rebuilt until the next read or store of the line.
 - A clean-line double-bit error found by the data read of a hit that probes another holder is refetched by that hit's own MSHR in the same way, not through the WBB and a replay as a miss. The ports see the same invalidate probes, no write back and one fabric read, but an RD_SHARED then gets `GRANT_S` where a miss would get `GRANT_E` after DATA_E, and the directory can keep listing a core that the refetch invalidated, which costs a needless probe later.
-- A scrub read that finds a clean-line double-bit error while another recovery waits in its bank is dropped, and so is a recovery whose line has become dirty, been locked or left; the next access to the line finds the error again. The scrub interval timer is shared by the banks, and the scrub position is kept when `SCRUB_CTRL.EN` is cleared and set again.
+- A scrub read that finds a clean-line double-bit error while another recovery waits in its bank is dropped, and so is a recovery whose line has become dirty, been locked or left; the next access to the line finds the error again. It is not logged again while the line is among the last four such lines of its bank, but a line found again after four newer ones is logged twice. The scrub interval timer is shared by the banks, and the scrub position is kept when `SCRUB_CTRL.EN` is cleared and set again.
 - A way-disable request already offered to lt_maint is not withdrawn when software clears that way's correctable count in the meantime.
 - An MSHR that was hit by a SNP_INV during an upgrade sends a second, redundant invalidate probe after its fill.
 - A WRITE_BACK or WRITE_CLEAN already offered to the fabric unit can no longer be cancelled by a snoop, so the home node drops its data as coming from a non-owner (the specification allows both outcomes).
