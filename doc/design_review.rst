@@ -231,7 +231,8 @@ configuration and three others.
      - ``err_scrub_idle``
    * - the same clean-line DBE found again by a later read before the line
        is written (logged once)
-     - the data unit testbench (``double_bit_clean_logged_once``,
+     - the bank testbench (a scrub read, then a hit that probes an M
+       holder), the data unit testbench (``double_bit_clean_logged_once``,
        ``double_bit_clean_kept_lines``), and ``err_accept_random`` under
        random traffic. No directed top-level test yet
    * - DBE in a directory entry

@@ -1441,6 +1441,54 @@ module tb_bank;
           "no separate tag or directory event for it");
   endtask
 
+  // Log a clean-line DBE once when a scrub read and then a hit's data read both find it
+  task automatic test_scrub_hit_same_dbe;
+    logic [LA_W-1:0] addr;
+    logic [LINE_W-1:0] dirty;
+    int set = -1;
+    int way = -1;
+    int recovered;
+    int entry;
+    $display("[%0d] test one event for a data DBE found by a scrub read and then by a hit", cycle);
+    for (int index = SETS_PER_BANK - 1; index >= 0; index--) begin
+      bit empty = 1'b1;
+      for (int w = 0; w < NUM_WAYS; w++) if (way_state(index, w) != ST_I) empty = 1'b0;
+      if (empty) set = index;
+    end
+    check(set >= 0, "an empty set for the line");
+    if (set < 0) return;
+
+    // Fill the line, then let core 0 modify its copy
+    addr  = line_in_set(set, 123);
+    dirty = {16{32'hD1D1_0000 | 32'(addr)}};
+    read_line(0, OP_RD_UNIQUE, 18, addr, GRANT_E);
+    for (int w = 0; w < NUM_WAYS; w++) if (way_state(set, w) != ST_I) way = w;
+    l1_state[0][addr] = ST_M;
+    l1_data[0][addr] = dirty;
+    golden[addr] = dirty;
+
+    // Break one word of the clean L2 copy, scrub it and read it from core 1 right behind
+    entry = set * NUM_WAYS + way;
+    dut.u_data.u_data_ram.mem[entry][DATA_WORD_CODE_W+5]  = !dut.u_data.u_data_ram.mem[entry][DATA_WORD_CODE_W+5];
+    dut.u_data.u_data_ram.mem[entry][DATA_WORD_CODE_W+40] = !dut.u_data.u_data_ram.mem[entry][DATA_WORD_CODE_W+40];
+    recovered = seen(ARR_DATA, ERR_UE_RECOVERED);
+    bk_scrub_valid <= 1'b1;
+    bk_scrub_set   <= SET_W'(set);
+    bk_scrub_way   <= WAY_W'(way);
+    do @(posedge clk); while (!bk_scrub_ready);
+    bk_scrub_valid <= 1'b0;
+    read_line(1, OP_RD_SHARED, 19, addr, GRANT_S);
+    repeat (40) @(posedge clk);
+    check(seen(ARR_DATA, ERR_UE_RECOVERED) == recovered + 1, $sformatf(
+          "one recovered data event for the word, seen %0d",
+          seen(
+              ARR_DATA, ERR_UE_RECOVERED
+          ) - recovered
+          ));
+    evict_line(1, 20, addr);
+    evict_line(0, 21, addr);
+  endtask
+
   task automatic test_error_backpressure;
     int wait_cycles;
     int tag_ce = seen(ARR_TAG, ERR_CORRECTABLE);
@@ -1611,6 +1659,7 @@ module tb_bank;
     test_reset_in_traffic;
     test_maint_passes;
     test_scrub_errors;
+    test_scrub_hit_same_dbe;
     test_error_backpressure;
     test_way_disable;
     test_pass_starvation;
