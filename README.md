@@ -95,21 +95,23 @@ The testbench in `dv/` has an L1 model per core, a home node with DRAM and a pee
 | all-miss loads, FDAT_UP cycles with a fill beat, 64-cycle home node | at least 0.80 | 0.991 | `make test` (`perf_all_miss`) |
 | the same with dirty victims | reported | 0.918 | `make test` (`perf_all_miss_dirty`) |
 | isolation, victim hit rate shared over alone (Equation 4.1 of Understanding Cache Interference, Section 4.7.2), streaming aggressor on core 3 | at least 0.98 | 1.0000 (default), 0.9823 (8 cores, 16 ways) | `make test` (`part_isolation`) |
-| clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | worst setup slack 145 ps, no failing endpoint | `make synth` |
+| clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | worst setup slack 119 ps, no failing endpoint | `make synth` |
 | message model | no error, under 5 minutes | 986,392 states, no error | `make model` |
 | pipeline model | no error, under 5 minutes | 1,094,238 states, no error | `make model` |
 | deliberate test bugs (mutants) | every row killed, at most two waived | 29 of 30 killed, 1 survived (M23), none waived | `dv/mutants/run.sh` (all rows); `make mutants` runs the 28 rows of the units whose rows are all killed |
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The protocol and pipeline models were not rerun after the latest RTL changes, and the pipeline model still has one write stage (the RTL now writes the arrays one cycle after T4).
 
-`make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output). The last run gave 1,073,158 um2 in 1,186,453 cells, of which 596 are RAM macros, with 228,947 flip-flops, and this worst setup slack per path group:
+`make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output). The last run gave 1,073,172 um2 in 1,187,320 cells, of which 596 are RAM macros, with 229,339 flip-flops, and this worst setup slack per path group:
 
 | Path group | Worst slack | Make target |
 | --- | --- | --- |
-| input to register | 272 ps | `make synth` |
-| register to register | 145 ps | `make synth` |
-| register to output | 1,167 ps | `make synth` |
-| input to output | 787 ps | `make synth` |
+| input to register | 311 ps | `make synth` |
+| register to register | 119 ps | `make synth` |
+| register to output | 1,161 ps | `make synth` |
+| input to output | 774 ps | `make synth` |
+
+The worst register-to-register path is the write enable of a bank's data array, which synthesis leaves unbuffered on all 60 RAM macros of the bank and on the read-row register of the macro wrapper. The run before the data unit's list of logged lines was added gave 145 ps, with its worst path in the tag pipeline and this path outside the 2,000 worst endpoints. The list adds no logic to the write enable or to the macro wrapper. In the earlier run the same write-enable gate drove only the 60 macros, and the read-row register took its enable from a separate gate.
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
