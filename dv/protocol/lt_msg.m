@@ -14,6 +14,8 @@ const
   -- The peer, maintenance, stores and silent drops act on this line only; the
   -- other line is read and evicted by the cores, which makes evictions
   SNOOP_LINE: 0;
+  -- Clean-line double-bit errors found by the data read of a probing hit
+  DBE_BUDGET: 1;
 
 type
   Core: scalarset(NCORE);
@@ -137,6 +139,8 @@ type
     data: Val;
     pend: CoreSet;
     owe: CoreSet;
+    bad: boolean;
+    refetch: boolean;
   end;
 
   WbbKind: enum { WB_VICTIM, WB_CLEAN };
@@ -200,6 +204,7 @@ var
   fup: FUpQueue;
   home: array [Line] of HomeLine;
   latest: array [Line] of Val;
+  dbeLeft: 0..DBE_BUDGET;
 
 -- Set helpers
 
@@ -481,6 +486,8 @@ begin
   mshr.hasdata := false;
   ClearSet(mshr.pend);
   ClearSet(mshr.owe);
+  mshr.bad := false;
+  mshr.refetch := false;
 end;
 
 procedure AllocMiss(c: Core; l: Line; op: Opcode);
@@ -777,7 +784,8 @@ begin
       wbb.dirty := false;
     end;
 
-  elsif mshr.valid & mshr.line = l & mshr.upg & TagHolds(l) then
+  elsif mshr.valid & mshr.line = l & (mshr.upg | mshr.refetch) & TagHolds(l) then
+    cover "snoop meets a refetch" mshr.refetch;
     -- Row 3: the S copy of an upgrade waiting for the fabric
     cover "SNP_INV meets an UPGRADE on an S line" snp[l].typ = SNP_INV & mshr.op = UPGRADE;
     cover "SNP_INV meets an RD_UNIQUE on an S line" snp[l].typ = SNP_INV & mshr.op = RD_UNIQUE;
@@ -986,6 +994,7 @@ begin
   fsrsp.n := 0;
   fdn.n := 0;
   fup.n := 0;
+  dbeLeft := DBE_BUDGET;
 end;
 
 ------------------------------------------------------------------------
@@ -1268,11 +1277,54 @@ ruleset c: Core do
 end;
 
 rule "MSHR completes"
-  mshr.valid & mshr.phase = MS_DONE
+  mshr.valid & mshr.phase = MS_DONE & !(mshr.bad & !mshr.hasdata & !mshr.fab)
   & !(wbb.valid & wbb.kind = WB_VICTIM & wbb.phase = WB_PROBE)
 ==>
 begin
   CompleteMshr();
+end;
+
+-- A probing hit whose L2 data read found a clean-line double-bit error, and
+-- which got no M data from its probes, refetches the line. The L1 copies that
+-- the hit left (downgraded holders, an UPGRADE requester) are invalidated
+-- first, because the home node takes the read as a drop of this L2's copy.
+rule "MSHR read finds a clean-line double-bit error"
+  dbeLeft > 0 & mshr.valid & !mshr.fab & !mshr.bad & mshr.phase != MS_FILL
+  & TagHolds(mshr.line) & tag.st != M
+==>
+begin
+  mshr.bad := true;
+  dbeLeft := dbeLeft - 1;
+end;
+
+rule "MSHR starts a refetch"
+  mshr.valid & mshr.phase = MS_DONE & mshr.bad & !mshr.hasdata & !mshr.fab & !mshr.refetch
+==>
+var l: Line;
+begin
+  l := mshr.line;
+  mshr.refetch := true;
+  for o: Core do
+    if tag.pres[o] & (o != mshr.core | mshr.op = UPGRADE) then
+      SendProbe(o, l, PRB_INVALIDATE, ISS_MSHR);
+      mshr.pend[o] := true;
+    end;
+  end;
+  if AnyIn(mshr.pend) then mshr.phase := MS_PROBE; end;
+end;
+
+rule "MSHR sends the refetch read"
+  mshr.valid & mshr.phase = MS_DONE & mshr.refetch & !mshr.fab
+==>
+begin
+  cover "refetch after a clean-line double-bit error" true;
+  mshr.fab := true;
+  mshr.phase := MS_FILL;
+  if mshr.op = RD_SHARED then
+    FreqPush(READ_SHARED, mshr.line);
+  else
+    FreqPush(READ_UNIQUE, mshr.line);
+  end;
 end;
 
 rule "WBB sends its write"

@@ -15,6 +15,7 @@ const
   REQ_BUDGET: 3;
   DBE_BUDGET: 1;
   SNP_BUDGET: 1;
+  CLEAN_BUDGET: 1;
 
   -- L1s may drop clean lines without EVICT
   SILENT_DROP: false;
@@ -26,6 +27,11 @@ const
   DPIPE_INTERLOCK: true;
   LIVE_WAKE_CHECK: true;
   CLEAN_DBE_DISCARD: true;
+  WRITE_STAGE_INTERLOCK: true;
+  -- A recovery waiting for a WBB entry also holds its set against snoops and
+  -- the merge and finish passes of cleans, as the RTL does. Set false, the
+  -- model checks the rest of the design with that hold narrowed.
+  RECOVERY_HOLDS_ALL: true;
 
 type
   Core: scalarset(NCORE);
@@ -37,7 +43,7 @@ type
   Txn: 0..MAX_OUT-1;
   Age: 0..NCORE*RB_SLOTS-1;
   EgIdx: 0..EGQ_DEPTH-1;
-  Stage: 1..4;
+  Stage: 1..5;
   DpIdx: 0..DP_DEPTH-1;
   AckIdx: 0..MERGE_MAX-1;
   WayFind: -1..NWAY-1;
@@ -87,7 +93,7 @@ type
 
   -- request buffer and replay queue
   RbStatus: enum { RB_FREE, RB_NEW, RB_PIPE, RB_PARKED, RB_DATA };
-  Wake: enum { WK_MSHR, WK_WBB, WK_ANY_MSHR, WK_ANY_WBB, WK_WAY, WK_LINE, WK_SNOOP, WK_NOW };
+  Wake: enum { WK_MSHR, WK_WBB, WK_ANY_MSHR, WK_WAY, WK_LINE, WK_NOW };
   RbEntry: record
     status: RbStatus;
     op: Opcode;
@@ -103,7 +109,7 @@ type
   end;
 
   -- tag pipeline and data pipe
-  PassKind: enum { P_REQ, P_CPL, P_SNP_LOOKUP, P_SNP_COMPLETE };
+  PassKind: enum { P_REQ, P_CPL, P_SNP_LOOKUP, P_SNP_COMPLETE, P_CLEAN, P_INTERNAL };
   PipeOp: record
     valid: boolean;
     kind: PassKind;
@@ -112,6 +118,8 @@ type
     idx: MshrId;
     wbbSeen: boolean;
     wbbIdx: WbbId;
+    recover: boolean;
+    replay: boolean;
   end;
   AckRef: record
     valid: boolean;
@@ -134,6 +142,7 @@ type
     rspGrant: L1State;
     rspFresh: boolean;
     rspValid: boolean;
+    dirty: boolean;
     acks: array [AckIdx] of AckRef;
   end;
 
@@ -170,6 +179,7 @@ type
     acks: array [AckIdx] of AckRef;
     snoopInv: boolean;
     rsp: boolean;
+    later: CoreSet;
   end;
   Wbb: record
     valid: boolean;
@@ -178,6 +188,16 @@ type
     fresh: boolean;
     probing: CoreSet;
     sent: boolean;
+    clean: boolean;
+    way: Way;
+    merge: boolean;
+    finish: boolean;
+    passing: boolean;
+  end;
+  CleanState: enum { CL_IDLE, CL_WAIT, CL_PIPE };
+  Clean: record
+    st: CleanState;
+    line: Line;
   end;
   SnpState: enum { SN_IDLE, SN_NEW, SN_PIPE, SN_PROBING, SN_RETRY, SN_READY };
   Snoop: record
@@ -204,10 +224,14 @@ var
   mshr: array [MshrId] of Mshr;
   wbb: array [WbbId] of Wbb;
   snp: Snoop;
+  cln: Clean;
+  heldQ: boolean;
+  recoverQ: boolean;
   homeFresh: array [Line] of boolean;
   reqBudget: 0..REQ_BUDGET;
   dbeBudget: 0..DBE_BUDGET;
   snpBudget: 0..SNP_BUDGET;
+  cleanBudget: 0..CLEAN_BUDGET;
   idle: boolean;
 
 -------------------------------------------------------------------------------
@@ -253,13 +277,17 @@ begin
   return -1;
 end;
 
--- A snoop in its probe phase holds its way too, or a miss could evict the line
--- under it.
+-- A clean in flight keeps its line in the tag array until its finish pass, so
+-- its way is locked like the target way of an MSHR.
 function Locked(w: Way): boolean;
 begin
   return (exists m: MshrId do mshr[m].valid & mshr[m].way = w end)
-         | ((snp.st = SN_PROBING | snp.st = SN_READY | snp.st = SN_PIPE)
-            & tag[w].st != L2_I & tag[w].line = snp.line);
+         | (exists e: WbbId do wbb[e].valid & wbb[e].clean & wbb[e].way = w end);
+end;
+
+function CleanOf(l: Line): boolean;
+begin
+  return exists e: WbbId do wbb[e].valid & wbb[e].clean & wbb[e].line = l end;
 end;
 
 function AnyCore(p: CoreSet): boolean;
@@ -289,9 +317,11 @@ begin
   return n;
 end;
 
-function SnoopBusy(l: Line): boolean;
+-- A snoop holds the set from the T4 of a lookup that sends probes to the T4
+-- of its complete pass.
+function SnoopHolds(): boolean;
 begin
-  return snp.st != SN_IDLE & snp.st != SN_NEW & snp.line = l;
+  return snp.st = SN_PROBING | snp.st = SN_READY;
 end;
 
 function OlderSameLine(c: Core; s: Slot; parkedOnly: boolean): boolean;
@@ -300,6 +330,13 @@ begin
     RbValid(c2, s2) & !(c2 = c & s2 = s)
     & rb[c2][s2].line = rb[c][s].line & rb[c2][s2].age < rb[c][s].age
     & (!parkedOnly | rb[c2][s2].status = RB_PARKED)
+  end end;
+end;
+
+function ParkedSameLine(c: Core; s: Slot): boolean;
+begin
+  return exists c2: Core do exists s2: Slot do
+    !(c2 = c & s2 = s) & rb[c2][s2].status = RB_PARKED & rb[c2][s2].line = rb[c][s].line
   end end;
 end;
 
@@ -496,18 +533,12 @@ end;
 
 procedure Wakers();
 var nm: 0..NMSHR;
-var nw: 0..NMSHR;
 begin
   nm := 0;
   for m: MshrId do
     if !mshr[m].valid then nm := nm + 1; end;
   end;
-  nw := 0;
-  for e: WbbId do
-    if !wbb[e].valid then nw := nw + 1; end;
-  end;
   WakeAny(WK_ANY_MSHR, nm);
-  WakeAny(WK_ANY_WBB, nw);
 end;
 
 procedure SnoopWake();
@@ -515,11 +546,14 @@ begin
   if snp.st = SN_RETRY then snp.woken := true; end;
 end;
 
+-- Any WBB release wakes the requests that wait for a way, because the way
+-- lock of a clean or the room for a victim may have gone with it.
 procedure FreeWbbEntry(e: WbbId);
 begin
   undefine wbb[e];
   wbb[e].valid := false;
   WakeOn(WK_WBB, e);
+  WakeOn(WK_WAY, 0);
   Wakers();
 end;
 
@@ -527,8 +561,6 @@ procedure FreeSnoop();
 begin
   undefine snp;
   snp.st := SN_IDLE;
-  WakeOn(WK_SNOOP, 0);
-  WakeOn(WK_WAY, 0);
 end;
 
 -------------------------------------------------------------------------------
@@ -547,6 +579,7 @@ begin
   d.kind := DOP_RESPOND;
   d.freeRb := false;
   d.rspValid := false;
+  d.dirty := false;
   for a: AckIdx do
     undefine d.acks[a];
     d.acks[a].valid := false;
@@ -631,6 +664,11 @@ begin
   wbb[e].fresh := tag[w].fresh;
   wbb[e].probing := tag[w].pres;
   wbb[e].sent := false;
+  wbb[e].clean := false;
+  wbb[e].way := w;
+  wbb[e].merge := false;
+  wbb[e].finish := false;
+  wbb[e].passing := false;
   Probe(tag[w].pres, tag[w].line, true, IS_WBB, e);
 end;
 
@@ -665,6 +703,7 @@ begin
   end;
   mshr[m].snoopInv := false;
   mshr[m].rsp := false;
+  for c2: Core do mshr[m].later[c2] := false; end;
 end;
 
 -- Add a store to an MSHR. Before the fill the store rides on the value the
@@ -701,6 +740,33 @@ begin
   RbFree(c, s);
 end;
 
+-- Clean-line recovery: drop the L2 copy without writing it back, invalidating
+-- its L1 copies through a WBB entry
+procedure DecideRecover(op: PipeOp);
+var c: Core;
+var s: Slot;
+var w: WayFind;
+var e: WbbFind;
+begin
+  c := op.core;
+  s := op.slot;
+  rb[c][s].recover := false;
+  w := TagWay(rb[c][s].line);
+  if w = -1 then
+    Park(c, s, WK_NOW, 0, true);
+  elsif !AnyCore(tag[w].pres) then
+    InvalidateTag(w);
+    Park(c, s, WK_NOW, 0, true);
+  else
+    e := FreeWbb();
+    assert e != -1 "recovery pass without a WBB entry";
+    AllocWbb(e, w);
+    wbb[e].dirty := false;
+    InvalidateTag(w);
+    Park(c, s, WK_WBB, e, false);
+  end;
+end;
+
 procedure DecideRequest(op: PipeOp; var d: DataOp);
 var c: Core;
 var s: Slot;
@@ -718,28 +784,15 @@ begin
   l := rb[c][s].line;
   rb[c][s].status := RB_PIPE;
 
-  -- recovery pass: drop the L2 copy without writing it back
-  if rb[c][s].recover then
-    rb[c][s].recover := false;
-    w := TagWay(l);
-    assert w != -1 "recovery pass lost its line";
-    if AnyCore(tag[w].pres) then
-      e := FreeWbb();
-      assert e != -1 "recovery pass without a WBB entry";
-      AllocWbb(e, w);
-      wbb[e].dirty := false;
-      InvalidateTag(w);
-      Park(c, s, WK_WBB, e, false);
-    else
-      InvalidateTag(w);
-      Park(c, s, WK_NOW, 0, true);
-    end;
-    return;
-  end;
+  assert !SnoopHolds() "request reached T4 while a snoop holds its set";
 
-  -- older requests to the line wait first
-  if OlderSameLine(c, s, true) then
-    Park(c, s, WK_LINE, 0, false);
+  -- WBB entry seen by the T1 CAM, dropped if it was released since
+  if op.wbbSeen then
+    if LIVE_WAKE_CHECK then
+      Park(c, s, WK_WBB, op.wbbIdx, !(wbb[op.wbbIdx].valid & wbb[op.wbbIdx].line = l));
+    else
+      Park(c, s, WK_WBB, op.wbbIdx, false);
+    end;
     return;
   end;
 
@@ -755,19 +808,9 @@ begin
     return;
   end;
 
-  -- WBB entry seen by the T1 CAM
-  if op.wbbSeen then
-    if LIVE_WAKE_CHECK then
-      Park(c, s, WK_WBB, op.wbbIdx, !(wbb[op.wbbIdx].valid & wbb[op.wbbIdx].line = l));
-    else
-      Park(c, s, WK_WBB, op.wbbIdx, false);
-    end;
-    return;
-  end;
-
-  -- snoop in its probe phase on the line
-  if SnoopBusy(l) then
-    Park(c, s, WK_SNOOP, 0, false);
+  -- a new request queues behind a parked request of its line
+  if !op.replay & ParkedSameLine(c, s) then
+    Park(c, s, WK_LINE, 0, !OlderSameLine(c, s, false));
     return;
   end;
 
@@ -827,6 +870,7 @@ begin
         d.way := w;
         d.line := l;
         d.dbe := false;
+        d.dirty := tag[w].st = L2_M;
         d.rspGrant := grant;
         rb[c][s].status := RB_DATA;
         return;
@@ -842,6 +886,7 @@ begin
           d.way := w;
           d.line := l;
           d.dbe := false;
+          d.dirty := tag[w].st = L2_M;
           rb[c][s].status := RB_DATA;
         elsif rb[c][s].op = UPGRADE & tag[w].pres[c] then
           tag[w].excl := true;
@@ -866,6 +911,7 @@ begin
           d.way := w;
           d.line := l;
           d.dbe := false;
+          d.dirty := tag[w].st = L2_M;
           d.rspGrant := E;
           rb[c][s].status := RB_DATA;
         end;
@@ -883,9 +929,8 @@ begin
       NewMshr(m, MK_UPGRADE, c, s, w);
       mshr[m].fabric := FB_WAIT;
       mshr[m].unique := true;
-      mshr[m].probing := others;
+      mshr[m].later := others;
       mshr[m].inv := true;
-      Probe(others, l, true, IS_MSHR, m);
     else
       NewMshr(m, MK_PROBE, c, s, w);
       mshr[m].bufFresh := tag[w].fresh;
@@ -937,7 +982,7 @@ begin
   if tag[v].st != L2_I & (tag[v].st = L2_M | AnyCore(tag[v].pres)) then
     e := FreeWbb();
     if e = -1 then
-      Park(c, s, WK_ANY_WBB, 0, false);
+      Park(c, s, WK_WAY, 0, false);
       return;
     end;
     AllocWbb(e, v);
@@ -1050,17 +1095,22 @@ var targets: CoreSet;
 begin
   l := snp.line;
 
-  -- WBB entry
+  -- WBB entry of a victim, or of a clean still collecting or merging L1 data
   e := WbbOf(l);
   if e != -1 then
-    if AnyCore(wbb[e].probing) then
+    if AnyCore(wbb[e].probing) | wbb[e].merge then
       snp.st := SN_RETRY;
       snp.woken := false;
-    else
+      return;
+    elsif !wbb[e].clean then
       SnoopAnswer(wbb[e].dirty, wbb[e].fresh);
       if !wbb[e].sent then FreeWbbEntry(e); end;
+      return;
     end;
-    return;
+
+    -- the snoop takes the line over from a clean, which is withdrawn unless
+    -- its WRITE_CLEAN has gone
+    if !wbb[e].sent then FreeWbbEntry(e); end;
   end;
 
   -- MSHR on the line
@@ -1166,6 +1216,76 @@ begin
   end;
 end;
 
+-- Maintenance clean by address: probe an exclusive L1 with a downgrade and
+-- keep the line in place, locked by its WBB entry until the finish pass
+procedure DecideClean();
+var l: Line;
+var w: WayFind;
+var e: WbbFind;
+var probes: CoreSet;
+begin
+  l := cln.line;
+  w := TagWay(l);
+
+  -- wait for an MSHR or a clean on the line
+  if MshrOf(l) != -1 | (w != -1 & Locked(w)) then
+    cln.st := CL_WAIT;
+    return;
+  end;
+  if w = -1 then
+    cln.st := CL_IDLE;
+    return;
+  end;
+
+  for c: Core do probes[c] := tag[w].excl & tag[w].pres[c]; end;
+  if tag[w].st != L2_M & !AnyCore(probes) then
+    cln.st := CL_IDLE;
+    return;
+  end;
+  e := FreeWbb();
+  if e = -1 then
+    cln.st := CL_WAIT;
+    return;
+  end;
+
+  wbb[e].valid := true;
+  wbb[e].line := l;
+  wbb[e].dirty := tag[w].st = L2_M;
+  wbb[e].fresh := tag[w].fresh;
+  wbb[e].probing := probes;
+  wbb[e].sent := false;
+  wbb[e].clean := true;
+  wbb[e].way := w;
+  wbb[e].merge := false;
+  wbb[e].finish := false;
+  wbb[e].passing := false;
+  Probe(probes, l, false, IS_WBB, e);
+  tag[w].excl := false;
+  cln.st := CL_IDLE;
+end;
+
+-- Merge and finish passes of a clean
+procedure DecideInternal(e: WbbId);
+var w: Way;
+var present: boolean;
+begin
+  w := wbb[e].way;
+  present := tag[w].st != L2_I & tag[w].line = wbb[e].line;
+  wbb[e].passing := false;
+  if wbb[e].merge then
+    wbb[e].merge := false;
+    if present then
+      tag[w].st := L2_M;
+      tag[w].fresh := wbb[e].fresh;
+    end;
+    SnoopWake();
+  else
+    assert wbb[e].finish "internal pass with nothing to do";
+    if present & tag[w].st = L2_M then tag[w].st := L2_E; end;
+    FreeWbbEntry(e);
+  end;
+end;
+
 procedure Decide(op: PipeOp; var d: DataOp);
 begin
   -- every earlier answer of the set must already sit in lt_egress
@@ -1175,25 +1295,41 @@ begin
   ClearDop(d);
   switch op.kind
   case P_REQ:
-    DecideRequest(op, d);
+    if op.recover then
+      DecideRecover(op);
+    else
+      DecideRequest(op, d);
+    end;
   case P_CPL:
     DecideCompletion(op.idx, d);
   case P_SNP_LOOKUP:
     DecideSnoopLookup();
   case P_SNP_COMPLETE:
     DecideSnoopComplete();
+  case P_CLEAN:
+    DecideClean();
+  case P_INTERNAL:
+    DecideInternal(op.wbbIdx);
   end;
 end;
 
 -------------------------------------------------------------------------------
 -- T0 arbitration
 
--- Every line of the model is in one set, so the same-set check blocks T0
--- while any pass is in T1 to T4.
-function SetBlocked(): boolean;
+-- Every line of the model is in one set. The set is held by a pass in T1 to
+-- T5, by a data-pipe operation that reads the line or answers with data, and
+-- by a snoop in its probe phase.
+function SetBusy(): boolean;
 begin
-  return (exists x: Stage do pipe[x].valid end) | (DPIPE_INTERLOCK & DataBusy())
-         | dpn = DP_DEPTH;
+  return (exists x: Stage do pipe[x].valid & (x != 5 | WRITE_STAGE_INTERLOCK) end)
+         | (DPIPE_INTERLOCK & DataBusy()) | SnoopHolds();
+end;
+
+-- Waiting requests and MSHRs are checked against the busy sets of the cycle
+-- before, and against the pass that has just entered T1.
+function HeldAhead(): boolean;
+begin
+  return heldQ | pipe[1].valid;
 end;
 
 function Recovering(): boolean;
@@ -1203,10 +1339,25 @@ begin
   end end;
 end;
 
+-- The data pipe must have room for every pass in T1 to T4 and the new one.
+function DataRoom(): boolean;
+var n: 0..4;
+begin
+  n := 0;
+  for x: Stage do
+    if x != 5 & pipe[x].valid then n := n + 1; end;
+  end;
+  return DP_DEPTH - dpn > n;
+end;
+
+-- A recovery that needs a WBB entry and finds none keeps its set held and
+-- tries again, so it is offered only while an entry is free.
 function RecoveryReady(c: Core; s: Slot): boolean;
 var w: WayFind;
 begin
-  if !(rb[c][s].status = RB_PARKED & rb[c][s].recover) | SetBlocked() then return false; end;
+  if !(rb[c][s].status = RB_PARKED & rb[c][s].recover) | HeldAhead() | !DataRoom() then
+    return false;
+  end;
   w := TagWay(rb[c][s].line);
   return w = -1 | !AnyCore(tag[w].pres) | FreeWbb() != -1;
 end;
@@ -1214,7 +1365,9 @@ end;
 function CplReady(m: MshrId): boolean;
 var ready: boolean;
 begin
-  if !mshr[m].valid | AnyCore(mshr[m].probing) then return false; end;
+  if !mshr[m].valid | AnyCore(mshr[m].probing) | HeldAhead() | !DataRoom() then
+    return false;
+  end;
   if mshr[m].kind = MK_PROBE then
     ready := true;
   else
@@ -1224,17 +1377,40 @@ begin
   return ready & (mshr[m].op = WRITE_PARTIAL | rspFree[mshr[m].core] > 0);
 end;
 
+-- Snoops and maintenance passes see the live busy list and every set held by
+-- a recovery.
+function SnoopReady(): boolean;
+begin
+  return (snp.st = SN_NEW | (snp.st = SN_RETRY & snp.woken) | snp.st = SN_READY)
+         & !((exists x: Stage do pipe[x].valid & (x != 5 | WRITE_STAGE_INTERLOCK) end)
+             | (DPIPE_INTERLOCK & DataBusy()))
+         & (!RECOVERY_HOLDS_ALL | !Recovering()) & DataRoom();
+end;
+
+function AuxFree(internal: boolean): boolean;
+begin
+  return !SetBusy() & (!Recovering() | (internal & !RECOVERY_HOLDS_ALL)) & DataRoom();
+end;
+
 function SlotOk(c: Core; s: Slot): boolean;
 begin
   return !NeedsRsp(rb[c][s].op) | rb[c][s].rsp | rspFree[c] > 0;
 end;
 
+function SlotFree(): boolean;
+begin
+  return !HeldAhead() & !recoverQ & DataRoom();
+end;
+
 function ReplayReady(c: Core; s: Slot): boolean;
 begin
-  if !(rb[c][s].status = RB_PARKED & rb[c][s].woken & !rb[c][s].recover) then return false; end;
+  if !(rb[c][s].status = RB_PARKED & rb[c][s].woken & !rb[c][s].recover) | !SlotFree() then
+    return false;
+  end;
   -- only the oldest woken request is offered
   if exists c2: Core do exists s2: Slot do
-       rb[c2][s2].status = RB_PARKED & rb[c2][s2].woken & rb[c2][s2].age < rb[c][s].age
+       rb[c2][s2].status = RB_PARKED & rb[c2][s2].woken & !rb[c2][s2].recover
+       & rb[c2][s2].age < rb[c][s].age
      end end then
     return false;
   end;
@@ -1243,22 +1419,21 @@ end;
 
 function NewReady(c: Core; s: Slot): boolean;
 begin
-  if rb[c][s].status != RB_NEW then return false; end;
+  if rb[c][s].status != RB_NEW | !SlotFree() then return false; end;
   if exists s2: Slot do rb[c][s2].status = RB_NEW & rb[c][s2].age < rb[c][s].age end then
     return false;
   end;
   return SlotOk(c, s);
 end;
 
+-- Priority at T0: completions, snoops, recoveries, the offered replay, new
+-- requests. A maintenance or internal pass may go at any time its set is free,
+-- which covers both its lowest priority and its starvation bound.
 function Level(): 0..5;
 begin
-  if SetBlocked() then return 0; end;
-  if Recovering() then
-    if exists c: Core do exists s: Slot do RecoveryReady(c, s) end end then return 5; end;
-    return 0;
-  end;
-  if (exists m: MshrId do CplReady(m) end) | snp.st = SN_READY then return 4; end;
-  if snp.st = SN_NEW | (snp.st = SN_RETRY & snp.woken) then return 3; end;
+  if exists m: MshrId do CplReady(m) end then return 5; end;
+  if SnoopReady() then return 4; end;
+  if exists c: Core do exists s: Slot do RecoveryReady(c, s) end end then return 3; end;
   if exists c: Core do exists s: Slot do ReplayReady(c, s) end end then return 2; end;
   if exists c: Core do exists s: Slot do NewReady(c, s) end end then return 1; end;
   return 0;
@@ -1269,11 +1444,15 @@ begin
   return (exists x: Stage do pipe[x].valid end) | dpn > 0;
 end;
 
--- One clock edge: T4 decides, every stage moves on and T0 enters T1.
+-- One clock edge: T5 leaves, T4 decides, every stage moves on and T0 enters
+-- T1. The held flags take the busy list of the cycle that ends.
 procedure Clock(sel: PipeOp);
 var d: DataOp;
 var l: Line;
 begin
+  heldQ := SetBusy();
+  recoverQ := Recovering();
+
   ClearDop(d);
   if pipe[4].valid then Decide(pipe[4], d); end;
   if d.valid then
@@ -1282,6 +1461,7 @@ begin
     dpn := dpn + 1;
   end;
 
+  pipe[5] := pipe[4];
   pipe[4] := pipe[3];
   pipe[3] := pipe[2];
   pipe[2] := pipe[1];
@@ -1294,6 +1474,10 @@ begin
   end;
 
   pipe[1] := sel;
+
+  -- The model applies a decided row at T4, so a T1 read in the cycle of its T5
+  -- write would have read the old row.
+  assert !(pipe[1].valid & pipe[5].valid) "arrays read at T1 in the cycle of a T5 write of the set";
   Wakers();
 end;
 
@@ -1308,12 +1492,29 @@ begin
   undefine p;
   p.valid := true;
   p.kind := kind;
+  p.recover := false;
+end;
+
+-- A pass chosen by the registered check must find its set free now as well.
+procedure Select(p: PipeOp; registered: boolean);
+begin
+  if registered then
+    assert !SetBusy() "T0 took a pass whose set the check one cycle ahead missed";
+  end;
+  Clock(p);
 end;
 
 procedure SelectRequest(c: Core; s: Slot);
 var p: PipeOp;
 begin
-  if NeedsRsp(rb[c][s].op) & !rb[c][s].rsp then
+  assert !Recovering() | rb[c][s].recover "request taken while its set waits for a recovery";
+  Pass(p, P_REQ);
+  p.core := c;
+  p.slot := s;
+  p.wbbSeen := false;
+  p.recover := rb[c][s].recover;
+  p.replay := rb[c][s].status = RB_PARKED;
+  if NeedsRsp(rb[c][s].op) & !rb[c][s].rsp & !p.recover then
     rspFree[c] := rspFree[c] - 1;
     rb[c][s].rsp := true;
   end;
@@ -1321,11 +1522,7 @@ begin
   undefine rb[c][s].wake;
   undefine rb[c][s].widx;
   undefine rb[c][s].woken;
-  Pass(p, P_REQ);
-  p.core := c;
-  p.slot := s;
-  p.wbbSeen := false;
-  Clock(p);
+  Select(p, true);
 end;
 
 -------------------------------------------------------------------------------
@@ -1364,42 +1561,24 @@ begin
   end;
   undefine snp;
   snp.st := SN_IDLE;
+  undefine cln;
+  cln.st := CL_IDLE;
+  heldQ := false;
+  recoverQ := false;
   for l: Line do homeFresh[l] := true; end;
   reqBudget := REQ_BUDGET;
   dbeBudget := DBE_BUDGET;
   snpBudget := SNP_BUDGET;
+  cleanBudget := CLEAN_BUDGET;
   idle := false;
 end;
 
 -------------------------------------------------------------------------------
 -- Clock rules, one per T0 choice
 
-ruleset c: Core; s: Slot do
-  rule "T0 recovery pass"
-    rb[c][s].status = RB_PARKED & rb[c][s].recover & Level() = 5 & RecoveryReady(c, s)
-  ==>
-  begin
-    SelectRequest(c, s);
-  end;
-
-  rule "T0 woken replay"
-    rb[c][s].status = RB_PARKED & rb[c][s].woken & ReplayReady(c, s) & Level() = 2
-  ==>
-  begin
-    SelectRequest(c, s);
-  end;
-
-  rule "T0 new request"
-    rb[c][s].status = RB_NEW & NewReady(c, s) & Level() = 1
-  ==>
-  begin
-    SelectRequest(c, s);
-  end;
-end;
-
 ruleset m: MshrId do
   rule "T0 completion pass"
-    mshr[m].valid & CplReady(m) & Level() = 4
+    mshr[m].valid & CplReady(m) & Level() = 5
   ==>
   var p: PipeOp;
   begin
@@ -1409,42 +1588,85 @@ ruleset m: MshrId do
     end;
     Pass(p, P_CPL);
     p.idx := m;
-    Clock(p);
+    Select(p, true);
   end;
 end;
 
-rule "T0 snoop complete pass"
-  snp.st = SN_READY & Level() = 4
+rule "T0 snoop pass"
+  SnoopReady() & Level() = 4
 ==>
 var p: PipeOp;
 begin
-  snp.st := SN_PIPE;
-  Pass(p, P_SNP_COMPLETE);
-  Clock(p);
-end;
-
-rule "T0 snoop lookup"
-  (snp.st = SN_NEW | snp.st = SN_RETRY) & Level() = 3
-==>
-var p: PipeOp;
-begin
+  if snp.st = SN_READY then
+    Pass(p, P_SNP_COMPLETE);
+  else
+    Pass(p, P_SNP_LOOKUP);
+  end;
   snp.st := SN_PIPE;
   undefine snp.woken;
-  Pass(p, P_SNP_LOOKUP);
-  Clock(p);
+  Select(p, false);
+end;
+
+ruleset c: Core; s: Slot do
+  rule "T0 recovery pass"
+    RecoveryReady(c, s) & Level() = 3
+  ==>
+  begin
+    SelectRequest(c, s);
+  end;
+
+  rule "T0 woken replay"
+    ReplayReady(c, s) & Level() = 2
+  ==>
+  begin
+    SelectRequest(c, s);
+  end;
+
+  rule "T0 new request"
+    NewReady(c, s) & Level() = 1
+  ==>
+  begin
+    SelectRequest(c, s);
+  end;
+end;
+
+rule "T0 maintenance clean"
+  cln.st = CL_WAIT & AuxFree(false)
+==>
+var p: PipeOp;
+begin
+  cln.st := CL_PIPE;
+  Pass(p, P_CLEAN);
+  Select(p, false);
+end;
+
+ruleset e: WbbId do
+  rule "T0 merge or finish pass of a clean"
+    wbb[e].valid & wbb[e].clean & !wbb[e].passing
+    & ((wbb[e].merge & !AnyCore(wbb[e].probing)) | wbb[e].finish) & AuxFree(true)
+  ==>
+  var p: PipeOp;
+  begin
+    wbb[e].passing := true;
+    Pass(p, P_INTERNAL);
+    p.wbbIdx := e;
+    Select(p, false);
+  end;
 end;
 
 -- With one set no other pass overlaps the one in flight, so the edges from T1
--- to T4 are taken together. Events still fall between the T1 CAM and the T4
--- decision.
+-- to T4 are taken together, and so are the edges into and out of T5 while T5
+-- holds the set. Events still fall between the T1 CAM and the T4 decision, and
+-- in the cycle after T5 in which only the registered check holds the set.
 rule "clock, T0 idle"
-  Level() = 0 & (exists x: Stage do pipe[x].valid end)
+  Level() = 0
+  & ((exists x: Stage do pipe[x].valid end) | heldQ != SetBusy() | recoverQ != Recovering())
 ==>
 var p: PipeOp;
 begin
   NoPass(p);
   Clock(p);
-  while pipe[2].valid | pipe[3].valid do
+  while pipe[2].valid | pipe[3].valid | (WRITE_STAGE_INTERLOCK & pipe[5].valid) do
     Clock(p);
   end;
 end;
@@ -1631,6 +1853,7 @@ ruleset c: Core do
         if prior = M then
           wbb[msg.idx].dirty := true;
           wbb[msg.idx].fresh := data;
+          if wbb[msg.idx].clean then wbb[msg.idx].merge := true; end;
         end;
         if !AnyCore(wbb[msg.idx].probing) then
           for m: MshrId do
@@ -1671,6 +1894,13 @@ ruleset m: MshrId; exclusive: boolean do
       mshr[m].bufFresh := homeFresh[mshr[m].line];
     end;
     undefine mshr[m].baseFresh;
+
+    -- an upgrade of an S copy probes the other holders once its fill is in
+    if mshr[m].kind = MK_UPGRADE & AnyCore(mshr[m].later) then
+      mshr[m].probing := mshr[m].later;
+      Probe(mshr[m].later, mshr[m].line, true, IS_MSHR, m);
+      for c: Core do mshr[m].later[c] := false; end;
+    end;
   end;
 end;
 
@@ -1684,19 +1914,26 @@ ruleset e: WbbId do
     homeFresh[wbb[e].line] := wbb[e].fresh;
   end;
 
-  rule "WBB drops a clean victim"
+  rule "WBB drops a clean line"
     wbb[e].valid & !AnyCore(wbb[e].probing) & !wbb[e].dirty
   ==>
   begin
     FreeWbbEntry(e);
   end;
 
-  -- COMP frees the entry with no pipeline pass
+  -- COMP frees a victim's entry with no pipeline pass, and asks for the finish
+  -- pass of a clean. The home node serializes each line, so no COMP comes while
+  -- its snoop of the line is unanswered.
   rule "COMP arrives"
-    wbb[e].valid & wbb[e].sent
+    wbb[e].valid & wbb[e].sent & !wbb[e].finish
+    & !(snp.st != SN_IDLE & snp.line = wbb[e].line)
   ==>
   begin
-    FreeWbbEntry(e);
+    if wbb[e].clean then
+      wbb[e].finish := true;
+    else
+      FreeWbbEntry(e);
+    end;
   end;
 end;
 
@@ -1717,6 +1954,18 @@ ruleset l: Line; inv: boolean do
   end;
 end;
 
+-- Software asks for a clean by address
+ruleset l: Line do
+  rule "clean command"
+    cleanBudget > 0 & cln.st = CL_IDLE
+  ==>
+  begin
+    cln.st := CL_WAIT;
+    cln.line := l;
+    cleanBudget := cleanBudget - 1;
+  end;
+end;
+
 rule "data pipe finishes an operation"
   dpn > 0
 ==>
@@ -1729,7 +1978,7 @@ end;
 ruleset x: DpIdx do
   rule "data check finds a double-bit error"
     dbeBudget > 0 & x < dpn & (dpq[x].kind = DOP_RD_HIT | dpq[x].kind = DOP_RMW)
-    & !dpq[x].dbe & tag[dpq[x].way].st != L2_M
+    & !dpq[x].dbe & !dpq[x].dirty
   ==>
   begin
     dpq[x].dbe := true;
@@ -1791,7 +2040,7 @@ end;
 
 function Quiescent(): boolean;
 begin
-  return !InFlight() & snp.st = SN_IDLE
+  return !InFlight() & snp.st = SN_IDLE & cln.st = CL_IDLE
     & (forall c: Core do
          egq[c].n = 0
          & (forall s: Slot do !RbValid(c, s) end)
@@ -1822,7 +2071,7 @@ invariant "one owner per line"
        !(m1 != m2 & mshr[m1].valid & mshr[m2].valid & mshr[m1].line = l & mshr[m2].line = l)
      end end)
     & !(MshrOf(l) != -1 & WbbOf(l) != -1)
-    & !(WbbOf(l) != -1 & TagWay(l) != -1)
+    & !(WbbOf(l) != -1 & TagWay(l) != -1 & !(wbb[WbbOf(l)].clean & TagWay(l) = wbb[WbbOf(l)].way))
     & (forall m: MshrId do
          mshr[m].valid & mshr[m].line = l ->
            (mshr[m].kind = MK_MISS & TagWay(l) = -1)
@@ -1854,7 +2103,7 @@ invariant "response slots add up"
 
 invariant "retried snoop waits on a condition not yet met"
   snp.st = SN_RETRY & !snp.woken ->
-    (WbbOf(snp.line) != -1 & AnyCore(wbb[WbbOf(snp.line)].probing))
+    (WbbOf(snp.line) != -1 & (AnyCore(wbb[WbbOf(snp.line)].probing) | wbb[WbbOf(snp.line)].merge))
     | MshrOf(snp.line) != -1;
 
 invariant "parked request waits on a condition not yet met"
@@ -1863,8 +2112,6 @@ invariant "parked request waits on a condition not yet met"
       (rb[c][s].wake = WK_MSHR & mshr[rb[c][s].widx].valid & mshr[rb[c][s].widx].line = rb[c][s].line)
       | (rb[c][s].wake = WK_WBB & wbb[rb[c][s].widx].valid & wbb[rb[c][s].widx].line = rb[c][s].line)
       | (rb[c][s].wake = WK_ANY_MSHR & FreeCount(WK_ANY_MSHR) <= WokenCount(WK_ANY_MSHR))
-      | (rb[c][s].wake = WK_ANY_WBB & FreeCount(WK_ANY_WBB) <= WokenCount(WK_ANY_WBB))
-      | (rb[c][s].wake = WK_WAY & forall w: Way do Locked(w) end)
+      | (rb[c][s].wake = WK_WAY & ((forall w: Way do Locked(w) end) | FreeWbb() = -1))
       | (rb[c][s].wake = WK_LINE & OlderSameLine(c, s, false))
-      | (rb[c][s].wake = WK_SNOOP & SnoopBusy(rb[c][s].line))
   end end;
