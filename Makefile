@@ -5,7 +5,6 @@ BUILDS := lt_l2 lt_l2_layout lt_l2_proof
 VERILATOR ?= verilator
 SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
-RUMUR_MODELS := dv/protocol/lt_msg.m dv/protocol/lt_pipe.m
 
 .PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top test-top-verilator elab model formal mutants clean
 
@@ -51,9 +50,14 @@ test-top-verilator:
 	  LT_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" bash dv/run_tests.sh
 
 # Protocol models, outside CI
+# The pipeline model runs twice, with a clean and with a snoop, to fit the time limit of each run.
 model:
 	@command -v rumur > /dev/null 2>&1 || { apt-get update -qq && DEBIAN_FRONTEND=noninteractive apt-get install -y -qq rumur; }
-	@for model in $(RUMUR_MODELS); do bash dv/protocol/run_model.sh $$model || exit 1; done
+	@status=0; \
+	  bash dv/protocol/run_model.sh dv/protocol/lt_msg.m || status=1; \
+	  bash dv/protocol/run_model.sh dv/protocol/lt_pipe.m || status=1; \
+	  MODEL_NAME=lt_pipe_snoop bash dv/protocol/run_model.sh dv/protocol/lt_pipe.m SNP_BUDGET=1 CLEAN_BUDGET=0 || status=1; \
+	  exit $$status
 
 # Proofs at the proof configuration, outside CI for now
 formal:

@@ -2,7 +2,7 @@ Bank pipeline model
 ===================
 
 The bank pipeline model is a Murphi description of one bank's tag pipeline,
-cycle by cycle from T0 to T4, together with every table that the pipeline reads
+cycle by cycle from T0 to T5, together with every table that the pipeline reads
 at T1 and writes at T4. It sits beside the message-level coherence model and is
 checked with rumur. You run both with ``make model``, which is not part of CI.
 
@@ -10,7 +10,8 @@ What the model contains
 -----------------------
 
 The bank is reduced to the smallest size at which requests still collide on a
-set, an MSHR, a WBB entry and a response slot.
+set, an MSHR, a WBB entry and a response slot, and at which every miss evicts
+a line.
 
 .. list-table:: Model size
    :header-rows: 1
@@ -22,10 +23,10 @@ set, an MSHR, a WBB entry and a response slot.
      - 2
      - 4
    * - sets and ways
-     - 1 set, 2 ways
+     - 1 set, 1 way
      - 512 sets, 16 ways
    * - lines
-     - 2 (shipped run), 4 (slot-deadlock run)
+     - 2
      - any
    * - MSHRs
      - 2
@@ -45,59 +46,91 @@ set, an MSHR, a WBB entry and a response slot.
    * - response slots per core
      - 2 lines
      - 2 lines (the minimum)
-   * - ack places per core
-     - one per open request
-     - 32
-   * - open requests per L1
-     - 3 (shipped), 4 (slot-deadlock run)
-     - 32 transaction IDs
+   * - data-pipe places
+     - 3
+     - 8
+   * - requests, snoops, double-bit errors, cleans per run
+     - 3, 1, 1, 1
+     - any
 
-T0 selects one pass per cycle in the order of the specification: the clean-line
-recovery pass, then MSHR and snoop completion passes, snoop lookups, the oldest
-woken replay and new requests (any core). A pass that may answer a core with
-data or an UPGRADE grant reserves that core's response slot at T0 and is not
-selected without one. T1 takes the CAM of the WBB, which T4 compares with the
-live state. T4 applies the decision table: hits, MSHR allocation with victim
-choice and WBB allocation, store merge, parking with its wake condition,
-WRITE_BACK and EVICT handling, the snoop table and the completion pass. Probes
-go into lt_egress at T4.
+T0 selects one pass per cycle, and the selection is registered into T1, which
+reads the tag, directory and PLRU arrays. The priority is that of the RTL:
+completion passes, snoop passes (lookup or complete), recovery passes, the one
+woken request that the replay queue offers, and new requests. Maintenance and
+internal passes have the lowest priority but go first once they have waited
+too long, so the model lets them go at any cycle in which their set is free.
+A pass that may answer a core with data or an UPGRADE grant reserves that
+core's response slot at T0 and is not selected without one.
 
-The data pipe is an in-order queue of three operations that finishes each one
-after any number of cycles, because the one-port data array is shared with
-fills and victim reads. A hit read queues its response, and a partial store
-applies its read-modify-write, when its operation finishes. A completion pass
-writes the line and queues its response and merged-store acks in the same way.
+The T1 CAMs of the MSHRs and the WBB are carried to T4. A WBB entry that is
+released on the way is dropped from the carried match. T4 applies the decision
+table: hits, MSHR allocation with victim choice and WBB allocation, store
+merge, parking with its wake condition, WRITE_BACK and EVICT handling, the
+clean-line recovery pass, the snoop table, the completion pass and the
+maintenance and internal passes. Probes go into lt_egress at T4. The rows that
+T4 decides are written into the arrays at T5.
 
-The environment answers within its rules. L1s send requests as the specification
-allows (one read per line, WRITE_PARTIAL only from I, UPGRADE only from S),
-turn E into M on a store, take RSP and PRB in order and answer probes
-at once. The home node sends fills (DATA_S or DATA_E) and COMPs at any time,
-takes write-backs, and sends one snoop, never between a fill and its COMP_ACK.
-One double-bit error may be found by a hit read or a partial store of a line
-that is clean in the L2. COMP frees a WBB entry with no pipeline pass.
+The data pipe is an in-order queue that finishes each operation after any
+number of cycles, because the one-port data array is shared with fills and
+victim reads. A hit read queues its response, and a partial store applies its
+read-modify-write, when its operation finishes. A completion pass writes the
+line and queues its response and merged-store acks in the same way. The dirty
+flag that judges a double-bit error is taken at T4.
+
+A maintenance clean by address goes through the pipeline as in the RTL. The
+clean pass waits while an MSHR or another clean holds the line, finishes at
+once when the line is absent or clean with no exclusive L1, and otherwise takes
+a WBB entry, sends a downgrade probe to the exclusive L1 and clears the
+exclusive flag. L1 dirty data from the ack is written into the line by a merge
+pass. The entry sends WRITE_CLEAN when the line is dirty, and after the COMP a
+finish pass turns a line that is still M into E and frees the entry. The
+clean's way is locked against victim choice, a request to the line parks on the
+entry, and a snoop takes the line over once the probe and merge are done.
+
+The environment answers within its rules. L1s send requests as the
+specification allows (one read per line, WRITE_PARTIAL only from I, UPGRADE
+only from S), turn E into M on a store, take RSP and PRB in order and answer
+probes at once. The home node sends fills (DATA_S or DATA_E) and COMPs at any
+time, takes write-backs, and sends one snoop, never between a fill and its
+COMP_ACK. Because it serializes each line, it sends no COMP for a line while its
+snoop of that line is unanswered. One double-bit error may be found by a hit
+read or a partial store of a line that is clean in the L2. COMP frees a
+victim's WBB entry with no pipeline pass.
 
 Stalls and bypasses
 -------------------
 
-The model has only the stalls that the specification states and no bypass:
+The model has the stalls of the RTL and no bypass:
 
-* T0 blocks the set while a pass is in T1 to T4.
-* T0 blocks the set while the data pipe holds a hit read, a read-modify-write or
-  a response of a completion pass that has not been queued in lt_egress.
-* T0 blocks the set for everything but the recovery pass while a clean-line
-  DBE recovery is pending.
+* A set is busy while a pass is in T1 to T5, while the data pipe holds a read
+  or an operation that answers with data or a grant, and while a snoop is
+  between the T4 of a lookup that sends probes and the T4 of its complete pass.
+* Completion passes, recovery passes and requests are checked against the busy
+  sets of the cycle before and against the pass that entered T1 in this cycle.
+* Snoops and maintenance and internal passes are checked against the busy sets
+  of this cycle.
+* A request-buffer slot that waits for a clean-line recovery holds its set
+  against requests, replays, snoops and maintenance and internal passes, but
+  not against completion passes. Requests and replays see that hold one cycle
+  late, like the busy sets.
+* A recovery pass that needs a WBB entry waits while none is free. The RTL
+  runs the pass and leaves the slot waiting, which holds the set for the same
+  cycles.
+* The data pipe must have a free place for every pass in T1 to T4.
 * A pass that needs a response slot waits for one at T0.
-* A miss parks when no MSHR is free, when every way is locked or when its
-  victim needs a WBB entry and none is free.
+* A new request parks behind a parked request of its line, a replay only
+  leaves the queue at the head of its line, and a miss parks when no MSHR is
+  free, when its way is locked or when its victim needs a WBB entry and none is
+  free.
+* An UPGRADE of an S line sends its invalidate probes after its fill.
 
-Because every line is in one set, at most one pass is in T1 to T4 at a time.
-The model therefore takes the T2 and T3 edges in one step, and events of the
-environment fall between the T1 CAM and the T4 decision.
-
-In the RTL the tag, directory and PLRU writes decided at T4 land in the array
-one cycle later (T5), and T0 also blocks the set while its pass is in T5. The
-model's T4 stands for both cycles, because no pass of the same set can read
-the arrays in between.
+Because every line is in one set, at most one pass is in T1 to T5 at a time.
+The model therefore takes the T1 to T4 edges in one step, and the edges into
+and out of T5 in another. Events of the environment fall between the T1 CAM and
+the T4 decision, and in the cycle after T5 in which only the check one cycle
+ahead still holds the set. The model applies the decided rows to its arrays
+at T4, and it asserts that no pass reads the arrays at T1 in the cycle of a T5
+write, which is the hazard that T5's place in the busy list closes.
 
 What the model checks
 ---------------------
@@ -109,17 +142,20 @@ What the model checks
      - How it is checked
    * - one owner per line
      - invariant over tag array, MSHRs and WBB (an UPGRADE or probing MSHR
-       keeps the line in its target way)
+       keeps the line in its target way, and a clean keeps it in its own way)
    * - one writer or many readers, inclusion
      - invariants over the L1s and the directory presence bits
    * - data
      - every copy carries a flag that is cleared when another copy is written.
-       A data response, a write-back and snoop data must be current, and an L1
-       in E or M must hold current data
+       A data response, a write-back or WRITE_CLEAN and snoop data must be
+       current, and an L1 in E or M must hold current data
    * - order
      - answers to one core and line are checked against acceptance order
    * - hit answer before a later same-set pass reaches T4
      - assertion at every T4
+   * - busy check one cycle ahead
+     - assertion that a pass chosen by the registered check finds its set free
+       now, and that no T1 read meets a T5 write
    * - exactly one answer per request
      - assertion at every answer, and every request must complete
    * - no lost wake-up
@@ -137,9 +173,8 @@ Results
 -------
 
 ``make model`` runs the shipped configuration with two checker threads. The
-other runs used a copy of the model with the constants changed and one checker
-thread, which gives the shortest trace. All ran on a machine shared with other
-jobs, so the times vary.
+other runs used copies of the model with the constants in the table changed.
+All ran on a machine shared with other jobs, so the times vary.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -147,43 +182,63 @@ jobs, so the times vary.
    * - Run
      - Result
      - States
+     - Rules fired
      - Time
-   * - shipped: 2 lines, 3 requests, 1 snoop, 1 DBE (``make model``)
-     - no error
-     - 1,094,238
-     - 50 s
-   * - slot-deadlock run with the fix: 4 lines, 4 RD_SHARED requests, 4 open per core
-     - no error
-     - 421,621
-     - 85 s
+   * - shipped (``make model``)
+     - deadlock, see below
+     - RESULT_SHIPPED
+   * - shipped with ``RECOVERY_HOLDS_ALL`` false
+     - RESULT_FIXED
 
-Four constants remove one rule each so that you can see the fault it guards
-against. Each run below used the shipped configuration with one constant
-changed, except the slot-deadlock run.
+Five constants remove one rule each so that you can see the fault it guards
+against, and one keeps a fault of the RTL in the model. The first four rows
+were measured before the pipeline timing changes, with 2 ways and no clean,
+and were not run again.
 
 .. list-table:: Counterexamples
    :header-rows: 1
 
-   * - Constant set false
-     - Rule removed
+   * - Constant
+     - Rule
      - Result
      - States to the error
-   * - ``PARK_FREES_SLOT`` (slot-deadlock run)
+   * - ``PARK_FREES_SLOT`` false (4 lines, 4 RD_SHARED requests)
      - a parked request gives back its response slot
      - deadlock: both MSHRs wait for slots held by two parked misses
      - 51,328
-   * - ``DPIPE_INTERLOCK``
+   * - ``DPIPE_INTERLOCK`` false
      - the set interlock covers the data pipe
      - a pass reaches T4 before the earlier answer of its set is queued
      - 99,403
-   * - ``LIVE_WAKE_CHECK``
+   * - ``LIVE_WAKE_CHECK`` false
      - the wake condition is checked live at T4
      - a request parks on a WBB entry that freed after T1 and never wakes
      - 816,271
-   * - ``CLEAN_DBE_DISCARD``
+   * - ``CLEAN_DBE_DISCARD`` false
      - a partial store that finds a clean-line DBE is not applied
      - a later snoop answers with the corrupted line as current data
      - 717,548
+   * - ``RECOVERY_HOLDS_ALL`` true (shipped)
+     - a recovery that waits for a WBB entry holds its set against snoops and
+       the merge and finish passes of cleans
+     - deadlock, two cases below
+     - RESULT_DEADLOCKS
+
+The recovery hold is a fault of the RTL, listed in the README's known issues.
+A hit read of a clean S line finds a double-bit error, and its recovery pass
+needs a WBB entry to invalidate the two L1 copies. The only entry is held in
+one of two ways:
+
+* by a clean whose COMP has arrived and whose finish pass is held by the
+  recovery, so the entry is never freed;
+* by a victim whose WRITE_BACK has gone out while the home node snoops that
+  line first. The COMP waits for the snoop answer, and the snoop is held by the
+  recovery.
+
+In the RTL a bank has eight WBB entries, so the hang needs all of them held in
+these ways by lines of the recovering set. With the hold narrowed to requests,
+replays and maintenance commands (``RECOVERY_HOLDS_ALL`` false) the model
+finds no other error.
 
 Decisions taken in the model
 ----------------------------
@@ -194,17 +249,19 @@ The model needed the following rules, which the specification states:
   read, until lt_egress has it. Otherwise a later probe of the same line is
   presented before the response and the L1 keeps a copy the directory no longer
   lists.
-* A line that a snoop is probing is locked against victim choice, and a freed
-  snoop wakes requests that wait for a way.
-* The clean-line DBE recovery is a pass of its own. The set is blocked until it
+* A snoop in its probe phase holds its whole set, so no request, completion or
+  victim choice meets it at T4.
+* The clean-line DBE recovery is a pass of its own. The set is held until it
   has moved the line to the WBB with its data dropped.
-* A request that meets a snoop in its probe phase parks until the snoop frees.
-  A victim that needs a WBB entry when none is free parks until one frees.
-* A free MSHR or WBB entry wakes the oldest waiter, and the next one if that
-  waiter parks elsewhere. A request parked behind an older request of its line
-  wakes only when the older one has left the request buffer.
+* A victim that needs a WBB entry when none is free parks until a WBB entry
+  or an MSHR of the set is released.
+* A free MSHR goes to the oldest request waiting for one, and the next one if
+  that waiter parks elsewhere. A replay leaves the queue only at the head of
+  its line.
 * An L1 with a WRITE_BACK outstanding answers a probe of that line as M with
   the written-back data.
+* A clean keeps its WBB entry, and so its line lock, until the finish pass
+  after the COMP, so that no store reaches the line before M turns into E.
 
 What the model leaves out
 -------------------------
@@ -212,12 +269,23 @@ What the model leaves out
 The model leaves out the following, because the state space would not fit in
 five minutes or because other checks cover them:
 
-* more than one set, and so passes that overlap in T1 to T4
-* the PLRU order (the victim is the first invalid way, else the first unlocked
-  way)
-* maintenance, clean, scrub and way disable
-* poison of dirty-line DBEs, and tag, directory and PLRU errors
-* writes by other clusters, reset, and the latency of ingress and the fabric
+* more than one set, and so passes that overlap in T1 to T5 and the sets of
+  other lines in the busy lists
+* the PLRU order and way masks (the one way is the victim when it is not
+  locked)
+* clean-invalidate, set/way operations, partition flush and way disable, which
+  remove a line like a victim, and the patrol scrubber. A scrub read holds its
+  set like a hit read, and a clean-line DBE that it finds is dropped through
+  the WBB as the recovery pass does, without a refetch
+* the starvation bound of maintenance passes, which holds new requests and
+  replays back while such a pass waits (it only removes behaviours)
+* poison of dirty-line DBEs, tag, directory and PLRU errors, and the refetch of
+  a probing hit's MSHR after a clean-line DBE (the message model has it)
+* the request buffer's parking order across cores (the model orders parked
+  requests of one line by acceptance, where the RTL orders them by parking,
+  and the order across cores is free)
+* writes by other clusters, reset, the error queue and its hold, and the
+  latency of ingress and the fabric
 * silent drops of clean L1 lines (a constant, off in the shipped run)
-* more than three requests in the shipped run, so the response-slot deadlock cannot occur
-  there and has its own run
+* more than three requests in the shipped run, so the response-slot deadlock
+  cannot occur there and has its own run

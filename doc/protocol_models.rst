@@ -49,6 +49,13 @@ written value checks that no write is lost or applied twice. A store and a
 partial store add one to the value, so a fill that overwrites a merged store,
 or a store applied twice, leaves a wrong value.
 
+One clean-line double-bit error may be found by the data read of a hit that
+probes other holders. When no probe returns M data, the MSHR invalidates the L1
+copies that the hit left (the cores it downgraded, and an UPGRADE requester)
+and then refetches the line from the home node, which takes the read as a drop
+of this L2's clean copy. A snoop during the refetch is answered as for the S
+copy of an upgrade, and an UPGRADE is then answered with data.
+
 Each core may have one request outstanding. The L1 follows the rules of the
 specification (interface specification, "Duties of the L1s"), including the rule that
 an L1 with a WRITE_BACK outstanding answers the first probe of the line with
@@ -128,8 +135,9 @@ an S line, an UPGRADE answered with data after its copy was invalidated, a
 fill held back by a victim probe, a snoop waiting for an MSHR that holds L1
 dirty data, a SNP_SHARED downgrade and a back-invalidation meeting a
 WRITE_BACK in flight, a WRITE_BACK dropped after a probe took its data, a
-store merging into a miss, a store parked behind a clean, and a snoop
-cancelling or crossing a WRITE_CLEAN.
+store merging into a miss, a store parked behind a clean, a snoop
+cancelling or crossing a WRITE_CLEAN, a refetch after a clean-line double-bit
+error, and a snoop meeting that refetch.
 
 Results
 ~~~~~~~
@@ -185,8 +193,10 @@ What it leaves out
 The model leaves out the pipeline and its timing, credits and response
 slots, the parking order of requests (a parked request is simply not taken
 until its line is free), more than one request per core, two beats per line,
-poison, ECC errors and their recovery, the "unknown" directory after a
-double-bit error, way disable, flush and set/way maintenance, reset and the
+poison, ECC errors other than the one clean-line double-bit error of a probing
+hit, the recovery of a plain hit or store through the WBB (its messages are
+those of a victim followed by a miss), the "unknown" directory after a
+double-bit error and the probe of the requester that it needs, way disable, flush and set/way maintenance, reset and the
 coherency connect handshake, and partitions. The peer's data and the upgrade,
 store and silent-drop paths are exercised on one line only. Values wrap at
 two, so a copy two writes old is not told from the latest.
@@ -211,7 +221,13 @@ states:
   an eviction answers I, also for SNP_SHARED.
 * A clean downgrades only an exclusive L1 holder, writes L1 dirty data into
   the line, sends WRITE_CLEAN only when the line is dirty, and turns the line
-  from M to E at COMP.
+  from M to E at COMP. The RTL does the last step in a finish pass after the
+  COMP and keeps the line locked until then, so no request reaches the line in
+  between, and the model takes both as one step.
+* A probing hit that finds a clean-line double-bit error and gets no M data
+  invalidates every L1 copy it left before its refetch read goes out, because
+  the home node takes that read as a drop of this L2's copy. An UPGRADE
+  requester is among them, so a refetched UPGRADE is answered with data.
 * RD_SHARED is granted E when the line is E or M and no other core is listed
   after its probes. UPGRADE is answered without data only while its
   requester is still listed.

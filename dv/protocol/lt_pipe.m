@@ -3,7 +3,7 @@
 const
   NCORE: 2;
   NLINE: 2;
-  NWAY: 2;
+  NWAY: 1;
   NMSHR: 2;
   NWBB: 1;
   RB_SLOTS: 2;
@@ -14,7 +14,8 @@ const
   DP_DEPTH: 3;
   REQ_BUDGET: 3;
   DBE_BUDGET: 1;
-  SNP_BUDGET: 1;
+  -- make model runs the model a second time with one snoop and no clean
+  SNP_BUDGET: 0;
   CLEAN_BUDGET: 1;
 
   -- L1s may drop clean lines without EVICT
@@ -1402,15 +1403,30 @@ begin
   return !HeldAhead() & !recoverQ & DataRoom();
 end;
 
+-- A parked request is at the head of its line when no older request of the
+-- line has parked and is still in the buffer. A replay keeps its place while
+-- it is in the pipeline or waits for its data.
+function LineHead(c: Core; s: Slot): boolean;
+begin
+  return !exists c2: Core do exists s2: Slot do
+    !(c2 = c & s2 = s) & RbValid(c2, s2) & rb[c2][s2].status != RB_NEW
+    & rb[c2][s2].line = rb[c][s].line & rb[c2][s2].age < rb[c][s].age
+  end end;
+end;
+
+function ReplayEligible(c: Core; s: Slot): boolean;
+begin
+  return rb[c][s].status = RB_PARKED & rb[c][s].woken & !rb[c][s].recover & LineHead(c, s);
+end;
+
 function ReplayReady(c: Core; s: Slot): boolean;
 begin
-  if !(rb[c][s].status = RB_PARKED & rb[c][s].woken & !rb[c][s].recover) | !SlotFree() then
+  if !ReplayEligible(c, s) | !SlotFree() then
     return false;
   end;
-  -- only the oldest woken request is offered
+  -- only the oldest eligible request is offered
   if exists c2: Core do exists s2: Slot do
-       rb[c2][s2].status = RB_PARKED & rb[c2][s2].woken & !rb[c2][s2].recover
-       & rb[c2][s2].age < rb[c][s].age
+       ReplayEligible(c2, s2) & rb[c2][s2].age < rb[c][s].age
      end end then
     return false;
   end;

@@ -3,13 +3,14 @@
 set -u
 
 usage() {
-    echo "usage: $0 MODEL.m" >&2
+    echo "usage: $0 MODEL.m [CONSTANT=VALUE ...]" >&2
     exit 2
 }
 
-[ $# -eq 1 ] || usage
+[ $# -ge 1 ] || usage
 model=$1
-name=$(basename "$model" .m)
+shift
+name=${MODEL_NAME:-$(basename "$model" .m)}
 limit=${MODEL_TIME_LIMIT:-300}
 threads=${MODEL_THREADS:-2}
 
@@ -36,9 +37,24 @@ fi
 echo "[$name] model $model"
 echo "[$name] build folder $build"
 
+# Apply constant overrides to a copy of the model
+source=$model
+if [ $# -gt 0 ]; then
+    source=$build/$name.m
+    cp "$model" "$source" || fail "cannot copy the model"
+    for setting in "$@"; do
+        constant=${setting%%=*}
+        value=${setting#*=}
+        [ "$constant" != "$setting" ] && [ -n "$value" ] || fail "override $setting is not CONSTANT=VALUE"
+        grep -q "^  $constant: .*;" "$source" || fail "constant $constant not found in $model"
+        sed -i "s/^  $constant: .*;/  $constant: $value;/" "$source"
+        echo "[$name] constant $constant set to $value"
+    done
+fi
+
 # Generate the verifier
 echo "[$name] generating verifier with rumur ($(rumur --version 2>&1 | head -n 1))"
-rumur --threads "$threads" --colour off --pack-state off --output "$build/$name.c" "$model" \
+rumur --threads "$threads" --colour off --pack-state off --output "$build/$name.c" "$source" \
     >"$build/rumur.log" 2>&1 || { cat "$build/rumur.log"; fail "rumur could not translate the model"; }
 
 # Compile it
