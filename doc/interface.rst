@@ -973,6 +973,10 @@ An MSHR on the snooped line meets the snoop in one of these phases:
      - waits for the probe phase to end, then goes on by the table above
    * - probe acks of a hit collected, waiting for its completion pass
      - waits for the completion pass, then is answered as a tag-array hit
+   * - refetching the clean line of a probing hit after a DBE, its L1
+       copies invalidated, read not yet sent or outstanding
+     - the S-copy row of the table above, at once. The snoop must not wait,
+       because the home node serves the read only after the snoop answer
    * - completed
      - the MSHR is gone and the line is in the tag array
 
