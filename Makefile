@@ -50,13 +50,14 @@ test-top-verilator:
 	  LT_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" bash dv/run_tests.sh
 
 # Protocol models, outside CI
-# The pipeline model runs twice, with a clean and with a snoop, to fit the time limit of each run.
+# The pipeline model runs twice to fit the time limit of each run: with a clean at two ways, and
+# with a snoop at one way, where every miss evicts.
 model:
 	@command -v rumur > /dev/null 2>&1 || { apt-get update -qq && DEBIAN_FRONTEND=noninteractive apt-get install -y -qq rumur; }
 	@status=0; \
 	  bash dv/protocol/run_model.sh dv/protocol/lt_msg.m || status=1; \
 	  bash dv/protocol/run_model.sh dv/protocol/lt_pipe.m || status=1; \
-	  MODEL_NAME=lt_pipe_snoop bash dv/protocol/run_model.sh dv/protocol/lt_pipe.m SNP_BUDGET=1 CLEAN_BUDGET=0 || status=1; \
+	  MODEL_NAME=lt_pipe_snoop bash dv/protocol/run_model.sh dv/protocol/lt_pipe.m NWAY=1 SNP_BUDGET=1 CLEAN_BUDGET=0 || status=1; \
 	  exit $$status
 
 # Proofs at the proof configuration, outside CI for now

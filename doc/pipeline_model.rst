@@ -10,8 +10,11 @@ What the model contains
 -----------------------
 
 The bank is reduced to the smallest size at which requests still collide on a
-set, an MSHR, a WBB entry and a response slot, and at which every miss evicts
-a line.
+set, an MSHR, a WBB entry and a response slot. ``make model`` runs it twice,
+because one run with every event does not finish in five minutes. The clean
+run has two ways, so that a clean and a hit on the other line meet in one set.
+The snoop run has one way, so that every miss evicts the other line and a
+snoop can meet the victim's WRITE_BACK.
 
 .. list-table:: Model size
    :header-rows: 1
@@ -23,7 +26,7 @@ a line.
      - 2
      - 4
    * - sets and ways
-     - 1 set, 1 way
+     - 1 set, 2 ways (clean run), 1 way (snoop run)
      - 512 sets, 16 ways
    * - lines
      - 2
@@ -49,8 +52,9 @@ a line.
    * - data-pipe places
      - 3
      - 8
-   * - requests, snoops, double-bit errors, cleans per run
-     - 3, 1, 1, 1
+   * - events per run
+     - 3 requests, 1 clean-line DBE, and 1 clean (clean run) or 1 snoop
+       (snoop run)
      - any
 
 T0 selects one pass per cycle, and the selection is registered into T1, which
@@ -172,9 +176,11 @@ What the model checks
 Results
 -------
 
-``make model`` runs the shipped configuration with two checker threads. The
-other runs used copies of the model with the constants in the table changed.
-All ran on a machine shared with other jobs, so the times vary.
+``make model`` runs the clean run as shipped and the snoop run with the
+constants ``NWAY=1 SNP_BUDGET=1 CLEAN_BUDGET=0``, with two checker threads.
+The run script takes such overrides after the model name and applies them to
+a copy in the build folder. The other runs changed the constants named in the
+table. All ran on a machine shared with other jobs, so the times vary.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -184,11 +190,30 @@ All ran on a machine shared with other jobs, so the times vary.
      - States
      - Rules fired
      - Time
-   * - shipped (``make model``)
-     - deadlock, see below
-     - RESULT_SHIPPED
-   * - shipped with ``RECOVERY_HOLDS_ALL`` false
-     - RESULT_FIXED
+   * - clean run (``make model``)
+     - deadlock
+     - 1,137,991
+     - 3,006,160
+     - 96 s
+   * - snoop run (``make model``)
+     - deadlock
+     - 410,573
+     - 986,804
+     - 30 s
+   * - clean run, ``RECOVERY_HOLDS_ALL=false``
+     - no error
+     - 1,381,194
+     - 3,658,969
+     - 110 s
+   * - snoop run, ``RECOVERY_HOLDS_ALL=false``
+     - no error
+     - 1,046,886
+     - 2,800,915
+     - 69 s
+
+A run with one way, a clean and a snoop together and the hold narrowed
+explored 7,850,000 states in 13 minutes without an error and was stopped
+before it ended, so it is no pass.
 
 Five constants remove one rule each so that you can see the fault it guards
 against, and one keeps a fault of the RTL in the model. The first four rows
@@ -222,7 +247,7 @@ and were not run again.
      - a recovery that waits for a WBB entry holds its set against snoops and
        the merge and finish passes of cleans
      - deadlock, two cases below
-     - RESULT_DEADLOCKS
+     - 1,137,991 (clean run), 410,573 (snoop run)
 
 The recovery hold is a fault of the RTL, listed in the README's known issues.
 A hit read of a clean S line finds a double-bit error, and its recovery pass
@@ -271,8 +296,10 @@ five minutes or because other checks cover them:
 
 * more than one set, and so passes that overlap in T1 to T5 and the sets of
   other lines in the busy lists
-* the PLRU order and way masks (the one way is the victim when it is not
-  locked)
+* the PLRU order and way masks (the victim is the first invalid way, else the
+  first way that is not locked)
+* a clean and a snoop in one run, so the snoop that takes a line over from a
+  clean is checked only in the message model
 * clean-invalidate, set/way operations, partition flush and way disable, which
   remove a line like a victim, and the patrol scrubber. A scrub read holds its
   set like a hit read, and a clean-line DBE that it finds is dropped through

@@ -145,17 +145,35 @@ Results
 .. list-table::
    :header-rows: 1
 
-   * - Model
+   * - Run
      - States
+     - Rules fired
      - Run time
      - Result
-   * - ``lt_msg.m``
-     - 986,392
-     - 89 s
-     - pass
+   * - ``lt_msg.m`` (``make model``)
+     - 658,366
+     - 2,331,435
+     - 37 s
+     - error: UPGRADE acked without data for a line no longer held
+   * - ``lt_msg.m`` with ``REFETCH_KEEPS_LISTING`` 0
+     - MSG_STATES
+     - MSG_RULES
+     - MSG_TIME
+     - MSG_RESULT
 
-The figures were measured by ``make model`` with two threads, and the run
-time includes the liveness proof, which takes about half of it.
+The figures were measured with two threads on a machine shared with other
+jobs, and the run time of a full run includes the liveness proof. Before the
+refetch was added the model passed with 986,392 states.
+
+The error is a fault of the RTL, listed in the README's known issues. The
+constant ``REFETCH_KEEPS_LISTING`` keeps the RTL's directory update after a
+refetch, in which a core that the refetch invalidated stays listed when it
+answers prior S. In the trace, core 1 holds the line in E, core 0 reads it,
+and the MSHR downgrades core 1, which then sends UPGRADE. The MSHR's data read
+finds a clean-line double-bit error, so it invalidates core 1 (which answers S
+by L1 duty 8) and refetches. Core 1 stays listed, and its UPGRADE is later
+acked without data although it holds nothing. Set to 0, the refetch's acks
+clear the presence bits, and the model checks the rest of the protocol.
 
 The model was also run with single faults put into a copy, to show that it
 catches the faults of the design review. Each copy failed within a few

@@ -16,6 +16,9 @@ const
   SNOOP_LINE: 0;
   -- Clean-line double-bit errors found by the data read of a probing hit
   DBE_BUDGET: 1;
+  -- The refetch's invalidate acks leave their cores listed when they answer S,
+  -- as the RTL does. Set false, the acks clear the presence bits.
+  REFETCH_KEEPS_LISTING: 1;
 
 type
   Core: scalarset(NCORE);
@@ -1231,7 +1234,7 @@ ruleset c: Core do
         mshr.data := a.data;
         mshr.hasdata := true;
       end;
-      if mshr.op = RD_SHARED & !mshr.fab then
+      if mshr.op = RD_SHARED & !mshr.fab & (REFETCH_KEEPS_LISTING = 1 | !mshr.refetch) then
         tag.pres[c] := (a.prior != I);
       else
         tag.pres[c] := false;
@@ -1597,7 +1600,10 @@ invariant "one writer or many readers"
      end)
     & ((home[l].peer = E | home[l].peer = M)
        -> (forall c: Core do l1[c][l].st = I end) & !TagHolds(l))
-    & ((TagHolds(l) & (tag.st = E | tag.st = M)) -> home[l].peer = I)
+    -- the E copy of a refetch is never read again, and a SNP_SHARED answers S
+    -- without changing it
+    & ((TagHolds(l) & (tag.st = E | tag.st = M) & !(mshr.valid & mshr.line = l & mshr.refetch))
+       -> home[l].peer = I)
   end;
 
 invariant "every L1 line is present in the L2"

@@ -3,7 +3,7 @@
 const
   NCORE: 2;
   NLINE: 2;
-  NWAY: 1;
+  NWAY: 2;
   NMSHR: 2;
   NWBB: 1;
   RB_SLOTS: 2;
@@ -14,7 +14,7 @@ const
   DP_DEPTH: 3;
   REQ_BUDGET: 3;
   DBE_BUDGET: 1;
-  -- make model runs the model a second time with one snoop and no clean
+  -- make model runs the model a second time with one way, one snoop and no clean
   SNP_BUDGET: 0;
   CLEAN_BUDGET: 1;
 

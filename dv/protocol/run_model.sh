@@ -84,6 +84,8 @@ seconds=$(( $(date +%s) - start ))
 states=$(sed -n 's/^[[:space:]]*\([0-9][0-9]*\) states, .*/\1/p' "$build/check.log" | tail -n 1)
 [ -n "$states" ] || states=$(sed -n 's/.* \([0-9][0-9]*\) states explored.*/at least \1/p' "$build/check.log" | tail -n 1)
 [ -n "$states" ] || states=unknown
+rules=$(sed -n 's/^[[:space:]]*[0-9][0-9]* states, \([0-9][0-9]*\) rules fired.*/\1/p' "$build/check.log" | tail -n 1)
+[ -n "$rules" ] || rules=unknown
 
 if [ "$status" -eq 124 ]; then
     fail "time limit of ${limit} s reached after ${states} states"
@@ -92,8 +94,8 @@ if [ "$status" -ne 0 ]; then
     cat "$build/check.log"
     cause=$(grep -A2 "error trace for the error" "$build/check.log" | sed -n 3p | sed 's/^[[:space:]]*//')
     [ -n "$cause" ] && echo "[$name] cause: $cause"
-    fail "checker reported an error (exit $status) after ${states} states in ${seconds} s"
+    fail "checker reported an error (exit $status) after ${states} states and ${rules} rules fired in ${seconds} s"
 fi
 grep -q "No error found" "$build/check.log" || fail "checker output has no result line"
 
-echo "[$name] PASS: ${states} states in ${seconds} s"
+echo "[$name] PASS: ${states} states, ${rules} rules fired in ${seconds} s"

@@ -83,7 +83,7 @@ The top-level tests are listed in `dv/tests/tests.list` with the configuration o
 
 ## Verification
 
-The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. The protocol models were checked with rumur (`make model`) while the coherence RTL was being written. The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank; their results are in `doc/formal.rst`.
+The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. The protocol models were checked with rumur (`make model`) while the coherence RTL was being written, and brought up to the pipeline timing changes, the maintenance clean and the refetch after a clean-line double-bit error; they now find three faults of the RTL (see Known issues). The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank; their results are in `doc/formal.rst`.
 
 ## Measured results
 
@@ -96,11 +96,12 @@ The testbench in `dv/` has an L1 model per core, a home node with DRAM and a pee
 | the same with dirty victims | reported | 0.918 | `make test` (`perf_all_miss_dirty`) |
 | isolation, victim hit rate shared over alone (Equation 4.1 of Understanding Cache Interference, Section 4.7.2), streaming aggressor on core 3 | at least 0.98 | 1.0000 (default), 0.9823 (8 cores, 16 ways) | `make test` (`part_isolation`) |
 | clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | worst setup slack 145 ps, no failing endpoint | `make synth` |
-| message model | no error, under 5 minutes | 986,392 states, no error | `make model` |
-| pipeline model | no error, under 5 minutes | 1,094,238 states, no error | `make model` |
+| message model | no error, under 5 minutes | error after 658,366 states in 37 s: dataless UPGRADE grant after a refetch (known issue); MSG_FIXED | `make model` |
+| pipeline model, clean run (2 ways) | no error, under 5 minutes | deadlock after 1,137,991 states in 96 s (known issue); PIPE_FIXED | `make model` |
+| pipeline model, snoop run (1 way) | no error, under 5 minutes | deadlock after 410,573 states in 30 s (known issue); SNOOP_FIXED | `make model` |
 | deliberate test bugs (mutants) | every row killed, at most two waived | 29 of 30 killed, 1 survived (M23), none waived | `dv/mutants/run.sh` (all rows); `make mutants` runs the 28 rows of the units whose rows are all killed |
 
-The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The protocol and pipeline models were not rerun after the latest RTL changes, and the pipeline model still has one write stage (the RTL now writes the arrays one cycle after T4).
+The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give the `make model` run, which models the RTL as it is, and then the run of the same model with the constant that stands for the RTL fault changed (`doc/protocol_models.rst`, `doc/pipeline_model.rst`), which checks the rest of the design.
 
 `make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output). The last run gave 1,073,158 um2 in 1,186,453 cells, of which 596 are RAM macros, with 228,947 flip-flops, and this worst setup slack per path group:
 
@@ -125,6 +126,11 @@ Failing tests (run by `make test`, reported and not counted):
 - `err_accept_random` (c8w8b4, seed 4): line 0xca, which holds a double-bit error logged as poisoned, is read by core 5 without poison from cycle 7090. It passed before the pipeline timing changes that close timing. Not traced.
 - `err_accept_random` (small, seed 16): line 0x51d is read by core 1 with wrong data at cycle 5457 (byte 1 reads 0xf6 where the model expects 0x1d, no poison). Under random error injection a rare case therefore still returns wrong data or misses poison, which the first requirement forbids. Of twelve further seeds run by hand on the final design (small 14 to 19, c8w8b4 4 to 9), this one and the listed c8w8b4 seed 4 failed; before the timing changes c8w8b4 seed 8 had failed with wrong data for line 0x145. Not traced.
 
+Failing model checks (run by `make model`, outside CI):
+
+- `make model`, message model: an UPGRADE is acked without data to a core that a refetch invalidated. A probing hit that finds a clean-line double-bit error refetches through its MSHR and invalidates the cores it downgraded (and an UPGRADE requester), but those cores answer prior S, so the completion leaves them listed, and a later UPGRADE from one of them takes the dataless grant of a listed holder. This corrupts the L1's line. Fix not made.
+- `make model`, pipeline model, both runs: deadlock. A hit that finds a clean-line double-bit error keeps its set held while its recovery pass waits for a free WBB entry, and that hold also stops snoops and the merge and finish passes of cleans. When every WBB entry of the bank waits for such a pass (a clean whose COMP has come), or for a COMP that the home node sends only after answering a held snoop of the victim's line, nothing moves. This also breaks the specification's rule that a snoop never waits for a core request. A bank has eight WBB entries, so all eight must be held this way by lines of one set. Fix not made.
+
 Not built yet:
 
 - `make pnr`, the equivalence check of the routed netlists and the gate-level test: not scripted, so the layout of one bank reduced to 64 sets with the shared units has not been run.
@@ -134,7 +140,7 @@ Targets and checks not met or not measured:
 
 - Timing is met only by the synthesis estimate, with ideal clocks and wire loads estimated from area. Hold, the fast corner and placed wires are checked only by `make pnr`, which is not scripted.
 - `make formal` was not rerun after the latest RTL changes (maintenance, partitioning, error queue, pipeline timing). The proof copy without the response-slot fix now edits the new request rows. The allocation property reads the masks through lt_part, so the harness's expectation that an override applies at once may no longer hold in the first cycles, and the property with partition IDs and masks as free inputs has not been written. Before those changes the safety properties held to depth 28 and the progress property at depth 59 ran out of time (see `doc/formal.rst`).
-- The protocol models are cut down to fit five minutes: the message model acts on one line with stores, the pipeline model covers one set, and the response-slot deadlock shows only in a separate larger run of the pipeline model.
+- The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
 - `perf_random_hits_evict` (0.610) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
 - The isolation ratio at 8 cores and 16 ways is 0.9823, only just above the 0.98 target, after the pipeline timing changes (0.9947 before them).
 - One mutant survives: M23 in lt_csr, because every protocol error the tests raise is also reported by the ingress or fabric detectors, so a fault that drops the banks' reports is not seen. lt_csr has not joined the mutant run of CI.
@@ -145,7 +151,7 @@ Weaknesses found by reading or by runs:
 - A snoop in its probe phase blocks its whole set at T0, which is safe but costs throughput under snoop load.
 - A maintenance or scrub pass waiting at T0 goes ahead of every other pass after four cycles, and new requests are held back while its set is busy, so it is taken within the specification's 16 cycles only while its set is not held longer. A snoop in its probe phase or a run of completions to that set can delay it further.
 - A WRITE_BACK is accepted into a directory entry rebuilt after a double-bit error, which is wrong only if a stale WRITE_BACK meets a directory error. A WRITE_BACK or EVICT that finds a rebuilt entry does not probe the other cores, so the entry stays rebuilt until the next read or store of the line.
-- A clean-line double-bit error found by the data read of a hit that probes another holder is refetched by that hit's own MSHR in the same way, not through the WBB and a replay as a miss. The ports see the same invalidate probes, no write back and one fabric read, but an RD_SHARED then gets `GRANT_S` where a miss would get `GRANT_E` after DATA_E, and the directory can keep listing a core that the refetch invalidated, which costs a needless probe later.
+- A clean-line double-bit error found by the data read of a hit that probes another holder is refetched by that hit's own MSHR in the same way, not through the WBB and a replay as a miss. The ports see the same invalidate probes, no write back and one fabric read, but an RD_SHARED then gets `GRANT_S` where a miss would get `GRANT_E` after DATA_E, and the directory keeps listing a core that the refetch invalidated, which leads to the dataless UPGRADE grant listed under failing model checks. A SNP_SHARED during the refetch is answered S and leaves the L2 copy, which the refetch replaces, in E.
 - A scrub read that finds a clean-line double-bit error while another recovery waits in its bank is dropped, and so is a recovery whose line has become dirty, been locked or left; the next access to the line finds the error again. The scrub interval timer is shared by the banks, and the scrub position is kept when `SCRUB_CTRL.EN` is cleared and set again.
 - A way-disable request already offered to lt_maint is not withdrawn when software clears that way's correctable count in the meantime.
 - An MSHR that was hit by a SNP_INV during an upgrade sends a second, redundant invalidate probe after its fill.
