@@ -151,15 +151,15 @@ Results
      - Run time
      - Result
    * - ``lt_msg.m`` (``make model``)
-     - 658,366
-     - 2,331,435
-     - 37 s
+     - 656,512
+     - 2,242,629
+     - 24 s
      - error: UPGRADE acked without data for a line no longer held
    * - ``lt_msg.m`` with ``REFETCH_KEEPS_LISTING`` 0
-     - MSG_STATES
-     - MSG_RULES
-     - MSG_TIME
-     - MSG_RESULT
+     - 2,044,756
+     - 7,878,058
+     - 187 s
+     - pass, every cover reached
 
 The figures were measured with two threads on a machine shared with other
 jobs, and the run time of a full run includes the liveness proof. Before the

@@ -96,9 +96,9 @@ The testbench in `dv/` has an L1 model per core, a home node with DRAM and a pee
 | the same with dirty victims | reported | 0.918 | `make test` (`perf_all_miss_dirty`) |
 | isolation, victim hit rate shared over alone (Equation 4.1 of Understanding Cache Interference, Section 4.7.2), streaming aggressor on core 3 | at least 0.98 | 1.0000 (default), 0.9823 (8 cores, 16 ways) | `make test` (`part_isolation`) |
 | clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | worst setup slack 145 ps, no failing endpoint | `make synth` |
-| message model | no error, under 5 minutes | error after 658,366 states in 37 s: dataless UPGRADE grant after a refetch (known issue); MSG_FIXED | `make model` |
-| pipeline model, clean run (2 ways) | no error, under 5 minutes | deadlock after 1,137,991 states in 96 s (known issue); PIPE_FIXED | `make model` |
-| pipeline model, snoop run (1 way) | no error, under 5 minutes | deadlock after 410,573 states in 30 s (known issue); SNOOP_FIXED | `make model` |
+| message model | no error, under 5 minutes | error after 656,512 states and 2,242,629 rules fired in 24 s: dataless UPGRADE grant after a refetch (known issue); with `REFETCH_KEEPS_LISTING=0`, 2,044,756 states and 7,878,058 rules fired in 187 s, no error | `make model` |
+| pipeline model, clean run (2 ways) | no error, under 5 minutes | deadlock after 1,137,991 states and 3,006,160 rules fired in 96 s (known issue); with `RECOVERY_HOLDS_ALL=false`, 1,381,194 states and 3,658,969 rules fired in 110 s, no error | `make model` |
+| pipeline model, snoop run (1 way) | no error, under 5 minutes | deadlock after 410,573 states and 986,804 rules fired in 30 s (known issue); with `RECOVERY_HOLDS_ALL=false`, 1,046,886 states and 2,800,915 rules fired in 69 s, no error | `make model` |
 | deliberate test bugs (mutants) | every row killed, at most two waived | 29 of 30 killed, 1 survived (M23), none waived | `dv/mutants/run.sh` (all rows); `make mutants` runs the 28 rows of the units whose rows are all killed |
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give the `make model` run, which models the RTL as it is, and then the run of the same model with the constant that stands for the RTL fault changed (`doc/protocol_models.rst`, `doc/pipeline_model.rst`), which checks the rest of the design.
