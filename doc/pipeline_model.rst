@@ -172,6 +172,14 @@ What the model checks
    * - merged-store acks
      - the acks owed by an MSHR are answered by its completion pass and
        checked for order and count like any answer
+   * - races reached
+     - covers, each of which must hold in some state: a clean waiting for an
+       MSHR of its line, a request parked behind a clean, a clean waiting for
+       its merge pass and for its finish pass, a snoop meeting a victim whose
+       WRITE_BACK has gone, a snoop holding its set against a waiting request,
+       a completion pass running while a recovery waits, a cycle in which only
+       the check one cycle ahead holds the set, and an UPGRADE probing after
+       its fill. A cover of an event that a run leaves out holds at once
 
 Results
 -------
@@ -215,12 +223,12 @@ A run with one way, a clean and a snoop together and the hold narrowed
 explored 7,850,000 states in 13 minutes without an error and was stopped
 before it ended, so it is no pass.
 
-Five constants remove one rule each so that you can see the fault it guards
+Five constants remove one rule each so that you can see what it guards
 against, and one keeps a fault of the RTL in the model. The first four rows
 were measured before the pipeline timing changes, with 2 ways and no clean,
 and were not run again.
 
-.. list-table:: Counterexamples
+.. list-table:: Constants under test
    :header-rows: 1
 
    * - Constant
@@ -243,11 +251,22 @@ and were not run again.
      - a partial store that finds a clean-line DBE is not applied
      - a later snoop answers with the corrupted line as current data
      - 717,548
+   * - ``WRITE_STAGE_INTERLOCK`` false (clean run, ``RECOVERY_HOLDS_ALL``
+       false)
+     - T5 is in the busy list
+     - no error, 1,839,661 states and 5,090,474 rules fired in 177 s
+     - none
    * - ``RECOVERY_HOLDS_ALL`` true (shipped)
      - a recovery that waits for a WBB entry holds its set against snoops and
        the merge and finish passes of cleans
      - deadlock, two cases below
      - 1,137,991 (clean run), 410,573 (snoop run)
+
+Without T5 in the busy list the model finds no error, because a pass that
+T0 takes while another pass of its set is in T5 reaches T1 only after the
+write. T5's entry therefore costs the next pass of the set one cycle without
+closing a hazard of its own in the model. Whether the RTL has another reader
+of the arrays that needs it was not checked.
 
 The recovery hold is a fault of the RTL, listed in the README's known issues.
 A hit read of a clean S line finds a double-bit error, and its recovery pass

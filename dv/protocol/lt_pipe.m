@@ -2131,3 +2131,43 @@ invariant "parked request waits on a condition not yet met"
       | (rb[c][s].wake = WK_WAY & ((forall w: Way do Locked(w) end) | FreeWbb() = -1))
       | (rb[c][s].wake = WK_LINE & OlderSameLine(c, s, false))
   end end;
+
+-- Races that each run must reach. A cover of an event that a run leaves out
+-- holds at once.
+cover "a clean command waits while an MSHR holds its line"
+  CLEAN_BUDGET = 0 | (cln.st = CL_WAIT & MshrOf(cln.line) != -1);
+
+cover "a request parks behind a clean"
+  CLEAN_BUDGET = 0
+  | (exists c: Core do exists s: Slot do
+       rb[c][s].status = RB_PARKED & rb[c][s].wake = WK_WBB & wbb[rb[c][s].widx].valid
+       & wbb[rb[c][s].widx].clean
+     end end);
+
+cover "a clean waits for the merge pass of L1 dirty data"
+  CLEAN_BUDGET = 0 | (exists e: WbbId do wbb[e].valid & wbb[e].clean & wbb[e].merge end);
+
+cover "a clean waits for its finish pass after the COMP"
+  CLEAN_BUDGET = 0 | (exists e: WbbId do wbb[e].valid & wbb[e].clean & wbb[e].finish end);
+
+cover "a snoop meets a victim whose WRITE_BACK has gone"
+  SNP_BUDGET = 0
+  | (snp.st != SN_IDLE & WbbOf(snp.line) != -1 & wbb[WbbOf(snp.line)].sent
+     & !wbb[WbbOf(snp.line)].clean);
+
+cover "a snoop in its probe phase holds the set against a waiting request"
+  SNP_BUDGET = 0
+  | (SnoopHolds() & exists c: Core do exists s: Slot do rb[c][s].status = RB_NEW end end);
+
+-- With one way the recovering line holds the only way, so no other line can
+-- have an MSHR to complete.
+cover "a completion pass runs while a recovery waits"
+  NWAY = 1 | (Recovering() & exists x: Stage do pipe[x].valid & pipe[x].kind = P_CPL end);
+
+cover "only the check one cycle ahead holds the set"
+  heldQ & !SetBusy();
+
+cover "an UPGRADE of an S line probes after its fill"
+  exists m: MshrId do
+    mshr[m].valid & mshr[m].kind = MK_UPGRADE & mshr[m].fabric = FB_DONE & AnyCore(mshr[m].probing)
+  end;
