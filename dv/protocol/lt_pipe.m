@@ -23,7 +23,8 @@ const
   -- L1s send RD_SHARED only, and never store
   READS_ONLY: false;
 
-  -- Rules under test. Each one set false gives a known counterexample.
+  -- Rules under test. Each of the first four set false gives a known
+  -- counterexample. Without T5 in the busy list the model finds no error.
   PARK_FREES_SLOT: true;
   DPIPE_INTERLOCK: true;
   LIVE_WAKE_CHECK: true;
