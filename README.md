@@ -149,6 +149,7 @@ Targets and checks not met or not measured:
 Weaknesses found by reading or by runs:
 
 - A snoop in its probe phase blocks its whole set at T0, which is safe but costs throughput under snoop load.
+- T5 is in the same-set busy list, which holds the next pass of the set one more cycle. The pipeline model finds no error without it, because the check one cycle ahead and the registered selection already keep every T1 read after the T5 write; whether another reader of the arrays needs it has not been checked.
 - A maintenance or scrub pass waiting at T0 goes ahead of every other pass after four cycles, and new requests are held back while its set is busy, so it is taken within the specification's 16 cycles only while its set is not held longer. A snoop in its probe phase or a run of completions to that set can delay it further.
 - A WRITE_BACK is accepted into a directory entry rebuilt after a double-bit error, which is wrong only if a stale WRITE_BACK meets a directory error. A WRITE_BACK or EVICT that finds a rebuilt entry does not probe the other cores, so the entry stays rebuilt until the next read or store of the line.
 - A clean-line double-bit error found by the data read of a hit that probes another holder is refetched by that hit's own MSHR in the same way, not through the WBB and a replay as a miss. The ports see the same invalidate probes, no write back and one fabric read, but an RD_SHARED then gets `GRANT_S` where a miss would get `GRANT_E` after DATA_E, and the directory keeps listing a core that the refetch invalidated, which leads to the dataless UPGRADE grant listed under failing model checks. A SNP_SHARED during the refetch is answered S and leaves the L2 copy, which the refetch replaces, in E.
