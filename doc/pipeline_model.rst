@@ -188,7 +188,9 @@ Results
 constants ``NWAY=1 SNP_BUDGET=1 CLEAN_BUDGET=0``, with two checker threads.
 The run script takes such overrides after the model name and applies them to
 a copy in the build folder. The other runs changed the constants named in the
-table. All ran on a machine shared with other jobs, so the times vary.
+table. All ran on a machine shared with other jobs, so the times vary, and
+with two threads the count of states before an error changes from run to run
+(1,137,991 and 410,573 in another run).
 
 .. list-table:: Runs
    :header-rows: 1
@@ -200,14 +202,14 @@ table. All ran on a machine shared with other jobs, so the times vary.
      - Time
    * - clean run (``make model``)
      - deadlock
-     - 1,137,991
-     - 3,006,160
-     - 96 s
+     - 1,262,260
+     - 3,345,707
+     - 93 s
    * - snoop run (``make model``)
      - deadlock
-     - 410,573
-     - 986,804
-     - 30 s
+     - 336,495
+     - 841,425
+     - 18 s
    * - clean run, ``RECOVERY_HOLDS_ALL=false``
      - no error
      - 1,381,194
@@ -260,7 +262,7 @@ and were not run again.
      - a recovery that waits for a WBB entry holds its set against snoops and
        the merge and finish passes of cleans
      - deadlock, two cases below
-     - 1,137,991 (clean run), 410,573 (snoop run)
+     - 1,262,260 (clean run), 336,495 (snoop run)
 
 Without T5 in the busy list the model finds no error, because a pass that
 T0 takes while another pass of its set is in T5 reaches T1 only after the

@@ -151,9 +151,9 @@ Results
      - Run time
      - Result
    * - ``lt_msg.m`` (``make model``)
-     - 656,512
-     - 2,242,629
-     - 24 s
+     - 520,751
+     - 1,771,142
+     - 33 s
      - error: UPGRADE acked without data for a line no longer held
    * - ``lt_msg.m`` with ``REFETCH_KEEPS_LISTING`` 0
      - 2,044,756
@@ -162,7 +162,9 @@ Results
      - pass, every cover reached
 
 The figures were measured with two threads on a machine shared with other
-jobs, and the run time of a full run includes the liveness proof. Before the
+jobs, and the run time of a full run includes the liveness proof. With two
+threads the count of states before an error changes from run to run (656,512
+in another run). Before the
 refetch was added the model passed with 986,392 states.
 
 The error is a fault of the RTL, listed in the README's known issues. The
