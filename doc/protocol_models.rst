@@ -10,11 +10,12 @@ model of the protocol between the L1s, the L2 and the home node
 Running the models
 ------------------
 
-``make model`` calls ``dv/protocol/run_model.sh`` once per model. The script
+``make model`` calls ``dv/protocol/run_model.sh`` for the message model and
+twice for the pipeline model, and fails when any run fails. The script
 translates the model with rumur, compiles the verifier with ``gcc -O2
 -mcx16`` in a temporary folder, and runs it with two threads under a limit of
-300 s. It prints its progress every 10 s and ends with the model name, the
-state count and PASS or FAIL. It fails on a missing tool, a translation or
+300 s. It prints its progress every 10 s and ends with the run name, the
+count of states and rules fired and PASS or FAIL. It fails on a missing tool, a translation or
 compile error, any failed invariant, assertion, cover or liveness property, a
 deadlock and the time limit. On a failure the whole counterexample trace is
 printed. You can run one model alone:
@@ -23,8 +24,13 @@ printed. You can run one model alone:
 
    bash dv/protocol/run_model.sh dv/protocol/lt_msg.m
 
-The environment variables ``MODEL_BUILD_DIR`` (keep the build in that
-folder), ``MODEL_THREADS`` and ``MODEL_TIME_LIMIT`` change the defaults. The
+Constants can be changed for one run by naming them after the model, for
+example ``bash dv/protocol/run_model.sh dv/protocol/lt_pipe.m
+RECOVERY_HOLDS_ALL=false``. The script applies them to a copy in the build
+folder and fails on a name that the model does not declare. The environment
+variables ``MODEL_BUILD_DIR`` (keep the build in that folder),
+``MODEL_NAME`` (name of the run), ``MODEL_THREADS`` and ``MODEL_TIME_LIMIT``
+change the defaults. The
 apt package ``rumur`` and gcc must be installed.
 
 Message model

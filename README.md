@@ -76,7 +76,7 @@ You need Verilator 5.052, slang, Verible, GNU make and a C++ compiler, and the t
 | `make test` | the four unit testbenches and the top-level test list in the team's simulator, and a short top-level list in Verilator |
 | `make mutants` | runs the deliberate test bugs of the units whose rows are all killed |
 | `make synth` | synthesizes the default configuration at the slow corner against the 320 MHz clock, with the RAM macros, and prints area and the worst slack of each path group (outside CI) |
-| `make model` | checks both Murphi models with rumur (outside CI) |
+| `make model` | checks the message model and two runs of the pipeline model with rumur (outside CI) |
 | `make formal` | the bounded proofs at the proof configuration (outside CI) |
 
 The top-level tests are listed in `dv/tests/tests.list` with the configuration of each (`dv/tests/configs.list`). One test runs by hand with `LT_TEST_LIST=<file> bash dv/run_tests.sh`.
