@@ -548,6 +548,42 @@ class lt_l1_core;
     progress();
   endfunction
 
+  // Move the first one-beat ack queued behind an M ack between that ack's beats, which breaks L1 duty on purpose
+  function bit split_pack();
+    int first;
+    int single;
+    int acks_before_first;
+    int acks_before_single;
+    int acks;
+    pack_xfer_t moved;
+    addr_t moved_addr;
+    first = -1;
+    single = -1;
+    acks = 0;
+    foreach (pack_q[i]) begin
+      if (first < 0 && pack_q[i].state == ST_M && !pack_q[i].beat && i + 1 < pack_q.size() && pack_q[i+1].beat) begin
+        first = i;
+        acks_before_first = acks;
+      end else if (first >= 0 && i > first + 1 && single < 0 && pack_q[i].state != ST_M) begin
+        single = i;
+        acks_before_single = acks;
+      end
+      if (pack_q[i].state != ST_M || pack_q[i].beat) acks++;
+    end
+    if (single < 0) return 0;
+    moved = pack_q[single];
+    pack_q.delete(single);
+    pack_q.insert(first + 1, moved);
+
+    // Keep the address queue in ack order of completion, so the M data is given for its own line
+    moved_addr = pack_addr_q[acks_before_single];
+    pack_addr_q.delete(acks_before_single);
+    pack_addr_q.insert(acks_before_first, moved_addr);
+    note($sformatf("core %0d: ack of probe %h moved between the beats of the ack of probe %h", core, moved.id,
+                   pack_q[first].id));
+    return 1;
+  endfunction
+
   function void pack_taken();
     if (pack_q[0].beat == 1'b0) log_event("PACK_SENT", pack_addr_q[0], core, int'(pack_q[0].state));
     if (pack_q[0].beat == 1'b1) ref_model.l1_data_given(pack_addr_q[0]);

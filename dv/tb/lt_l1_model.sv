@@ -71,6 +71,10 @@ module lt_l1_model
       if (prb_valid && prb_ready) model.probe_taken();
       if (pack_valid && pack_ready) model.pack_taken();
       model.cpu_step();
+      if (pack_split[CORE] && !(pack_valid && !pack_ready)) begin
+        if (!model.split_pack()) fail($sformatf("core %0d: no one-beat ack queued behind an M ack to move", CORE));
+        pack_split[CORE] = 0;
+      end
 
       // Drive the next cycle
       if (model.req_q.size() > 0 && !(req_hold[CORE] && !(req_valid && !req_ready)

@@ -383,6 +383,7 @@ module lt_tb;
 `include "lt_tests_err.svh"
 `include "lt_tests_part.svh"
 `include "lt_tests_maint.svh"
+`include "lt_tests_prot.svh"
 `include "lt_tests.svh"
 
   initial begin

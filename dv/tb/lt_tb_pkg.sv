@@ -163,6 +163,7 @@ package lt_tb_pkg;
   bit req_hold[MAX_CORES];
   bit rsp_hold[MAX_CORES];
   bit pack_hold[MAX_CORES];
+  bit pack_split[MAX_CORES];
   int snoop_first[addr_t];
   bit fill_hold[addr_t];
   bit comp_hold[addr_t];

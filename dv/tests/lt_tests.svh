@@ -1060,6 +1060,7 @@
         run_test_err(name, found);
         if (!found) run_test_part(name, found);
         if (!found) run_test_maint(name, found);
+        if (!found) run_test_prot(name, found);
         if (!found) fail($sformatf("unknown test %s", name));
       end
     endcase
