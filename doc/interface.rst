@@ -1077,9 +1077,6 @@ the acks restore the entry exactly. The test of a presence-vector DBE during
 a probe checks that every core gets a probe for that line, that every
 request completes and that the data stays correct.
 
-After a protocol error the affected transaction may never complete. The
-block's behaviour beyond the status bits is not specified.
-
 The behaviour of the patrol scrubber, the error log, the correctable counts
 and way disable is specified here for the release. Their RTL comes after the
 coherence and recovery paths, and until it is in, the known-issues list of
@@ -1101,6 +1098,75 @@ leaves allocation. Every line in it is then removed as by clean-invalidate,
 with dirty lines written back once, and the way finally leaves lookup.
 Partition masks of that bank are recomputed before the sweep starts. The last
 enabled way of a bank is never disabled.
+
+Protocol errors
+~~~~~~~~~~~~~~~
+
+A transfer from a core or the home node that breaks its duties in one of the
+ways in the table below is a protocol error. It sets its cause in
+``PROT_ERR_STATUS`` and ``IRQ_STATUS.PROTOCOL``, is recorded in
+``PROT_ERR_INFO`` when it is the first, and is otherwise dropped. It writes
+nothing to the error log and changes no other state of the block. Every other
+transaction goes on as if the transfer had not come, and so does the
+transaction it names when that one is not waiting for it. When the transfer
+names an MSHR that is waiting for a fill beat, or a probe that is
+outstanding on that core, that transaction may never complete, and what the
+block then does on that line is not specified.
+
+An MSHR waits for its fill from the cycle after its FREQ transfer, beat 0
+first and then beat 1, until its beat 1 has transferred. A WBB entry waits for
+its COMP from the cycle after both its FREQ transfer and the transfer of its
+data beat 1 on FDAT_DN, until the COMP. A probe is outstanding on a core from
+the cycle after its PRB transfer to that core until that core's ack has fully
+transferred. A fill beat, COMP or PACK in the same cycle as the transfer that
+opens its transaction is therefore a protocol error. Beat 1 of an M ack
+belongs to the PACK transfer of the same core just before it, which must be a
+beat 0 with prior state M, and its own ID is not compared. A beat 0 with prior
+state M that is followed by another beat 0 of the same core is dropped without
+a report, and its probe stays outstanding.
+
+.. list-table:: Protocol errors
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Transfer
+     - Cause
+     - ``PROT_ERR_INFO.ID``
+     - ``PROT_ERR_INFO.CORE``
+   * - fill beat whose ID no MSHR is waiting on: an ID never sent, a read
+       still waiting on FREQ, a fill whose beat 1 has transferred, a read
+       that has completed, or the ID of a write
+     - ``FUP_NO_ENTRY``
+     - ``fab_up_txn_id``
+     - 0
+   * - fill beat 1 to an MSHR waiting for beat 0, or beat 0 to one waiting
+       for beat 1
+     - ``FUP_BAD_BEAT``
+     - ``fab_up_txn_id``
+     - 0
+   * - COMP whose ID no WBB entry is waiting on: an ID never sent, the ID of
+       a read, a write still waiting on FREQ or before both its data beats
+       have transferred, a victim still probing the L1s, or a COMP repeated
+     - ``COMP_NO_ENTRY``
+     - ``fab_up_comp_txn_id``
+     - 0
+   * - PACK whose ID has no probe outstanding on that core: an ID never sent,
+       a probe still waiting on PRB, a probe already answered, or a probe
+       sent only to other cores
+     - ``PACK_NO_ENTRY``
+     - ``core_pack_id``
+     - the core
+   * - PACK beat 1 that does not follow a beat 0 with prior state M, alone or
+       with another ack of that core between the two beats
+     - ``PACK_NO_ENTRY``
+     - ``core_pack_id``
+     - the core
+
+Bit 7 of ``PROT_ERR_INFO.ID`` is zero, because every ID of the table is seven
+bits wide. For example, an ack of core 2 that sends beat 0 of probe 0x25 with
+prior state M, then the one-beat ack of probe 0x41, then beat 1 of probe
+0x25, completes probe 0x41, and its last transfer sets ``PACK_NO_ENTRY``
+with ID 0x25 and core 2. Probe 0x25 may then never complete.
 
 Partitioning
 ------------
@@ -1529,7 +1595,7 @@ Register fields
      - CORE
      - 10:8
      - RO, 0
-     - core of a PACK error
+     - core of a PACK error, 0 for the other causes
    * -
      - CAUSE
      - 13:12
