@@ -101,7 +101,7 @@ module lt_l1_model
         pack_valid <= 1'b0;
       end
       rsp_ready <= !rsp_hold[CORE] && chance(rsp_ready_pct);
-      prb_ready <= chance(prb_ready_pct);
+      prb_ready <= chance(prb_core_pct[CORE] >= 0 ? prb_core_pct[CORE] : prb_ready_pct);
     end
   end
 

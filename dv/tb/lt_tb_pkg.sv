@@ -164,6 +164,7 @@ package lt_tb_pkg;
   bit rsp_hold[MAX_CORES];
   bit pack_hold[MAX_CORES];
   bit pack_split[MAX_CORES];
+  int prb_core_pct[MAX_CORES] = '{default: -1};
   int snoop_first[addr_t];
   bit fill_hold[addr_t];
   bit comp_hold[addr_t];

@@ -208,6 +208,7 @@
     mnt_check_writes = 1;
     reg_write(REG_IRQ_ENABLE, 0);
     set_backpressure(80);
+    for (int c = 0; c < MAX_CORES; c++) prb_core_pct[c] = -1;
     prot_core = rnd(NUM_CORES);
     prot_bank = rnd(NUM_BANKS);
     $display("[%0d] round %0d: directed core %0d, directed bank %0d", cycle, round, prot_core, prot_bank);
@@ -469,7 +470,7 @@
       prot_settle();
       wait_cycles(20);
       reader = prot_other_core(holder);
-      prb_ready_pct = 0;
+      prb_core_pct[prot_core] = 0;
       start = cycle;
       if (kind == 0) load(reader, x);
       else store(reader, x);
@@ -480,7 +481,7 @@
       prot_fire_pack(prot_core, id, ST_M, 1, $sformatf("%s, beat 1 while the probe waits on PRB", mode));
       prot_expect(PROT_PACK_NO_ENTRY, id, prot_core, "PACK beat 1 before its probe was sent");
       pack_hold[prot_core] = 1;
-      prb_ready_pct = 80;
+      prb_core_pct[prot_core] = -1;
       wait_event("PRB", x, prot_core, start);
       wait_cycles(5);
       if (NUM_CORES > 2) begin
@@ -582,13 +583,13 @@
     bit idle;
     @(negedge clk);
     case (channel)
-      "PRB": prb_ready_pct = 100;
+      "PRB": prb_core_pct[prot_core] = 100;
       default: freq_ready_pct = 100;
     endcase
     @(posedge clk);
     #1;
     case (channel)
-      "PRB": prb_ready_pct = 0;
+      "PRB": prb_core_pct[prot_core] = 0;
       default: freq_ready_pct = 0;
     endcase
     @(negedge clk);
@@ -656,14 +657,14 @@
       // PACK in the cycle of its probe's PRB transfer
       store(prot_core, x);
       wait_idle();
-      prb_ready_pct = 0;
+      prb_core_pct[prot_core] = 0;
       start = cycle;
       load(reader, x);
       prot_wait_probe_queued(prot_core, x, id);
       mnt_arm_pack(prot_core, id, round ? ST_M : ST_I, 0);
       prot_fire_with("PRB", 0, MAX_CORES'(1) << prot_core, opened);
       prot_expect(PROT_PACK_NO_ENTRY, id, prot_core, "PACK in the cycle of its PRB transfer");
-      prb_ready_pct = 80;
+      prb_core_pct[prot_core] = -1;
       prot_wait_rsp("RSP_DATA", x, reader, start, "read after the early PACK");
       wait_idle();
       prot_expect_none("after the same-cycle transfers");
