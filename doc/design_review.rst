@@ -240,7 +240,11 @@ configuration and three others.
    * - correctable count reaches ``CE_THRESHOLD``
      - ``err_ce_threshold``, ``maint_ce_disable``
    * - protocol errors
-     - ``prot_err_causes``, ``prot_err_first``, ``prot_idle_fields``
+     - ``prot_err_causes``, ``prot_err_first``, ``prot_idle_fields``,
+       ``prot_edge_fabric``, ``prot_edge_pack``, ``prot_same_cycle`` (every
+       row of the protocol error table, most cases both idle and under
+       random traffic in the other banks), and ``prot_comp_before_data`` (a
+       known failure)
    * - log overflow, pop and the interrupt
      - ``err_log_overflow``, ``err_irq``
 
