@@ -548,39 +548,42 @@ class lt_l1_core;
     progress();
   endfunction
 
-  // Move the first one-beat ack queued behind an M ack between that ack's beats, which breaks L1 duty on purpose
+  // Move the first ack queued behind an M ack between that ack's beats, which breaks L1 duty on purpose
   function bit split_pack();
     int first;
-    int single;
+    int moved_at;
+    int moved_len;
     int acks_before_first;
-    int acks_before_single;
+    int acks_before_moved;
     int acks;
-    pack_xfer_t moved;
+    pack_xfer_t moved[$];
     addr_t moved_addr;
     first = -1;
-    single = -1;
+    moved_at = -1;
     acks = 0;
     foreach (pack_q[i]) begin
       if (first < 0 && pack_q[i].state == ST_M && !pack_q[i].beat && i + 1 < pack_q.size() && pack_q[i+1].beat) begin
         first = i;
         acks_before_first = acks;
-      end else if (first >= 0 && i > first + 1 && single < 0 && pack_q[i].state != ST_M) begin
-        single = i;
-        acks_before_single = acks;
+      end else if (first >= 0 && i > first + 1 && moved_at < 0 && !pack_q[i].beat) begin
+        moved_at = i;
+        acks_before_moved = acks;
       end
       if (pack_q[i].state != ST_M || pack_q[i].beat) acks++;
     end
-    if (single < 0) return 0;
-    moved = pack_q[single];
-    pack_q.delete(single);
-    pack_q.insert(first + 1, moved);
+    if (moved_at < 0) return 0;
+    moved_len = (pack_q[moved_at].state == ST_M) ? 2 : 1;
+    if (moved_at + moved_len > pack_q.size()) return 0;
+    for (int k = 0; k < moved_len; k++) moved.push_back(pack_q[moved_at + k]);
+    for (int k = 0; k < moved_len; k++) pack_q.delete(moved_at);
+    for (int k = moved_len - 1; k >= 0; k--) pack_q.insert(first + 1, moved[k]);
 
-    // Keep the address queue in ack order of completion, so the M data is given for its own line
-    moved_addr = pack_addr_q[acks_before_single];
-    pack_addr_q.delete(acks_before_single);
+    // Keep the address queue in the order the acks complete, so M data is given for its own line
+    moved_addr = pack_addr_q[acks_before_moved];
+    pack_addr_q.delete(acks_before_moved);
     pack_addr_q.insert(acks_before_first, moved_addr);
-    note($sformatf("core %0d: ack of probe %h moved between the beats of the ack of probe %h", core, moved.id,
-                   pack_q[first].id));
+    note($sformatf("core %0d: %0d-beat ack of probe %h moved between the beats of the ack of probe %h", core, moved_len,
+                   moved[0].id, pack_q[first].id));
     return 1;
   endfunction
 

@@ -72,7 +72,7 @@ module lt_l1_model
       if (pack_valid && pack_ready) model.pack_taken();
       model.cpu_step();
       if (pack_split[CORE] && !(pack_valid && !pack_ready)) begin
-        if (!model.split_pack()) fail($sformatf("core %0d: no one-beat ack queued behind an M ack to move", CORE));
+        if (!model.split_pack()) fail($sformatf("core %0d: no ack queued behind an M ack to move", CORE));
         pack_split[CORE] = 0;
       end
 

@@ -427,7 +427,13 @@
       end
       prot_pack_cases(round);
       if (round == 0 && NUM_CORES > 2) prot_pack_other_core_between();
-      prot_pack_interleaved(round);
+      for (int beats = 1; beats <= 2; beats++) begin
+        if (round == 1 && beats == 2) begin
+          prot_traffic_start();
+          wait_cycles(300);
+        end
+        prot_pack_interleaved(round, beats);
+      end
     end
   endtask
 
@@ -536,8 +542,8 @@
     home_grant_e = 50;
   endtask
 
-  // Another ack of the same core between the beats of an M ack
-  task automatic prot_pack_interleaved(int round);
+  // Another ack of the same core, of one or two beats, between the beats of an M ack
+  task automatic prot_pack_interleaved(int round, int beats);
     addr_t a;
     addr_t b;
     int reader;
@@ -547,7 +553,8 @@
     reader = prot_other_core();
     home_grant_e = 100;
     store(prot_core, a);
-    load(prot_core, b);
+    if (beats == 2) store(prot_core, b);
+    else load(prot_core, b);
     prot_settle();
     home_grant_e = 50;
     pack_hold[prot_core] = 1;
@@ -557,12 +564,11 @@
     load(reader, b);
     wait_event("PRB", b, prot_core, start);
     wait_cycles(5);
-    expect_int(event_value("PACK", b, prot_core) == ST_E || event_value("PACK", b, prot_core) == ST_S, 1,
-               "one-beat ack of the second line");
+    expect_int(mnt_last_value("PACK", b, start) == ST_M, beats == 2, "M ack of the second line");
     pack_split[prot_core] = 1;
     while (pack_split[prot_core]) @(posedge clk);
-    $display("[%0d] %s: ack of probe %h between the beats of the M ack of probe %h on core %0d", cycle,
-             prot_busy ? "under traffic" : "idle", prot_prb_id[b], prot_prb_id[a], prot_core);
+    $display("[%0d] %s: %0d-beat ack of probe %h between the beats of the M ack of probe %h on core %0d", cycle,
+             prot_busy ? "under traffic" : "idle", beats, prot_prb_id[b], prot_prb_id[a], prot_core);
     pack_hold[prot_core] = 0;
     wait_cycles(40);
     prot_expect(PROT_PACK_NO_ENTRY, prot_prb_id[a], prot_core, "PACK beat 1 with another ack between the beats");
