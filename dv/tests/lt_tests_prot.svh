@@ -501,7 +501,7 @@
       prot_expect(PROT_PACK_NO_ENTRY, id, prot_core, "PACK repeated after the ack");
       prot_fire_pack(prot_core, id, ST_M, 1, $sformatf("%s, beat 1 after the ack", mode));
       prot_expect(PROT_PACK_NO_ENTRY, id, prot_core, "PACK beat 1 repeated after the ack");
-      prot_wait_rsp(kind == 0 ? "RSP_DATA" : "RSP_DATA", x, reader, start, mode);
+      prot_wait_rsp("RSP_DATA", x, reader, start, mode);
       prot_settle();
       load(prot_core, x);
       prot_settle();
