@@ -131,14 +131,16 @@
     if (waited >= 20000) fail($sformatf("no COMP for fabric transaction %h", txn));
   endtask
 
-  // Let exactly one FDAT_DN transfer through while the channel is otherwise held
-  task automatic prot_dn_step();
+  // Let exactly one transfer of a held FDAT_DN or FREQ through
+  task automatic prot_step(string channel);
     @(negedge clk);
-    while (!fab_dn_valid) @(negedge clk);
-    dn_ready_pct = 100;
+    while (!((channel == "FREQ") ? fab_req_valid : fab_dn_valid)) @(negedge clk);
+    if (channel == "FREQ") freq_ready_pct = 100;
+    else dn_ready_pct = 100;
     @(posedge clk);
     #1;
-    dn_ready_pct = 0;
+    if (channel == "FREQ") freq_ready_pct = 0;
+    else dn_ready_pct = 0;
     @(posedge clk);
     #1;
   endtask
@@ -294,6 +296,53 @@
       wait_event("RSP_DATA", x, other, start);
     end
 
+    // A fill beat or COMP for the request at the head of a held FREQ, whose transaction has not opened yet
+    for (int i = 0; i < 2; i++) begin
+      int head_op;
+      x = mnt_line(prot_bank, 42 + i, 20 + round);
+      if (i == 1) begin
+        store(prot_core, x);
+        prot_settle();
+      end
+      freq_ready_pct = 0;
+      home_grant_e = 100;
+      start = cycle;
+      if (i == 0) load(prot_core, x);
+      else maint_line(1, x, 0);
+
+      // Let the requests ahead of the directed one through, one at a time
+      for (int step = 0; step < 200; step++) begin
+        int waited;
+        waited = 0;
+        while (!fab_req_valid && waited < 5000) begin
+          @(negedge clk);
+          waited++;
+        end
+        if (!fab_req_valid || fab_req_addr == x) break;
+        prot_step("FREQ");
+      end
+      if (!(fab_req_valid && fab_req_addr == x)) fail($sformatf("request of line %h not at the head of FREQ", x));
+      txn = int'(fab_req_txn_id);
+      head_op = int'(fab_req_opcode);
+
+      // Give the injected beat the grant of the real fill, because the coherence checker takes the grant of a dropped beat
+      if (head_op == FOP_WRITE_BACK || head_op == FOP_WRITE_CLEAN) begin
+        prot_fire_comp(txn, $sformatf("%s, write still waiting on FREQ", mode));
+        prot_expect(PROT_COMP_NO_ENTRY, txn, 0, "COMP for a write waiting on FREQ");
+      end else begin
+        prot_fire_fill(txn, 0, FUP_DATA_E, $sformatf("%s, read still waiting on FREQ", mode));
+        prot_expect(PROT_FUP_NO_ENTRY, txn, 0, "fill beat for a read waiting on FREQ");
+      end
+      freq_ready_pct = 80;
+      if (i == 1) maint_wait();
+      prot_settle();
+      home_grant_e = 50;
+      other = prot_other_core();
+      load(other, x);
+      prot_settle();
+      wait_event("RSP_DATA", x, other, start);
+    end
+
     // Never-sent IDs: a write's ID in a fill, a read's ID in a COMP, indices past the entries
     for (int i = 0; i < 4; i++) begin
       txn = mnt_ftxn(rnd(NUM_BANKS), 1, rnd(16));
@@ -338,7 +387,7 @@
       maint_line(op, x, 0);
       prot_wait_write(x, start, txn);
       wait_cycles(10);
-      for (int step = 0; step < 40 && prot_dn_beats[txn] < beats; step++) prot_dn_step();
+      for (int step = 0; step < 40 && prot_dn_beats[txn] < beats; step++) prot_step("FDAT_DN");
       wait_cycles(5);
       expect_int(prot_dn_beats[txn], beats, $sformatf("data beats of fabric transaction %h let through", txn));
       if (early) begin
