@@ -159,7 +159,7 @@ Weaknesses found by reading or by runs:
 - The count model of `part_counters` predicts hits only while every L2 line is E or M and every mask holds every way, so the counters are checked exactly only under those conditions.
 - `err_accept_random` learns the poison of a data double-bit error from the error log, because the testbench does not track whether the L2 copy is dirty. It accepts either outcome for a word that a store or an L1 copy may have replaced (reported as poison outcomes left open), does not check L1 hits, keeps at most one open error per set, and treats an error whose word changes and then stays unlogged for 2,000 cycles as rewritten.
 - The older helper `flip_data_word` flips the two bits of a double-bit error in separate cycles, so the hardware can see two single-bit errors instead. The newer error tests flip both bits at once.
-- The coherence checker takes the grant of a fill beat that the block drops as a protocol error, so `prot_err_causes` and `prot_edge_fabric` repeat the real grant in their injected beats.
+- The coherence checker takes the grant of a fill beat that the block drops as a protocol error, so `prot_err_causes` and `prot_edge_fabric` repeat the real grant in their injected beats, and inject beats only into reads whose grant they know, never into reads of the random traffic.
 - A beat 0 of an M probe ack followed by another beat 0 of the same core is dropped without a report, and a beat 1 is matched to the beat 0 before it without comparing IDs, as the specification states. A broken M ack is reported only when a beat 1 comes without its beat 0, and the probe it belonged to stays open.
 - The protocol-error edge tests run their random traffic in every bank but the one they inject into, so no other request shares that bank's MSHRs, WBB entries or probe IDs while the errors come. The round under traffic is left out on one-bank configurations, and `prot_same_cycle` runs with the block idle only.
 - The request buffer of each bank keeps 8,192 bits of request data in flops, above the 4,096-bit size at which other arrays use RAM macros (`make synth` lists it with the other flop arrays).
