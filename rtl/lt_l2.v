@@ -253,6 +253,8 @@ module lt_l2 (
   wire [BEAT_WORDS-1:0] fb_fill_poison;
   wire [NUM_BANKS-1:0] fb_comp_valid;
   wire [WBB_IDX_W-1:0] fb_comp_entry;
+  wire [NUM_BANKS-1:0] fb_data_sent_valid;
+  wire [WBB_IDX_W-1:0] fb_data_sent_entry;
   wire [NUM_BANKS-1:0] bk_compack_valid;
   wire [NUM_BANKS-1:0] fb_compack_ready;
   wire [NUM_BANKS*MSHR_W-1:0] bk_compack_mshr;
@@ -814,6 +816,8 @@ module lt_l2 (
       .fb_fill_poison(fb_fill_poison),
       .fb_comp_valid(fb_comp_valid),
       .fb_comp_entry(fb_comp_entry),
+      .fb_data_sent_valid(fb_data_sent_valid),
+      .fb_data_sent_entry(fb_data_sent_entry),
       .bk_compack_valid(bk_compack_valid),
       .fb_compack_ready(fb_compack_ready),
       .bk_compack_mshr(bk_compack_mshr),
@@ -914,6 +918,8 @@ module lt_l2 (
           .bk_fill_poison(fb_fill_poison),
           .bk_comp_valid(fb_comp_valid[bank]),
           .bk_comp_entry(fb_comp_entry),
+          .bk_data_sent_valid(fb_data_sent_valid[bank]),
+          .bk_data_sent_entry(fb_data_sent_entry),
           .bk_compack_valid(bk_compack_valid[bank]),
           .bk_compack_ready(fb_compack_ready[bank]),
           .bk_compack_mshr(bk_compack_mshr[bank*MSHR_W+:MSHR_W]),

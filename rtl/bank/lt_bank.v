@@ -56,6 +56,8 @@ module lt_bank (
     bk_fill_poison,
     bk_comp_valid,
     bk_comp_entry,
+    bk_data_sent_valid,
+    bk_data_sent_entry,
     bk_compack_valid,
     bk_compack_ready,
     bk_compack_mshr,
@@ -207,6 +209,8 @@ module lt_bank (
   input wire [BEAT_WORDS-1:0] bk_fill_poison;
   input wire bk_comp_valid;
   input wire [WBB_IDX_W-1:0] bk_comp_entry;
+  input wire bk_data_sent_valid;
+  input wire [WBB_IDX_W-1:0] bk_data_sent_entry;
   output wire bk_compack_valid;
   input wire bk_compack_ready;
   output wire [MSHR_W-1:0] bk_compack_mshr;
@@ -1139,6 +1143,8 @@ module lt_bank (
       .bk_wb_poison(bk_wb_poison),
       .bk_comp_valid(bk_comp_valid),
       .bk_comp_entry(bk_comp_entry),
+      .bk_data_sent_valid(bk_data_sent_valid),
+      .bk_data_sent_entry(bk_data_sent_entry),
       .ev_prot_err(ev_prot_err),
       .ev_err_valid(ev_err_valid),
       .ev_err_class(ev_err_class),

@@ -84,6 +84,8 @@ module lt_evict (
     bk_wb_poison,
     bk_comp_valid,
     bk_comp_entry,
+    bk_data_sent_valid,
+    bk_data_sent_entry,
     ev_prot_err,
     ev_err_valid,
     ev_err_class,
@@ -194,6 +196,8 @@ module lt_evict (
   output wire [LINE_WORDS-1:0] bk_wb_poison;
   input wire bk_comp_valid;
   input wire [WBB_IDX_W-1:0] bk_comp_entry;
+  input wire bk_data_sent_valid;
+  input wire [WBB_IDX_W-1:0] bk_data_sent_entry;
   output wire [PROT_ERR_W-1:0] ev_prot_err;
   output wire ev_err_valid;
   output wire [ERR_CLASS_W-1:0] ev_err_class;
@@ -365,6 +369,8 @@ module lt_evict (
       .bk_wb_poison(bk_wb_poison),
       .bk_comp_valid(bk_comp_valid),
       .bk_comp_entry(bk_comp_entry),
+      .bk_data_sent_valid(bk_data_sent_valid),
+      .bk_data_sent_entry(bk_data_sent_entry),
       .ev_prot_err(ev_prot_err)
   );
 

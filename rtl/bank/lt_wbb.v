@@ -66,6 +66,8 @@ module lt_wbb (
     bk_wb_poison,
     bk_comp_valid,
     bk_comp_entry,
+    bk_data_sent_valid,
+    bk_data_sent_entry,
     ev_prot_err
 );
   parameter NUM_CORES = 4;
@@ -150,6 +152,8 @@ module lt_wbb (
   output wire [LINE_WORDS-1:0] bk_wb_poison;
   input wire bk_comp_valid;
   input wire [WBB_IDX_W-1:0] bk_comp_entry;
+  input wire bk_data_sent_valid;
+  input wire [WBB_IDX_W-1:0] bk_data_sent_entry;
   output wire [PROT_ERR_W-1:0] ev_prot_err;
 
   // Entry state
@@ -160,6 +164,7 @@ module lt_wbb (
   reg [WBB_ENTRIES-1:0] probing_q;
   reg [WBB_ENTRIES-1:0] l1_data_q;
   reg [WBB_ENTRIES-1:0] sent_q;
+  reg [WBB_ENTRIES-1:0] data_sent_q;
   reg [WBB_ENTRIES-1:0] comp_q;
   reg [WBB_ENTRIES-1:0] cancel_q;
   reg [WBB_ENTRIES-1:0] snoop_q;
@@ -302,8 +307,8 @@ module lt_wbb (
   assign ev_mnt_pending = ((valid_q & mnt_q) != {WBB_ENTRIES{1'b0}});
   assign ev_mnt_wb_sent = wb_done && mnt_q[wb_idx_q];
 
-  // Flag a COMP for an entry that sent nothing
-  wire comp_match = bk_comp_valid && valid_q[bk_comp_entry] && sent_q[bk_comp_entry] &&
+  // Flag a COMP for an entry whose data has not left
+  wire comp_match = bk_comp_valid && valid_q[bk_comp_entry] && data_sent_q[bk_comp_entry] &&
       !comp_q[bk_comp_entry];
 
   assign ev_prot_err = (bk_comp_valid && !comp_match) ?
@@ -317,6 +322,7 @@ module lt_wbb (
       wire alloc = tp_wbb_alloc_t4 && (tp_wbb_alloc_idx_t4 == entry);
       wire victim = dat_victim_valid && (dat_victim_idx == entry) && valid_q[entry];
       wire comp = comp_match && (bk_comp_entry == entry);
+      wire data_sent = bk_data_sent_valid && (bk_data_sent_entry == entry) && valid_q[entry];
       wire snoop = tp_wbb_snoop_t4 && (tp_wbb_snoop_idx_t4 == entry) && valid_q[entry];
       wire cancel = tp_wbb_cancel_t4 && (tp_wbb_cancel_idx_t4 == entry) && valid_q[entry];
       wire merged = tp_wbb_merged_t4 && (tp_wbb_pass_idx_t4 == entry);
@@ -371,6 +377,7 @@ module lt_wbb (
           probing_q[entry] <= 1'b0;
           l1_data_q[entry] <= 1'b0;
           sent_q[entry] <= 1'b0;
+          data_sent_q[entry] <= 1'b0;
           comp_q[entry] <= 1'b0;
           cancel_q[entry] <= 1'b0;
           snoop_q[entry] <= 1'b0;
@@ -386,6 +393,7 @@ module lt_wbb (
           probing_q[entry] <= (tp_wbb_alloc_probe_cores_t4 != {NUM_CORES{1'b0}});
           l1_data_q[entry] <= 1'b0;
           sent_q[entry] <= 1'b0;
+          data_sent_q[entry] <= 1'b0;
           comp_q[entry] <= 1'b0;
           cancel_q[entry] <= 1'b0;
           snoop_q[entry] <= 1'b0;
@@ -411,6 +419,7 @@ module lt_wbb (
           end
           if (dir_probe_done[ISSUER]) probing_q[entry] <= 1'b0;
           if (wb_done && (wb_idx_q == entry)) sent_q[entry] <= 1'b1;
+          if (data_sent) data_sent_q[entry] <= 1'b1;
           if (comp) comp_q[entry] <= 1'b1;
           if (comp && clean_op_q[entry]) finish_q[entry] <= 1'b1;
 

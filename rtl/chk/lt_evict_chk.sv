@@ -30,6 +30,7 @@ module lt_evict_chk #(
     input logic [WBB_ENTRIES-1:0] l2_wait_q,
     input logic [WBB_ENTRIES-1:0] probing_q,
     input logic [WBB_ENTRIES-1:0] sent_q,
+    input logic [WBB_ENTRIES-1:0] data_sent_q,
     input logic [WBB_ENTRIES-1:0] ev_release_pulse,
     input logic [WBB_ENTRIES-1:0] clean_op_q,
     input logic [WBB_ENTRIES-1:0] merge_q,
@@ -47,6 +48,8 @@ module lt_evict_chk #(
     input logic bk_wb_ready,
     input logic [WBB_IDX_W-1:0] bk_wb_entry,
     input logic [WB_W-1:0] bk_wb_payload,
+    input logic bk_data_sent_valid,
+    input logic [WBB_IDX_W-1:0] bk_data_sent_entry,
     input logic ev_snp_data_valid,
     input logic dat_ev_snp_ready,
     input logic [SNP_W-1:0] ev_snp_payload
@@ -104,6 +107,14 @@ module lt_evict_chk #(
   a_send_once :
   assert property (@(posedge clk) disable iff (!rst_n) bk_wb_valid |-> !sent_q[bk_wb_entry])
   else $error("lt_evict_chk: WBB entry %0d offered a second write", bk_wb_entry);
+
+  // Send write data only after its write, and once
+  a_data_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bk_data_sent_valid |-> valid_q[bk_data_sent_entry] && sent_q[bk_data_sent_entry] &&
+      !data_sent_q[bk_data_sent_entry])
+  else
+    $error("lt_evict_chk: data sent for WBB entry %0d with no write waiting", bk_data_sent_entry);
 
   // Cancel, merge and finish only cleans, and only at the step each one is owed
   a_cancel_clean :
@@ -204,6 +215,7 @@ bind lt_evict lt_evict_chk #(
     .l2_wait_q(u_wbb.l2_wait_q),
     .probing_q(u_wbb.probing_q),
     .sent_q(u_wbb.sent_q),
+    .data_sent_q(u_wbb.data_sent_q),
     .ev_release_pulse(ev_release_pulse),
     .clean_op_q(u_wbb.clean_op_q),
     .merge_q(u_wbb.merge_q),
@@ -221,6 +233,8 @@ bind lt_evict lt_evict_chk #(
     .bk_wb_ready(bk_wb_ready),
     .bk_wb_entry(bk_wb_entry),
     .bk_wb_payload({bk_wb_opcode, bk_wb_entry, bk_wb_addr, bk_wb_data, bk_wb_poison}),
+    .bk_data_sent_valid(bk_data_sent_valid),
+    .bk_data_sent_entry(bk_data_sent_entry),
     .ev_snp_data_valid(ev_snp_data_valid),
     .dat_ev_snp_ready(dat_ev_snp_ready),
     .ev_snp_payload({ev_snp_data_entry, ev_snp_data, ev_snp_data_poison})

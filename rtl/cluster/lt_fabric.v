@@ -59,6 +59,8 @@ module lt_fabric (
     fb_fill_poison,
     fb_comp_valid,
     fb_comp_entry,
+    fb_data_sent_valid,
+    fb_data_sent_entry,
     bk_compack_valid,
     fb_compack_ready,
     bk_compack_mshr,
@@ -176,6 +178,8 @@ module lt_fabric (
   output wire [BEAT_WORDS-1:0] fb_fill_poison;
   output wire [NUM_BANKS-1:0] fb_comp_valid;
   output wire [WBB_IDX_W-1:0] fb_comp_entry;
+  output wire [NUM_BANKS-1:0] fb_data_sent_valid;
+  output wire [WBB_IDX_W-1:0] fb_data_sent_entry;
   input wire [NUM_BANKS-1:0] bk_compack_valid;
   output wire [NUM_BANKS-1:0] fb_compack_ready;
   input wire [NUM_BANKS*MSHR_W-1:0] bk_compack_mshr;
@@ -581,6 +585,11 @@ module lt_fabric (
   wire fb_fill_in = fb_up_take && fab_up_data_valid;
   wire fb_comp_in = fb_up_take && fab_up_comp_valid;
 
+  // A write waits for its COMP only once its data beat 1 has left on FDAT_DN
+  wire fb_write_last = fb_dn_valid_q && fab_dn_ready && (fb_dn_kind_q == FDN_WRITE_DATA) &&
+      fb_dn_beat_q;
+  wire [FTXN_W-1:0] fb_write_last_txn = fb_dn_id_q[FTXN_W-1:0];
+
   // Match an incoming fill beat and COMP against the open transactions
   reg [NUM_BANKS*MSHRS_PER_BANK-1:0] fb_fill_hit;
   reg [NUM_BANKS*WBB_ENTRIES-1:0] fb_comp_hit;
@@ -620,7 +629,7 @@ module lt_fabric (
           fb_comp_hit[match_bank*WBB_ENTRIES+match_index] = fb_comp_in;
           fb_comp_open = fb_write_open_q[match_bank*WBB_ENTRIES+match_index];
         end
-        if (fb_req_sent && fb_req_write_q && (fb_req_txn_q == fb_txn_id(
+        if (fb_write_last && (fb_write_last_txn == fb_txn_id(
                 match_bank[FTXN_BANK_W-1:0], FTXN_KIND_WBB, match_index[FTXN_INDEX_W-1:0]
             )))
           fb_write_issue[match_bank*WBB_ENTRIES+match_index] = 1'b1;
@@ -659,18 +668,23 @@ module lt_fabric (
   reg [BEAT_WORDS-1:0] fb_fill_poison_q;
   reg [NUM_BANKS-1:0] fb_comp_valid_q;
   reg [WBB_IDX_W-1:0] fb_comp_entry_q;
+  reg [NUM_BANKS-1:0] fb_data_sent_valid_q;
+  reg [WBB_IDX_W-1:0] fb_data_sent_entry_q;
   reg [PROT_ERR_W-1:0] fb_prot_err_q;
   reg [FTXN_W-1:0] fb_prot_fill_id_q;
   reg [FTXN_W-1:0] fb_prot_comp_id_q;
 
   wire [FTXN_BANK_W-1:0] fb_fill_bank = fab_up_txn_id[FTXN_W-1-:FTXN_BANK_W];
   wire [FTXN_BANK_W-1:0] fb_comp_bank = fab_up_comp_txn_id[FTXN_W-1-:FTXN_BANK_W];
+  wire [FTXN_BANK_W-1:0] fb_data_sent_bank = fb_write_last_txn[FTXN_W-1-:FTXN_BANK_W];
   reg [NUM_BANKS-1:0] fb_fill_to;
   reg [NUM_BANKS-1:0] fb_comp_to;
+  reg [NUM_BANKS-1:0] fb_data_sent_to;
   always @(*) begin
     for (src_bank = 0; src_bank < NUM_BANKS; src_bank = src_bank + 1) begin
       fb_fill_to[src_bank] = fb_fill_good && (fb_fill_bank == src_bank[FTXN_BANK_W-1:0]);
       fb_comp_to[src_bank] = fb_comp_good && (fb_comp_bank == src_bank[FTXN_BANK_W-1:0]);
+      fb_data_sent_to[src_bank] = fb_write_last && (fb_data_sent_bank == src_bank[FTXN_BANK_W-1:0]);
     end
   end
 
@@ -678,12 +692,14 @@ module lt_fabric (
     if (!rst_n) begin
       fb_fill_valid_q <= {NUM_BANKS{1'b0}};
       fb_comp_valid_q <= {NUM_BANKS{1'b0}};
+      fb_data_sent_valid_q <= {NUM_BANKS{1'b0}};
       fb_prot_err_q <= {PROT_ERR_W{1'b0}};
       fb_prot_fill_id_q <= {FTXN_W{1'b0}};
       fb_prot_comp_id_q <= {FTXN_W{1'b0}};
     end else begin
       fb_fill_valid_q <= fb_fill_to;
       fb_comp_valid_q <= fb_comp_to;
+      fb_data_sent_valid_q <= fb_data_sent_to;
       fb_prot_err_q <= {PROT_ERR_W{1'b0}};
       fb_prot_err_q[PROT_FUP_NO_ENTRY] <= fb_fill_no_entry;
       fb_prot_err_q[PROT_FUP_BAD_BEAT] <= fb_fill_bad_beat;
@@ -702,6 +718,7 @@ module lt_fabric (
       fb_fill_poison_q <= fab_up_poison;
     end
     if (fb_comp_in) fb_comp_entry_q <= fab_up_comp_txn_id[WBB_IDX_W-1:0];
+    if (fb_write_last) fb_data_sent_entry_q <= fb_write_last_txn[WBB_IDX_W-1:0];
   end
 
   assign fb_fill_valid = fb_fill_valid_q;
@@ -712,6 +729,8 @@ module lt_fabric (
   assign fb_fill_poison = fb_fill_poison_q;
   assign fb_comp_valid = fb_comp_valid_q;
   assign fb_comp_entry = fb_comp_entry_q;
+  assign fb_data_sent_valid = fb_data_sent_valid_q;
+  assign fb_data_sent_entry = fb_data_sent_entry_q;
   assign fab_prot_err = fb_prot_err_q;
   assign fab_prot_fill_id = fb_prot_fill_id_q;
   assign fab_prot_comp_id = fb_prot_comp_id_q;

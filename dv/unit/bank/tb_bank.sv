@@ -16,6 +16,7 @@ module tb_bank;
   `include "lt_regs.vh"
 
   localparam FILL_LATENCY = 20;
+  localparam DATA_LATENCY = 3;
   localparam COMP_LATENCY = 12;
   localparam PACK_LATENCY = 4;
   localparam SLOT_LATENCY = 3;
@@ -86,6 +87,8 @@ module tb_bank;
   reg [BEAT_WORDS-1:0] bk_fill_poison;
   reg bk_comp_valid;
   reg [WBB_IDX_W-1:0] bk_comp_entry;
+  reg bk_data_sent_valid;
+  reg [WBB_IDX_W-1:0] bk_data_sent_entry;
   wire bk_compack_valid;
   reg bk_compack_ready;
   wire [MSHR_W-1:0] bk_compack_mshr;
@@ -221,6 +224,8 @@ module tb_bank;
       .bk_fill_poison(bk_fill_poison),
       .bk_comp_valid(bk_comp_valid),
       .bk_comp_entry(bk_comp_entry),
+      .bk_data_sent_valid(bk_data_sent_valid),
+      .bk_data_sent_entry(bk_data_sent_entry),
       .bk_compack_valid(bk_compack_valid),
       .bk_compack_ready(bk_compack_ready),
       .bk_compack_mshr(bk_compack_mshr),
@@ -522,6 +527,7 @@ module tb_bank;
     logic [WBB_IDX_W-1:0] entry;
   } comp_t;
   comp_t comp_queue[$];
+  comp_t data_queue[$];
   logic [LA_W-1:0] dut_wb_addr[WBB_ENTRIES];
   bit fill_second;
   fill_t fill_current;
@@ -531,6 +537,7 @@ module tb_bank;
   always @(posedge clk) begin
     bk_fill_valid <= 1'b0;
     bk_comp_valid <= 1'b0;
+    bk_data_sent_valid <= 1'b0;
     if (rst_n) begin
       if (bk_rd_valid && bk_rd_ready) begin
         fill_t fill;
@@ -551,8 +558,10 @@ module tb_bank;
         memory[bk_wb_addr] = bk_wb_data;
         wb_outstanding[bk_wb_addr] = 1'b1;
         dut_wb_addr[bk_wb_entry] = bk_wb_addr;
-        comp.due = cycle + COMP_LATENCY;
+        comp.due = cycle + DATA_LATENCY;
         comp.entry = bk_wb_entry;
+        data_queue.push_back(comp);
+        comp.due = cycle + COMP_LATENCY;
         comp_queue.push_back(comp);
       end
       if (fill_second) begin
@@ -577,6 +586,12 @@ module tb_bank;
         fill_second <= 1'b1;
       end
       if (bk_compack_valid && bk_compack_ready) rd_outstanding[mshr_line[bk_compack_mshr]] = 1'b0;
+      if (data_queue.size() != 0 && data_queue[0].due <= cycle) begin
+        comp_t sent;
+        sent = data_queue.pop_front();
+        bk_data_sent_valid <= 1'b1;
+        bk_data_sent_entry <= sent.entry;
+      end
       if (comp_queue.size() != 0 && comp_queue[0].due <= cycle) begin
         comp_t comp;
         comp = comp_queue.pop_front();
@@ -1277,6 +1292,7 @@ module tb_bank;
     req_queue.delete();
     fill_queue.delete();
     comp_queue.delete();
+    data_queue.delete();
     fill_second = 1'b0;
     for (int core = 0; core < NUM_CORES; core++) begin
       l1_state[core].delete();
@@ -1568,6 +1584,8 @@ module tb_bank;
     bk_fill_poison = '0;
     bk_comp_valid = 1'b0;
     bk_comp_entry = '0;
+    bk_data_sent_valid = 1'b0;
+    bk_data_sent_entry = '0;
     bk_compack_ready = 1'b1;
     bk_snp_valid = 1'b0;
     bk_snp_entry = '0;
