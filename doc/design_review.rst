@@ -244,7 +244,7 @@ configuration and three others.
        ``prot_edge_fabric``, ``prot_edge_pack``, ``prot_same_cycle`` (every
        row of the protocol error table, most cases both idle and under
        random traffic in the other banks), and ``prot_comp_before_data`` (a
-       known failure)
+       COMP before its write's data beats)
    * - log overflow, pop and the interrupt
      - ``err_log_overflow``, ``err_irq``
 

@@ -1149,8 +1149,9 @@ a report, and its probe stays outstanding.
      - ``fab_up_txn_id``
      - 0
    * - COMP whose ID no WBB entry is waiting on: an ID never sent, the ID of
-       a read, a write still waiting on FREQ or before both its data beats
-       have transferred, a victim still probing the L1s, or a COMP repeated
+       a read, a write whose FREQ or data beat 1 has not yet transferred, a
+       victim still probing the L1s, or a COMP repeated. An early COMP of a
+       write leaves it waiting for its real COMP.
      - ``COMP_NO_ENTRY``
      - ``fab_up_comp_txn_id``
      - 0

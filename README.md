@@ -114,7 +114,7 @@ The figures are from the default configuration, seed 1, in the team's simulator,
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
-In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the top-level list gave 137 passed, 0 failed, with the three `err_accept_random` known failures below run and reported but not counted. The seven lines of the four protocol-error edge tests were added to the list after that run. Run by themselves in the team's simulator, the six lines marked pass pass, and `prot_comp_before_data`, the fourth known failure, fails as listed. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration. In a clean-clone run of `bash .ci/run` on 8 cores, lint, elab, the unit and top-level tests and the mutants passed within 460 s while the Verilator short list was still building. That build at -O1 did not finish within 20 minutes, so the short list is now built at -O0, which took 9 minutes by itself (6 of them in Verilator's own translation), and a full CI run is expected to take 10 to 13 minutes. The target is ten.
+In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the top-level list gave 137 passed, 0 failed, with the three `err_accept_random` known failures below run and reported but not counted. The seven lines of the four protocol-error edge tests were added to the list after that run, and they pass when run by themselves in the team's simulator. A COMP that comes before its write's last data beat on FDAT_DN is now flagged as `COMP_NO_ENTRY`, so `prot_comp_before_data` passes. After that change the bank unit testbench and the `prot_*`, `smoke_*`, `maint_*` and `model_clean_*` lines and `perf_all_miss_dirty` were run by themselves and passed, but the whole list was not rerun. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration. In a clean-clone run of `bash .ci/run` on 8 cores, lint, elab, the unit and top-level tests and the mutants passed within 460 s while the Verilator short list was still building. That build at -O1 did not finish within 20 minutes, so the short list is now built at -O0, which took 9 minutes by itself (6 of them in Verilator's own translation), and a full CI run is expected to take 10 to 13 minutes. The target is ten.
 
 ## Known issues
 
@@ -125,8 +125,6 @@ Failing tests (run by `make test`, reported and not counted):
 - `err_accept_random` (c2w8b1, seed 3): the log holds one uncorrectable-recovered data entry (bank 0, set 0, way 1, word 3) more than the test injected. A scrub read and a later request read may both find the error before the line's recovery removes it. Not traced.
 - `err_accept_random` (c8w8b4, seed 4): line 0xca, which holds a double-bit error logged as poisoned, is read by core 5 without poison from cycle 7090. It passed before the pipeline timing changes that close timing. Not traced.
 - `err_accept_random` (small, seed 16): line 0x51d is read by core 1 with wrong data at cycle 5457 (byte 1 reads 0xf6 where the model expects 0x1d, no poison). Under random error injection a rare case therefore still returns wrong data or misses poison, which the first requirement forbids. Of twelve further seeds run by hand on the final design (small 14 to 19, c8w8b4 4 to 9), this one and the listed c8w8b4 seed 4 failed; before the timing changes c8w8b4 seed 8 had failed with wrong data for line 0x145. Not traced.
-
-- `prot_comp_before_data` (small, seed 1): a COMP that comes after its write's FREQ transfer but before both of its data beats have transferred on FDAT_DN is taken as the write's COMP, where the protocol error table of the specification requires `COMP_NO_ENTRY`. A clean then sets `MAINT_STATUS.DONE` before its data has left, and the home node's real COMP is reported instead. The data still reaches memory.
 
 Failing model checks (run by `make model`, outside CI):
 
