@@ -528,6 +528,7 @@ module tb_bank;
   } comp_t;
   comp_t comp_queue[$];
   comp_t data_queue[$];
+  bit data_hold = 1'b0;
   logic [LA_W-1:0] dut_wb_addr[WBB_ENTRIES];
   bit fill_second;
   fill_t fill_current;
@@ -586,7 +587,7 @@ module tb_bank;
         fill_second <= 1'b1;
       end
       if (bk_compack_valid && bk_compack_ready) rd_outstanding[mshr_line[bk_compack_mshr]] = 1'b0;
-      if (data_queue.size() != 0 && data_queue[0].due <= cycle) begin
+      if (data_queue.size() != 0 && data_queue[0].due <= cycle && !data_hold) begin
         comp_t sent;
         sent = data_queue.pop_front();
         bk_data_sent_valid <= 1'b1;
@@ -1280,6 +1281,56 @@ module tb_bank;
         "no other protocol error for a stray ack");
   endtask
 
+  // Send a COMP while the write data is held: it is flagged, and the real COMP after the data frees the entry
+  task automatic test_comp_before_data;
+    logic [LA_W-1:0] addr = line_in_set(4, 11);
+    logic [LINE_W-1:0] dirty = {16{32'hBEEF_0000 | 32'(addr)}};
+    int writes_before;
+    int entry;
+    comp_t comp;
+    $display("[%0d] test COMP ahead of the write data", cycle);
+    read_line(0, OP_RD_UNIQUE, 9, addr, GRANT_E);
+    write_back(0, 10, addr, dirty);
+    for (int cause = 0; cause < PROT_ERR_W; cause++) prot_seen[cause] = 0;
+    prot_expected = 1'b1;
+    data_hold = 1'b1;
+    writes_before = fabric_writes;
+    for (int tag = 40; tag < 40 + 4 * NUM_WAYS && fabric_writes == writes_before; tag++) begin
+      read_line(1, OP_RD_SHARED, 8, line_in_set(4, tag), GRANT_E);
+      evict_line(1, 30, line_in_set(4, tag));
+    end
+    check(fabric_writes == writes_before + 1, "dirty victim written back");
+
+    // Let the early COMP arrive while the data is still held
+    repeat (2 * COMP_LATENCY) @(posedge clk);
+    entry = -1;
+    for (int index = 0; index < WBB_ENTRIES; index++) begin
+      if (dut.u_evict.u_wbb.valid_q[index] && dut_wb_addr[index] == addr) entry = index;
+    end
+    check(prot_seen[PROT_COMP_NO_ENTRY] == 1, $sformatf(
+          "COMP before the write data flagged once, seen %0d times", prot_seen[PROT_COMP_NO_ENTRY]
+          ));
+    check(entry >= 0, "WBB entry kept after the early COMP");
+
+    // Release the data, then send the real COMP
+    data_hold = 1'b0;
+    repeat (4) @(posedge clk);
+    if (entry >= 0) begin
+      comp.due   = cycle + COMP_LATENCY;
+      comp.entry = WBB_IDX_W'(entry);
+      comp_queue.push_back(comp);
+    end
+    repeat (2 * COMP_LATENCY) @(posedge clk);
+    prot_expected = 1'b0;
+    check(prot_seen[PROT_COMP_NO_ENTRY] == 1, "real COMP after the write data taken");
+    check(
+        prot_seen[PROT_FUP_NO_ENTRY] + prot_seen[PROT_PACK_NO_ENTRY] +
+              prot_seen[PROT_FUP_BAD_BEAT] == 0,
+        "no other protocol error for an early COMP");
+    check(entry >= 0 && !dut.u_evict.u_wbb.valid_q[entry], "WBB entry freed by the real COMP");
+    read_line(0, OP_RD_SHARED, 9, addr, GRANT_E);
+  endtask
+
   task automatic test_reset_in_traffic;
     logic [LA_W-1:0] addr = line_in_set(1, 130);
     $display("[%0d] test reset with misses in flight", cycle);
@@ -1622,6 +1673,7 @@ module tb_bank;
     test_clean_data_dbe;
     test_clean_data_dbe_held;
     test_stray_ack;
+    test_comp_before_data;
     test_random(1000, 1'b0);
     prb_stall = 1'b1;
     test_random(1000, 1'b1);
