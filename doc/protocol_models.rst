@@ -10,11 +10,12 @@ model of the protocol between the L1s, the L2 and the home node
 Running the models
 ------------------
 
-``make model`` calls ``dv/protocol/run_model.sh`` once per model. The script
+``make model`` calls ``dv/protocol/run_model.sh`` for the message model and
+twice for the pipeline model, and fails when any run fails. The script
 translates the model with rumur, compiles the verifier with ``gcc -O2
 -mcx16`` in a temporary folder, and runs it with two threads under a limit of
-300 s. It prints its progress every 10 s and ends with the model name, the
-state count and PASS or FAIL. It fails on a missing tool, a translation or
+300 s. It prints its progress every 10 s and ends with the run name, the
+count of states and rules fired and PASS or FAIL. It fails on a missing tool, a translation or
 compile error, any failed invariant, assertion, cover or liveness property, a
 deadlock and the time limit. On a failure the whole counterexample trace is
 printed. You can run one model alone:
@@ -23,8 +24,13 @@ printed. You can run one model alone:
 
    bash dv/protocol/run_model.sh dv/protocol/lt_msg.m
 
-The environment variables ``MODEL_BUILD_DIR`` (keep the build in that
-folder), ``MODEL_THREADS`` and ``MODEL_TIME_LIMIT`` change the defaults. The
+Constants can be changed for one run by naming them after the model, for
+example ``bash dv/protocol/run_model.sh dv/protocol/lt_pipe.m
+RECOVERY_HOLDS_ALL=false``. The script applies them to a copy in the build
+folder and fails on a name that the model does not declare. The environment
+variables ``MODEL_BUILD_DIR`` (keep the build in that folder),
+``MODEL_NAME`` (name of the run), ``MODEL_THREADS`` and ``MODEL_TIME_LIMIT``
+change the defaults. The
 apt package ``rumur`` and gcc must be installed.
 
 Message model
@@ -48,6 +54,13 @@ Each line carries a data value (two values), and a ghost copy of the last
 written value checks that no write is lost or applied twice. A store and a
 partial store add one to the value, so a fill that overwrites a merged store,
 or a store applied twice, leaves a wrong value.
+
+One clean-line double-bit error may be found by the data read of a hit that
+probes other holders. When no probe returns M data, the MSHR invalidates the L1
+copies that the hit left (the cores it downgraded, and an UPGRADE requester)
+and then refetches the line from the home node, which takes the read as a drop
+of this L2's clean copy. A snoop during the refetch is answered as for the S
+copy of an upgrade, and an UPGRADE is then answered with data.
 
 Each core may have one request outstanding. The L1 follows the rules of the
 specification (interface specification, "Duties of the L1s"), including the rule that
@@ -128,8 +141,9 @@ an S line, an UPGRADE answered with data after its copy was invalidated, a
 fill held back by a victim probe, a snoop waiting for an MSHR that holds L1
 dirty data, a SNP_SHARED downgrade and a back-invalidation meeting a
 WRITE_BACK in flight, a WRITE_BACK dropped after a probe took its data, a
-store merging into a miss, a store parked behind a clean, and a snoop
-cancelling or crossing a WRITE_CLEAN.
+store merging into a miss, a store parked behind a clean, a snoop
+cancelling or crossing a WRITE_CLEAN, a refetch after a clean-line double-bit
+error, and a snoop meeting that refetch.
 
 Results
 ~~~~~~~
@@ -137,17 +151,37 @@ Results
 .. list-table::
    :header-rows: 1
 
-   * - Model
+   * - Run
      - States
+     - Rules fired
      - Run time
      - Result
-   * - ``lt_msg.m``
-     - 986,392
-     - 89 s
-     - pass
+   * - ``lt_msg.m`` (``make model``)
+     - 520,751
+     - 1,771,142
+     - 33 s
+     - error: UPGRADE acked without data for a line no longer held
+   * - ``lt_msg.m`` with ``REFETCH_KEEPS_LISTING`` 0
+     - 2,044,756
+     - 7,878,058
+     - 187 s
+     - pass, every cover reached
 
-The figures were measured by ``make model`` with two threads, and the run
-time includes the liveness proof, which takes about half of it.
+The figures were measured with two threads on a machine shared with other
+jobs, and the run time of a full run includes the liveness proof. With two
+threads the count of states before an error changes from run to run (656,512
+in another run). Before the
+refetch was added the model passed with 986,392 states.
+
+The error is a fault of the RTL, listed in the README's known issues. The
+constant ``REFETCH_KEEPS_LISTING`` keeps the RTL's directory update after a
+refetch, in which a core that the refetch invalidated stays listed when it
+answers prior S. In the trace, core 1 holds the line in E, core 0 reads it,
+and the MSHR downgrades core 1, which then sends UPGRADE. The MSHR's data read
+finds a clean-line double-bit error, so it invalidates core 1 (which answers S
+by L1 duty 8) and refetches. Core 1 stays listed, and its UPGRADE is later
+acked without data although it holds nothing. Set to 0, the refetch's acks
+clear the presence bits, and the model checks the rest of the protocol.
 
 The model was also run with single faults put into a copy, to show that it
 catches the faults of the design review. Each copy failed within a few
@@ -185,8 +219,10 @@ What it leaves out
 The model leaves out the pipeline and its timing, credits and response
 slots, the parking order of requests (a parked request is simply not taken
 until its line is free), more than one request per core, two beats per line,
-poison, ECC errors and their recovery, the "unknown" directory after a
-double-bit error, way disable, flush and set/way maintenance, reset and the
+poison, ECC errors other than the one clean-line double-bit error of a probing
+hit, the recovery of a plain hit or store through the WBB (its messages are
+those of a victim followed by a miss), the "unknown" directory after a
+double-bit error and the probe of the requester that it needs, way disable, flush and set/way maintenance, reset and the
 coherency connect handshake, and partitions. The peer's data and the upgrade,
 store and silent-drop paths are exercised on one line only. Values wrap at
 two, so a copy two writes old is not told from the latest.
@@ -211,7 +247,13 @@ states:
   an eviction answers I, also for SNP_SHARED.
 * A clean downgrades only an exclusive L1 holder, writes L1 dirty data into
   the line, sends WRITE_CLEAN only when the line is dirty, and turns the line
-  from M to E at COMP.
+  from M to E at COMP. The RTL does the last step in a finish pass after the
+  COMP and keeps the line locked until then, so no request reaches the line in
+  between, and the model takes both as one step.
+* A probing hit that finds a clean-line double-bit error and gets no M data
+  invalidates every L1 copy it left before its refetch read goes out, because
+  the home node takes that read as a drop of this L2's copy. An UPGRADE
+  requester is among them, so a refetched UPGRADE is answered with data.
 * RD_SHARED is granted E when the line is E or M and no other core is listed
   after its probes. UPGRADE is answered without data only while its
   requester is still listed.
