@@ -59,7 +59,7 @@ active-low asynchronous reset.
 - 4 to 16 MSHRs per bank running concurrently, secondary-miss merge, store merge into a pending miss, same-line ordering and a replay queue, and the response-slot rule that keeps parked requests from blocking completions.
 - Masked tree PLRU under a per-bank, per-partition way mask, an eight-line writeback buffer, WRITE_BACK with COMP freeing the entry directly.
 - A snoop tracker that never takes an MSHR, with the snoop table of the specification, and the coherency connect handshake.
-- SECDED on tag, directory, PLRU and every 64-bit data word. Single-bit errors are corrected inline and written back. Poison is carried on every data channel. A clean-line double-bit error found by a hit, a probing hit or a partial store is recovered by invalidation and refetch, and one found by the scrubber or a victim read by invalidation. A dirty-line double-bit error is sent and rewritten poisoned. Tag errors are restored from the directory copy, directory errors rebuilt from probe acks, PLRU errors reset. Every entry or word in error is one event, and no event is lost between a bank and the log.
+- SECDED on tag, directory, PLRU and every 64-bit data word. Single-bit errors are corrected inline and written back. Poison is carried on every data channel. A clean-line double-bit error found by a hit, a probing hit or a partial store is recovered by invalidation and refetch, and one found by the scrubber or a victim read by invalidation. A dirty-line double-bit error is sent and rewritten poisoned. Tag errors are restored from the directory copy, directory errors rebuilt from probe acks, PLRU errors reset. Every entry or word in error is one event, also when more than one read finds it before its line is recovered, and no event is lost between a bank and the log.
 - lt_ras: the error log of eight entries with its overflow flag, correctable counts per bank and way, way disable at `CE_THRESHOLD`, the error interrupt, and a patrol scrubber per bank.
 - lt_umon and lt_part: true-LRU shadow tags of every core on 32 sampled sets with hit counters by stack position, and an epoch allocation per bank (floors, marginal gain, contiguous masks) that feeds the banks' effective masks without a flush, with software overrides and their fallback. Per-partition hit, miss and inter-partition eviction counters with freeze and clear.
 - lt_maint: clean and clean-invalidate by address and by set/way, partition flush swept over every bank in parallel, and way disable by `WAY_ENABLE` or by the error threshold (the way leaves allocation, is swept, then leaves lookup). Cleans probe an exclusive L1, send WRITE_CLEAN and keep the line locked until the COMP.
@@ -95,7 +95,7 @@ The testbench in `dv/` has an L1 model per core, a home node with DRAM and a pee
 | all-miss loads, FDAT_UP cycles with a fill beat, 64-cycle home node | at least 0.80 | 0.991 | `make test` (`perf_all_miss`) |
 | the same with dirty victims | reported | 0.918 | `make test` (`perf_all_miss_dirty`) |
 | isolation, victim hit rate shared over alone (Equation 4.1 of Understanding Cache Interference, Section 4.7.2), streaming aggressor on core 3 | at least 0.98 | 1.0000 (default), 0.9823 (8 cores, 16 ways) | `make test` (`part_isolation`) |
-| clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | worst setup slack 145 ps, no failing endpoint | `make synth` |
+| clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | worst setup slack 119 ps, no failing endpoint | `make synth` |
 | message model | no error, under 5 minutes | error after 520,751 states and 1,771,142 rules fired in 33 s: dataless UPGRADE grant after a refetch (known issue); with `REFETCH_KEEPS_LISTING=0`, 2,044,756 states and 7,878,058 rules fired in 187 s, no error | `make model` |
 | pipeline model, clean run (2 ways) | no error, under 5 minutes | deadlock after 1,262,260 states and 3,345,707 rules fired in 93 s (known issue); with `RECOVERY_HOLDS_ALL=false`, 1,381,194 states and 3,658,969 rules fired in 110 s, no error | `make model` |
 | pipeline model, snoop run (1 way) | no error, under 5 minutes | deadlock after 336,495 states and 841,425 rules fired in 18 s (known issue); with `RECOVERY_HOLDS_ALL=false`, 1,046,886 states and 2,800,915 rules fired in 69 s, no error | `make model` |
@@ -103,18 +103,20 @@ The testbench in `dv/` has an L1 model per core, a home node with DRAM and a pee
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give the `make model` run, which models the RTL as it is, and then the run of the same model with the constant that stands for the RTL fault changed (`doc/protocol_models.rst`, `doc/pipeline_model.rst`), which checks the rest of the design. With two checker threads the count of states before an error changes from run to run.
 
-`make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output). The last run gave 1,073,158 um2 in 1,186,453 cells, of which 596 are RAM macros, with 228,947 flip-flops, and this worst setup slack per path group:
+`make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output). The last run gave 1,073,172 um2 in 1,187,320 cells, of which 596 are RAM macros, with 229,339 flip-flops, and this worst setup slack per path group:
 
 | Path group | Worst slack | Make target |
 | --- | --- | --- |
-| input to register | 272 ps | `make synth` |
-| register to register | 145 ps | `make synth` |
-| register to output | 1,167 ps | `make synth` |
-| input to output | 787 ps | `make synth` |
+| input to register | 311 ps | `make synth` |
+| register to register | 119 ps | `make synth` |
+| register to output | 1,161 ps | `make synth` |
+| input to output | 774 ps | `make synth` |
+
+The worst register-to-register path is the write enable of a bank's data array, which synthesis leaves unbuffered on all 60 RAM macros of the bank and on the read-row register of the macro wrapper. The run before the data unit's list of logged lines was added gave 145 ps, with its worst path in the tag pipeline and this path outside the 2,000 worst endpoints. The list adds no logic to the write enable or to the macro wrapper. In the earlier run the same write-enable gate drove only the 60 macros, and the read-row register took its enable from a separate gate.
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
-In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the top-level list gave 137 passed, 0 failed, with the three `err_accept_random` known failures below run and reported but not counted. The seven lines of the four protocol-error edge tests were added to the list after that run, and they pass when run by themselves in the team's simulator. A COMP that comes before its write's last data beat on FDAT_DN is now flagged as `COMP_NO_ENTRY`, so `prot_comp_before_data` passes. After that change the bank unit testbench and the `prot_*`, `smoke_*`, `maint_*` and `model_clean_*` lines and `perf_all_miss_dirty` were run by themselves and passed, but the whole list was not rerun. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration. In a clean-clone run of `bash .ci/run` on 8 cores, lint, elab, the unit and top-level tests and the mutants passed within 460 s while the Verilator short list was still building. That build at -O1 did not finish within 20 minutes, so the short list is now built at -O0, which took 9 minutes by itself (6 of them in Verilator's own translation), and a full CI run is expected to take 10 to 13 minutes. The target is ten.
+In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the top-level list gave 137 passed, 0 failed, with three `err_accept_random` known failures run and reported but not counted. One of them, `err_accept_random` at c2w8b1 seed 3, passes now and is counted, and two seeds of that test (c2w8b1 8 and 12) have been added since. The seven lines of the four protocol-error edge tests were added to the list after that run, and they pass when run by themselves in the team's simulator. A COMP that comes before its write's last data beat on FDAT_DN is now flagged as `COMP_NO_ENTRY`, so `prot_comp_before_data` passes. After that change the bank unit testbench and the `prot_*`, `smoke_*`, `maint_*` and `model_clean_*` lines and `perf_all_miss_dirty` were run by themselves and passed, but the whole list was not rerun. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration. In a clean-clone run of `bash .ci/run` on 8 cores, lint, elab, the unit and top-level tests and the mutants passed within 460 s while the Verilator short list was still building. That build at -O1 did not finish within 20 minutes, so the short list is now built at -O0, which took 9 minutes by itself (6 of them in Verilator's own translation), and a full CI run is expected to take 10 to 13 minutes. The target is ten.
 
 ## Known issues
 
@@ -122,8 +124,8 @@ Each line is a failing test, a missed or unmeasured target, a feature not yet bu
 
 Failing tests (run by `make test`, reported and not counted):
 
-- `err_accept_random` (c2w8b1, seed 3): the log holds one uncorrectable-recovered data entry (bank 0, set 0, way 1, word 3) more than the test injected. A scrub read and a later request read may both find the error before the line's recovery removes it. Not traced.
-- `err_accept_random` (c8w8b4, seed 4): line 0xca, which holds a double-bit error logged as poisoned, is read by core 5 without poison from cycle 7090. It passed before the pipeline timing changes that close timing. Not traced.
+- `err_accept_random` (c8w8b4, seed 4): line 0xca is read by core 5 without the poison that the reference model expects, from cycle 7090. The block is right and the model is wrong. The double-bit error hit the L2 copy of a line whose M data core 5 had already queued as a WRITE_BACK, and that WRITE_BACK then replaced the poisoned word. The model treats the L1 data as handed over when the WRITE_BACK is queued rather than when the block takes it.
+- `err_accept_random` (c2w8b1, seed 17): a peer SNP_INV of line 0x41 is answered at cycle 21221 after an invalidate probe to core 1 only, while core 0 holds the line in S with an UPGRADE pending. A double-bit error had been injected into the line's directory entry and logged just before, so the entry should list every core and the snoop should probe core 0 as well. The coherence checker flags every cycle after it. The seed first ran with the data unit's list of logged lines, which removes a double log that stopped it earlier. Not traced.
 - `err_accept_random` (small, seed 16): line 0x51d is read by core 1 with wrong data at cycle 5457 (byte 1 reads 0xf6 where the model expects 0x1d, no poison). Under random error injection a rare case therefore still returns wrong data or misses poison, which the first requirement forbids. Of twelve further seeds run by hand on the final design (small 14 to 19, c8w8b4 4 to 9), this one and the listed c8w8b4 seed 4 failed; before the timing changes c8w8b4 seed 8 had failed with wrong data for line 0x145. Not traced.
 
 Failing model checks (run by `make model`, outside CI):
@@ -153,7 +155,7 @@ Weaknesses found by reading or by runs:
 - A maintenance or scrub pass waiting at T0 goes ahead of every other pass after four cycles, and new requests are held back while its set is busy, so it is taken within the specification's 16 cycles only while its set is not held longer. A snoop in its probe phase or a run of completions to that set can delay it further.
 - A WRITE_BACK is accepted into a directory entry rebuilt after a double-bit error, which is wrong only if a stale WRITE_BACK meets a directory error. A WRITE_BACK or EVICT that finds a rebuilt entry does not probe the other cores, so the entry stays rebuilt until the next read or store of the line.
 - A clean-line double-bit error found by the data read of a hit that probes another holder is refetched by that hit's own MSHR in the same way, not through the WBB and a replay as a miss. The ports see the same invalidate probes, no write back and one fabric read, but an RD_SHARED then gets `GRANT_S` where a miss would get `GRANT_E` after DATA_E, and the directory keeps listing a core that the refetch invalidated, which leads to the dataless UPGRADE grant listed under failing model checks. A SNP_SHARED during the refetch is answered S and leaves the L2 copy, which the refetch replaces, in E.
-- A scrub read that finds a clean-line double-bit error while another recovery waits in its bank is dropped, and so is a recovery whose line has become dirty, been locked or left; the next access to the line finds the error again. The scrub interval timer is shared by the banks, and the scrub position is kept when `SCRUB_CTRL.EN` is cleared and set again.
+- A scrub read that finds a clean-line double-bit error while another recovery waits in its bank is dropped, and so is a recovery whose line has become dirty, been locked or left; the next access to the line finds the error again. It is not logged again while the line is among the last four such lines of its bank, but a line found again after four newer ones is logged twice. The scrub interval timer is shared by the banks, and the scrub position is kept when `SCRUB_CTRL.EN` is cleared and set again.
 - A way-disable request already offered to lt_maint is not withdrawn when software clears that way's correctable count in the meantime.
 - An MSHR that was hit by a SNP_INV during an upgrade sends a second, redundant invalidate probe after its fill.
 - A WRITE_BACK or WRITE_CLEAN already offered to the fabric unit can no longer be cancelled by a snoop, so the home node drops its data as coming from a non-owner (the specification allows both outcomes).
