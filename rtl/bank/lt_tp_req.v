@@ -322,13 +322,8 @@ module lt_tp_req (
               req_probe_type = req_alloc_probe_type;
             end
 
-            // An entry rebuilt after a DBE cannot vouch for the requester's copy, so drop its
-            // presence bit and let the completion answer the UPGRADE with data.
-            if (!is_shared && hit_unknown) begin
-              req_wr = 1'b1;
-              req_wr_pres = others;
-              req_wr_excl = 1'b1;
-            end
+            // Leave an entry rebuilt after a DBE as it is, requester included, so that a snoop
+            // during the fill still probes the requester's S copy. Its completion sends data.
           end
         end else if (is_write_partial) begin
           req_dop = 1'b1;

@@ -1393,6 +1393,48 @@ module tb_bank;
     evict_line(0, 20, addr);
   endtask
 
+  task automatic test_upgrade_dir_dbe_snoop;
+    logic [LA_W-1:0] addr = line_in_set(7, 151);
+    logic [LINE_W-1:0] data;
+    bit state;
+    bit with_data;
+    int reads_before;
+    int recovered;
+    longint start;
+    $display("[%0d] test SNP_INV racing an upgrade after a directory DBE", cycle);
+    fill_exclusive_next = 1'b0;
+    read_line(0, OP_RD_SHARED, 21, addr, GRANT_S);
+    read_line(1, OP_RD_SHARED, 22, addr, GRANT_S);
+    fill_exclusive_next = 1'b1;
+
+    // Break the directory entries of the set, then upgrade with the fill held
+    for (int way = 0; way < NUM_WAYS; way++) flip_dir(7, way, 2, 9);
+    recovered = errors_seen[ARR_DIR][ERR_UE_RECOVERED];
+    reads_before = fabric_reads;
+    fill_hold = 1'b1;
+    send(0, OP_UPGRADE, 23, addr, '0, '0);
+    start = cycle;
+    while (fabric_reads == reads_before && cycle - start < WATCHDOG) @(posedge clk);
+    check(fabric_reads == reads_before + 1, "upgrade sends READ_UNIQUE after the directory DBE");
+    check(errors_seen[ARR_DIR][ERR_UE_RECOVERED] > recovered, "directory DBE logged");
+
+    // Snoop the line while the fill waits
+    snoop(5, SNP_INV, addr, state, with_data, data);
+    check(state == FSRSP_STATE_I && !with_data, "SNP_INV after the DBE answers I without data");
+    check(l1_get(0, addr) == ST_I, "requester's S copy invalidated before the snoop answer");
+    check(l1_get(1, addr) == ST_I, "other S copy invalidated before the snoop answer");
+    check(!rsp_seen[0][23], "upgrade still waits for its fill");
+
+    // Let the fill in and expect the peer's data
+    memory[addr] = {16{32'h5EE5_0DBE}};
+    golden[addr] = memory[addr];
+    fill_hold = 1'b0;
+    wait_rsp(0, 23);
+    check(!rsp_upgrade[0][23] && rsp_data[0][23] == expected_line(addr),
+          "upgrade after the DBE answered with the peer's data");
+    evict_line(0, 24, addr);
+  endtask
+
   // Park misses behind full MSHRs while the response slots are slow to come back
   task automatic test_parked_slots;
     int count = MSHRS_PER_BANK + 2;
@@ -1718,6 +1760,7 @@ module tb_bank;
     test_snoops;
     test_tag_errors;
     test_upgrade_snoop_race;
+    test_upgrade_dir_dbe_snoop;
     test_clean_data_dbe;
     test_clean_data_dbe_held;
     test_stray_ack;
