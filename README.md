@@ -125,7 +125,6 @@ Each line is a failing test, a missed or unmeasured target, a feature not yet bu
 Failing tests (run by `make test`, reported and not counted):
 
 - `err_accept_random` (c8w8b4, seed 4): line 0xca is read by core 5 without the poison that the reference model expects, from cycle 7090. The block is right and the model is wrong. The double-bit error hit the L2 copy of a line whose M data core 5 had already queued as a WRITE_BACK, and that WRITE_BACK then replaced the poisoned word. The model treats the L1 data as handed over when the WRITE_BACK is queued rather than when the block takes it.
-- `err_accept_random` (c2w8b1, seed 17): a peer SNP_INV of line 0x41 is answered at cycle 21221 after an invalidate probe to core 1 only, while core 0 holds the line in S with an UPGRADE pending. A double-bit error had been injected into the line's directory entry and logged just before, so the entry should list every core and the snoop should probe core 0 as well. The coherence checker flags every cycle after it. The seed first ran with the data unit's list of logged lines, which removes a double log that stopped it earlier. Not traced.
 - `err_accept_random` (small, seed 16): line 0x51d is read by core 1 with wrong data at cycle 5457 (byte 1 reads 0xf6 where the model expects 0x1d, no poison). Under random error injection a rare case therefore still returns wrong data or misses poison, which the first requirement forbids. Of twelve further seeds run by hand on the final design (small 14 to 19, c8w8b4 4 to 9), this one and the listed c8w8b4 seed 4 failed; before the timing changes c8w8b4 seed 8 had failed with wrong data for line 0x145. Not traced.
 
 Failing model checks (run by `make model`, outside CI):
