@@ -175,7 +175,9 @@ module lt_tp_req (
   wire hit_dirty = (hit_state == ST_M);
 
   // An exclusive flag with more than one core listed marks an entry rebuilt after a DBE. A
-  // WRITE_BACK into it is taken, because only an L1 holding the line modified sends one.
+  // WRITE_BACK into it is taken, because only an L1 holding the line modified sends one. An
+  // MSHR leaves it as it is, requester included, so that a snoop during the fill still probes
+  // the requester's S copy, and the completion then answers an UPGRADE with data.
   wire hit_unknown = hit_excl_t4 && ((hit_pres_t4 & (hit_pres_t4 - 1'b1)) != 0);
   wire holder = (hit_pres_t4 & core_bit) != 0;
 
@@ -321,9 +323,6 @@ module lt_tp_req (
               req_probe_cores = probe_set;
               req_probe_type = req_alloc_probe_type;
             end
-
-            // Leave an entry rebuilt after a DBE as it is, requester included, so that a snoop
-            // during the fill still probes the requester's S copy. Its completion sends data.
           end
         end else if (is_write_partial) begin
           req_dop = 1'b1;
