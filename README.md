@@ -126,6 +126,7 @@ Failing tests (run by `make test`, reported and not counted):
 
 - `err_accept_random` (c8w8b4, seed 4): line 0xca is read by core 5 without the poison that the reference model expects, from cycle 7090. The block is right and the model is wrong. The double-bit error hit the L2 copy of a line whose M data core 5 had already queued as a WRITE_BACK, and that WRITE_BACK then replaced the poisoned word. The model treats the L1 data as handed over when the WRITE_BACK is queued rather than when the block takes it.
 - `err_accept_random` (small, seed 16): line 0x51d is read by core 1 with wrong data at cycle 5457 (byte 1 reads 0xf6 where the model expects 0x1d, no poison). Under random error injection a rare case therefore still returns wrong data or misses poison, which the first requirement forbids. Of twelve further seeds run by hand on the final design (small 14 to 19, c8w8b4 4 to 9), this one and the listed c8w8b4 seed 4 failed; before the timing changes c8w8b4 seed 8 had failed with wrong data for line 0x145. Not traced.
+- `err_accept_random` (c2w8b1, seeds 19, 25, 26 and 30): four more seeds of this configuration fail under random error injection. Seed 19 reads line 0x5 with wrong data (byte 8, core 1, cycle 39240), seed 30 reads line 0x40 with wrong data (byte 48, core 0, cycle 9072), seed 26 reads line 0x1 without the poison that the reference model expects (byte 24, core 0, cycle 3452), and seed 25 reads word 5 of line 0x22 with poison although the testbench saw its double-bit error rewritten without an event (cycle 4830). Seeds 18, 20 to 24 and 27 to 29 pass. Not traced, so it is not known whether the block or the model is wrong in each case.
 
 Failing model checks (run by `make model`, outside CI):
 
