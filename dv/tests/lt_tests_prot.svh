@@ -397,7 +397,13 @@
         reg_expect(REG_MAINT_STATUS, 0, 1 << MAINT_STATUS_DONE_BIT);
       end
       dn_ready_pct = 80;
+      reg_write(REG_IRQ_ENABLE, 1 << IRQ_PROTOCOL);
       prot_wait_comp(txn, start);
+
+      // The real COMP must be taken, which irq_err shows before the next injection
+      wait_cycles(8);
+      if (irq_err) fail($sformatf("the real COMP of fabric transaction %h was reported as a protocol error", txn));
+      reg_write(REG_IRQ_ENABLE, 0);
       prot_fire_comp(txn, $sformatf("%s, right after the real COMP", mode));
       prot_expect(PROT_COMP_NO_ENTRY, txn, 0, "COMP repeated");
       maint_wait();
