@@ -143,7 +143,7 @@ Targets and checks not met or not measured:
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
 - `perf_random_hits_evict` (0.610) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
 - The isolation ratio at 8 cores and 16 ways is 0.9823, only just above the 0.98 target, after the pipeline timing changes (0.9947 before them).
-- One mutant survives: M23 in lt_csr, because every protocol error the tests raise is also reported by the ingress or fabric detectors, so a fault that drops the banks' reports is not seen. It also survives `prot_edge_fabric`, `prot_edge_pack` and `prot_same_cycle` (small seed 1, and c8w8b4 seed 2), which raise every cause at the edges of its transaction, idle and under traffic. lt_csr has not joined the mutant run of CI.
+- One mutant survives: M23 in lt_csr, because every protocol error the tests raise is also reported by the ingress or fabric detectors, so a fault that drops the banks' reports is not seen. It also survives `prot_edge_fabric`, `prot_edge_pack` and `prot_same_cycle` (small seed 1, and c8w8b4 seed 2) and, once the COMP fix was in, `prot_comp_before_data` (small seed 1), which raise every cause at the edges of its transaction, idle and under traffic. lt_csr has not joined the mutant run of CI.
 - The partition counters stop at 2^32 - 1 and the monitors' hit counters at 65,535, but no test reaches either limit: the first needs over four billion counted requests and the second 65,536 sampled hits at one stack position within about one epoch.
 
 Weaknesses found by reading or by runs:
