@@ -417,7 +417,10 @@ class lt_l1_core;
     log_event("RSP_ACK", txns[t].addr, core, int'(txns[t].opcode));
     note($sformatf("core %0d ack for %s txn %0d line %h", core, opname(txns[t].opcode), t, txns[t].addr));
     case (txns[t].opcode)
-      OP_WRITE_BACK, OP_EVICT: free_txn(t);
+      OP_WRITE_BACK, OP_EVICT: begin
+        if (txns[t].opcode == OP_WRITE_BACK) ref_model.l1_writeback(txns[t].addr, 0);
+        free_txn(t);
+      end
       OP_WRITE_PARTIAL: begin
         ref_model.close_write(txns[t].addr, txns[t].write_id, cycle);
         free_txn(t);
@@ -488,7 +491,10 @@ class lt_l1_core;
     int t;
     t = int'(x.txn);
     if (!x.last) return;
-    if (x.opcode == OP_WRITE_BACK) ref_model.l1_data_given(x.addr);
+    if (x.opcode == OP_WRITE_BACK) begin
+      ref_model.l1_writeback(x.addr, 1);
+      ref_model.l1_data_given(x.addr);
+    end
     log_event("REQ", x.addr, core, int'(x.opcode));
     txns[t].sent = 1;
     txns[t].issued = cycle;

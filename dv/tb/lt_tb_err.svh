@@ -306,7 +306,6 @@
     longint commit;
     int state;
     bit poison_seen;
-    logic [63:0] pre_data;
     bit pre_poison;
   } pend_t;
 
@@ -314,6 +313,7 @@
   class lt_err_model extends lt_ref_model;
     pend_t pends[$];
     longint m_last[addr_t];
+    int wb_open[addr_t];
     longint ambiguous;
 
     // Remember when an L1 last held the line in M or handed M data to the L2
@@ -325,8 +325,15 @@
       if (state == ST_M || was_m) m_last[a] = cycle;
     endfunction
 
+    // Let either outcome stand once L1 data may have replaced a poisoned word
     virtual function void l1_data_given(addr_t a);
       m_last[a] = cycle;
+      foreach (pends[i]) if (pends[i].addr == a && pends[i].state == PEND_POISONED) release_word(i);
+    endfunction
+
+    virtual function void l1_writeback(addr_t a, bit open);
+      if (!wb_open.exists(a)) wb_open[a] = 0;
+      wb_open[a] += open ? 1 : -1;
     endfunction
 
     function bit l1_owns(addr_t a);
@@ -353,11 +360,13 @@
       line_t value;
       lpoison_t poison;
       a = pends[i].addr;
-      touched = l1_owns(a) || (m_last.exists(a) && m_last[a] >= pends[i].lo);
+      touched = l1_owns(a) || (m_last.exists(a) && m_last[a] >= pends[i].lo) || (wb_open.exists(a) && wb_open[a] > 0);
       if (hist.exists(a))
         foreach (hist[a][j])
           if (hist[a][j].hi >= pends[i].lo && hist[a][j].mask[8*pends[i].word +: 8] != '0 && hist[a][j].any_data == '0)
             touched = 1;
+      note($sformatf("poison outcome of line %h word %0d: %s (L1 states %s)", a, pends[i].word,
+                     touched ? "either" : "poisoned", l1_states(a)));
       if (touched) begin
         pends[i].state = PEND_EITHER;
         pends[i].commit = cycle;
@@ -365,7 +374,6 @@
         return;
       end
       value = latest(a, poison);
-      pends[i].pre_data = value[64*pends[i].word +: 64];
       pends[i].pre_poison = poison[pends[i].word];
       pends[i].state = PEND_POISONED;
       pends[i].commit = cycle;
@@ -385,20 +393,36 @@
         if (pends[i].addr == a && (pends[i].state == PEND_POISONED || pends[i].state == PEND_EITHER))
           foreach (hist[a][j])
             if (hist[a][j].id >= 0 && hist[a][j].any_data == '0 && hist[a][j].lo > pends[i].commit
-                && hist[a][j].mask[8*pends[i].word +: 8] == 8'hff)
+                && hist[a][j].mask[8*pends[i].word +: 8] == 8'hff) begin
               pends[i].state = PEND_DONE;
+              note($sformatf("poison outcome of line %h word %0d: replaced by a store", a, pends[i].word));
+            end
     endfunction
 
     // An L1 granted E on its own older copy can give that copy back, so either value stands from now on
     function void release_word(int i);
       line_t value;
+      line_t now_value;
+      lpoison_t now_poison;
+      note($sformatf("poison outcome of line %h word %0d: either, L1 data can replace it", pends[i].addr,
+                     pends[i].word));
+      now_value = latest(pends[i].addr, now_poison);
       value = '0;
-      value[64*pends[i].word +: 64] = pends[i].pre_data;
+      value[64*pends[i].word +: 64] = now_value[64*pends[i].word +: 64];
       void'(write(pends[i].addr, value, words_to_bytes(lpoison_t'(1) << pends[i].word),
                   lpoison_t'(pends[i].pre_poison) << pends[i].word, cycle, cycle));
       pends[i].state = PEND_EITHER;
       pends[i].commit = cycle;
       ambiguous++;
+    endfunction
+
+    // Tell whether an older error on the same word can explain its poison
+    function bit other_open(int i);
+      foreach (pends[j])
+        if (j != i && pends[j].addr == pends[i].addr && pends[j].word == pends[i].word && pends[j].state != PEND_CLEAN
+            && pends[j].state != PEND_DONE)
+          return 1;
+      return 0;
     endfunction
 
     static function bit has_text(string text, string part);
@@ -413,14 +437,25 @@
       bit result;
       bit l1_copy;
       wrec_t rec;
+      lpoison_t known;
       touch(a);
       added = 0;
       l1_copy = has_text(who, "kept by UPGRADE") || has_text(who, "L1 copy");
       retire_stale(a);
+      void'(latest(a, known));
+
+      // Settle outcomes before any alternative goes on the history, because the alternatives are taken off its end
       foreach (pends[i])
         if (pends[i].addr == a && pends[i].lo <= t1) begin
-          if (pends[i].state == PEND_OPEN && poison[pends[i].word]) pends[i].poison_seen = 1;
+          if (pends[i].state == PEND_OPEN && poison[pends[i].word] && !known[pends[i].word]
+              && !other_open(i))
+            pends[i].poison_seen = 1;
           if (pends[i].state == PEND_POISONED && l1_copy) release_word(i);
+        end
+
+      // Add a poisoned alternative for every word whose outcome is open
+      foreach (pends[i])
+        if (pends[i].addr == a && pends[i].lo <= t1) begin
           if (pends[i].state == PEND_OPEN || pends[i].state == PEND_EITHER
               || (pends[i].state == PEND_POISONED && (t0 < pends[i].commit || l1_copy))) begin
             rec.data = '0;
@@ -446,6 +481,7 @@
   bit poll_stop;
   int inject_gap = 60;
   int inject_dbe_pct = 40;
+  int inject_open_per_set = 1;
   longint log_unmatched;
   longint overwritten_count;
   int rewritten_by_array[5];
@@ -458,9 +494,35 @@
                      x.bank, x.set, x.way, x.word, x.cycle);
   endfunction
 
-  function automatic bit set_busy(int bank, int set);
+  function automatic bit inj_open(int i);
+    return injections[i].logged < 0 && !injections[i].overwritten;
+  endfunction
+
+  function automatic int set_open(int bank, int set);
+    int count;
+    count = 0;
+    foreach (injections[i]) if (injections[i].bank == bank && injections[i].set == set && inj_open(i)) count++;
+    return count;
+  endfunction
+
+  // Refuse a second open error in one code word, and tag and directory errors open together in one way, because
+  // those are logged as one other event
+  function automatic bit word_busy(inj_t x);
     foreach (injections[i])
-      if (injections[i].bank == bank && injections[i].set == set && injections[i].logged < 0 && !injections[i].overwritten)
+      if (injections[i].bank == x.bank && injections[i].set == x.set && inj_open(i)) begin
+        if (injections[i].array == x.array && injections[i].way == x.way && injections[i].word == x.word) return 1;
+        if (x.array != ARR_DATA && x.array != ARR_PLRU && injections[i].array != ARR_DATA
+            && injections[i].array != ARR_PLRU && injections[i].way == x.way)
+          return 1;
+      end
+    return 0;
+  endfunction
+
+  // Tell whether a way's tag entry has an open error, so its peeked line address cannot be trusted
+  function automatic bit tag_open(int bank, int set, int way);
+    foreach (injections[i])
+      if (injections[i].array == ARR_TAG && injections[i].bank == bank && injections[i].set == set
+          && injections[i].way == way && inj_open(i))
         return 1;
     return 0;
   endfunction
@@ -524,7 +586,7 @@
     a = pool[rnd(NUM_CORES)][rnd(pool[0].size())];
     x.bank = bank_of(a);
     x.set = set_of(a);
-    if (set_busy(x.bank, x.set)) return;
+    if (set_open(x.bank, x.set) >= inject_open_per_set) return;
     pick = rnd(100);
     x.array = (pick < 50) ? ARR_DATA : (pick < 70) ? ARR_TAG : (pick < 90) ? ARR_DIR : ARR_PLRU;
     x.bits = chance(inject_dbe_pct) ? 2 : 1;
@@ -536,7 +598,7 @@
     if (x.array == ARR_DATA) begin
       for (int w = 0; w < NUM_WAYS; w++) begin
         tag_of_way(x.bank, x.set, w, state, held);
-        if (state != ST_I) valid_ways.push_back(w);
+        if (state != ST_I && !tag_open(x.bank, x.set, w)) valid_ways.push_back(w);
       end
       if (valid_ways.size() == 0) return;
       x.way = valid_ways[rnd(valid_ways.size())];
@@ -544,6 +606,7 @@
       x.addr = held;
       x.has_addr = 1;
     end
+    if (word_busy(x)) return;
     first = rnd(code_width(x.array));
     second = (first + 1 + rnd(code_width(x.array) - 1)) % code_width(x.array);
     flip_capture(x.array, x.bank, x.set, x.way, x.word, first, (x.bits == 2) ? second : -1, x.code);
@@ -586,7 +649,8 @@
     int state;
     addr_t held;
     foreach (injections[i])
-      if (injections[i].array == ARR_DATA && injections[i].logged < 0 && !injections[i].overwritten) begin
+      if (injections[i].array == ARR_DATA && inj_open(i)
+          && !tag_open(injections[i].bank, injections[i].set, injections[i].way)) begin
         tag_of_way(injections[i].bank, injections[i].set, injections[i].way, state, held);
         if (state == ST_I || held != injections[i].addr) begin
           injections[i].overwritten = 1;

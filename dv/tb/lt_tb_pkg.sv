@@ -290,6 +290,8 @@ package lt_tb_pkg;
     longint lo;
     longint hi;
     int id;
+    bit [LINE_WORDS-1:0] own_poison;
+    bit [LINE_WORDS-1:0] part_words;
   } wrec_t;
 
   // Reference model of the line values and of the coherence invariants
@@ -353,8 +355,12 @@ package lt_tb_pkg;
       rec.mask = mask;
       rec.any_data = '0;
       rec.poison = poison;
+      rec.own_poison = poison;
       for (int w = 0; w < LINE_WORDS; w++)
-        if (mask[8*w +: 8] != 8'hff && mask[8*w +: 8] != 8'h00) rec.poison[w] = poison[w] | old_poison[w];
+        if (mask[8*w +: 8] != 8'hff && mask[8*w +: 8] != 8'h00) begin
+          rec.poison[w] = poison[w] | old_poison[w];
+          rec.part_words[w] = 1'b1;
+        end
       rec.lo = lo;
       rec.hi = hi;
       rec.id = next_write++;
@@ -400,6 +406,16 @@ package lt_tb_pkg;
       hist[a] = kept;
     endfunction
 
+    // Take the poison of a partly stored word as the OR with a write that may have gone before it, since
+    // writes from other cores whose windows overlap can be applied in either order
+    function bit merged_poison(addr_t a, int i, int w, logic p);
+      foreach (hist[a][j])
+        if (j != i && hist[a][j].mask[8*w +: 8] != '0 && hist[a][j].lo <= hist[a][i].hi
+            && hist[a][j].hi >= hist[a][i].lo && (hist[a][i].own_poison[w] | hist[a][j].poison[w]) == p)
+          return 1;
+      return 0;
+    endfunction
+
     // Check each byte of a read seen between t0 and t1 against the writes current then
     virtual function bit check(addr_t a, line_t data, lpoison_t poison, longint t0, longint t1, string who);
       bmask_t live[$];
@@ -421,7 +437,8 @@ package lt_tb_pkg;
         ok = 0;
         foreach (hist[a][i])
           if (live[i][b] && (hist[a][i].data[8*b +: 8] == data[8*b +: 8] || hist[a][i].any_data[b])
-              && hist[a][i].poison[b/8] == poison[b/8]) ok = 1;
+              && (hist[a][i].poison[b/8] == poison[b/8]
+                  || (hist[a][i].part_words[b/8] && merged_poison(a, i, b / 8, poison[b/8])))) ok = 1;
         if (!ok) bad = b;
       end
       if (bad >= 0) begin
@@ -482,6 +499,10 @@ package lt_tb_pkg;
 
     // Hook for an L1 that has handed M data to the L2 (WRITE_BACK or probe ack)
     virtual function void l1_data_given(addr_t a);
+    endfunction
+
+    // Hook for a WRITE_BACK sent (open) or acked
+    virtual function void l1_writeback(addr_t a, bit open);
     endfunction
 
     function void reset_l1();

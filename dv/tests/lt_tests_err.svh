@@ -542,7 +542,7 @@
   endtask
 
   // Random traffic on four cores with bit flips in every array, the scrubber and a log drained by software
-  task automatic test_err_accept_random();
+  task automatic test_err_accept_random(int open_per_set = 1, bit hits = 0);
     int ops;
     int limit;
     int waited;
@@ -551,7 +551,8 @@
     ref_model = err_model;
     reset_dut();
     log_events = 0;
-    check_hits = 0;
+    check_hits = hits;
+    inject_open_per_set = open_per_set;
     evict_mode = 2;
     set_backpressure(80);
     ops = 2500;
@@ -660,8 +661,8 @@
       $display("rewritten without an event, by array: tag %0d, directory %0d, PLRU %0d, data %0d",
                rewritten_by_array[ARR_TAG], rewritten_by_array[ARR_DIR], rewritten_by_array[ARR_PLRU],
                rewritten_by_array[ARR_DATA]);
-      $display("FIGURE err_accept_random: %0d errors injected, %0d logged (%0d poisoned), %0d rewritten and %0d left unread in an invalid way, %0d log overflows, %0d poison outcomes left open",
-               injections.size(), logged, poisoned, overwritten_count, left_count, log_overflows, err_model.ambiguous);
+      $display("FIGURE %s: %0d errors injected, %0d logged (%0d poisoned), %0d rewritten and %0d left unread in an invalid way, %0d log overflows, %0d poison outcomes left open",
+               test_name, injections.size(), logged, poisoned, overwritten_count, left_count, log_overflows, err_model.ambiguous);
     end
   endtask
 
@@ -670,6 +671,7 @@
     found = 1;
     case (name)
       "err_accept_random": test_err_accept_random();
+      "err_accept_multi": test_err_accept_random(3, 1);
       "err_dir_dbe_probe": test_err_dir_dbe_probe();
       "err_sbe_writeback": test_err_sbe_writeback();
       "err_scrub_idle": test_err_scrub_idle();
