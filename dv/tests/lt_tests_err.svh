@@ -541,6 +541,144 @@
     wait_idle();
   endtask
 
+  function automatic int count_value_since(string kind, addr_t a, int core, longint after, int value);
+    int count;
+    count = 0;
+    foreach (events[i])
+      if (events[i].kind == kind && events[i].addr == a && (core < 0 || events[i].core == core)
+          && events[i].cycle >= after && events[i].value == value)
+        count++;
+    return count;
+  endfunction
+
+  // Wait a number of cycles on purpose, so a deliberate hold does not trip the watchdog
+  task automatic hold_cycles(int cycles);
+    for (int waited = 0; waited < cycles; waited += 100) begin
+      wait_cycles(100);
+      progress();
+    end
+  endtask
+
+  // Log a clean-line double-bit error once when the scrubber and a probing hit both read it
+  task automatic test_err_dbe_clean_scrub_probe();
+    addr_t x;
+    int bank;
+    int set;
+    int way;
+    longint start;
+    reset_dut();
+    home_grant_e = 100;
+    evict_mode = 1;
+    bank = 1 % NUM_BANKS;
+    set = set_index(24);
+    x = make_addr(bank, set, 4);
+
+    // Core 0 holds the line in M over a clean L2 copy
+    store(0, x);
+    wait_idle();
+    must_find_way(x, way);
+    flip_double(ARR_DATA, bank, set, way, 3, 5, 41);
+
+    // Hold core 0's probe ack while the scrubber sweeps, below the 2,000 cycles a request may stay open
+    pack_hold[0] = 1;
+    reg_write(REG_SCRUB_CTRL, (1 << SCRUB_EN_BIT) | (1 << SCRUB_INTERVAL_LSB));
+    start = cycle;
+    load(1, x);
+    wait_event("PRB", x, 0, start);
+    hold_cycles((SETS_PER_BANK * NUM_WAYS + 200 < 1500) ? SETS_PER_BANK * NUM_WAYS + 200 : 1500);
+    pack_hold[0] = 0;
+    wait_idle();
+    reg_write(REG_SCRUB_CTRL, 1 << SCRUB_INTERVAL_LSB);
+    expect_int(count_since("RSP_DATA", x, 1, start), 1, "data responses to core 1");
+
+    // One event for the word, however often it was read
+    errlog_collect(1);
+    wait_cycles(200);
+    errlog_poll();
+    expect_log(ERR_UE_RECOVERED, ARR_DATA, bank, set, way, 3);
+    expect_log_empty();
+    load(2 % NUM_CORES, x);
+    wait_idle();
+  endtask
+
+  // Log a clean-line double-bit error once when two cores read the line back to back
+  task automatic test_err_dbe_clean_two_readers();
+    addr_t x;
+    int bank;
+    int set;
+    int way;
+    int other;
+    longint start;
+    reset_dut();
+    bank = 2 % NUM_BANKS;
+    set = set_index(25);
+    other = 2 % NUM_CORES;
+    x = make_addr(bank, set, 5);
+    clean_line(x);
+    must_find_way(x, way);
+    flip_double(ARR_DATA, bank, set, way, 6, 12, 50);
+    start = cycle;
+    load(1, x);
+    load(other, x);
+    wait_idle();
+    expect_int(count_since("RSP_DATA", x, 1, start), 1, "data responses to core 1");
+    expect_int(count_since("RSP_DATA", x, other, start), 1, $sformatf("data responses to core %0d", other));
+    expect_true(count_since("READ_SHARED", x, -1, start) >= 1, "the line refetched");
+    errlog_collect(1);
+    wait_cycles(200);
+    errlog_poll();
+    expect_log(ERR_UE_RECOVERED, ARR_DATA, bank, set, way, 6);
+    expect_log_empty();
+  endtask
+
+  // Send an UPGRADE from S while a downgrading hit refetches the line after a clean-line double-bit error
+  task automatic test_err_upgrade_refetch();
+    addr_t x;
+    int bank;
+    int set;
+    int way;
+    int tries;
+    bit reached;
+    longint start;
+    reset_dut();
+    home_grant_e = 100;
+    evict_mode = 1;
+    bank = 3 % NUM_BANKS;
+    set = set_index(26);
+    reached = 0;
+
+    // Retry on a new line when core 1 was invalidated before its UPGRADE left
+    for (tries = 0; tries < 6 && !reached; tries++) begin
+      x = make_addr(bank, set, 10 + tries);
+      load(1, x);
+      wait_idle();
+      must_find_way(x, way);
+      flip_double(ARR_DATA, bank, set, way, 2, 7, 33);
+      start = cycle;
+      load(0, x);
+      wait_event("PACK_SENT", x, 1, start);
+      upgrade(1, x);
+      wait_idle();
+      reached = count_value_since("REQ", x, 1, start, OP_UPGRADE) > 0;
+      errlog_collect(1);
+      wait_cycles(200);
+      errlog_poll();
+      expect_log(ERR_UE_RECOVERED, ARR_DATA, bank, set, way, 2);
+      expect_log_empty();
+      if (!reached) continue;
+
+      // The UPGRADE finds core 1 unlisted and gets the refetched line
+      expect_true(count_value_since("PRB", x, 1, start, PRB_INVALIDATE) >= 1, "core 1 invalidated by the recovery");
+      expect_int(count_since("RSP_ACK", x, 1, start), 0, "acks to core 1's UPGRADE");
+      expect_int(count_value_since("RSP_DATA", x, 1, start, GRANT_E), 1, "GRANT_E data responses to core 1's UPGRADE");
+      expect_int(count_since("RSP_DATA", x, 0, start), 1, "data responses to core 0's RD_SHARED");
+      load(2 % NUM_CORES, x);
+      wait_idle();
+    end
+    if (!reached) fail($sformatf("core 1 never sent its UPGRADE from S in %0d tries", tries));
+    $display("[%0d] UPGRADE sent during the recovery after %0d tries", cycle, tries);
+  endtask
+
   // Random traffic on four cores with bit flips in every array, the scrubber and a log drained by software
   task automatic test_err_accept_random(int open_per_set = 1, bit hits = 0);
     int ops;
@@ -672,6 +810,9 @@
     case (name)
       "err_accept_random": test_err_accept_random();
       "err_accept_multi": test_err_accept_random(3, 1);
+      "err_dbe_clean_scrub_probe": test_err_dbe_clean_scrub_probe();
+      "err_dbe_clean_two_readers": test_err_dbe_clean_two_readers();
+      "err_upgrade_refetch": test_err_upgrade_refetch();
       "err_dir_dbe_probe": test_err_dir_dbe_probe();
       "err_sbe_writeback": test_err_sbe_writeback();
       "err_scrub_idle": test_err_scrub_idle();
