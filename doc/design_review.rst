@@ -207,7 +207,8 @@ the interface specification. Every row of that table is exercised at the top
 level by the tests below, with bits flipped in the behavioral RAM models
 while the cores run. ``err_accept_random`` covers all rows at once under
 random traffic with peer snoops and the scrubber running, at the default
-configuration and three others.
+configuration and three others, and ``err_accept_multi`` does the same with
+several open errors per set and every L1 hit checked.
 
 .. list-table::
    :header-rows: 1
@@ -223,12 +224,15 @@ configuration and three others.
    * - DBE in a data word of a clean line, found by a hit or a WRITE_PARTIAL
      - ``review_r4_clean_dbe_hit``, ``review_r4_clean_dbe_hit_probe``,
        ``review_r4_clean_dbe_upgrade``, ``review2_c4_partial_clean_dbe``,
-       ``review2_c4_partial_clean_dbe_probe``, ``errlog_clean_dbe``
+       ``review2_c4_partial_clean_dbe_probe``, ``errlog_clean_dbe``,
+       ``err_dbe_clean_two_readers``, ``err_dbe_clean_scrub_probe``,
+       ``err_upgrade_refetch`` (an UPGRADE sent from S during the refetch)
    * - DBE in a data word of a dirty line
      - ``err_dbe_dirty_poison``, ``err_dirty_poison_paths`` (RSP, WRITE_BACK
        and a peer snoop)
    * - DBE in a clean line found by the scrubber or a victim read
-     - ``err_scrub_idle``
+     - ``err_scrub_idle``, ``err_dbe_clean_scrub_probe`` (the scrubber and a
+       probing hit read the same word)
    * - DBE in a directory entry
      - ``err_dir_dbe_probe`` (also during a probe)
    * - DBE in a PLRU word
