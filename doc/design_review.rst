@@ -226,7 +226,9 @@ several open errors per set and every L1 hit checked.
        ``review_r4_clean_dbe_upgrade``, ``review2_c4_partial_clean_dbe``,
        ``review2_c4_partial_clean_dbe_probe``, ``errlog_clean_dbe``,
        ``err_dbe_clean_two_readers``, ``err_dbe_clean_scrub_probe``,
-       ``err_upgrade_refetch`` (an UPGRADE sent from S during the refetch)
+       ``err_upgrade_refetch`` (an UPGRADE sent from S during the refetch),
+       ``err_recover_wbb_snoops`` (every WBB entry held by a victim whose
+       COMP waits for a snoop)
    * - DBE in a data word of a dirty line
      - ``err_dbe_dirty_poison``, ``err_dirty_poison_paths`` (RSP, WRITE_BACK
        and a peer snoop)

@@ -240,7 +240,7 @@ class lt_home_core;
       end
       default: begin
         if (ops[seq].phase == PH_HEAD) begin
-          if (cycle < ops[seq].arrived + 4) return;
+          if (cycle < ops[seq].arrived + 4 + peer_snoop_delay) return;
           if (ops[seq].kind == K_PEER_READ && (home == 2 || (home == 1 && chance(20)))) send_snoop(seq, SNP_SHARED);
           else if (ops[seq].kind != K_PEER_READ && (home != 0 || chance(10))) send_snoop(seq, SNP_INV);
           else peer_finish(seq);

@@ -157,6 +157,7 @@ package lt_tb_pkg;
   int peer_pct = 0;
   int peer_write_pct = 50;
   int peer_max = 4;
+  int peer_snoop_delay = 0;
   int check_hits = 1;
 
   // Holds that directed tests use to order events

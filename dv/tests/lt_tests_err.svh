@@ -679,6 +679,69 @@
     $display("[%0d] UPGRADE sent during the recovery after %0d tries", cycle, tries);
   endtask
 
+  // Recover a clean-line double-bit error while every WBB entry of the bank holds a victim whose COMP waits at the
+  // home node for a snoop of that victim
+  task automatic test_err_recover_wbb_snoops();
+    addr_t dirty[8];
+    addr_t fresh[8];
+    addr_t y;
+    int bank;
+    int set;
+    int way;
+    longint start;
+    reset_dut();
+    home_grant_e = 100;
+    evict_mode = 1;
+    bank = 1 % NUM_BANKS;
+    set = set_index(27);
+
+    // Cores 0 and 1 allocate in ways 0 to 7, cores 2 and 3 in the others
+    reg_write(REG_CTRL, 1 << CTRL_PART_EN);
+    for (int p = 0; p < NUM_CORES; p++)
+      reg_write(REG_PART_OVERRIDE_BASE + 4 * p, (1 << OVERRIDE_EN_BIT) | ((p < 2) ? 32'h00ff : 32'hff00));
+    wait_cycles(100);
+
+    // Eight lines dirty in the L2 in ways 0 to 7, and a ninth line shared by two cores in the other ways
+    for (int i = 0; i < 8; i++) begin
+      dirty[i] = make_addr(bank, set, 1 + i);
+      fresh[i] = make_addr(bank, set, 20 + i);
+      store(0, dirty[i]);
+    end
+    wait_idle();
+    for (int i = 0; i < 8; i++) flush(0, dirty[i]);
+    y = make_addr(bank, set, 40);
+    load(2 % NUM_CORES, y);
+    wait_idle();
+    load(3 % NUM_CORES, y);
+    wait_idle();
+    must_find_way(y, way);
+
+    // The home node puts a delayed peer read ahead of every victim's WRITE_BACK
+    for (int i = 0; i < 8; i++) snoop_first[dirty[i]] = 2;
+    peer_snoop_delay = 600;
+    start = cycle;
+    for (int i = 0; i < 8; i++) load(1, fresh[i]);
+    wait_cycles(300);
+    expect_int(count_since("WRITE_BACK", dirty[0], -1, start), 1, "WRITE_BACK of the first victim");
+    flip_double(ARR_DATA, bank, set, way, 4, 3, 44);
+    load(0, y);
+    wait_idle();
+    peer_snoop_delay = 0;
+
+    // Every snoop is answered, every WRITE_BACK completes and the read refetches
+    for (int i = 0; i < 8; i++) begin
+      expect_int(count_since("SNP_RESP", dirty[i], -1, start), 1, $sformatf("snoop answers for victim %0d", i));
+      expect_int(count_since("COMP", dirty[i], -1, start), 1, $sformatf("COMPs for victim %0d", i));
+    end
+    expect_int(count_since("RSP_DATA", y, 0, start), 1, "data responses to core 0");
+    expect_true(count_since("READ_SHARED", y, -1, start) >= 1, "the line refetched");
+    errlog_collect(1);
+    wait_cycles(200);
+    errlog_poll();
+    expect_log(ERR_UE_RECOVERED, ARR_DATA, bank, set, way, 4);
+    expect_log_empty();
+  endtask
+
   // Random traffic on four cores with bit flips in every array, the scrubber and a log drained by software
   task automatic test_err_accept_random(int open_per_set = 1, bit hits = 0);
     int ops;
@@ -813,6 +876,7 @@
       "err_dbe_clean_scrub_probe": test_err_dbe_clean_scrub_probe();
       "err_dbe_clean_two_readers": test_err_dbe_clean_two_readers();
       "err_upgrade_refetch": test_err_upgrade_refetch();
+      "err_recover_wbb_snoops": test_err_recover_wbb_snoops();
       "err_dir_dbe_probe": test_err_dir_dbe_probe();
       "err_sbe_writeback": test_err_sbe_writeback();
       "err_scrub_idle": test_err_scrub_idle();

@@ -123,6 +123,7 @@ Failing tests (run by `make test`, reported and not counted):
 
 - `err_accept_random` (c2w8b1, seed 6): a double-bit error in a clean line (bank 0, set 6, way 0, word 3) is logged twice as uncorrectable recovered, once by each of two reads that found it before its recovery. Seeds 8 and 12 of the same configuration fail the same way.
 - `err_upgrade_refetch` (small seed 1, c8w8b4 seed 2): a core that sends UPGRADE from S while a downgrading hit refetches the line after a clean-line double-bit error is invalidated by the refetch and then gets an ack without data, so it holds E on nothing.
+- `err_recover_wbb_snoops` (small, seed 1): hangs. Every WBB entry of a bank holds a dirty victim of one set whose WRITE_BACK waits at the home node behind a peer read of that line, and a hit in the same set finds a clean-line double-bit error. The recovery waits for a WBB entry and holds the set, including the eight snoops, which the specification lets wait only for a probe phase or a completion pass, so no COMP ever comes and the watchdog ends the test.
 
 Not built yet:
 
