@@ -331,6 +331,7 @@
       foreach (pends[i]) if (pends[i].addr == a && pends[i].state == PEND_POISONED) release_word(i);
     endfunction
 
+    // Count the WRITE_BACKs of each line that are sent and not yet acked
     virtual function void l1_writeback(addr_t a, bit open);
       if (!wb_open.exists(a)) wb_open[a] = 0;
       wb_open[a] += open ? 1 : -1;
@@ -505,8 +506,8 @@
     return count;
   endfunction
 
-  // Refuse a second open error in one code word, and tag and directory errors open together in one way, because
-  // those are logged as one other event
+  // Refuse a second open error in one code word, whose flips can add up to another class, and tag and directory
+  // errors open together in one way, which are logged as one uncontained event
   function automatic bit word_busy(inj_t x);
     foreach (injections[i])
       if (injections[i].bank == x.bank && injections[i].set == x.set && inj_open(i)) begin
