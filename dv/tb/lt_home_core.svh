@@ -421,7 +421,10 @@ class lt_home_core;
       fill_beats++;
       if (fill_q[up_fill].next_beat == 1) begin
         log_event("FILL", ops.exists(fill_q[up_fill].seq) ? ops[fill_q[up_fill].seq].addr : '0, -1, fill_q[up_fill].resp);
-        if (ops.exists(fill_q[up_fill].seq)) ops[fill_q[up_fill].seq].phase = PH_COMP_ACK;
+        if (ops.exists(fill_q[up_fill].seq)) begin
+          ops[fill_q[up_fill].seq].phase = PH_COMP_ACK;
+          ref_model.l2_filled(ops[fill_q[up_fill].seq].addr);
+        end
         fill_q.delete(up_fill);
       end else begin
         fill_q[up_fill].next_beat = 1;

@@ -422,6 +422,7 @@ class lt_l1_core;
         free_txn(t);
       end
       OP_WRITE_PARTIAL: begin
+        ref_model.l2_store(txns[t].addr, 0);
         ref_model.close_write(txns[t].addr, txns[t].write_id, cycle);
         free_txn(t);
       end
@@ -499,8 +500,10 @@ class lt_l1_core;
     txns[t].sent = 1;
     txns[t].issued = cycle;
     if (is_read(x.opcode)) txns[t].read_id = ref_model.read_open();
-    if (x.opcode == OP_WRITE_PARTIAL)
+    if (x.opcode == OP_WRITE_PARTIAL) begin
+      ref_model.l2_store(x.addr, 1);
       txns[t].write_id = ref_model.write(x.addr, txns[t].store_data, txns[t].store_mask, txns[t].poison, cycle, OPEN);
+    end
     note($sformatf("core %0d sent %s txn %0d line %h", core, opname(x.opcode), t, x.addr));
   endfunction
 

@@ -315,6 +315,10 @@
     longint m_last[addr_t];
     int wb_open[addr_t];
     longint ambiguous;
+    longint fill_last[addr_t];
+    longint dirty_last[addr_t];
+    int store_open[addr_t];
+    longint predicted_clean;
 
     // Remember when an L1 last held the line in M or handed M data to the L2
     virtual function void set_l1(int core, addr_t a, int state);
@@ -328,6 +332,7 @@
     // Let either outcome stand once L1 data may have replaced a poisoned word
     virtual function void l1_data_given(addr_t a);
       m_last[a] = cycle;
+      dirty_last[a] = cycle;
       foreach (pends[i]) if (pends[i].addr == a && pends[i].state == PEND_POISONED) release_word(i);
     endfunction
 
@@ -335,6 +340,26 @@
     virtual function void l1_writeback(addr_t a, bit open);
       if (!wb_open.exists(a)) wb_open[a] = 0;
       wb_open[a] += open ? 1 : -1;
+      dirty_last[a] = cycle;
+    endfunction
+
+    virtual function void l2_store(addr_t a, bit open);
+      if (!store_open.exists(a)) store_open[a] = 0;
+      store_open[a] += open ? 1 : -1;
+      dirty_last[a] = cycle;
+    endfunction
+
+    virtual function void l2_filled(addr_t a);
+      fill_last[a] = cycle;
+    endfunction
+
+    // Tell whether the L2 copy of a line is clean for sure: filled before a cycle and given no data since, by a
+    // WRITE_BACK, an M probe ack or a WRITE_PARTIAL, with none of them still open
+    function bit surely_clean(addr_t a, longint injected);
+      if (!fill_last.exists(a) || fill_last[a] >= injected) return 0;
+      if (dirty_last.exists(a) && dirty_last[a] >= fill_last[a]) return 0;
+      if (wb_open.exists(a) && wb_open[a] > 0) return 0;
+      return !(store_open.exists(a) && store_open[a] > 0);
     endfunction
 
     function bit l1_owns(addr_t a);
@@ -483,6 +508,7 @@
   int inject_gap = 60;
   int inject_dbe_pct = 40;
   int inject_open_per_set = 1;
+  bit inject_predict_clean;
   longint log_unmatched;
   longint overwritten_count;
   int rewritten_by_array[5];
@@ -560,6 +586,13 @@
     end else if (e.arr == ARR_DATA) begin
       if (e.cls != ERR_UE_RECOVERED && e.cls != ERR_UE_POISONED)
         fail($sformatf("%s logged as class %0d, expected recovered or poisoned", inj_text(injections[found]), e.cls));
+      if (inject_predict_clean && injections[found].pend >= 0
+          && err_model.surely_clean(injections[found].addr, injections[found].cycle)) begin
+        err_model.predicted_clean++;
+        if (e.cls != ERR_UE_RECOVERED)
+          fail($sformatf("%s in line %h, clean in the L2 since its fill, logged as class %0d, expected recovered",
+                         inj_text(injections[found]), injections[found].addr, e.cls));
+      end
       if (injections[found].pend >= 0) begin
         if (e.cls == ERR_UE_POISONED) err_model.resolve_poisoned(injections[found].pend);
         else err_model.resolve_clean(injections[found].pend, "was logged as recovered");

@@ -506,6 +506,14 @@ package lt_tb_pkg;
     virtual function void l1_writeback(addr_t a, bit open);
     endfunction
 
+    // Hook for a WRITE_PARTIAL sent (open) or acked
+    virtual function void l2_store(addr_t a, bit open);
+    endfunction
+
+    // Hook for the last fill beat of a fabric read taken by the L2
+    virtual function void l2_filled(addr_t a);
+    endfunction
+
     function void reset_l1();
       l1_state.delete();
     endfunction

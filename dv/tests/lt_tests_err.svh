@@ -743,7 +743,7 @@
   endtask
 
   // Random traffic on four cores with bit flips in every array, the scrubber and a log drained by software
-  task automatic test_err_accept_random(int open_per_set = 1, bit hits = 0);
+  task automatic test_err_accept_random(int open_per_set = 1, bit hits = 0, bit predict_clean = 0);
     int ops;
     int limit;
     int waited;
@@ -754,6 +754,7 @@
     log_events = 0;
     check_hits = hits;
     inject_open_per_set = open_per_set;
+    inject_predict_clean = predict_clean;
     evict_mode = 2;
     set_backpressure(80);
     ops = 2500;
@@ -859,6 +860,9 @@
         if (injections[i].logged >= 0) logged++;
         if (injections[i].cls == ERR_UE_POISONED) poisoned++;
       end
+      if (inject_predict_clean)
+        $display("%0d data double-bit errors logged in lines that were clean in the L2 for sure, each checked as recovered",
+                 err_model.predicted_clean);
       $display("rewritten without an event, by array: tag %0d, directory %0d, PLRU %0d, data %0d",
                rewritten_by_array[ARR_TAG], rewritten_by_array[ARR_DIR], rewritten_by_array[ARR_PLRU],
                rewritten_by_array[ARR_DATA]);
@@ -872,7 +876,7 @@
     found = 1;
     case (name)
       "err_accept_random": test_err_accept_random();
-      "err_accept_multi": test_err_accept_random(3, 1);
+      "err_accept_multi": test_err_accept_random(3, 1, 1);
       "err_dbe_clean_scrub_probe": test_err_dbe_clean_scrub_probe();
       "err_dbe_clean_two_readers": test_err_dbe_clean_two_readers();
       "err_upgrade_refetch": test_err_upgrade_refetch();
