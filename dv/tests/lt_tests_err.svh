@@ -688,8 +688,13 @@
     int bank;
     int set;
     int way;
+    int sent;
     longint start;
     reset_dut();
+    if (NUM_WAYS < 16 || NUM_CORES < 4) begin
+      fail("err_recover_wbb_snoops needs 16 ways and 4 cores");
+      return;
+    end
     home_grant_e = 100;
     evict_mode = 1;
     bank = 1 % NUM_BANKS;
@@ -722,7 +727,9 @@
     start = cycle;
     for (int i = 0; i < 8; i++) load(1, fresh[i]);
     wait_cycles(300);
-    expect_int(count_since("WRITE_BACK", dirty[0], -1, start), 1, "WRITE_BACK of the first victim");
+    sent = 0;
+    for (int i = 0; i < 8; i++) sent += count_since("WRITE_BACK", dirty[i], -1, start);
+    expect_int(sent, 8, "WRITE_BACKs of the eight victims before the read");
     flip_double(ARR_DATA, bank, set, way, 4, 3, 44);
     load(0, y);
     wait_idle();
