@@ -233,10 +233,12 @@ several open errors per set and every L1 hit checked.
      - ``err_dbe_dirty_poison``, ``err_dirty_poison_paths`` (RSP, WRITE_BACK
        and a peer snoop)
    * - DBE in a clean line found by the scrubber or a victim read
-     - ``err_scrub_idle``, ``err_dbe_clean_scrub_probe`` (the scrubber and a
-       probing hit read the same word)
+     - ``err_scrub_idle``, ``err_dbe_clean_scrub_probe`` and
+       ``err_dbe_clean_scrub_window`` (the scrubber and a probing hit read
+       the same word)
    * - DBE in a directory entry
-     - ``err_dir_dbe_probe`` (also during a probe)
+     - ``err_dir_dbe_probe`` (also during a probe), ``err_dir_dbe_writeback``
+       (a stale and a live WRITE_BACK meeting the error)
    * - DBE in a PLRU word
      - ``err_plru_dbe``
    * - DBE in a tag entry

@@ -601,6 +601,114 @@
     wait_idle();
   endtask
 
+  // Send a probing hit a few cycles before the scrubber reads the line's set and way, over a window of start cycles
+  task automatic test_err_dbe_clean_scrub_window();
+    addr_t x;
+    int bank;
+    int set;
+    int way;
+    int pass;
+    int attempt;
+    bank = 0;
+    set = set_index(8);
+    attempt = 0;
+    for (int lead = -24; lead <= 8; lead += 2) begin
+      reset_dut();
+      home_grant_e = 100;
+      evict_mode = 1;
+      x = make_addr(bank, set, 4 + attempt);
+      attempt++;
+
+      // Core 0 holds the line in M over a clean L2 copy with a double-bit error
+      store(0, x);
+      wait_idle();
+      must_find_way(x, way);
+      flip_double(ARR_DATA, bank, set, way, 3, 5, 41);
+
+      // Scrub pass k reads set k mod SETS_PER_BANK and way k div SETS_PER_BANK, one pass every 4 cycles from reset
+      pass = way * SETS_PER_BANK + set;
+      reg_write(REG_SCRUB_CTRL, (1 << SCRUB_EN_BIT) | (4 << SCRUB_INTERVAL_LSB));
+      if (4 * pass + lead > 0) wait_cycles(4 * pass + lead);
+      load(1, x);
+      wait_idle();
+      reg_write(REG_SCRUB_CTRL, 4 << SCRUB_INTERVAL_LSB);
+
+      // One event for the word, however often it was read
+      errlog_collect(1);
+      wait_cycles(200);
+      errlog_poll();
+      note($sformatf("attempt %0d, lead %0d: %0d entries", attempt, lead, log_entries.size()));
+      expect_log(ERR_UE_RECOVERED, ARR_DATA, bank, set, way, 3);
+      expect_log_empty();
+      load(2 % NUM_CORES, x);
+      wait_idle();
+    end
+    $display("[%0d] %0d attempts around scrub pass %0d", cycle, attempt, pass);
+  endtask
+
+  // Judge a WRITE_BACK that meets a rebuilt directory entry: drop a stale one, and take a live one's data from the
+  // requester's first probe ack
+  task automatic test_err_dir_dbe_writeback();
+    addr_t x;
+    addr_t y;
+    int bank;
+    int set;
+    int way;
+    longint start;
+    reset_dut();
+    home_grant_e = 100;
+    evict_mode = 1;
+    bank = 1 % NUM_BANKS;
+    set = set_index(28);
+
+    // Stale: core 0's store probes core 1 while core 1's WRITE_BACK waits in its request queue
+    x = make_addr(bank, set, 2);
+    store(1, x);
+    wait_idle();
+    req_hold[1] = 1;
+    flush(1, x);
+    wait_cycles(20);
+    start = cycle;
+    partial(0, x, 64'h00ff_0000_0000_ff00);
+    wait_event("RSP_ACK", x, 0, start);
+    must_find_way(x, way);
+    flip_double(ARR_DIR, bank, set, way, 0, DIR_PRES_LSB, DIR_PRES_LSB + 1);
+    req_hold[1] = 0;
+    wait_idle();
+    expect_int(count_value_since("PACK", x, 1, start, ST_M), 1, "M acks of core 1, for the store's probe only");
+    expect_true(count_since("PRB", x, 1, start) >= 2, "core 1 probed again for the rebuilt entry");
+    expect_int(count_value_since("RSP_ACK", x, 1, start, OP_WRITE_BACK), 1, "acks to core 1's WRITE_BACK");
+    load(2 % NUM_CORES, x);
+    wait_idle();
+    errlog_collect(1);
+    wait_cycles(200);
+    errlog_poll();
+    expect_log(ERR_UE_RECOVERED, ARR_DIR, bank, set, way, 0);
+    expect_log_empty();
+
+    // Live: the rebuild probe takes core 1's M data before its WRITE_BACK is judged
+    y = make_addr(bank, set, 3);
+    store(1, y);
+    wait_idle();
+    req_hold[1] = 1;
+    flush(1, y);
+    wait_cycles(20);
+    must_find_way(y, way);
+    flip_double(ARR_DIR, bank, set, way, 0, DIR_PRES_LSB, DIR_PRES_LSB + 1);
+    start = cycle;
+    req_hold[1] = 0;
+    wait_idle();
+    expect_int(count_value_since("PACK", y, 1, start, ST_M), 1, "M acks of core 1 for the rebuilt entry");
+    expect_int(count_value_since("RSP_ACK", y, 1, start, OP_WRITE_BACK), 1, "acks to core 1's WRITE_BACK");
+    load(2 % NUM_CORES, y);
+    wait_idle();
+    errlog_collect(1);
+    wait_cycles(200);
+    errlog_poll();
+    expect_log(ERR_UE_RECOVERED, ARR_DIR, bank, set, way, 0);
+    expect_log_empty();
+  endtask
+
   // Log a clean-line double-bit error once when two cores read the line back to back
   task automatic test_err_dbe_clean_two_readers();
     addr_t x;
@@ -886,6 +994,8 @@
       "err_accept_multi": test_err_accept_random(3, 1, 1);
       "err_dbe_clean_scrub_probe": test_err_dbe_clean_scrub_probe();
       "err_dbe_clean_two_readers": test_err_dbe_clean_two_readers();
+      "err_dbe_clean_scrub_window": test_err_dbe_clean_scrub_window();
+      "err_dir_dbe_writeback": test_err_dir_dbe_writeback();
       "err_upgrade_refetch": test_err_upgrade_refetch();
       "err_recover_wbb_snoops": test_err_recover_wbb_snoops();
       "err_dir_dbe_probe": test_err_dir_dbe_probe();

@@ -113,7 +113,7 @@ The figures are from the default configuration, seed 1, in the team's simulator,
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
-In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the top-level list gave 137 passed, 0 failed, with three known failures run and reported but not counted. Since that run, `err_accept_multi`, `err_dbe_clean_scrub_probe`, `err_dbe_clean_two_readers` and `err_upgrade_refetch` were added and the reference model's poison rules were corrected, which turned the three listed `err_accept_random` failures into passes. Those lines were run one at a time, not in a run of the whole list. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration. In a clean-clone run of `bash .ci/run` on 8 cores, lint, elab, the unit and top-level tests and the mutants passed within 460 s while the Verilator short list was still building. That build at -O1 did not finish within 20 minutes, so the short list is now built at -O0, which took 9 minutes by itself (6 of them in Verilator's own translation), and a full CI run is expected to take 10 to 13 minutes. The target is ten.
+In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the top-level list gave 137 passed, 0 failed, with three known failures run and reported but not counted. Since that run, `err_accept_multi`, `err_dbe_clean_scrub_probe`, `err_dbe_clean_scrub_window`, `err_dbe_clean_two_readers`, `err_dir_dbe_writeback`, `err_upgrade_refetch` and `err_recover_wbb_snoops` were added and the reference model's poison rules were corrected, which turned the three listed `err_accept_random` failures into passes. Those lines were run one at a time, not in a run of the whole list. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration. In a clean-clone run of `bash .ci/run` on 8 cores, lint, elab, the unit and top-level tests and the mutants passed within 460 s while the Verilator short list was still building. That build at -O1 did not finish within 20 minutes, so the short list is now built at -O0, which took 9 minutes by itself (6 of them in Verilator's own translation), and a full CI run is expected to take 10 to 13 minutes. The target is ten.
 
 ## Known issues
 
@@ -123,6 +123,8 @@ Failing tests (run by `make test`, reported and not counted):
 
 - `err_accept_random` (c2w8b1, seed 6): a double-bit error in a clean line (bank 0, set 6, way 0, word 3) is logged twice as uncorrectable recovered, once by each of two reads that found it before its recovery. Seeds 8 and 12 of the same configuration fail the same way.
 - `err_upgrade_refetch` (small seed 1, c8w8b4 seed 2): a core that sends UPGRADE from S while a downgrading hit refetches the line after a clean-line double-bit error is invalidated by the refetch and then gets an ack without data, so it holds E on nothing.
+- `err_dbe_clean_scrub_window` (c2w8b1 and small, seed 1): a core 1 read that probes core 0 is sent at 17 start cycles around the scrub pass of the line's set and way. When it leaves 0 to 8 cycles after the pass is due, the clean-line double-bit error is logged twice, once by the scrub read and once by the hit.
+- `err_dir_dbe_writeback` (small, seed 1): a WRITE_BACK that finds its directory entry with a double-bit error is taken without probing the cores. A stale WRITE_BACK, whose data the core had already given to a probe for another core's store, then overwrites that store, and a live one is taken from the request instead of from the core's first probe ack.
 - `err_recover_wbb_snoops` (small, seed 1): hangs. Every WBB entry of a bank holds a dirty victim of one set whose WRITE_BACK waits at the home node behind a peer read of that line, and a hit in the same set finds a clean-line double-bit error. The recovery waits for a WBB entry and holds the set, including the eight snoops, which the specification lets wait only for a probe phase or a completion pass, so no COMP ever comes and the watchdog ends the test.
 
 Not built yet:
@@ -157,8 +159,7 @@ Weaknesses found by reading or by runs:
 - The count model of `part_counters` predicts hits only while every L2 line is E or M and every mask holds every way, so the counters are checked exactly only under those conditions.
 - `err_accept_random` learns the poison of a data double-bit error from the error log, because the testbench does not track whether the L2 copy is dirty. It accepts either outcome for a word that a store or an L1 copy may have replaced (reported as poison outcomes left open), does not check L1 hits, keeps at most one open error per set, and treats an error whose word changes and then stays unlogged for 2,000 cycles as rewritten. `err_accept_multi` runs the same traffic with up to three open errors per set, in different code words and never in the tag and directory entries of one way, and checks every L1 hit. It also requires a data double-bit error to be logged as recovered when the line's L2 copy is clean for sure, that is filled from the fabric before the injection and given no WRITE_BACK, M probe ack or WRITE_PARTIAL since. That holds for few errors (0 to 19 per run), and for every other line the poison is still learned from the log. Both tests keep the 2,000-cycle rule.
 - The error tests accept either poison outcome for a poisoned word once an L1 has sent M data or a WRITE_BACK for its line, or while a WRITE_BACK of the line is open, because the L1's copy may predate the poisoning. A block that dropped the poison of L1 data that carried it would not be caught there.
-- Because of the 2,000-cycle rule, `err_accept_random` (c2w8b1, seed 6) does not flag a clean-line double-bit error injected at cycle 28513 that was never logged, although the block refetched the line at once, which only a recovery does there.
-- `err_dbe_clean_scrub_probe` holds a probe ack while the scrubber sweeps the line's set and way, but on this design the scrubber and the hit do not both log the word, so the test does not reproduce the double entry of `err_accept_random` (c2w8b1, seed 6). The hold is kept under the 2,000 cycles that the coherence checker allows a request.
+- `err_dbe_clean_scrub_probe` holds a probe ack while the scrubber sweeps the line's set and way, but the scrubber and the hit do not both log the word there, so only `err_dbe_clean_scrub_window`, which times the read against the scrub pass, reproduces the double entry. The hold is kept under the 2,000 cycles that the coherence checker allows a request.
 - The older helper `flip_data_word` flips the two bits of a double-bit error in separate cycles, so the hardware can see two single-bit errors instead. The newer error tests flip both bits at once.
 - The coherence checker takes the grant of a fill beat that the block drops as a protocol error, so `prot_err_causes` repeats the real grant in its injected beats.
 - The request buffer of each bank keeps 8,192 bits of request data in flops, above the 4,096-bit size at which other arrays use RAM macros (`make synth` lists it with the other flop arrays).
