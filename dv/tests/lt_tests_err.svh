@@ -573,7 +573,7 @@
     set = set_index(24);
     x = make_addr(bank, set, 4);
 
-    // Core 0 holds the line in M over a clean L2 copy
+    // Make core 0 the M holder
     store(0, x);
     wait_idle();
     must_find_way(x, way);
@@ -591,7 +591,7 @@
     reg_write(REG_SCRUB_CTRL, 1 << SCRUB_INTERVAL_LSB);
     expect_int(count_since("RSP_DATA", x, 1, start), 1, "data responses to core 1");
 
-    // One event for the word, however often it was read
+    // Expect one event for the word
     errlog_collect(1);
     wait_cycles(200);
     errlog_poll();
@@ -619,7 +619,7 @@
       x = make_addr(bank, set, 4 + attempt);
       attempt++;
 
-      // Core 0 holds the line in M over a clean L2 copy with a double-bit error
+      // Make core 0 the M holder and flip two bits
       store(0, x);
       wait_idle();
       must_find_way(x, way);
@@ -633,7 +633,7 @@
       wait_idle();
       reg_write(REG_SCRUB_CTRL, 4 << SCRUB_INTERVAL_LSB);
 
-      // One event for the word, however often it was read
+      // Expect one event for the word
       errlog_collect(1);
       wait_cycles(200);
       errlog_poll();
@@ -661,7 +661,7 @@
     bank = 1 % NUM_BANKS;
     set = set_index(28);
 
-    // Stale: core 0's store probes core 1 while core 1's WRITE_BACK waits in its request queue
+    // Hold a stale WRITE_BACK behind a store
     x = make_addr(bank, set, 2);
     store(1, x);
     wait_idle();
@@ -686,7 +686,7 @@
     expect_log(ERR_UE_RECOVERED, ARR_DIR, bank, set, way, 0);
     expect_log_empty();
 
-    // Live: the rebuild probe takes core 1's M data before its WRITE_BACK is judged
+    // Hold a live WRITE_BACK
     y = make_addr(bank, set, 3);
     store(1, y);
     wait_idle();
@@ -775,7 +775,7 @@
       expect_log_empty();
       if (!reached) continue;
 
-      // The UPGRADE finds core 1 unlisted and gets the refetched line
+      // Check the UPGRADE's data response
       expect_true(count_value_since("PRB", x, 1, start, PRB_INVALIDATE) >= 1, "core 1 invalidated by the recovery");
       expect_int(count_since("RSP_ACK", x, 1, start), 0, "acks to core 1's UPGRADE");
       expect_int(count_value_since("RSP_DATA", x, 1, start, GRANT_E), 1, "GRANT_E data responses to core 1's UPGRADE");
@@ -808,13 +808,13 @@
     bank = 1 % NUM_BANKS;
     set = set_index(27);
 
-    // Cores 0 and 1 allocate in ways 0 to 7, cores 2 and 3 in the others
+    // Split the ways between core pairs
     reg_write(REG_CTRL, 1 << CTRL_PART_EN);
     for (int p = 0; p < NUM_CORES; p++)
       reg_write(REG_PART_OVERRIDE_BASE + 4 * p, (1 << OVERRIDE_EN_BIT) | ((p < 2) ? 32'h00ff : 32'hff00));
     wait_cycles(100);
 
-    // Eight lines dirty in the L2 in ways 0 to 7, and a ninth line shared by two cores in the other ways
+    // Fill eight dirty lines and one shared line
     for (int i = 0; i < 8; i++) begin
       dirty[i] = make_addr(bank, set, 1 + i);
       fresh[i] = make_addr(bank, set, 20 + i);
@@ -829,7 +829,7 @@
     wait_idle();
     must_find_way(y, way);
 
-    // The home node puts a delayed peer read ahead of every victim's WRITE_BACK
+    // Delay a peer read ahead of each WRITE_BACK
     for (int i = 0; i < 8; i++) snoop_first[dirty[i]] = 2;
     peer_snoop_delay = 600;
     start = cycle;
@@ -843,7 +843,7 @@
     wait_idle();
     peer_snoop_delay = 0;
 
-    // Every snoop is answered, every WRITE_BACK completes and the read refetches
+    // Check snoops, COMPs and the refetch
     for (int i = 0; i < 8; i++) begin
       expect_int(count_since("SNP_RESP", dirty[i], -1, start), 1, $sformatf("snoop answers for victim %0d", i));
       expect_int(count_since("COMP", dirty[i], -1, start), 1, $sformatf("COMPs for victim %0d", i));
