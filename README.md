@@ -83,7 +83,7 @@ The top-level tests are listed in `dv/tests/tests.list` with the configuration o
 
 ## Verification
 
-The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. `err_accept_random` was also run by hand, one list file per batch with `dv/run_tests.sh`, on seeds 1 to 12 of every configuration but the default and on seeds 2 to 4 of the default: 72 of 75 runs pass, and the three failures are c2w8b1 seeds 6, 8 and 12, which log one double-bit error twice. `err_accept_multi` passes 34 of 36 runs on seeds 1 to 6 of the same six configurations, and c2w8b1 seeds 3 and 6 fail the same way. The protocol models were checked with rumur (`make model`) while the coherence RTL was being written. The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank; their results are in `doc/formal.rst`.
+The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. `err_accept_random` was also run by hand, one list file per batch with `dv/run_tests.sh`, on seeds 1 to 20 of every configuration but the default and on seeds 2 to 4 of the default: 119 of 123 runs pass, and the four failures are c2w8b1 seeds 6, 8, 12 and 17, which log one double-bit error twice. `err_accept_multi` passes 34 of 36 runs on seeds 1 to 6 of the same six configurations, and c2w8b1 seeds 3 and 6 fail the same way. The protocol models were checked with rumur (`make model`) while the coherence RTL was being written. The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank; their results are in `doc/formal.rst`.
 
 ## Measured results
 
@@ -121,7 +121,7 @@ Each line is a failing test, a missed or unmeasured target, a feature not yet bu
 
 Failing tests (run by `make test`, reported and not counted):
 
-- `err_accept_random` (c2w8b1, seed 6): a double-bit error in a clean line (bank 0, set 6, way 0, word 3) is logged twice as uncorrectable recovered, once by each of two reads that found it before its recovery. Seeds 8 and 12 of the same configuration fail the same way.
+- `err_accept_random` (c2w8b1, seed 6): a double-bit error in a clean line (bank 0, set 6, way 0, word 3) is logged twice as uncorrectable recovered, once by each of two reads that found it before its recovery. Seeds 8, 12 and 17 of the same configuration fail the same way.
 - `err_upgrade_refetch` (small seed 1, c8w8b4 seed 2): a core that sends UPGRADE from S while a downgrading hit refetches the line after a clean-line double-bit error is invalidated by the refetch and then gets an ack without data, so it holds E on nothing.
 - `err_dbe_clean_scrub_window` (c2w8b1 and small, seed 1): a core 1 read that probes core 0 is sent at 17 start cycles around the scrub pass of the line's set and way. When it leaves 0 to 8 cycles after the pass is due, the clean-line double-bit error is logged twice, once by the scrub read and once by the hit.
 - `err_dir_dbe_writeback` (small, seed 1): a WRITE_BACK that finds its directory entry with a double-bit error is taken without probing the cores. A stale WRITE_BACK, whose data the core had already given to a probe for another core's store, then overwrites that store, and a live one is taken from the request instead of from the core's first probe ack.
