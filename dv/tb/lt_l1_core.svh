@@ -68,6 +68,7 @@ class lt_l1_core;
   req_xfer_t req_q[$];
   pack_xfer_t pack_q[$];
   addr_t pack_addr_q[$];
+  logic [BEAT_WORDS-1:0] pack_low_poison;
   int mid_txn;
   int wait_cycles;
   int outstanding;
@@ -494,7 +495,7 @@ class lt_l1_core;
     if (!x.last) return;
     if (x.opcode == OP_WRITE_BACK) begin
       ref_model.l1_writeback(x.addr, 1);
-      ref_model.l1_data_given(x.addr);
+      ref_model.l1_data_given(x.addr, txns[t].wb_poison);
     end
     log_event("REQ", x.addr, core, int'(x.opcode));
     txns[t].sent = 1;
@@ -559,7 +560,8 @@ class lt_l1_core;
 
   function void pack_taken();
     if (pack_q[0].beat == 1'b0) log_event("PACK_SENT", pack_addr_q[0], core, int'(pack_q[0].state));
-    if (pack_q[0].beat == 1'b1) ref_model.l1_data_given(pack_addr_q[0]);
+    if (pack_q[0].beat == 1'b0) pack_low_poison = pack_q[0].poison;
+    if (pack_q[0].beat == 1'b1) ref_model.l1_data_given(pack_addr_q[0], {pack_q[0].poison, pack_low_poison});
     if (pack_q[0].state != ST_M || pack_q[0].beat) void'(pack_addr_q.pop_front());
     void'(pack_q.pop_front());
     progress();

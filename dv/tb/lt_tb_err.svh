@@ -329,11 +329,12 @@
       if (state == ST_M || was_m) m_last[a] = cycle;
     endfunction
 
-    // Let either outcome stand once L1 data may have replaced a poisoned word
-    virtual function void l1_data_given(addr_t a);
+    // Let either outcome stand once L1 data without poison may have replaced a poisoned word
+    virtual function void l1_data_given(addr_t a, lpoison_t poison);
       m_last[a] = cycle;
       dirty_last[a] = cycle;
-      foreach (pends[i]) if (pends[i].addr == a && pends[i].state == PEND_POISONED) release_word(i);
+      foreach (pends[i])
+        if (pends[i].addr == a && pends[i].state == PEND_POISONED && !poison[pends[i].word]) release_word(i);
     endfunction
 
     // Count the WRITE_BACKs of each line that are sent and not yet acked

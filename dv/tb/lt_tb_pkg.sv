@@ -498,8 +498,8 @@ package lt_tb_pkg;
         fail($sformatf("line %h: L1 states %s break one writer or many readers", a, l1_states(a)));
     endfunction
 
-    // Hook for an L1 that has handed M data to the L2 (WRITE_BACK or probe ack)
-    virtual function void l1_data_given(addr_t a);
+    // Hook for an L1 that has handed M data to the L2 (WRITE_BACK or probe ack), with its poison
+    virtual function void l1_data_given(addr_t a, lpoison_t poison);
     endfunction
 
     // Hook for a WRITE_BACK sent (open) or acked
