@@ -3,13 +3,14 @@
 set -u
 
 usage() {
-    echo "usage: $0 MODEL.m" >&2
+    echo "usage: $0 MODEL.m [CONSTANT=VALUE ...]" >&2
     exit 2
 }
 
-[ $# -eq 1 ] || usage
+[ $# -ge 1 ] || usage
 model=$1
-name=$(basename "$model" .m)
+shift
+name=${MODEL_NAME:-$(basename "$model" .m)}
 limit=${MODEL_TIME_LIMIT:-300}
 threads=${MODEL_THREADS:-2}
 
@@ -36,9 +37,24 @@ fi
 echo "[$name] model $model"
 echo "[$name] build folder $build"
 
+# Apply constant overrides to a copy of the model
+source=$model
+if [ $# -gt 0 ]; then
+    source=$build/$name.m
+    cp "$model" "$source" || fail "cannot copy the model"
+    for setting in "$@"; do
+        constant=${setting%%=*}
+        value=${setting#*=}
+        [ "$constant" != "$setting" ] && [ -n "$value" ] || fail "override $setting is not CONSTANT=VALUE"
+        grep -q "^  $constant: .*;" "$source" || fail "constant $constant not found in $model"
+        sed -i "s/^  $constant: .*;/  $constant: $value;/" "$source"
+        echo "[$name] constant $constant set to $value"
+    done
+fi
+
 # Generate the verifier
 echo "[$name] generating verifier with rumur ($(rumur --version 2>&1 | head -n 1))"
-rumur --threads "$threads" --colour off --pack-state off --output "$build/$name.c" "$model" \
+rumur --threads "$threads" --colour off --pack-state off --output "$build/$name.c" "$source" \
     >"$build/rumur.log" 2>&1 || { cat "$build/rumur.log"; fail "rumur could not translate the model"; }
 
 # Compile it
@@ -68,6 +84,8 @@ seconds=$(( $(date +%s) - start ))
 states=$(sed -n 's/^[[:space:]]*\([0-9][0-9]*\) states, .*/\1/p' "$build/check.log" | tail -n 1)
 [ -n "$states" ] || states=$(sed -n 's/.* \([0-9][0-9]*\) states explored.*/at least \1/p' "$build/check.log" | tail -n 1)
 [ -n "$states" ] || states=unknown
+rules=$(sed -n 's/^[[:space:]]*[0-9][0-9]* states, \([0-9][0-9]*\) rules fired.*/\1/p' "$build/check.log" | tail -n 1)
+[ -n "$rules" ] || rules=unknown
 
 if [ "$status" -eq 124 ]; then
     fail "time limit of ${limit} s reached after ${states} states"
@@ -76,8 +94,8 @@ if [ "$status" -ne 0 ]; then
     cat "$build/check.log"
     cause=$(grep -A2 "error trace for the error" "$build/check.log" | sed -n 3p | sed 's/^[[:space:]]*//')
     [ -n "$cause" ] && echo "[$name] cause: $cause"
-    fail "checker reported an error (exit $status) after ${states} states in ${seconds} s"
+    fail "checker reported an error (exit $status) after ${states} states and ${rules} rules fired in ${seconds} s"
 fi
 grep -q "No error found" "$build/check.log" || fail "checker output has no result line"
 
-echo "[$name] PASS: ${states} states in ${seconds} s"
+echo "[$name] PASS: ${states} states, ${rules} rules fired in ${seconds} s"
