@@ -233,9 +233,15 @@ several open errors per set and every L1 hit checked.
      - ``err_dbe_dirty_poison``, ``err_dirty_poison_paths`` (RSP, WRITE_BACK
        and a peer snoop)
    * - DBE in a clean line found by the scrubber or a victim read
-     - ``err_scrub_idle``, ``err_dbe_clean_scrub_probe`` and
-       ``err_dbe_clean_scrub_window`` (the scrubber and a probing hit read
-       the same word)
+     - ``err_scrub_idle``, ``err_dbe_clean_scrub_probe`` (the scrubber and a
+       probing hit read the same word)
+   * - the same clean-line DBE found again by a later read before the line
+       is written (logged once)
+     - the bank testbench (a scrub read, then a hit that probes an M
+       holder), the data unit testbench (``double_bit_clean_logged_once``,
+       ``double_bit_clean_kept_lines``), ``err_dbe_clean_scrub_window`` (a
+       probing hit sent around the scrub pass of its line) and
+       ``err_accept_random`` under random traffic
    * - DBE in a directory entry
      - ``err_dir_dbe_probe`` (also during a probe), ``err_dir_dbe_writeback``
        (a stale and a live WRITE_BACK meeting the error)
