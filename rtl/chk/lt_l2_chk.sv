@@ -26,7 +26,8 @@ module lt_l2_chk #(
     fab_up_ready,
     fab_coh_req,
     apb_pready,
-    irq_err
+    irq_err,
+    bk_prot_err
 );
   /* verilator lint_off UNUSEDPARAM */
   `include "lt_defs.vh"
@@ -49,6 +50,7 @@ module lt_l2_chk #(
   input logic fab_coh_req;
   input logic apb_pready;
   input logic irq_err;
+  input logic [NUM_BANKS*PROT_ERR_W-1:0] bk_prot_err;
 
   // Check from the second edge on, since the design holds no known value before its first edge
   logic clocked;
@@ -84,6 +86,14 @@ module lt_l2_chk #(
   a_sweep_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !clocked) sweep_cycles <= SETS_PER_BANK + 32)
   else $error("lt_l2_chk: init sweep longer than SETS_PER_BANK + 32 cycles");
+
+  // Expect no protocol error report from a bank
+  // The fabric unit and the ingress match every fill beat, COMP and probe ack against their own
+  // open lists and drop a stray one before it reaches a bank, so a bank report here means that a
+  // cluster unit and a bank disagree about an open transaction.
+  a_bank_prot_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) bk_prot_err == '0)
+  else $error("lt_l2_chk: bank protocol report %h passed the cluster units", $sampled(bk_prot_err));
 
 endmodule
 
