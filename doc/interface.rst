@@ -1077,6 +1077,19 @@ the acks restore the entry exactly. The test of a presence-vector DBE during
 a probe checks that every core gets a probe for that line, that every
 request completes and that the data stays correct.
 
+A transfer of the last row is matched against the transactions open at the
+port. A fill beat matches a read whose FREQ transferred in an earlier cycle
+and whose fill has not ended, and it is in order when it is the next beat of
+that fill. A COMP matches a write whose FREQ transferred in an earlier cycle
+and which has had no COMP yet. The write's data beats on FDAT_DN play no
+part, so a COMP that comes before them is taken as the write's COMP and is
+not flagged, although duty 6 of the home node forbids it. A PACK matches when
+a probe with its ID transferred to the same core in an earlier cycle and that
+core has not acked it yet. Beat 1 of an M ack belongs to the beat 0 of the
+same core just before it, and its own ID is not compared. A beat 0 with state
+M that is followed by another beat 0 of the same core is dropped without a
+report, and its probe stays open.
+
 After a protocol error the affected transaction may never complete. The
 block's behaviour beyond the status bits is not specified.
 
