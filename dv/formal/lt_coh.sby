@@ -2,30 +2,50 @@
 bmc
 progress
 r3_copy
+stray
+stray_evict
 cover
+stray_cover
+stray_evict_cover
 
 [options]
 bmc: mode bmc
 progress: mode bmc
 r3_copy: mode bmc
+stray: mode bmc
+stray_evict: mode bmc
 cover: mode cover
+stray_cover: mode cover
+stray_evict_cover: mode cover
 bmc: depth 28
 progress: depth 59
 r3_copy: depth 58
+stray: depth 28
+stray_evict: depth 64
 cover: depth 28
+stray_cover: depth 28
+stray_evict_cover: depth 64
 multiclock off
 
 [engines]
 bmc: smtbmc --keep-going bitwuzla
 cover: smtbmc bitwuzla
+stray_cover: smtbmc bitwuzla
+stray_evict_cover: smtbmc yices
 progress: smtbmc --keep-going yices
 r3_copy: smtbmc --keep-going yices
+stray: smtbmc --keep-going bitwuzla
+stray_evict: smtbmc --keep-going yices
 
 [script]
 bmc: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top
 cover: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top
 progress: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G DIRECTED=1
 r3_copy: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G DIRECTED=1
+stray: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G STRAY=1
+stray_cover: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G STRAY=1
+stray_evict: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G STRAY=1 -G DIRECTED=1 -G DIRTY_EVICT=1
+stray_evict_cover: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G STRAY=1 -G DIRECTED=1 -G DIRTY_EVICT=1
 prep -top lt_fv_top
 memory_map
 opt -fast

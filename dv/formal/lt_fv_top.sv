@@ -5,7 +5,12 @@ module lt_fv_top #(
     parameter int TXN_BOUND = 96,
     parameter int SNOOP_BOUND = 24,
     // Core 0 reads alone against a prompt environment, for the deep runs
-    parameter bit DIRECTED = 1'b0
+    parameter bit DIRECTED = 1'b0,
+    // Let the prover replace PACK and FDAT_UP transfers with transfers of its own
+    parameter bit STRAY = 1'b0,
+    // With DIRECTED, core 0 reads unique and stores, and partition 0 has way 0 alone, so that a
+    // dirty line is evicted and written back early
+    parameter bit DIRTY_EVICT = 1'b0
 ) (
     input logic clk,
 
@@ -39,7 +44,18 @@ module lt_fv_top #(
     // Partition override, taken in the reset cycle
     input logic       pick_cfg_on,
     input logic       pick_cfg_part,
-    input logic [3:0] pick_cfg_mask
+    input logic [3:0] pick_cfg_mask,
+
+    // Stray transfers, used only with STRAY
+    input logic [ 1:0] pick_stray_pack,
+    input logic [13:0] pick_stray_pack_id,
+    input logic [ 3:0] pick_stray_pack_state,
+    input logic [ 1:0] pick_stray_pack_beat,
+    input logic        pick_stray_fill,
+    input logic [ 6:0] pick_stray_fill_id,
+    input logic        pick_stray_fill_beat,
+    input logic        pick_stray_comp,
+    input logic [ 6:0] pick_stray_comp_id
 );
   // Proof configuration, as in the proof file list
   localparam int NUM_CORES = 2;
@@ -73,9 +89,9 @@ module lt_fv_top #(
 
   always_ff @(posedge clk) begin
     if (!rst_done) begin
-      cfg_on   <= pick_cfg_on && !DIRECTED;
-      cfg_part <= pick_cfg_part;
-      cfg_mask <= pick_cfg_mask;
+      cfg_on   <= (pick_cfg_on && !DIRECTED) || DIRTY_EVICT;
+      cfg_part <= DIRTY_EVICT ? 1'b0 : pick_cfg_part;
+      cfg_mask <= DIRTY_EVICT ? 4'b0001 : pick_cfg_mask;
     end
   end
 
@@ -277,6 +293,10 @@ module lt_fv_top #(
   );
 
   // Abstract L1s
+  logic [NUM_CORES-1:0] l1_pack_valid;
+  logic [NUM_CORES*7-1:0] l1_pack_id;
+  logic [NUM_CORES*2-1:0] l1_pack_state;
+  logic [NUM_CORES-1:0] l1_pack_beat;
   logic [NUM_CORES*2*NUM_LINES-1:0] l1_state;
   logic [NUM_CORES*NUM_IDS*AGE_W-1:0] l1_age;
   logic [NUM_CORES*NUM_IDS-1:0] l1_open;
@@ -296,14 +316,14 @@ module lt_fv_top #(
         .rst_n(rst_n),
         .start_ok(cfg_done),
         .pick_req(pick_req[core] && !(DIRECTED && core != 0)),
-        .pick_op(DIRECTED ? OP_RD_SHARED : pick_op[core*3+:3]),
+        .pick_op(DIRTY_EVICT ? OP_RD_UNIQUE : DIRECTED ? OP_RD_SHARED : pick_op[core*3+:3]),
         .pick_line(pick_line[core*2+:2]),
         .pick_id(pick_id[core*2+:2]),
         .pick_rsp_ready(pick_rsp_ready[core] || DIRECTED),
         .pick_prb_ready(pick_prb_ready[core] || DIRECTED),
         .pick_pack(pick_pack[core] || DIRECTED),
         .pick_pack_line(pick_pack_line[core*2+:2]),
-        .pick_silent(pick_silent[core] && !DIRECTED),
+        .pick_silent(pick_silent[core] && (!DIRECTED || DIRTY_EVICT)),
         .pick_silent_store(pick_silent_store[core]),
         .pick_silent_line(pick_silent_line[core*2+:2]),
         .req_valid(core_req_valid[core]),
@@ -325,11 +345,11 @@ module lt_fv_top #(
         .prb_type(core_prb_type[core]),
         .prb_id(core_prb_id[core*7+:7]),
         .prb_addr(core_prb_addr[core*LA_W+:LA_W]),
-        .pack_valid(core_pack_valid[core]),
+        .pack_valid(l1_pack_valid[core]),
         .pack_ready(core_pack_ready[core]),
-        .pack_id(core_pack_id[core*7+:7]),
-        .pack_state(core_pack_state[core*2+:2]),
-        .pack_beat(core_pack_beat[core]),
+        .pack_id(l1_pack_id[core*7+:7]),
+        .pack_state(l1_pack_state[core*2+:2]),
+        .pack_beat(l1_pack_beat[core]),
         .line_state(l1_state[core*2*NUM_LINES+:2*NUM_LINES]),
         .txn_age(l1_age[core*NUM_IDS*AGE_W+:NUM_IDS*AGE_W]),
         .txn_open(l1_open[core*NUM_IDS+:NUM_IDS]),
@@ -340,6 +360,12 @@ module lt_fv_top #(
   end
 
   // Abstract home node
+  logic home_up_valid;
+  logic home_up_data_valid;
+  logic [6:0] home_up_txn_id;
+  logic home_up_beat;
+  logic home_up_comp_valid;
+  logic [6:0] home_up_comp_txn_id;
   logic connected;
   logic [2*NUM_LINES-1:0] home_view;
   logic [NUM_LINES*AGE_W-1:0] snoop_age;
@@ -390,14 +416,14 @@ module lt_fv_top #(
       .fab_dn_kind(fab_dn_kind),
       .fab_dn_id(fab_dn_id),
       .fab_dn_beat(fab_dn_beat),
-      .fab_up_valid(fab_up_valid),
+      .fab_up_valid(home_up_valid),
       .fab_up_ready(fab_up_ready),
-      .fab_up_data_valid(fab_up_data_valid),
+      .fab_up_data_valid(home_up_data_valid),
       .fab_up_resp(fab_up_resp),
-      .fab_up_txn_id(fab_up_txn_id),
-      .fab_up_beat(fab_up_beat),
-      .fab_up_comp_valid(fab_up_comp_valid),
-      .fab_up_comp_txn_id(fab_up_comp_txn_id),
+      .fab_up_txn_id(home_up_txn_id),
+      .fab_up_beat(home_up_beat),
+      .fab_up_comp_valid(home_up_comp_valid),
+      .fab_up_comp_txn_id(home_up_comp_txn_id),
       .fab_coh_req(fab_coh_req),
       .fab_coh_ack(fab_coh_ack),
       .connected(connected),
@@ -408,6 +434,32 @@ module lt_fv_top #(
       .bad_snoop_answer(home_bad_snoop_answer),
       .bad_unconnected(home_bad_unconnected)
   );
+
+  // Replace PACK transfers with stray ones
+  // The models still count a replaced transfer as made, so after a stray transfer only the
+  // bank report property holds, and every other property is off in this environment.
+  logic [NUM_CORES-1:0] stray_pack;
+  assign stray_pack = STRAY ? pick_stray_pack : '0;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_stray_pack
+    assign core_pack_valid[core] = stray_pack[core] || l1_pack_valid[core];
+    assign core_pack_id[core*7+:7] = stray_pack[core] ? pick_stray_pack_id[core*7+:7] : l1_pack_id[core*7+:7];
+    assign core_pack_state[core*2+:2] =
+        stray_pack[core] ? pick_stray_pack_state[core*2+:2] : l1_pack_state[core*2+:2];
+    assign core_pack_beat[core] = stray_pack[core] ? pick_stray_pack_beat[core] : l1_pack_beat[core];
+  end
+
+  // Replace fill beats and COMPs with stray ones
+  logic stray_fill;
+  logic stray_comp;
+  assign stray_fill = STRAY && pick_stray_fill;
+  assign stray_comp = STRAY && pick_stray_comp;
+  assign fab_up_valid = home_up_valid || stray_fill || stray_comp;
+  assign fab_up_data_valid = home_up_data_valid || stray_fill;
+  assign fab_up_txn_id = stray_fill ? pick_stray_fill_id : home_up_txn_id;
+  assign fab_up_beat = stray_fill ? pick_stray_fill_beat : home_up_beat;
+  assign fab_up_comp_valid = home_up_comp_valid || stray_comp;
+  assign fab_up_comp_txn_id = stray_comp ? pick_stray_comp_id : home_up_comp_txn_id;
 
   // Fold the L1 states into per-line holder counts
   logic single_writer_ok;
@@ -497,8 +549,8 @@ module lt_fv_top #(
     end
   end
 
-  // Properties; the directed runs check progress only
-  localparam bit CHECK_ALL = !DIRECTED;
+  // Properties; the directed runs check progress only, and the stray runs the bank reports only
+  localparam bit CHECK_ALL = !DIRECTED && !STRAY;
 
   p_single_writer :
   assert property (@(posedge clk) !rst_n || !CHECK_ALL || single_writer_ok);
@@ -513,9 +565,9 @@ module lt_fv_top #(
   p_probe_legal :
   assert property (@(posedge clk) !rst_n || !CHECK_ALL || l1_bad_probe == '0);
   p_progress :
-  assert property (@(posedge clk) !rst_n || progress_ok);
+  assert property (@(posedge clk) !rst_n || STRAY || progress_ok);
   p_txn_bound :
-  assert property (@(posedge clk) !rst_n || txn_bound_ok);
+  assert property (@(posedge clk) !rst_n || STRAY || txn_bound_ok);
   p_snoop_progress :
   assert property (@(posedge clk) !rst_n || !CHECK_ALL || snoop_progress_ok);
   p_way_mask :
@@ -530,6 +582,8 @@ module lt_fv_top #(
   assert property (@(posedge clk) !rst_n || !CHECK_ALL || !connected || fab_up_ready);
   p_config_write :
   assert property (@(posedge clk) !rst_n || !CHECK_ALL || !(apb_penable && apb_pready && apb_pslverr));
+  p_bank_prot_quiet :
+  assert property (@(posedge clk) !rst_n || !(CHECK_ALL || STRAY) || u_l2.bk_prot_err == '0);
 
   // Reachability of the cases the properties are about
   c_owned :
@@ -548,4 +602,14 @@ module lt_fv_top #(
                   expected_mask(
       alloc_core_t4
   ) != {NUM_WAYS{1'b1}});
+
+  // Reachability of stray transfers that the cluster units pass on to the bank
+  if (STRAY) begin : g_stray_cover
+    c_stray_fill_passed :
+    cover property (@(posedge clk) rst_n && stray_fill && u_l2.u_fabric.fb_fill_good);
+    c_stray_comp_passed :
+    cover property (@(posedge clk) rst_n && stray_comp && u_l2.u_fabric.fb_comp_good);
+    c_stray_pack_passed :
+    cover property (@(posedge clk) rst_n && stray_pack[0] && u_l2.u_ingress.g_core[0].ig_deliver);
+  end
 endmodule

@@ -60,8 +60,12 @@ run_task() {
     echo "formal: $task ERROR (sby exit $rc), see $work.log"
     return 1
   fi
-  local checked=$properties
-  [ "$task" = bmc ] || checked="p_progress p_txn_bound"
+  local checked
+  case $task in
+    bmc) checked=$properties ;;
+    stray) checked="p_bank_prot_quiet" ;;
+    *) checked="p_progress p_txn_bound" ;;
+  esac
   for property in $checked; do
     if echo "$failed" | grep -qx "$property"; then
       echo "  $property: failed, traces in $work/engine_0"
@@ -95,8 +99,8 @@ if ! python3 "$repo/dv/formal/r3_unfix.py" "$build/tree_r3"; then
 fi
 
 # Run the full environment and then the directed run on one thread, and the
-# copy without the R3 fix on the other
-echo "formal: running bmc then progress, and r3_copy beside them"
+# copy without the R3 fix and the stray transfers on the other
+echo "formal: running bmc then progress, and r3_copy then stray beside them"
 {
   run_task "$build/tree" bmc "" > "$build/bmc.summary" 2>&1
   echo $? > "$build/bmc.status"
@@ -106,8 +110,10 @@ echo "formal: running bmc then progress, and r3_copy beside them"
 main_pid=$!
 run_task "$build/tree_r3" r3_copy p_progress > "$build/r3_copy.summary" 2>&1
 echo $? > "$build/r3_copy.status"
+run_task "$build/tree" stray "" > "$build/stray.summary" 2>&1
+echo $? > "$build/stray.status"
 wait $main_pid
-for task in bmc progress r3_copy; do
+for task in bmc progress r3_copy stray; do
   cat "$build/$task.summary"
   [ "$(cat "$build/$task.status" 2> /dev/null)" = "0" ] || status=1
 done
