@@ -127,6 +127,20 @@ Its view of the L2 becomes the fill's state on the first fill beat, the
 answer's state on a snoop answer, and I when the last data beat of a
 WRITE_BACK from the owner arrives.
 
+Stray transfers
+~~~~~~~~~~~~~~~
+
+With the harness parameter ``STRAY`` set, the prover can replace the
+transfer of any cycle on a core's PACK channel, and the fill beat or the COMP
+of any cycle on FDAT_UP, with one of its own. A stray PACK carries any ID,
+state and beat, a stray fill beat any fabric transaction ID and beat, and a
+stray COMP any fabric transaction ID. The models still count a replaced
+transfer as made. Mixed with the legal traffic of the models, this gives
+every protocol error of the error table in the interface specification
+(no entry, early, repeated, wrong core and beats out of order) and also
+stray transfers that match an open transaction. Only ``p_bank_prot_quiet`` is
+checked in this environment.
+
 Properties
 ----------
 
@@ -134,8 +148,9 @@ Every property is a clocked ``assert property`` of one expression, as the
 prover takes it. The expression is computed in the harness from the tracking
 state. The allocation property reads the MSHR allocation of a miss at T4
 (``tp_mshr_alloc_t4`` with kind ``MSHR_MISS``, ``tp_mshr_alloc_way_t4`` and
-``tp_mshr_alloc_core_t4`` of ``lt_bank``) by hierarchical reference. Every
-other property observes only the ports.
+``tp_mshr_alloc_core_t4`` of ``lt_bank``) by hierarchical reference, and
+``p_bank_prot_quiet`` reads the banks' protocol error reports (``bk_prot_err``
+of ``lt_l2``) the same way. Every other property observes only the ports.
 
 .. list-table::
    :header-rows: 1
@@ -191,6 +206,11 @@ other property observes only the ports.
      - ``fab_up_ready`` is high whenever the port is connected
    * - ``p_config_write``
      - the register writes of the harness get no PSLVERR
+   * - ``p_bank_prot_quiet``
+     - no bank reports a protocol error. The fabric unit and the ingress
+       must drop every stray fill beat, COMP and probe ack before it reaches
+       a bank, and pass on only what the bank also expects. While this
+       holds, the register block's OR of the bank reports is always zero
 
 Runs
 ----
@@ -214,10 +234,24 @@ Runs
      - as ``progress``, on a copy of the RTL without the response-slot fix of
        review R3
      - ``p_progress`` must fail
+   * - ``stray``
+     - as ``bmc``, with stray transfers (``STRAY``)
+     - ``p_bank_prot_quiet`` only
+   * - ``stray_evict``
+     - as ``progress``, with stray transfers. Core 0 sends RD_UNIQUE and can
+       store into its E lines, and partition 0 is limited to way 0
+       (``DIRTY_EVICT``), so the second miss to set 0 evicts the first line
+       with a probe and, when the L1 had stored, a WRITE_BACK
+     - ``p_bank_prot_quiet`` at the depth of the first probe and WRITE_BACK,
+       which the ``stray`` task cannot reach. Not part of ``make formal``
 
-A fourth task, ``cover``, looks for traces of an L1 line in E or M, a line
-shared by both cores, a snoop answer, a WRITE_BACK and an allocation under a
-restricting override. It is not part of ``make formal``.
+The task ``cover`` looks for traces of an L1 line in E or M, a line shared by
+both cores, a snoop answer, a WRITE_BACK and an allocation under a
+restricting override. The tasks ``stray_cover`` and ``stray_evict_cover``
+look, in the ``stray`` and ``stray_evict`` environments, for a stray fill
+beat, COMP and PACK that the cluster units pass on to the bank
+(``c_stray_fill_passed``, ``c_stray_comp_passed`` and
+``c_stray_pack_passed``). No cover task is part of ``make formal``.
 
 The ``r3_copy`` task edits three lines of the staged copy
 (``dv/formal/r3_unfix.py``): a parked request keeps its response slot, and a

@@ -137,7 +137,7 @@ Targets and checks not met or not measured:
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores, the pipeline model covers one set, and the response-slot deadlock shows only in a separate larger run of the pipeline model.
 - `perf_random_hits_evict` (0.610) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
 - The isolation ratio at 8 cores and 16 ways is 0.9823, only just above the 0.98 target, after the pipeline timing changes (0.9947 before them).
-- One mutant survives: M23 in lt_csr, because every protocol error the tests raise is also reported by the ingress or fabric detectors, so a fault that drops the banks' reports is not seen. lt_csr has not joined the mutant run of CI.
+- One mutant survives: M23 in lt_csr, which drops the banks' protocol error reports. No sequence at the ports reaches a bank's detector alone, because the fabric unit and the ingress pass a fill beat, COMP or probe ack on to a bank only when it matches their own open transactions, which open no earlier and close no later than the bank's. The bank reports are therefore always zero at the top level, and the fault changes no port. The assertion `a_bank_prot_quiet` checks this in every top-level test, and the proof tasks `stray` and `stray_evict` bound it (Formal verification, Results), but there is no unbounded proof, so the row is neither killed nor shown equivalent. lt_csr has not joined the mutant run of CI.
 - The partition counters stop at 2^32 - 1 and the monitors' hit counters at 65,535, but no test reaches either limit: the first needs over four billion counted requests and the second 65,536 sampled hits at one stack position within about one epoch.
 
 Weaknesses found by reading or by runs:
@@ -158,5 +158,6 @@ Weaknesses found by reading or by runs:
 - `err_accept_random` learns the poison of a data double-bit error from the error log, because the testbench does not track whether the L2 copy is dirty. It accepts either outcome for a word that a store or an L1 copy may have replaced (reported as poison outcomes left open), does not check L1 hits, keeps at most one open error per set, and treats an error whose word changes and then stays unlogged for 2,000 cycles as rewritten.
 - The older helper `flip_data_word` flips the two bits of a double-bit error in separate cycles, so the hardware can see two single-bit errors instead. The newer error tests flip both bits at once.
 - The coherence checker takes the grant of a fill beat that the block drops as a protocol error, so `prot_err_causes` repeats the real grant in its injected beats.
+- Two breaches of the port rules are not flagged as protocol errors, as the specification now states: a COMP that comes after its write's FREQ but before the write's data beats is taken as the write's COMP, and a beat 0 of an M probe ack that is followed by another beat 0 of the same core is dropped, which leaves its probe open.
 - The request buffer of each bank keeps 8,192 bits of request data in flops, above the 4,096-bit size at which other arrays use RAM macros (`make synth` lists it with the other flop arrays).
 - `make elab` warns that the read of the data unit's seven-place queue can pass the end of the array. The read pointer wraps at seven, so the read never leaves the array.
