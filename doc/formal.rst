@@ -238,12 +238,14 @@ Runs
      - as ``bmc``, with stray transfers (``STRAY``)
      - ``p_bank_prot_quiet`` only
    * - ``stray_evict``
-     - as ``progress``, with stray transfers. Core 0 sends RD_UNIQUE and can
-       store into its E lines, and partition 0 is limited to way 0
-       (``DIRTY_EVICT``), so the second miss to set 0 evicts the first line
-       with a probe and, when the L1 had stored, a WRITE_BACK
-     - ``p_bank_prot_quiet`` at the depth of the first probe and WRITE_BACK,
-       which the ``stray`` task cannot reach. Not part of ``make formal``
+     - as ``progress``, but core 0 reads line 0 and then line 1 with
+       RD_UNIQUE and stores into line 0 once it holds it, and partition 0
+       has way 0 alone (``DIRTY_EVICT``). Line 0 is then evicted with a probe
+       at step 46 and written back with a FREQ at step 54 and a COMP at step
+       59. Stray transfers can come from step 40 (``STRAY_FROM``)
+     - ``p_bank_prot_quiet`` while a probe, a WRITE_BACK and a second read
+       are open, which the ``stray`` task cannot reach. Not part of
+       ``make formal``
 
 The task ``cover`` looks for traces of an L1 line in E or M, a line shared by
 both cores, a snoop answer, a WRITE_BACK and an allocation under a

@@ -21,10 +21,10 @@ bmc: depth 28
 progress: depth 59
 r3_copy: depth 58
 stray: depth 28
-stray_evict: depth 64
+stray_evict: depth 62
 cover: depth 28
 stray_cover: depth 28
-stray_evict_cover: depth 64
+stray_evict_cover: depth 62
 multiclock off
 
 [engines]
@@ -44,8 +44,8 @@ progress: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/form
 r3_copy: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G DIRECTED=1
 stray: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G STRAY=1
 stray_cover: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G STRAY=1
-stray_evict: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G STRAY=1 -G DIRECTED=1 -G DIRTY_EVICT=1
-stray_evict_cover: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G STRAY=1 -G DIRECTED=1 -G DIRTY_EVICT=1
+stray_evict: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G STRAY=1 -G STRAY_FROM=40 -G DIRECTED=1 -G DIRTY_EVICT=1
+stray_evict_cover: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G STRAY=1 -G STRAY_FROM=40 -G DIRECTED=1 -G DIRTY_EVICT=1
 prep -top lt_fv_top
 memory_map
 opt -fast

@@ -8,8 +8,10 @@ module lt_fv_top #(
     parameter bit DIRECTED = 1'b0,
     // Let the prover replace PACK and FDAT_UP transfers with transfers of its own
     parameter bit STRAY = 1'b0,
-    // With DIRECTED, core 0 reads unique and stores, and partition 0 has way 0 alone, so that a
-    // dirty line is evicted and written back early
+    // First step at which a stray transfer can come
+    parameter int STRAY_FROM = 0,
+    // With DIRECTED, core 0 reads line 0 and then line 1 unique and stores into line 0, and
+    // partition 0 has way 0 alone, so line 0 is evicted with a probe and a WRITE_BACK
     parameter bit DIRTY_EVICT = 1'b0
 ) (
     input logic clk,
@@ -81,6 +83,13 @@ module lt_fv_top #(
   wire  rst_n = rst_done;
 
   always_ff @(posedge clk) rst_done <= 1'b1;
+
+  // Count steps up to the stray window
+  logic [7:0] step_q = 8'd0;
+  always_ff @(posedge clk) if (step_q != 8'hff) step_q <= step_q + 8'd1;
+
+  logic stray_open;
+  assign stray_open = STRAY && (step_q >= STRAY_FROM);
 
   // Partition override chosen once per trace
   logic cfg_on;
@@ -304,6 +313,24 @@ module lt_fv_top #(
   logic [NUM_CORES-1:0] l1_bad_upgrade_ack;
   logic [NUM_CORES-1:0] l1_bad_probe;
 
+  // Script the eviction: line 0 first, then line 1, and a store into line 0
+  logic evict_second_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) evict_second_q <= 1'b0;
+    else if (core_req_valid[0] && core_req_ready[0]) evict_second_q <= 1'b1;
+  end
+
+  logic [1:0] evict_req;
+  logic [3:0] evict_line;
+  logic [1:0] evict_silent;
+  logic [1:0] evict_store;
+  logic [3:0] evict_silent_line;
+  assign evict_req = DIRTY_EVICT ? 2'b01 : pick_req;
+  assign evict_line = DIRTY_EVICT ? {3'b000, evict_second_q} : pick_line;
+  assign evict_silent = DIRTY_EVICT ? 2'b01 : pick_silent;
+  assign evict_store = DIRTY_EVICT ? 2'b01 : pick_silent_store;
+  assign evict_silent_line = DIRTY_EVICT ? 4'b0000 : pick_silent_line;
+
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_l1
     lt_fv_l1 #(
         .LA_W(LA_W),
@@ -315,17 +342,17 @@ module lt_fv_top #(
         .clk(clk),
         .rst_n(rst_n),
         .start_ok(cfg_done),
-        .pick_req(pick_req[core] && !(DIRECTED && core != 0)),
+        .pick_req(evict_req[core] && !(DIRECTED && core != 0)),
         .pick_op(DIRTY_EVICT ? OP_RD_UNIQUE : DIRECTED ? OP_RD_SHARED : pick_op[core*3+:3]),
-        .pick_line(pick_line[core*2+:2]),
-        .pick_id(pick_id[core*2+:2]),
+        .pick_line(evict_line[core*2+:2]),
+        .pick_id(DIRTY_EVICT ? evict_line[core*2+:2] : pick_id[core*2+:2]),
         .pick_rsp_ready(pick_rsp_ready[core] || DIRECTED),
         .pick_prb_ready(pick_prb_ready[core] || DIRECTED),
         .pick_pack(pick_pack[core] || DIRECTED),
         .pick_pack_line(pick_pack_line[core*2+:2]),
-        .pick_silent(pick_silent[core] && (!DIRECTED || DIRTY_EVICT)),
-        .pick_silent_store(pick_silent_store[core]),
-        .pick_silent_line(pick_silent_line[core*2+:2]),
+        .pick_silent(evict_silent[core] && (!DIRECTED || DIRTY_EVICT)),
+        .pick_silent_store(evict_store[core]),
+        .pick_silent_line(evict_silent_line[core*2+:2]),
         .req_valid(core_req_valid[core]),
         .req_ready(core_req_ready[core]),
         .req_opcode(core_req_opcode[core*3+:3]),
@@ -439,7 +466,7 @@ module lt_fv_top #(
   // The models still count a replaced transfer as made, so after a stray transfer only the
   // bank report property holds, and every other property is off in this environment.
   logic [NUM_CORES-1:0] stray_pack;
-  assign stray_pack = STRAY ? pick_stray_pack : '0;
+  assign stray_pack = stray_open ? pick_stray_pack : '0;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_stray_pack
     assign core_pack_valid[core] = stray_pack[core] || l1_pack_valid[core];
@@ -452,8 +479,8 @@ module lt_fv_top #(
   // Replace fill beats and COMPs with stray ones
   logic stray_fill;
   logic stray_comp;
-  assign stray_fill = STRAY && pick_stray_fill;
-  assign stray_comp = STRAY && pick_stray_comp;
+  assign stray_fill = stray_open && pick_stray_fill;
+  assign stray_comp = stray_open && pick_stray_comp;
   assign fab_up_valid = home_up_valid || stray_fill || stray_comp;
   assign fab_up_data_valid = home_up_data_valid || stray_fill;
   assign fab_up_txn_id = stray_fill ? pick_stray_fill_id : home_up_txn_id;
