@@ -13,7 +13,8 @@ Running the proofs
 ``make formal`` runs ``bash dv/formal/run_formal.sh``. The script checks that
 the tools are on the path and that the harness uses the parameters of
 ``rtl/lt_l2_proof.f``, stages a copy of the sources in the build folder, runs
-every task of ``dv/formal/lt_coh.sby`` and prints one line per property. It
+every task of ``dv/formal/lt_coh.sby`` but the cover tasks, and prints one line
+per property. It
 exits non-zero when a property fails, when a run errors or times out, or when
 a tool is missing. A run that times out counts as a failure, never as a pass.
 
@@ -240,12 +241,12 @@ Runs
    * - ``stray_evict``
      - as ``progress``, but core 0 reads line 0 and then line 1 with
        RD_UNIQUE and stores into line 0 once it holds it, and partition 0
-       has way 0 alone (``DIRTY_EVICT``). Line 0 is then evicted with a probe
-       at step 46 and written back with a FREQ at step 54 and a COMP at step
-       59. Stray transfers can come from step 40 (``STRAY_FROM``)
+       has way 0 alone (``DIRTY_EVICT``). In a simulation of the harness
+       without strays, line 0 is evicted with a probe at step 46 and written
+       back with a FREQ at step 54 and a COMP at step 59. Stray transfers can
+       come from step 40 (``STRAY_FROM``)
      - ``p_bank_prot_quiet`` while a probe, a WRITE_BACK and a second read
-       are open, which the ``stray`` task cannot reach. Not part of
-       ``make formal``
+       are open, which the ``stray`` task cannot reach
 
 The task ``cover`` looks for traces of an L1 line in E or M, a line shared by
 both cores, a snoop answer, a WRITE_BACK and an allocation under a
@@ -309,9 +310,43 @@ A separate run of the ``cover`` task reached ``c_masked_alloc`` at step 19.
 The other covers were not run to their end, so the reachability of the
 other cases within depth 28 is not shown.
 
+The two stray tasks came after that run. They were run on their own, each
+with sby on one thread, on the design as it is now.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Property
+     - Result
+     - Task, depth, solver and run time
+   * - ``p_bank_prot_quiet``
+     - bounded to depth 28
+     - ``stray``, Bitwuzla, 8 min 25 s
+   * - ``p_bank_prot_quiet``
+     - bounded to depth 62
+     - ``stray_evict``, Yices, 9 min 50 s
+
+A run of ``stray_evict_cover`` reached a stray fill beat and a stray probe
+ack that the cluster units pass on to the bank at step 48, and a stray COMP
+that the fabric unit passes on at step 55, all within the depth of
+``stray_evict``. It was stopped after that, because its remaining covers
+(a line shared by both cores, a snoop answer) cannot be reached with core 0
+alone and no snoops. A run of ``stray_cover`` reached a passed stray fill
+beat at step 20 and was stopped before its other covers.
+
+To show that the property sees a bank report on each path, three copies of
+the design were edited for this check only, each with one cluster filter
+removed. With the fabric unit passing on every fill beat, ``stray`` fails at
+step 13. With it passing on every COMP, ``stray_evict`` fails at step 42, and
+with the ingress passing on every one-transfer probe ack, at step 43.
+
 What is left out
 ----------------
 
+* An unbounded proof of ``p_bank_prot_quiet``. With every choice free it is
+  bounded to depth 28, which is before the first probe or WRITE_BACK, and on
+  the one scripted eviction of ``stray_evict`` to depth 62.
 * Unbounded proofs. abc pdr was not run on this harness, because the design
   at the proof configuration has about 16,000 word-level cells and BMC alone
   slows past depth 30. Every result above is bounded.
@@ -343,6 +378,9 @@ a dropped line until the next probe of it, which the L2 must send. A
 downgrade probe therefore leaves the line S only provisionally: when the ack
 reports a prior state of I and no request or grant of that core and line came
 in between, the checker sets the line to I.
+
+``p_bank_prot_quiet`` runs as ``a_bank_prot_quiet`` in the top-level checker
+``lt_l2_chk``, which reads the banks' reports inside ``lt_l2``.
 
 .. list-table:: Checker parameters
    :header-rows: 1

@@ -63,7 +63,7 @@ run_task() {
   local checked
   case $task in
     bmc) checked=$properties ;;
-    stray) checked="p_bank_prot_quiet" ;;
+    stray | stray_evict) checked="p_bank_prot_quiet" ;;
     *) checked="p_progress p_txn_bound" ;;
   esac
   for property in $checked; do
@@ -100,7 +100,7 @@ fi
 
 # Run the full environment and then the directed run on one thread, and the
 # copy without the R3 fix and the stray transfers on the other
-echo "formal: running bmc then progress, and r3_copy then stray beside them"
+echo "formal: running bmc then progress, and r3_copy, stray and stray_evict beside them"
 {
   run_task "$build/tree" bmc "" > "$build/bmc.summary" 2>&1
   echo $? > "$build/bmc.status"
@@ -112,8 +112,10 @@ run_task "$build/tree_r3" r3_copy p_progress > "$build/r3_copy.summary" 2>&1
 echo $? > "$build/r3_copy.status"
 run_task "$build/tree" stray "" > "$build/stray.summary" 2>&1
 echo $? > "$build/stray.status"
+run_task "$build/tree" stray_evict "" > "$build/stray_evict.summary" 2>&1
+echo $? > "$build/stray_evict.status"
 wait $main_pid
-for task in bmc progress r3_copy stray; do
+for task in bmc progress r3_copy stray stray_evict; do
   cat "$build/$task.summary"
   [ "$(cat "$build/$task.status" 2> /dev/null)" = "0" ] || status=1
 done
