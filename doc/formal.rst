@@ -311,7 +311,10 @@ The other covers were not run to their end, so the reachability of the
 other cases within depth 28 is not shown.
 
 The two stray tasks came after that run. They were run on their own, each
-with sby on one thread, on the design as it is now.
+with sby on one thread, on the design as it is now. The ``bmc`` task was
+rerun beside them with the stray wiring in place and ``STRAY`` off, and every
+property, ``p_bank_prot_quiet`` included, held to depth 28 (Bitwuzla,
+4 min 44 s).
 
 .. list-table::
    :header-rows: 1
