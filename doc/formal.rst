@@ -131,9 +131,10 @@ WRITE_BACK from the owner arrives.
 Stray transfers
 ~~~~~~~~~~~~~~~
 
-With the harness parameter ``STRAY`` set, the prover can replace the
-transfer of any cycle on a core's PACK channel, and the fill beat or the COMP
-of any cycle on FDAT_UP, with one of its own. A stray PACK carries any ID,
+With the harness parameter ``STRAY`` set, the prover can put a transfer of
+its own on a core's PACK channel in any cycle from step ``STRAY_FROM`` (0 by
+default), in place of the model's transfer when there is one, and likewise a
+fill beat or a COMP on FDAT_UP. A stray PACK carries any ID,
 state and beat, a stray fill beat any fabric transaction ID and beat, and a
 stray COMP any fabric transaction ID. The models still count a replaced
 transfer as made. Mixed with the legal traffic of the models, this gives
