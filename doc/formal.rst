@@ -311,7 +311,15 @@ A separate run of the ``cover`` task reached ``c_masked_alloc`` at step 19.
 The other covers were not run to their end, so the reachability of the
 other cases within depth 28 is not shown.
 
-The two stray tasks came after that run. They were run on their own, each
+A later run of ``run_formal.sh`` on two threads, with the stray tasks added
+and the design as it is now, took about 20 minutes and ended in PASS: every
+property of ``bmc`` held to depth 28 (5 min 47 s), ``p_progress`` and
+``p_txn_bound`` held to depth 59 in ``progress`` (13 min 44 s, Yices), the
+copy without the R3 fix failed ``p_progress`` at step 57 as required, and
+``p_bank_prot_quiet`` held to depth 28 in ``stray`` (5 min 42 s) and to depth
+62 in ``stray_evict`` (4 min 57 s). These are still bounded results.
+
+The two stray tasks came after the first run. They were run on their own, each
 with sby on one thread, on the design as it is now. The ``bmc`` task was
 rerun beside them with the stray wiring in place and ``STRAY`` off, and every
 property, ``p_bank_prot_quiet`` included, held to depth 28 (Bitwuzla,
