@@ -243,8 +243,9 @@ Runs
      - as ``progress``, but core 0 reads line 0 and then line 1 with
        RD_UNIQUE and stores into line 0 once it holds it, and partition 0
        has way 0 alone (``DIRTY_EVICT``). In a simulation of the harness
-       without strays, line 0 is evicted with a probe at step 46 and written
-       back with a FREQ at step 54 and a COMP at step 59. Stray transfers can
+       without strays, before the COMP change, line 0 is evicted with a probe
+       at step 46 and written back with a FREQ at step 54, data beat 1 at step
+       57 and a COMP at step 59. Stray transfers can
        come from step 40 (``STRAY_FROM``)
      - ``p_bank_prot_quiet`` while a probe, a WRITE_BACK and a second read
        are open, which the ``stray`` task cannot reach
@@ -311,19 +312,21 @@ A separate run of the ``cover`` task reached ``c_masked_alloc`` at step 19.
 The other covers were not run to their end, so the reachability of the
 other cases within depth 28 is not shown.
 
-A later run of ``run_formal.sh`` on two threads, with the stray tasks added
-and the design as it is now, took about 20 minutes and ended in PASS: every
+A later run of ``run_formal.sh`` on two threads, with the stray tasks added,
+on the design just before the COMP change below, took about 20 minutes and ended in PASS: every
 property of ``bmc`` held to depth 28 (5 min 47 s), ``p_progress`` and
 ``p_txn_bound`` held to depth 59 in ``progress`` (13 min 44 s, Yices), the
 copy without the R3 fix failed ``p_progress`` at step 57 as required, and
 ``p_bank_prot_quiet`` held to depth 28 in ``stray`` (5 min 42 s) and to depth
 62 in ``stray_evict`` (4 min 57 s). These are still bounded results.
 
-The two stray tasks came after the first run. They were run on their own, each
-with sby on one thread, on the design as it is now. The ``bmc`` task was
-rerun beside them with the stray wiring in place and ``STRAY`` off, and every
-property, ``p_bank_prot_quiet`` included, held to depth 28 (Bitwuzla,
-4 min 44 s).
+The two stray tasks came after the first run. They were first run on their
+own, each with sby on one thread, and the ``bmc`` task was rerun beside them
+with the stray wiring in place and ``STRAY`` off, where every property,
+``p_bank_prot_quiet`` included, held to depth 28 (Bitwuzla, 4 min 44 s).
+After the change that opens a write's COMP match only once its data beat 1
+has left, the two stray tasks were run again on the present design, and the
+last row of each pair below is that run.
 
 .. list-table::
    :header-rows: 1
@@ -334,21 +337,28 @@ property, ``p_bank_prot_quiet`` included, held to depth 28 (Bitwuzla,
      - Task, depth, solver and run time
    * - ``p_bank_prot_quiet``
      - bounded to depth 28
-     - ``stray``, Bitwuzla, 8 min 25 s
+     - ``stray``, Bitwuzla, 8 min 25 s, before the COMP change
+   * - ``p_bank_prot_quiet``
+     - bounded to depth 28
+     - ``stray``, Bitwuzla, 3 min 10 s
    * - ``p_bank_prot_quiet``
      - bounded to depth 62
-     - ``stray_evict``, Yices, 9 min 50 s
+     - ``stray_evict``, Yices, 9 min 50 s, before the COMP change
+   * - ``p_bank_prot_quiet``
+     - bounded to depth 62
+     - ``stray_evict``, Yices, 3 min 51 s
 
-A run of ``stray_evict_cover`` reached a stray fill beat and a stray probe
-ack that the cluster units pass on to the bank at step 48, and a stray COMP
-that the fabric unit passes on at step 55, all within the depth of
+A run of ``stray_evict_cover`` on the present design reached a stray fill
+beat and a stray probe ack that the cluster units pass on to the bank at
+step 48, and a stray COMP that the fabric unit passes on at step 58, the
+cycle after the WRITE_BACK's data beat 1, all within the depth of
 ``stray_evict``. It was stopped after that, because its remaining covers
 (a line shared by both cores, a snoop answer) cannot be reached with core 0
 alone and no snoops. A run of ``stray_cover`` reached a passed stray fill
 beat at step 20 and was stopped before its other covers.
 
 To show that the property sees a bank report on each path, three copies of
-the design were edited for this check only, each with one cluster filter
+the design before the COMP change were edited for this check only, each with one cluster filter
 removed. With the fabric unit passing on every fill beat, ``stray`` fails at
 step 13. With it passing on every COMP, ``stray_evict`` fails at step 42, and
 with the ingress passing on every one-transfer probe ack, at step 43.

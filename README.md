@@ -139,7 +139,7 @@ Not built yet:
 Targets and checks not met or not measured:
 
 - Timing is met only by the synthesis estimate, with ideal clocks and wire loads estimated from area. Hold, the fast corner and placed wires are checked only by `make pnr`, which is not scripted.
-- `make formal` passes on the present design, but every result is bounded: the safety properties to depth 28, the progress property to depth 59 in the directed run, and the bank protocol report property to depths 28 and 62. The proof copy without the response-slot fix now edits the new request rows. The allocation property reads the masks through lt_part, so the harness's expectation that an override applies at once may no longer hold in the first cycles, and the property with partition IDs and masks as free inputs has not been written. Before the latest RTL changes the progress property at depth 59 ran out of time (see `doc/formal.rst`).
+- `make formal` passed on the design just before the COMP match moved behind the write data, and its two stray tasks passed again after that change, but every result is bounded: the safety properties to depth 28, the progress property to depth 59 in the directed run, and the bank protocol report property to depths 28 and 62. The proof copy without the response-slot fix now edits the new request rows. The allocation property reads the masks through lt_part, so the harness's expectation that an override applies at once may no longer hold in the first cycles, and the property with partition IDs and masks as free inputs has not been written. Before the latest RTL changes the progress property at depth 59 ran out of time (see `doc/formal.rst`).
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
 - `perf_random_hits_evict` (0.610) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
 - The isolation ratio at 8 cores and 16 ways is 0.9823, only just above the 0.98 target, after the pipeline timing changes (0.9947 before them).
