@@ -13,7 +13,8 @@ Running the proofs
 ``make formal`` runs ``bash dv/formal/run_formal.sh``. The script checks that
 the tools are on the path and that the harness uses the parameters of
 ``rtl/lt_l2_proof.f``, stages a copy of the sources in the build folder, runs
-every task of ``dv/formal/lt_coh.sby`` and prints one line per property. It
+every task of ``dv/formal/lt_coh.sby`` but the cover tasks, and prints one line
+per property. It
 exits non-zero when a property fails, when a run errors or times out, or when
 a tool is missing. A run that times out counts as a failure, never as a pass.
 
@@ -127,6 +128,21 @@ Its view of the L2 becomes the fill's state on the first fill beat, the
 answer's state on a snoop answer, and I when the last data beat of a
 WRITE_BACK from the owner arrives.
 
+Stray transfers
+~~~~~~~~~~~~~~~
+
+With the harness parameter ``STRAY`` set, the prover can put a transfer of
+its own on a core's PACK channel in any cycle from step ``STRAY_FROM`` (0 by
+default), in place of the model's transfer when there is one, and likewise a
+fill beat or a COMP on FDAT_UP. A stray PACK carries any ID,
+state and beat, a stray fill beat any fabric transaction ID and beat, and a
+stray COMP any fabric transaction ID. The models still count a replaced
+transfer as made. Mixed with the legal traffic of the models, this gives
+every protocol error of the error table in the interface specification
+(no entry, early, repeated, wrong core and beats out of order) and also
+stray transfers that match an open transaction. Only ``p_bank_prot_quiet`` is
+checked in this environment.
+
 Properties
 ----------
 
@@ -134,8 +150,9 @@ Every property is a clocked ``assert property`` of one expression, as the
 prover takes it. The expression is computed in the harness from the tracking
 state. The allocation property reads the MSHR allocation of a miss at T4
 (``tp_mshr_alloc_t4`` with kind ``MSHR_MISS``, ``tp_mshr_alloc_way_t4`` and
-``tp_mshr_alloc_core_t4`` of ``lt_bank``) by hierarchical reference. Every
-other property observes only the ports.
+``tp_mshr_alloc_core_t4`` of ``lt_bank``) by hierarchical reference, and
+``p_bank_prot_quiet`` reads the banks' protocol error reports (``bk_prot_err``
+of ``lt_l2``) the same way. Every other property observes only the ports.
 
 .. list-table::
    :header-rows: 1
@@ -191,6 +208,11 @@ other property observes only the ports.
      - ``fab_up_ready`` is high whenever the port is connected
    * - ``p_config_write``
      - the register writes of the harness get no PSLVERR
+   * - ``p_bank_prot_quiet``
+     - no bank reports a protocol error. The fabric unit and the ingress
+       must drop every stray fill beat, COMP and probe ack before it reaches
+       a bank, and pass on only what the bank also expects. While this
+       holds, the register block's OR of the bank reports is always zero
 
 Runs
 ----
@@ -214,10 +236,27 @@ Runs
      - as ``progress``, on a copy of the RTL without the response-slot fix of
        review R3
      - ``p_progress`` must fail
+   * - ``stray``
+     - as ``bmc``, with stray transfers (``STRAY``)
+     - ``p_bank_prot_quiet`` only
+   * - ``stray_evict``
+     - as ``progress``, but core 0 reads line 0 and then line 1 with
+       RD_UNIQUE and stores into line 0 once it holds it, and partition 0
+       has way 0 alone (``DIRTY_EVICT``). In a simulation of the harness
+       without strays, before the COMP change, line 0 is evicted with a probe
+       at step 46 and written back with a FREQ at step 54, data beat 1 at step
+       57 and a COMP at step 59. Stray transfers can
+       come from step 40 (``STRAY_FROM``)
+     - ``p_bank_prot_quiet`` while a probe, a WRITE_BACK and a second read
+       are open, which the ``stray`` task cannot reach
 
-A fourth task, ``cover``, looks for traces of an L1 line in E or M, a line
-shared by both cores, a snoop answer, a WRITE_BACK and an allocation under a
-restricting override. It is not part of ``make formal``.
+The task ``cover`` looks for traces of an L1 line in E or M, a line shared by
+both cores, a snoop answer, a WRITE_BACK and an allocation under a
+restricting override. The tasks ``stray_cover`` and ``stray_evict_cover``
+look, in the ``stray`` and ``stray_evict`` environments, for a stray fill
+beat, COMP and PACK that the cluster units pass on to the bank
+(``c_stray_fill_passed``, ``c_stray_comp_passed`` and
+``c_stray_pack_passed``). No cover task is part of ``make formal``.
 
 The ``r3_copy`` task edits three lines of the staged copy
 (``dv/formal/r3_unfix.py``): a parked request keeps its response slot, and a
@@ -273,9 +312,63 @@ A separate run of the ``cover`` task reached ``c_masked_alloc`` at step 19.
 The other covers were not run to their end, so the reachability of the
 other cases within depth 28 is not shown.
 
+A later run of ``run_formal.sh`` on two threads, with the stray tasks added,
+on the design just before the COMP change below, took about 20 minutes and ended in PASS: every
+property of ``bmc`` held to depth 28 (5 min 47 s), ``p_progress`` and
+``p_txn_bound`` held to depth 59 in ``progress`` (13 min 44 s, Yices), the
+copy without the R3 fix failed ``p_progress`` at step 57 as required, and
+``p_bank_prot_quiet`` held to depth 28 in ``stray`` (5 min 42 s) and to depth
+62 in ``stray_evict`` (4 min 57 s). These are still bounded results.
+
+The two stray tasks came after the first run. They were first run on their
+own, each with sby on one thread, and the ``bmc`` task was rerun beside them
+with the stray wiring in place and ``STRAY`` off, where every property,
+``p_bank_prot_quiet`` included, held to depth 28 (Bitwuzla, 4 min 44 s).
+After the change that opens a write's COMP match only once its data beat 1
+has left, the two stray tasks were run again on the present design, and the
+last row of each pair below is that run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Property
+     - Result
+     - Task, depth, solver and run time
+   * - ``p_bank_prot_quiet``
+     - bounded to depth 28
+     - ``stray``, Bitwuzla, 8 min 25 s, before the COMP change
+   * - ``p_bank_prot_quiet``
+     - bounded to depth 28
+     - ``stray``, Bitwuzla, 3 min 10 s
+   * - ``p_bank_prot_quiet``
+     - bounded to depth 62
+     - ``stray_evict``, Yices, 9 min 50 s, before the COMP change
+   * - ``p_bank_prot_quiet``
+     - bounded to depth 62
+     - ``stray_evict``, Yices, 3 min 51 s
+
+A run of ``stray_evict_cover`` on the present design reached a stray fill
+beat and a stray probe ack that the cluster units pass on to the bank at
+step 48, and a stray COMP that the fabric unit passes on at step 58, the
+cycle after the WRITE_BACK's data beat 1, all within the depth of
+``stray_evict``. It was stopped after that, because its remaining covers
+(a line shared by both cores, a snoop answer) cannot be reached with core 0
+alone and no snoops. A run of ``stray_cover`` reached a passed stray fill
+beat at step 20 and was stopped before its other covers.
+
+To show that the property sees a bank report on each path, three copies of
+the design before the COMP change were edited for this check only, each with one cluster filter
+removed. With the fabric unit passing on every fill beat, ``stray`` fails at
+step 13. With it passing on every COMP, ``stray_evict`` fails at step 42, and
+with the ingress passing on every one-transfer probe ack, at step 43.
+
 What is left out
 ----------------
 
+* An unbounded proof of ``p_bank_prot_quiet``. With every choice free it is
+  bounded to depth 28, which is before the first probe or WRITE_BACK, and on
+  the one scripted eviction of ``stray_evict`` to depth 62.
 * Unbounded proofs. abc pdr was not run on this harness, because the design
   at the proof configuration has about 16,000 word-level cells and BMC alone
   slows past depth 30. Every result above is bounded.
@@ -307,6 +400,9 @@ a dropped line until the next probe of it, which the L2 must send. A
 downgrade probe therefore leaves the line S only provisionally: when the ack
 reports a prior state of I and no request or grant of that core and line came
 in between, the checker sets the line to I.
+
+``p_bank_prot_quiet`` runs as ``a_bank_prot_quiet`` in the top-level checker
+``lt_l2_chk``, which reads the banks' reports inside ``lt_l2``.
 
 .. list-table:: Checker parameters
    :header-rows: 1

@@ -142,11 +142,11 @@ Not built yet:
 Targets and checks not met or not measured:
 
 - Timing is met only by the synthesis estimate, with ideal clocks and wire loads estimated from area. Hold, the fast corner and placed wires are checked only by `make pnr`, which is not scripted.
-- `make formal` was not rerun after the latest RTL changes (maintenance, partitioning, error queue, pipeline timing). The proof copy without the response-slot fix now edits the new request rows. The allocation property reads the masks through lt_part, so the harness's expectation that an override applies at once may no longer hold in the first cycles, and the property with partition IDs and masks as free inputs has not been written. Before those changes the safety properties held to depth 28 and the progress property at depth 59 ran out of time (see `doc/formal.rst`).
+- `make formal` passed on the design just before the COMP match moved behind the write data, and its two stray tasks passed again after that change, but every result is bounded: the safety properties to depth 28, the progress property to depth 59 in the directed run, and the bank protocol report property to depths 28 and 62. The proof copy without the response-slot fix now edits the new request rows. The allocation property reads the masks through lt_part, so the harness's expectation that an override applies at once may no longer hold in the first cycles, and the property with partition IDs and masks as free inputs has not been written. Before the latest RTL changes the progress property at depth 59 ran out of time (see `doc/formal.rst`).
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
 - `perf_random_hits_evict` (0.610) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
 - The isolation ratio at 8 cores and 16 ways is 0.9823, only just above the 0.98 target, after the pipeline timing changes (0.9947 before them).
-- One mutant survives: M23 in lt_csr, because every protocol error the tests raise is also reported by the ingress or fabric detectors, so a fault that drops the banks' reports is not seen. It also survives `prot_edge_fabric`, `prot_edge_pack` and `prot_same_cycle` (small seed 1, and c8w8b4 seed 2) and, once the COMP fix was in, `prot_comp_before_data` (small seed 1), which raise every cause at the edges of its transaction, idle and under traffic. lt_csr has not joined the mutant run of CI.
+- One mutant survives: M23 in lt_csr, which drops the banks' protocol error reports. No sequence at the ports reaches a bank's detector alone, because the fabric unit and the ingress pass a fill beat, COMP or probe ack on to a bank only when it matches their own open transactions, which open no earlier and close no later than the bank's. The bank reports are therefore always zero at the top level, and the fault changes no port. The assertion `a_bank_prot_quiet` checks this in every top-level test, and the proof tasks `stray` and `stray_evict` bound it, to depth 28 with every choice free and to depth 62 around one scripted dirty eviction with stray transfers from step 40 (Formal verification, Results), but there is no unbounded proof, so the row is neither killed nor shown equivalent. It also survives `prot_edge_fabric`, `prot_edge_pack` and `prot_same_cycle` (small seed 1, and c8w8b4 seed 2) and, once the COMP fix was in, `prot_comp_before_data` (small seed 1), which raise every cause at the edges of its transaction, idle and under traffic. lt_csr has not joined the mutant run of CI.
 - The partition counters stop at 2^32 - 1 and the monitors' hit counters at 65,535, but no test reaches either limit: the first needs over four billion counted requests and the second 65,536 sampled hits at one stack position within about one epoch.
 
 Weaknesses found by reading or by runs:
