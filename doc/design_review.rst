@@ -207,7 +207,8 @@ the interface specification. Every row of that table is exercised at the top
 level by the tests below, with bits flipped in the behavioral RAM models
 while the cores run. ``err_accept_random`` covers all rows at once under
 random traffic with peer snoops and the scrubber running, at the default
-configuration and three others.
+configuration and three others, and ``err_accept_multi`` does the same with
+several open errors per set and every L1 hit checked.
 
 .. list-table::
    :header-rows: 1
@@ -223,20 +224,27 @@ configuration and three others.
    * - DBE in a data word of a clean line, found by a hit or a WRITE_PARTIAL
      - ``review_r4_clean_dbe_hit``, ``review_r4_clean_dbe_hit_probe``,
        ``review_r4_clean_dbe_upgrade``, ``review2_c4_partial_clean_dbe``,
-       ``review2_c4_partial_clean_dbe_probe``, ``errlog_clean_dbe``
+       ``review2_c4_partial_clean_dbe_probe``, ``errlog_clean_dbe``,
+       ``err_dbe_clean_two_readers``, ``err_dbe_clean_scrub_probe``,
+       ``err_upgrade_refetch`` (an UPGRADE sent from S during the refetch),
+       ``err_recover_wbb_snoops`` (every WBB entry held by a victim whose
+       COMP waits for a snoop)
    * - DBE in a data word of a dirty line
      - ``err_dbe_dirty_poison``, ``err_dirty_poison_paths`` (RSP, WRITE_BACK
        and a peer snoop)
    * - DBE in a clean line found by the scrubber or a victim read
-     - ``err_scrub_idle``
+     - ``err_scrub_idle``, ``err_dbe_clean_scrub_probe`` (the scrubber and a
+       probing hit read the same word)
    * - the same clean-line DBE found again by a later read before the line
        is written (logged once)
      - the bank testbench (a scrub read, then a hit that probes an M
        holder), the data unit testbench (``double_bit_clean_logged_once``,
-       ``double_bit_clean_kept_lines``), and ``err_accept_random`` under
-       random traffic. No directed top-level test yet
+       ``double_bit_clean_kept_lines``), ``err_dbe_clean_scrub_window`` (a
+       probing hit sent around the scrub pass of its line) and
+       ``err_accept_random`` under random traffic
    * - DBE in a directory entry
-     - ``err_dir_dbe_probe`` (also during a probe)
+     - ``err_dir_dbe_probe`` (also during a probe), ``err_dir_dbe_writeback``
+       (a stale and a live WRITE_BACK meeting the error)
    * - DBE in a PLRU word
      - ``err_plru_dbe``
    * - DBE in a tag entry

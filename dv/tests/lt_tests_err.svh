@@ -541,8 +541,324 @@
     wait_idle();
   endtask
 
+  function automatic int count_value_since(string kind, addr_t a, int core, longint after, int value);
+    int count;
+    count = 0;
+    foreach (events[i])
+      if (events[i].kind == kind && events[i].addr == a && (core < 0 || events[i].core == core)
+          && events[i].cycle >= after && events[i].value == value)
+        count++;
+    return count;
+  endfunction
+
+  // Wait a number of cycles on purpose, so a deliberate hold does not trip the watchdog
+  task automatic hold_cycles(int cycles);
+    for (int waited = 0; waited < cycles; waited += 100) begin
+      wait_cycles(100);
+      progress();
+    end
+  endtask
+
+  // Log a clean-line double-bit error once when the scrubber and a probing hit both read it
+  task automatic test_err_dbe_clean_scrub_probe();
+    addr_t x;
+    int bank;
+    int set;
+    int way;
+    longint start;
+    reset_dut();
+    home_grant_e = 100;
+    evict_mode = 1;
+    bank = 1 % NUM_BANKS;
+    set = set_index(24);
+    x = make_addr(bank, set, 4);
+
+    // Make core 0 the M holder
+    store(0, x);
+    wait_idle();
+    must_find_way(x, way);
+    flip_double(ARR_DATA, bank, set, way, 3, 5, 41);
+
+    // Hold core 0's probe ack while the scrubber sweeps, below the 2,000 cycles a request may stay open
+    pack_hold[0] = 1;
+    reg_write(REG_SCRUB_CTRL, (1 << SCRUB_EN_BIT) | (1 << SCRUB_INTERVAL_LSB));
+    start = cycle;
+    load(1, x);
+    wait_event("PRB", x, 0, start);
+    hold_cycles((SETS_PER_BANK * NUM_WAYS + 200 < 1500) ? SETS_PER_BANK * NUM_WAYS + 200 : 1500);
+    pack_hold[0] = 0;
+    wait_idle();
+    reg_write(REG_SCRUB_CTRL, 1 << SCRUB_INTERVAL_LSB);
+    expect_int(count_since("RSP_DATA", x, 1, start), 1, "data responses to core 1");
+
+    // Expect one event for the word
+    errlog_collect(1);
+    wait_cycles(200);
+    errlog_poll();
+    expect_log(ERR_UE_RECOVERED, ARR_DATA, bank, set, way, 3);
+    expect_log_empty();
+    load(2 % NUM_CORES, x);
+    wait_idle();
+  endtask
+
+  // Send a probing hit a few cycles before the scrubber reads the line's set and way, over a window of start cycles
+  task automatic test_err_dbe_clean_scrub_window();
+    addr_t x;
+    int bank;
+    int set;
+    int way;
+    int pass;
+    int attempt;
+    bank = 0;
+    set = set_index(8);
+    attempt = 0;
+    for (int lead = -24; lead <= 8; lead += 2) begin
+      reset_dut();
+      home_grant_e = 100;
+      evict_mode = 1;
+      x = make_addr(bank, set, 4 + attempt);
+      attempt++;
+
+      // Make core 0 the M holder and flip two bits
+      store(0, x);
+      wait_idle();
+      must_find_way(x, way);
+      flip_double(ARR_DATA, bank, set, way, 3, 5, 41);
+
+      // Scrub pass k reads set k mod SETS_PER_BANK and way k div SETS_PER_BANK, one pass every 4 cycles from reset
+      pass = way * SETS_PER_BANK + set;
+      reg_write(REG_SCRUB_CTRL, (1 << SCRUB_EN_BIT) | (4 << SCRUB_INTERVAL_LSB));
+      if (4 * pass + lead > 0) wait_cycles(4 * pass + lead);
+      load(1, x);
+      wait_idle();
+      reg_write(REG_SCRUB_CTRL, 4 << SCRUB_INTERVAL_LSB);
+
+      // Expect one event for the word
+      errlog_collect(1);
+      wait_cycles(200);
+      errlog_poll();
+      note($sformatf("attempt %0d, lead %0d: %0d entries", attempt, lead, log_entries.size()));
+      expect_log(ERR_UE_RECOVERED, ARR_DATA, bank, set, way, 3);
+      expect_log_empty();
+      load(2 % NUM_CORES, x);
+      wait_idle();
+    end
+    $display("[%0d] %0d attempts around scrub pass %0d", cycle, attempt, pass);
+  endtask
+
+  // Judge a WRITE_BACK that meets a rebuilt directory entry: drop a stale one, and take a live one's data from the
+  // requester's first probe ack
+  task automatic test_err_dir_dbe_writeback();
+    addr_t x;
+    addr_t y;
+    int bank;
+    int set;
+    int way;
+    longint start;
+    reset_dut();
+    home_grant_e = 100;
+    evict_mode = 1;
+    bank = 1 % NUM_BANKS;
+    set = set_index(28);
+
+    // Hold a stale WRITE_BACK behind a store
+    x = make_addr(bank, set, 2);
+    store(1, x);
+    wait_idle();
+    req_hold[1] = 1;
+    flush(1, x);
+    wait_cycles(20);
+    start = cycle;
+    partial(0, x, 64'h00ff_0000_0000_ff00);
+    wait_event("RSP_ACK", x, 0, start);
+    must_find_way(x, way);
+    flip_double(ARR_DIR, bank, set, way, 0, DIR_PRES_LSB, DIR_PRES_LSB + 1);
+    req_hold[1] = 0;
+    wait_idle();
+    expect_int(count_value_since("PACK", x, 1, start, ST_M), 1, "M acks of core 1, for the store's probe only");
+    expect_true(count_since("PRB", x, 1, start) >= 2, "core 1 probed again for the rebuilt entry");
+    expect_int(count_value_since("RSP_ACK", x, 1, start, OP_WRITE_BACK), 1, "acks to core 1's WRITE_BACK");
+    load(2 % NUM_CORES, x);
+    wait_idle();
+    errlog_collect(1);
+    wait_cycles(200);
+    errlog_poll();
+    expect_log(ERR_UE_RECOVERED, ARR_DIR, bank, set, way, 0);
+    expect_log_empty();
+
+    // Hold a live WRITE_BACK
+    y = make_addr(bank, set, 3);
+    store(1, y);
+    wait_idle();
+    req_hold[1] = 1;
+    flush(1, y);
+    wait_cycles(20);
+    must_find_way(y, way);
+    flip_double(ARR_DIR, bank, set, way, 0, DIR_PRES_LSB, DIR_PRES_LSB + 1);
+    start = cycle;
+    req_hold[1] = 0;
+    wait_idle();
+    expect_int(count_value_since("PACK", y, 1, start, ST_M), 1, "M acks of core 1 for the rebuilt entry");
+    expect_int(count_value_since("RSP_ACK", y, 1, start, OP_WRITE_BACK), 1, "acks to core 1's WRITE_BACK");
+    load(2 % NUM_CORES, y);
+    wait_idle();
+    errlog_collect(1);
+    wait_cycles(200);
+    errlog_poll();
+    expect_log(ERR_UE_RECOVERED, ARR_DIR, bank, set, way, 0);
+    expect_log_empty();
+  endtask
+
+  // Log a clean-line double-bit error once when two cores read the line back to back
+  task automatic test_err_dbe_clean_two_readers();
+    addr_t x;
+    int bank;
+    int set;
+    int way;
+    int other;
+    longint start;
+    reset_dut();
+    bank = 2 % NUM_BANKS;
+    set = set_index(25);
+    other = 2 % NUM_CORES;
+    x = make_addr(bank, set, 5);
+    clean_line(x);
+    must_find_way(x, way);
+    flip_double(ARR_DATA, bank, set, way, 6, 12, 50);
+    start = cycle;
+    load(1, x);
+    load(other, x);
+    wait_idle();
+    expect_int(count_since("RSP_DATA", x, 1, start), 1, "data responses to core 1");
+    expect_int(count_since("RSP_DATA", x, other, start), 1, $sformatf("data responses to core %0d", other));
+    expect_true(count_since("READ_SHARED", x, -1, start) >= 1, "the line refetched");
+    errlog_collect(1);
+    wait_cycles(200);
+    errlog_poll();
+    expect_log(ERR_UE_RECOVERED, ARR_DATA, bank, set, way, 6);
+    expect_log_empty();
+  endtask
+
+  // Send an UPGRADE from S while a downgrading hit refetches the line after a clean-line double-bit error
+  task automatic test_err_upgrade_refetch();
+    addr_t x;
+    int bank;
+    int set;
+    int way;
+    int tries;
+    bit reached;
+    longint start;
+    reset_dut();
+    home_grant_e = 100;
+    evict_mode = 1;
+    bank = 3 % NUM_BANKS;
+    set = set_index(26);
+    reached = 0;
+
+    // Retry on a new line when core 1 was invalidated before its UPGRADE left
+    for (tries = 0; tries < 6 && !reached; tries++) begin
+      x = make_addr(bank, set, 10 + tries);
+      load(1, x);
+      wait_idle();
+      must_find_way(x, way);
+      flip_double(ARR_DATA, bank, set, way, 2, 7, 33);
+      start = cycle;
+      load(0, x);
+      wait_event("PACK_SENT", x, 1, start);
+      upgrade(1, x);
+      wait_idle();
+      reached = count_value_since("REQ", x, 1, start, OP_UPGRADE) > 0;
+      errlog_collect(1);
+      wait_cycles(200);
+      errlog_poll();
+      expect_log(ERR_UE_RECOVERED, ARR_DATA, bank, set, way, 2);
+      expect_log_empty();
+      if (!reached) continue;
+
+      // Check the UPGRADE's data response
+      expect_true(count_value_since("PRB", x, 1, start, PRB_INVALIDATE) >= 1, "core 1 invalidated by the recovery");
+      expect_int(count_since("RSP_ACK", x, 1, start), 0, "acks to core 1's UPGRADE");
+      expect_int(count_value_since("RSP_DATA", x, 1, start, GRANT_E), 1, "GRANT_E data responses to core 1's UPGRADE");
+      expect_int(count_since("RSP_DATA", x, 0, start), 1, "data responses to core 0's RD_SHARED");
+      load(2 % NUM_CORES, x);
+      wait_idle();
+    end
+    if (!reached) fail($sformatf("core 1 never sent its UPGRADE from S in %0d tries", tries));
+    $display("[%0d] UPGRADE sent during the recovery after %0d tries", cycle, tries);
+  endtask
+
+  // Recover a clean-line double-bit error while every WBB entry of the bank holds a victim whose COMP waits at the
+  // home node for a snoop of that victim
+  task automatic test_err_recover_wbb_snoops();
+    addr_t dirty[8];
+    addr_t fresh[8];
+    addr_t y;
+    int bank;
+    int set;
+    int way;
+    int sent;
+    longint start;
+    reset_dut();
+    if (NUM_WAYS < 16 || NUM_CORES < 4) begin
+      fail("err_recover_wbb_snoops needs 16 ways and 4 cores");
+      return;
+    end
+    home_grant_e = 100;
+    evict_mode = 1;
+    bank = 1 % NUM_BANKS;
+    set = set_index(27);
+
+    // Split the ways between core pairs
+    reg_write(REG_CTRL, 1 << CTRL_PART_EN);
+    for (int p = 0; p < NUM_CORES; p++)
+      reg_write(REG_PART_OVERRIDE_BASE + 4 * p, (1 << OVERRIDE_EN_BIT) | ((p < 2) ? 32'h00ff : 32'hff00));
+    wait_cycles(100);
+
+    // Fill eight dirty lines and one shared line
+    for (int i = 0; i < 8; i++) begin
+      dirty[i] = make_addr(bank, set, 1 + i);
+      fresh[i] = make_addr(bank, set, 20 + i);
+      store(0, dirty[i]);
+    end
+    wait_idle();
+    for (int i = 0; i < 8; i++) flush(0, dirty[i]);
+    y = make_addr(bank, set, 40);
+    load(2 % NUM_CORES, y);
+    wait_idle();
+    load(3 % NUM_CORES, y);
+    wait_idle();
+    must_find_way(y, way);
+
+    // Delay a peer read ahead of each WRITE_BACK
+    for (int i = 0; i < 8; i++) snoop_first[dirty[i]] = 2;
+    peer_snoop_delay = 600;
+    start = cycle;
+    for (int i = 0; i < 8; i++) load(1, fresh[i]);
+    wait_cycles(300);
+    sent = 0;
+    for (int i = 0; i < 8; i++) sent += count_since("WRITE_BACK", dirty[i], -1, start);
+    expect_int(sent, 8, "WRITE_BACKs of the eight victims before the read");
+    flip_double(ARR_DATA, bank, set, way, 4, 3, 44);
+    load(0, y);
+    wait_idle();
+    peer_snoop_delay = 0;
+
+    // Check snoops, COMPs and the refetch
+    for (int i = 0; i < 8; i++) begin
+      expect_int(count_since("SNP_RESP", dirty[i], -1, start), 1, $sformatf("snoop answers for victim %0d", i));
+      expect_int(count_since("COMP", dirty[i], -1, start), 1, $sformatf("COMPs for victim %0d", i));
+    end
+    expect_int(count_since("RSP_DATA", y, 0, start), 1, "data responses to core 0");
+    expect_true(count_since("READ_SHARED", y, -1, start) >= 1, "the line refetched");
+    errlog_collect(1);
+    wait_cycles(200);
+    errlog_poll();
+    expect_log(ERR_UE_RECOVERED, ARR_DATA, bank, set, way, 4);
+    expect_log_empty();
+  endtask
+
   // Random traffic on four cores with bit flips in every array, the scrubber and a log drained by software
-  task automatic test_err_accept_random();
+  task automatic test_err_accept_random(int open_per_set = 1, bit hits = 0, bit predict_clean = 0);
     int ops;
     int limit;
     int waited;
@@ -551,7 +867,9 @@
     ref_model = err_model;
     reset_dut();
     log_events = 0;
-    check_hits = 0;
+    check_hits = hits;
+    inject_open_per_set = open_per_set;
+    inject_predict_clean = predict_clean;
     evict_mode = 2;
     set_backpressure(80);
     ops = 2500;
@@ -657,11 +975,14 @@
         if (injections[i].logged >= 0) logged++;
         if (injections[i].cls == ERR_UE_POISONED) poisoned++;
       end
+      if (inject_predict_clean)
+        $display("%0d data double-bit errors logged in lines that were clean in the L2 for sure, each checked as recovered",
+                 err_model.predicted_clean);
       $display("rewritten without an event, by array: tag %0d, directory %0d, PLRU %0d, data %0d",
                rewritten_by_array[ARR_TAG], rewritten_by_array[ARR_DIR], rewritten_by_array[ARR_PLRU],
                rewritten_by_array[ARR_DATA]);
-      $display("FIGURE err_accept_random: %0d errors injected, %0d logged (%0d poisoned), %0d rewritten and %0d left unread in an invalid way, %0d log overflows, %0d poison outcomes left open",
-               injections.size(), logged, poisoned, overwritten_count, left_count, log_overflows, err_model.ambiguous);
+      $display("FIGURE %s: %0d errors injected, %0d logged (%0d poisoned), %0d rewritten and %0d left unread in an invalid way, %0d log overflows, %0d poison outcomes left open",
+               test_name, injections.size(), logged, poisoned, overwritten_count, left_count, log_overflows, err_model.ambiguous);
     end
   endtask
 
@@ -670,6 +991,13 @@
     found = 1;
     case (name)
       "err_accept_random": test_err_accept_random();
+      "err_accept_multi": test_err_accept_random(3, 1, 1);
+      "err_dbe_clean_scrub_probe": test_err_dbe_clean_scrub_probe();
+      "err_dbe_clean_two_readers": test_err_dbe_clean_two_readers();
+      "err_dbe_clean_scrub_window": test_err_dbe_clean_scrub_window();
+      "err_dir_dbe_writeback": test_err_dir_dbe_writeback();
+      "err_upgrade_refetch": test_err_upgrade_refetch();
+      "err_recover_wbb_snoops": test_err_recover_wbb_snoops();
       "err_dir_dbe_probe": test_err_dir_dbe_probe();
       "err_sbe_writeback": test_err_sbe_writeback();
       "err_scrub_idle": test_err_scrub_idle();
