@@ -83,7 +83,7 @@ The top-level tests are listed in `dv/tests/tests.list` with the configuration o
 
 ## Verification
 
-The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. Before the data unit kept a list of the clean lines whose errors it has logged, `err_accept_random` was also run by hand, one list file per batch with `dv/run_tests.sh`, on seeds 1 to 20 of every configuration but the default and on seeds 2 to 4 of the default: 119 of 123 runs passed, and the four failures, c2w8b1 seeds 6, 8, 12 and 17, logged one double-bit error twice. `err_accept_multi` passed 70 of 72 runs on seeds 1 to 12 of the same six configurations, and c2w8b1 seeds 3 and 6 failed the same way. With the list, c2w8b1 seeds 6, 8 and 12 of `err_accept_random`, seeds 3 and 6 of `err_accept_multi` and `err_dbe_clean_scrub_window` pass, and seed 17 fails on a directory error instead (see Known issues). The other sweep runs were not repeated on that design. The protocol models were checked with rumur (`make model`) while the coherence RTL was being written, and brought up to the pipeline timing changes, the maintenance clean and the refetch after a clean-line double-bit error; they now find three faults of the RTL (see Known issues). The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank; their results are in `doc/formal.rst`.
+The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. Before the data unit kept a list of the clean lines whose errors it has logged, `err_accept_random` was also run by hand, one list file per batch with `dv/run_tests.sh`, on seeds 1 to 20 of every configuration but the default and on seeds 2 to 4 of the default: 119 of 123 runs passed, and the four failures, c2w8b1 seeds 6, 8, 12 and 17, logged one double-bit error twice. `err_accept_multi` passed 70 of 72 runs on seeds 1 to 12 of the same six configurations, and c2w8b1 seeds 3 and 6 failed the same way. With the list, c2w8b1 seeds 6, 8 and 12 of `err_accept_random`, seeds 3 and 6 of `err_accept_multi` and `err_dbe_clean_scrub_window` pass. Seed 17 then failed on a directory double-bit error met by a snoop during an UPGRADE, and it passes since the rebuilt entry keeps the UPGRADE's requester listed. With the corrected poison model, seeds 17 to 30 of c2w8b1 pass. The other sweep runs were not repeated on that design. The protocol models were checked with rumur (`make model`) while the coherence RTL was being written, and brought up to the pipeline timing changes, the maintenance clean and the refetch after a clean-line double-bit error; they now find three faults of the RTL (see Known issues). The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank; their results are in `doc/formal.rst`.
 
 ## Measured results
 
