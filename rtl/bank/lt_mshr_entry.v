@@ -291,8 +291,9 @@ module lt_mshr_entry (
       !refetch_q;
   assign mshr_refetched = refetch_q;
   // A downgrade hit may still grant E when every probed core answered I. The allocation hint is
-  // E only when no other core is listed.
-  assign mshr_grant = !is_hit_probe ? (exclusive ? GRANT_E : GRANT_S) :
+  // E only when no other core is listed. A refetch has invalidated every other copy, so it grants
+  // from the fill as a miss does.
+  assign mshr_grant = (!is_hit_probe || refetch_q) ? (exclusive ? GRANT_E : GRANT_S) :
       (grant_hint_q && !(opcode_q == OP_RD_SHARED && probe_kept_q) && exclusive);
 
   // Allow a store merge only into a miss whose every target is a partial store

@@ -261,7 +261,9 @@ module lt_tp_cpl (
       cs_wr_excl = 1'b1;
       if (sh_opcode_t4 == OP_RD_SHARED && mshr_cpl_grant != GRANT_E) begin
         cs_wr_excl = 1'b0;
-        if (sh_kind_t4 != MSHR_MISS) cs_wr_pres = (cpl_pres_t4 & ~cpl_gone) | sh_core_bit;
+        if (sh_kind_t4 != MSHR_MISS && !mshr_cpl_refetched) begin
+          cs_wr_pres = (cpl_pres_t4 & ~cpl_gone) | sh_core_bit;
+        end
       end else if (sh_opcode_t4 == OP_WRITE_PARTIAL) begin
         cs_wr_pres = {NUM_CORES{1'b0}};
         cs_wr_excl = 1'b0;

@@ -1242,6 +1242,73 @@ module tb_bank;
     evict_line(1, 16, addr);
   endtask
 
+  // Return the way whose tag entry holds a line, or -1
+  function automatic int way_of(input logic [LA_W-1:0] addr);
+    int set = int'(addr[BANK_BITS+:SET_W]);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (way_state(
+              set, way
+          ) != ST_I && dut.u_tagpipe.u_tag_ram.mem[set][way*TAG_CODE_W+TAG_TAG_LSB+:TAG_W] ==
+              addr[LA_W-1:BANK_BITS+SET_W])
+        return way;
+    end
+    return -1;
+  endfunction
+
+  // Recover a clean-line DBE found by a downgrade hit. The refetch invalidates the downgraded
+  // core, so an UPGRADE that core sent from S in the meantime must get data and not a bare ack.
+  task automatic test_clean_data_dbe_downgrade;
+    for (int round = 0; round < 2; round++) begin
+      logic [LA_W-1:0] addr = line_in_set(5, 124 + round);
+      int set = int'(addr[BANK_BITS+:SET_W]);
+      int way;
+      int reads_before;
+      int recovered;
+      longint start;
+      $display("[%0d] test double-bit data error on a downgrade hit, refetch fill %s", cycle,
+               round == 0 ? "DATA_E" : "DATA_S");
+      fill_exclusive_next = 1'b1;
+      read_line(0, OP_RD_SHARED, 25, addr, GRANT_E);
+      way = way_of(addr);
+      check(way >= 0, "line found in the tag array");
+      if (way < 0) return;
+
+      // Corrupt one word of the clean line
+      begin
+        int entry = set * NUM_WAYS + way;
+        int base = 3 * DATA_WORD_CODE_W;
+        dut.u_data.u_data_ram.mem[entry][base+3]  = !dut.u_data.u_data_ram.mem[entry][base+3];
+        dut.u_data.u_data_ram.mem[entry][base+17] = !dut.u_data.u_data_ram.mem[entry][base+17];
+      end
+      reads_before = fabric_reads;
+      recovered = errors_seen[ARR_DATA][ERR_UE_RECOVERED];
+      fill_exclusive_next = (round == 0);
+
+      // Send the UPGRADE once the downgrade probe has left core 0 in S
+      send(1, OP_RD_SHARED, 26, addr, '0, '0);
+      start = cycle;
+      while (l1_get(0, addr) != ST_S && cycle - start < WATCHDOG) @(posedge clk);
+      check(l1_get(0, addr) == ST_S, "holder downgraded by the hit");
+      send(0, OP_UPGRADE, 27, addr, '0, '0);
+
+      wait_rsp(1, 26);
+      check(rsp_data[1][26] == expected_line(addr), "refetched data");
+      check(rsp_grant[1][26] == (round == 0), $sformatf(
+            "refetch grant %0d follows the fill", rsp_grant[1][26]));
+      check(dut.u_dir.u_dir_ram.mem[set][way*DIR_CODE_W+DIR_PRES_LSB+:NUM_CORES] == 2'b10,
+            "only the requester listed after the refetch");
+      check(errors_seen[ARR_DATA][ERR_UE_RECOVERED] > recovered, "data DBE logged as recovered");
+      wait_rsp(0, 27);
+      check(!rsp_upgrade[0][27] && rsp_data[0][27] == expected_line(addr),
+            "UPGRADE of the invalidated core answered with data");
+      check(fabric_reads == reads_before + 1 + (round == 0 ? 0 : 1),
+            "fabric reads of the recovery");
+      check(l1_get(1, addr) == ST_I, "reader invalidated by the UPGRADE");
+      evict_line(0, 28, addr);
+    end
+    fill_exclusive_next = 1'b1;
+  endtask
+
   // Reset the bank with traffic in flight, then use it in the first cycle after the sweep
   // Send a probe ack that no issuer waits for: it is dropped and flagged once
   task automatic test_stray_ack;
@@ -1603,6 +1670,7 @@ module tb_bank;
     test_upgrade_snoop_race;
     test_clean_data_dbe;
     test_clean_data_dbe_held;
+    test_clean_data_dbe_downgrade;
     test_stray_ack;
     test_random(1000, 1'b0);
     prb_stall = 1'b1;
