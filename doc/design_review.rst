@@ -63,7 +63,9 @@ First review
      - A hit's response is queued only after its data passes the check, and
        the set stays blocked at T0 until then.
      - ``review_r4_clean_dbe_hit`` (with and without another L1 holding X
-       in E), ``review_r4_clean_dbe_hit_probe``, ``review_r4_clean_dbe_upgrade``
+       in E), ``review_r4_clean_dbe_hit_probe``, ``review_r4_clean_dbe_upgrade``,
+       and the bank testbench case in which the core downgraded by the hit
+       sends an UPGRADE before the refetch invalidates it
    * - R5
      - Core 1 holds X in M. A double-bit error in X's tag entry invalidates
        the way, core 0 reads stale data from the home node, and core 1's
@@ -223,7 +225,9 @@ configuration and three others.
    * - DBE in a data word of a clean line, found by a hit or a WRITE_PARTIAL
      - ``review_r4_clean_dbe_hit``, ``review_r4_clean_dbe_hit_probe``,
        ``review_r4_clean_dbe_upgrade``, ``review2_c4_partial_clean_dbe``,
-       ``review2_c4_partial_clean_dbe_probe``, ``errlog_clean_dbe``
+       ``review2_c4_partial_clean_dbe_probe``, ``errlog_clean_dbe``, and
+       ``err_accept_random`` at ``small`` seed 31 (an UPGRADE from the core
+       that a downgrade hit left in S, during the refetch)
    * - DBE in a data word of a dirty line
      - ``err_dbe_dirty_poison``, ``err_dirty_poison_paths`` (RSP, WRITE_BACK
        and a peer snoop)

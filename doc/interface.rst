@@ -759,8 +759,10 @@ A store writes exactly the masked bytes. The poison bit of a word that the
 store covers completely becomes the store's poison bit for that word. A word
 that the store covers in part keeps its other bytes, and its poison becomes
 the OR of its old poison and the store's. Words with no masked byte are
-unchanged. The same rule holds when stores merge into a miss, with the fill
-as the old value.
+unchanged. The old value is the line as it stands when the store takes
+effect in the order of `Ordering and meeting requests`_, which can include a
+store made by another core in its L1 after this store was sent. The same
+rule holds when stores merge into a miss, with the fill as the old value.
 
 A miss chooses its victim way from the requester's effective way mask (see
 `Partitioning`_). A victim that is dirty in the L2 leaves as WRITE_BACK with

@@ -123,7 +123,7 @@ Failing tests (run by `make test`, reported and not counted):
 
 - `err_accept_random` (c2w8b1, seed 3): the log holds one uncorrectable-recovered data entry (bank 0, set 0, way 1, word 3) more than the test injected. A scrub read and a later request read may both find the error before the line's recovery removes it. Not traced.
 - `err_accept_random` (c8w8b4, seed 4): line 0xca, which holds a double-bit error logged as poisoned, is read by core 5 without poison from cycle 7090. It passed before the pipeline timing changes that close timing. Not traced.
-- `err_accept_random` (small, seed 16): line 0x51d is read by core 1 with wrong data at cycle 5457 (byte 1 reads 0xf6 where the model expects 0x1d, no poison). Under random error injection a rare case therefore still returns wrong data or misses poison, which the first requirement forbids. Of twelve further seeds run by hand on the final design (small 14 to 19, c8w8b4 4 to 9), this one and the listed c8w8b4 seed 4 failed; before the timing changes c8w8b4 seed 8 had failed with wrong data for line 0x145. Not traced.
+- `err_accept_random` (small, seeds 16 and 40): a word that a partial store covers in part is read without poison where the test expects it. In both cases another core's store over the whole word, made in its L1 while the partial store waited, took effect first and cleared the word's poison, and the block then applied the partial store on top of it, which the specification allows (Ordering and meeting requests). The read data and poison match that order. The test's reference model fixes the poison of such a word when the store is sent and does not allow for a write that lands before the store takes effect, so the test is wrong and is to be corrected. The wrong-data failure that `c8w8b4` seed 8 gave before the pipeline timing changes (line 0x145) has the same cause.
 
 Not built yet:
 
@@ -145,7 +145,7 @@ Weaknesses found by reading or by runs:
 - A snoop in its probe phase blocks its whole set at T0, which is safe but costs throughput under snoop load.
 - A maintenance or scrub pass waiting at T0 goes ahead of every other pass after four cycles, and new requests are held back while its set is busy, so it is taken within the specification's 16 cycles only while its set is not held longer. A snoop in its probe phase or a run of completions to that set can delay it further.
 - A WRITE_BACK is accepted into a directory entry rebuilt after a double-bit error, which is wrong only if a stale WRITE_BACK meets a directory error. A WRITE_BACK or EVICT that finds a rebuilt entry does not probe the other cores, so the entry stays rebuilt until the next read or store of the line.
-- A clean-line double-bit error found by the data read of a hit that probes another holder is refetched by that hit's own MSHR in the same way, not through the WBB and a replay as a miss. The ports see the same invalidate probes, no write back and one fabric read, but an RD_SHARED then gets `GRANT_S` where a miss would get `GRANT_E` after DATA_E, and the directory can keep listing a core that the refetch invalidated, which costs a needless probe later.
+- A clean-line double-bit error found by the data read of a hit that probes another holder is refetched by that hit's own MSHR in the same way, not through the WBB and a replay as a miss. The ports see the same invalidate probes, no write back, one fabric read and the grant a miss would give, but the line stays in its way and keeps its stored partition ID, where a miss would choose a victim and take the requester's partition.
 - A scrub read that finds a clean-line double-bit error while another recovery waits in its bank is dropped, and so is a recovery whose line has become dirty, been locked or left; the next access to the line finds the error again. The scrub interval timer is shared by the banks, and the scrub position is kept when `SCRUB_CTRL.EN` is cleared and set again.
 - A way-disable request already offered to lt_maint is not withdrawn when software clears that way's correctable count in the meantime.
 - An MSHR that was hit by a SNP_INV during an upgrade sends a second, redundant invalidate probe after its fill.
