@@ -1171,7 +1171,8 @@ module tb_lt_mshr;
 
   // Clean-line double-bit error on the L2 read of a hit: refetch unless an L1 returns the line.
   // Variants: 0 read after an invalidating probe, 1 L1 dirty data, 2 partial store, 3 read after
-  // a downgrade, 4 UPGRADE. The last two must invalidate the remaining L1 copies first.
+  // a downgrade, 4 UPGRADE. The last two must invalidate the remaining L1 copies first. A refetch
+  // grants from its fill as a miss does, and variant 3 gets DATA_S.
   task automatic test_hit_refetch();
     logic [LINE_W-1:0] l1_line;
     logic [LINE_W-1:0] l2_line;
@@ -1254,17 +1255,17 @@ module tb_lt_mshr;
         check(mshr_state[1*MSHR_ST_W+:MSHR_ST_W] == MSHR_UPGRADE_WAIT && !mshr_cpl_req[1],
               "refetch waits for the fabric with the copy still in the tag array");
         line = random_line();
-        fill(1, 0, FUP_DATA_E, line[BEAT_W-1:0]);
-        fill(1, 1, FUP_DATA_E, line[LINE_W-1:BEAT_W]);
+        fill(1, 0, (variant == 3) ? FUP_DATA_S : FUP_DATA_E, line[BEAT_W-1:0]);
+        fill(1, 1, (variant == 3) ? FUP_DATA_S : FUP_DATA_E, line[LINE_W-1:BEAT_W]);
         poison = 8'h00;
         if (variant == 2) apply_store(line, poison, store_line, store_mask, 8'h00);
         complete(1, variant == 4);
         check(got_data == line && got_poison == poison && got_compack && !got_nodata, $sformatf(
               "refetched line replaces the bad copy (variant %0d)", variant));
         check(got_refetched, "completion shows the refetch");
-        check(got_grant == ((variant == 2 || variant == 4) ? GRANT_E : GRANT_S),
-              "refetch keeps the hint's grant");
-        check(got_state == ((variant == 2) ? ST_M : ST_E), "refetch installs from the fill");
+        check(got_grant == ((variant == 3) ? GRANT_S : GRANT_E), "refetch grants from the fill");
+        check(got_state == ((variant == 2) ? ST_M : (variant == 3) ? ST_S : ST_E),
+              "refetch installs from the fill");
         step(3);
       end
     end
