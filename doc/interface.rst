@@ -1045,7 +1045,12 @@ error of the block and is not logged.
        completion pass of an RD_UNIQUE, UPGRADE or WRITE_PARTIAL, that pass
        writes the entry whole (only the requester listed, or none) and no
        core is probed, because the MSHR's own probes have already removed
-       every other copy
+       every other copy. A WRITE_BACK that finds the error, or an entry
+       rebuilt after one, on an E or M line sends invalidate probes to
+       every core, the requester included, whose first-probe ack carries
+       its data when the WRITE_BACK is still live (L1 duty 7). The
+       WRITE_BACK's own data is then dropped and it is acked, leaving the
+       line M with no core listed
      - uncorrectable, recovered
    * - DBE in a PLRU word
      - word reset to zero

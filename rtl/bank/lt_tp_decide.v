@@ -465,6 +465,7 @@ module lt_tp_decide (
   wire req_alloc_probe_type;
   wire [STATE_W-1:0] req_alloc_pre_state;
   wire req_alloc_grant;
+  wire req_alloc_writeback;
   wire req_merge;
   wire req_park;
   wire [WAKE_W-1:0] req_park_wake;
@@ -549,6 +550,7 @@ module lt_tp_decide (
       .req_alloc_probe_type(req_alloc_probe_type),
       .req_alloc_pre_state(req_alloc_pre_state),
       .req_alloc_grant(req_alloc_grant),
+      .req_alloc_writeback(req_alloc_writeback),
       .req_merge(req_merge),
       .req_park(req_park),
       .req_park_wake(req_park_wake),
@@ -935,13 +937,14 @@ module lt_tp_decide (
   // Pass the request fields to a new MSHR
   assign tp_mshr_alloc_core_t4 = core_t4;
   assign tp_mshr_alloc_txn_t4 = txn_t4;
-  assign tp_mshr_alloc_opcode_t4 = opcode_t4;
+  // A WRITE_BACK on a rebuilt entry runs in its MSHR as a store of no bytes
+  assign tp_mshr_alloc_opcode_t4 = req_alloc_writeback ? OP_WRITE_PARTIAL : opcode_t4;
   assign tp_mshr_alloc_slot_t4 = slot_t4;
   assign tp_mshr_alloc_part_t4 = part_t4;
   assign tp_mshr_alloc_addr_t4 = addr_t4;
   assign tp_mshr_alloc_victim_idx_t4 = ev_free_idx;
   assign tp_mshr_alloc_data_t4 = req_data_t4;
-  assign tp_mshr_alloc_mask_t4 = req_mask_t4;
+  assign tp_mshr_alloc_mask_t4 = req_alloc_writeback ? {LINE_W / 8{1'b0}} : req_mask_t4;
   assign tp_mshr_alloc_poison_t4 = req_poison_t4;
   assign tp_mshr_merge_idx_t4 = mshr_idx;
   assign tp_mshr_snoop_inv_idx_t4 = mshr_idx;

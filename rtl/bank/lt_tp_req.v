@@ -46,6 +46,7 @@ module lt_tp_req (
     req_alloc_probe_type,
     req_alloc_pre_state,
     req_alloc_grant,
+    req_alloc_writeback,
     req_merge,
     req_park,
     req_park_wake,
@@ -140,6 +141,7 @@ module lt_tp_req (
   output reg req_alloc_probe_type;
   output reg [STATE_W-1:0] req_alloc_pre_state;
   output reg req_alloc_grant;
+  output reg req_alloc_writeback;
   output reg req_merge;
   output reg req_park;
   output reg [WAKE_W-1:0] req_park_wake;
@@ -174,10 +176,15 @@ module lt_tp_req (
   wire hit_owned = (hit_state == ST_E) || (hit_state == ST_M);
   wire hit_dirty = (hit_state == ST_M);
 
-  // An exclusive flag with more than one core listed marks an entry rebuilt after a DBE. A
-  // WRITE_BACK into it is taken, because only an L1 holding the line modified sends one.
+  // An exclusive flag with more than one core listed marks an entry rebuilt after a DBE
   wire hit_unknown = hit_excl_t4 && ((hit_pres_t4 & (hit_pres_t4 - 1'b1)) != 0);
   wire holder = (hit_pres_t4 & core_bit) != 0;
+
+  // A rebuilt entry cannot tell a WRITE_BACK whose data an earlier probe already took from a live
+  // one, so on an owned line it goes to an MSHR that invalidates every core, the requester
+  // included. The requester answers its first probe with the data, and the WRITE_BACK then
+  // completes as a store of no bytes. On an S line no L1 can hold M data, so its data is dropped.
+  wire wb_probe_all = (opcode_t4 == OP_WRITE_BACK) && hit_unknown && hit_owned;
 
   // A rebuilt entry probes the requester too, so that the acks give every core's state
   wire [NUM_CORES-1:0] probe_set = hit_unknown ? hit_pres_t4 : others;
@@ -252,6 +259,7 @@ module lt_tp_req (
     req_alloc_probe_type = is_shared ? PRB_DOWNGRADE : PRB_INVALIDATE;
     req_alloc_pre_state = ST_I;
     req_alloc_grant = is_shared ? GRANT_S : GRANT_E;
+    req_alloc_writeback = 1'b0;
     req_merge = 1'b0;
     req_park = 1'b0;
     req_park_wake = WAKE_NOW;
@@ -365,9 +373,29 @@ module lt_tp_req (
       end
 
       // Write-back and eviction on a hit
-      if (go_hit && !is_read && !is_write_partial) begin
-        if (opcode_t4 == OP_WRITE_BACK &&
-            ((hit_excl_t4 && hit_pres_t4 == core_bit) || (hit_unknown && holder))) begin
+      if (go_hit && wb_probe_all) begin
+        if (!mshr_free_any) begin
+          req_park = 1'b1;
+          req_park_wake = WAKE_ANY_MSHR;
+          req_park_idx = {IDX_W{1'b0}};
+        end else begin
+          req_alloc = 1'b1;
+          req_alloc_kind = MSHR_HIT_PROBE;
+          req_alloc_way = hit_way_t4;
+          req_alloc_probe_cores = hit_pres_t4;
+          req_alloc_probe_type = PRB_INVALIDATE;
+          req_alloc_pre_state = hit_state;
+          req_alloc_writeback = 1'b1;
+          req_dop = 1'b1;
+          req_dop_kind = DOP_RD_MSHR;
+          req_dop_idx = mshr_free_wake;
+          req_dop_dirty = hit_dirty;
+          req_probe = 1'b1;
+          req_probe_cores = hit_pres_t4;
+          req_probe_type = PRB_INVALIDATE;
+        end
+      end else if (go_hit && !is_read && !is_write_partial) begin
+        if (opcode_t4 == OP_WRITE_BACK && hit_excl_t4 && hit_pres_t4 == core_bit) begin
           req_dop = 1'b1;
           req_dop_kind = DOP_WR_LINE;
           req_dop_ack = 1'b1;
@@ -377,7 +405,6 @@ module lt_tp_req (
           req_wr = 1'b1;
           req_wr_tag = lt_bank_tag_entry(addr_t4, ST_M, hit_part);
           req_wr_pres = others;
-          req_wr_excl = hit_unknown && (others != 0);
         end else begin
           req_dop = 1'b1;
           req_dop_kind = DOP_ACK;

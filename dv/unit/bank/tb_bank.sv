@@ -1309,6 +1309,49 @@ module tb_bank;
     fill_exclusive_next = 1'b1;
   endtask
 
+  // Drop a WRITE_BACK whose data a probe has already taken when it meets a directory DBE. The
+  // rebuilt entry lists every core, so only probes can show that the WRITE_BACK is stale.
+  task automatic test_stale_writeback_dir_dbe;
+    logic [LA_W-1:0] addr = line_in_set(2, 131);
+    logic [LINE_W-1:0] l1_line = {16{32'hB0B0_0001}};
+    logic [LINE_W-1:0] store = {16{32'h5A5A_A5A5}};
+    logic [LINE_W/8-1:0] mask = 64'h0000_00ff_0000_ff00;
+    logic [LINE_W-1:0] merged;
+    int way;
+    int recovered;
+    $display("[%0d] test stale WRITE_BACK meeting a directory double-bit error", cycle);
+    read_line(1, OP_RD_UNIQUE, 10, addr, GRANT_E);
+
+    // Store in core 1 and send its WRITE_BACK, held back in the request queue for now
+    l1_state[1][addr] = ST_I;
+    wb_pending[1][addr] = 1'b1;
+    wb_probed[1][addr] = 1'b0;
+    wb_data[1][addr] = l1_line;
+    ack_line[1][11] = addr;
+
+    // Let a partial store of core 0 take core 1's data by probe
+    merged = l1_line;
+    for (int byte_index = 0; byte_index < LINE_W / 8; byte_index++) begin
+      if (mask[byte_index]) merged[byte_index*8+:8] = store[byte_index*8+:8];
+    end
+    golden[addr] = merged;
+    send(0, OP_WRITE_PARTIAL, 12, addr, store, mask);
+    wait_ack(0, 12);
+    check(wb_probed[1][addr], "the store's probe took core 1's data");
+
+    // Corrupt the directory entry, then deliver the stale WRITE_BACK
+    way = way_of(addr);
+    check(way >= 0, "line found in the tag array");
+    if (way < 0) return;
+    flip_dir(2, way, 2, 9);
+    recovered = errors_seen[ARR_DIR][ERR_UE_RECOVERED];
+    send(1, OP_WRITE_BACK, 11, addr, l1_line, '1);
+    wait_ack(1, 11);
+    check(errors_seen[ARR_DIR][ERR_UE_RECOVERED] > recovered, "directory DBE logged");
+    read_line(0, OP_RD_SHARED, 13, addr, GRANT_E);
+    evict_line(0, 14, addr);
+  endtask
+
   // Reset the bank with traffic in flight, then use it in the first cycle after the sweep
   // Send a probe ack that no issuer waits for: it is dropped and flagged once
   task automatic test_stray_ack;
@@ -1671,6 +1714,7 @@ module tb_bank;
     test_clean_data_dbe;
     test_clean_data_dbe_held;
     test_clean_data_dbe_downgrade;
+    test_stale_writeback_dir_dbe;
     test_stray_ack;
     test_random(1000, 1'b0);
     prb_stall = 1'b1;

@@ -144,7 +144,7 @@ Weaknesses found by reading or by runs:
 
 - A snoop in its probe phase blocks its whole set at T0, which is safe but costs throughput under snoop load.
 - A maintenance or scrub pass waiting at T0 goes ahead of every other pass after four cycles, and new requests are held back while its set is busy, so it is taken within the specification's 16 cycles only while its set is not held longer. A snoop in its probe phase or a run of completions to that set can delay it further.
-- A WRITE_BACK is accepted into a directory entry rebuilt after a double-bit error, which is wrong only if a stale WRITE_BACK meets a directory error. A WRITE_BACK or EVICT that finds a rebuilt entry does not probe the other cores, so the entry stays rebuilt until the next read or store of the line.
+- An EVICT, or a WRITE_BACK to a line that is S in the L2, that finds a directory entry rebuilt after a double-bit error does not probe the other cores (the WRITE_BACK's data is dropped, because no L1 can hold such a line in M), so the entry stays rebuilt until the next read or store of the line. A WRITE_BACK to an E or M line on a rebuilt entry takes an MSHR and invalidates every core, which also removes S copies that a downgrade would have kept, and leaves the line M even when its data did not change.
 - A clean-line double-bit error found by the data read of a hit that probes another holder is refetched by that hit's own MSHR in the same way, not through the WBB and a replay as a miss. The ports see the same invalidate probes, no write back, one fabric read and the grant a miss would give, but the line stays in its way and keeps its stored partition ID, where a miss would choose a victim and take the requester's partition.
 - A scrub read that finds a clean-line double-bit error while another recovery waits in its bank is dropped, and so is a recovery whose line has become dirty, been locked or left; the next access to the line finds the error again. The scrub interval timer is shared by the banks, and the scrub position is kept when `SCRUB_CTRL.EN` is cleared and set again.
 - A way-disable request already offered to lt_maint is not withdrawn when software clears that way's correctable count in the meantime.
