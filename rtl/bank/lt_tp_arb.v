@@ -68,6 +68,7 @@ module lt_tp_arb (
   localparam PIPE_CNT_W = 3;
   localparam RB_SLOT_BITS = $clog2(RB_SLOTS);
   localparam AUX_N = 3;
+  localparam AUX_INTERNAL = 0;
   localparam AUX_WAIT_W = 4;
   localparam integer AUX_URGENT_CYCLES = T0_STARVE_BOUND / 4;
   localparam [AUX_WAIT_W-1:0] AUX_URGENT = AUX_URGENT_CYCLES[AUX_WAIT_W-1:0];
@@ -311,16 +312,21 @@ module lt_tp_arb (
       slot_recovering[index] = slot_recovering_q[index];
       slot_responds[index] = op_responds(rb_opcode[index*REQ_OP_W+:REQ_OP_W]);
     end
+
+    // A recovery waiting for a WBB entry holds its set against maintenance and scrub passes only.
+    // The internal passes of lt_evict and the snoops may free that entry (a clean's finish pass, a
+    // snoop that a victim's COMP waits for), so holding them could deadlock.
     for (index = 0; index < AUX_N; index = index + 1) begin
       candidate_set = set_of(aux_addr[index*LA_W+:LA_W]);
       aux_elig[index] = aux_valid[index] && !set_busy(candidate_set, busy_valid, busy_set) &&
           !snoop_busy(candidate_set, 1'b0, {SNP_ENTRY_W{1'b0}}, snp_busy_valid, snp_busy_set) &&
-          !recover_busy(candidate_set, 1'b0, {SLOT_W{1'b0}}, recover_hold, rb_addr);
+          (index == AUX_INTERNAL ||
+           !recover_busy(candidate_set, 1'b0, {SLOT_W{1'b0}}, recover_hold, rb_addr));
     end
     candidate_set = set_of(bk_snp_addr);
-    snp_held = set_busy(candidate_set, busy_valid, busy_set) || snoop_busy(
-        candidate_set, bk_snp_kind == SNP_KIND_COMPLETE, bk_snp_entry, snp_busy_valid, snp_busy_set)
-        || recover_busy(candidate_set, 1'b0, {SLOT_W{1'b0}}, recover_hold, rb_addr);
+    snp_held = set_busy(candidate_set, busy_valid, busy_set) ||
+        snoop_busy(candidate_set, bk_snp_kind == SNP_KIND_COMPLETE, bk_snp_entry, snp_busy_valid,
+                   snp_busy_set);
   end
 
   // Mark eligible candidates

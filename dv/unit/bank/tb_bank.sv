@@ -527,6 +527,7 @@ module tb_bank;
   fill_t fill_current;
   bit fill_exclusive_next = 1'b1;
   bit fill_hold = 1'b0;
+  bit comp_hold = 1'b0;
 
   always @(posedge clk) begin
     bk_fill_valid <= 1'b0;
@@ -577,7 +578,7 @@ module tb_bank;
         fill_second <= 1'b1;
       end
       if (bk_compack_valid && bk_compack_ready) rd_outstanding[mshr_line[bk_compack_mshr]] = 1'b0;
-      if (comp_queue.size() != 0 && comp_queue[0].due <= cycle) begin
+      if (comp_queue.size() != 0 && comp_queue[0].due <= cycle && !comp_hold) begin
         comp_t comp;
         comp = comp_queue.pop_front();
         wb_outstanding[dut_wb_addr[comp.entry]] = 1'b0;
@@ -1509,6 +1510,146 @@ module tb_bank;
     return errors_seen[array][class_code];
   endfunction
 
+  // Send one maintenance pass by address and return its result, which may leave work in flight
+  task automatic mnt_start(input logic [MNT_OP_W-1:0] op, input logic [LA_W-1:0] addr,
+                           output logic [MNT_RES_W-1:0] code);
+    int results = mnt_results;
+    longint start = cycle;
+    bk_mnt_valid <= 1'b1;
+    bk_mnt_op <= op;
+    bk_mnt_by_addr <= 1'b1;
+    bk_mnt_addr <= addr;
+    bk_mnt_set <= '0;
+    bk_mnt_way <= '0;
+    bk_mnt_part_en <= 1'b0;
+    do @(posedge clk); while (!bk_mnt_ready && cycle - start < WATCHDOG);
+    bk_mnt_valid <= 1'b0;
+    while (mnt_results == results && cycle - start < WATCHDOG) @(posedge clk);
+    check(mnt_results == results + 1, $sformatf("maintenance pass on %h answered", addr));
+    code = mnt_last_code;
+  endtask
+
+  // Make a line M in the L2 with no L1 holding it
+  task automatic dirty_line(input int txn, input logic [LA_W-1:0] addr);
+    read_line(0, OP_RD_UNIQUE, txn, addr, GRANT_E);
+    write_back(0, txn + 1, addr, {16{32'(addr) ^ 32'hD1D1_0000}});
+  endtask
+
+  // Start a clean-line DBE recovery of a line two cores hold in S and leave it without a WBB entry
+  task automatic start_recovery(input logic [LA_W-1:0] addr, input int txn);
+    int set = int'(addr[BANK_BITS+:SET_W]);
+    int way = way_of(addr);
+    check(way >= 0, "recovering line found in the tag array");
+    if (way < 0) return;
+    begin
+      int entry = set * NUM_WAYS + way;
+      int base = 1 * DATA_WORD_CODE_W;
+      dut.u_data.u_data_ram.mem[entry][base+5]  = !dut.u_data.u_data_ram.mem[entry][base+5];
+      dut.u_data.u_data_ram.mem[entry][base+40] = !dut.u_data.u_data_ram.mem[entry][base+40];
+    end
+    l1_state[0][addr] = ST_I;
+    send(0, OP_RD_SHARED, txn, addr, '0, '0);
+    repeat (200) @(posedge clk);
+    check(!rsp_seen[0][txn], "recovery waits for a WBB entry");
+  endtask
+
+  // Fill a line in S for both cores
+  task automatic shared_line(input logic [LA_W-1:0] addr);
+    fill_exclusive_next = 1'b0;
+    read_line(0, OP_RD_SHARED, 20, addr, GRANT_S);
+    read_line(1, OP_RD_SHARED, 21, addr, GRANT_S);
+    fill_exclusive_next = 1'b1;
+  endtask
+
+  // Hang found by the pipeline model: a recovery waiting for a WBB entry must not hold the
+  // finish passes of the cleans that own every entry, three of them in its own set
+  task automatic test_recovery_wbb_cleans;
+    logic [LA_W-1:0] lines[8];
+    logic [LA_W-1:0] recovering = line_in_set(3, 610);
+    logic [MNT_RES_W-1:0] code;
+    int writes_before;
+    int recovered;
+    $display("[%0d] test clean-line recovery waiting while cleans hold every WBB entry", cycle);
+    for (int index = 0; index < 8; index++) begin
+      lines[index] = (index < 3) ? line_in_set(3, 600 + index) :
+          line_in_set((index < 6) ? index - 3 : index - 2, 620 + index);
+      dirty_line(2 * index, lines[index]);
+    end
+    shared_line(recovering);
+    for (int index = 0; index < 3; index++)
+      check(way_of(lines[index]) >= 0, "dirty line of the recovering set still present");
+
+    // Clean all eight lines while the home node holds every COMP
+    comp_hold = 1'b1;
+    writes_before = fabric_writes;
+    for (int index = 0; index < 8; index++) begin
+      mnt_start(MNT_CLEAN, lines[index], code);
+      check(code == MNT_RES_STARTED, $sformatf("clean %0d started", index));
+    end
+    repeat (100) @(posedge clk);
+    check(fabric_writes == writes_before + 8, "eight WRITE_CLEANs sent");
+
+    // Recover a line of the set, then let the COMPs in
+    recovered = errors_seen[ARR_DATA][ERR_UE_RECOVERED];
+    start_recovery(recovering, 22);
+    comp_hold = 1'b0;
+    wait_rsp(0, 22);
+    check(rsp_seen[0][22] && rsp_data[0][22] == expected_line(recovering),
+          "recovered read answered with the refetched line");
+    check(errors_seen[ARR_DATA][ERR_UE_RECOVERED] > recovered, "data DBE logged as recovered");
+    evict_line(0, 23, recovering);
+    evict_line(1, 24, recovering);
+  endtask
+
+  // Hang found by the pipeline model: a snoop of a victim in the recovering set must be answered
+  // while the recovery waits, because the COMPs that free the WBB wait for that snoop
+  task automatic test_recovery_wbb_snoop;
+    logic [LA_W-1:0] lines[8];
+    logic [LA_W-1:0] recovering = line_in_set(3, 640);
+    logic [MNT_RES_W-1:0] code;
+    bit state;
+    bit with_data;
+    bit answered;
+    logic [LINE_W-1:0] data;
+    $display("[%0d] test snoop of a victim in a set whose recovery waits for a WBB entry", cycle);
+    for (int index = 0; index < 8; index++) begin
+      lines[index] = (index == 0) ? line_in_set(3, 630) :
+          line_in_set((index < 4) ? index - 1 : index, 650 + index);
+      dirty_line(2 * index, lines[index]);
+    end
+    shared_line(recovering);
+    check(way_of(lines[0]) >= 0, "dirty line of the recovering set still present");
+
+    // Evict all eight dirty lines while the home node holds every COMP
+    comp_hold = 1'b1;
+    for (int index = 0; index < 8; index++) begin
+      mnt_start(MNT_CLEAN_INV, lines[index], code);
+      check(code == MNT_RES_STARTED, $sformatf("eviction %0d started", index));
+    end
+    repeat (100) @(posedge clk);
+
+    // Snoop the victim of the recovering set, and release the COMPs only after its answer
+    start_recovery(recovering, 25);
+    answered = 1'b0;
+    fork
+      begin
+        snoop(1, SNP_SHARED, lines[0], state, with_data, data);
+        answered = 1'b1;
+      end
+    join_none
+    for (int count = 0; count < 2000 && !answered; count++) @(posedge clk);
+    check(answered, "snoop of the victim answered while the recovery waits");
+    comp_hold = 1'b0;
+    wait (answered);
+    check(state == FSRSP_STATE_I && with_data && data == golden[lines[0]],
+          "snoop answered I with the victim's data");
+    wait_rsp(0, 25);
+    check(rsp_seen[0][25] && rsp_data[0][25] == expected_line(recovering),
+          "recovered read answered with the refetched line");
+    evict_line(0, 26, recovering);
+    evict_line(1, 27, recovering);
+  endtask
+
   task automatic test_maint_passes;
     logic [MNT_RES_W-1:0] code;
     int wait_cycles;
@@ -1722,6 +1863,8 @@ module tb_bank;
     prb_stall = 1'b0;
     test_reset_in_traffic;
     test_maint_passes;
+    test_recovery_wbb_cleans;
+    test_recovery_wbb_snoop;
     test_scrub_errors;
     test_error_backpressure;
     test_way_disable;
