@@ -518,6 +518,12 @@ invalidates the line through the WBB when it is still clean and free. A
 recover request that finds another one waiting is dropped, and the next
 access to the line finds the error again.
 
+While a request's clean-line recovery waits for a free WBB entry, T0 holds
+its set against new requests, replays, maintenance and scrub passes. Internal
+passes and snoops of that set still go ahead, because a clean's finish pass,
+or a snoop that the COMP of a victim's WRITE_BACK waits for at the home node,
+can be what frees the entry.
+
 A snoop that finds a clean in flight retries while the clean probes or merges.
 Otherwise lt_tagpipe hides the entry from the snoop decision, which then runs
 on the tag-array rows, and withdraws the WRITE_CLEAN if it has not been
