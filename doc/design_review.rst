@@ -234,7 +234,9 @@ configuration and three others.
    * - DBE in a clean line found by the scrubber or a victim read
      - ``err_scrub_idle``
    * - DBE in a directory entry
-     - ``err_dir_dbe_probe`` (also during a probe)
+     - ``err_dir_dbe_probe`` (also during a probe), ``err_accept_random`` at
+       ``c8w8b4`` seed 32, and the bank testbench case of a stale WRITE_BACK
+       that meets the error after a probe has taken its data
    * - DBE in a PLRU word
      - ``err_plru_dbe``
    * - DBE in a tag entry
