@@ -124,6 +124,7 @@ Failing tests (run by `make test`, reported and not counted):
 - `err_accept_random` (c2w8b1, seed 3): the log holds one uncorrectable-recovered data entry (bank 0, set 0, way 1, word 3) more than the test injected. A scrub read and a later request read may both find the error before the line's recovery removes it. Not traced.
 - `err_accept_random` (c8w8b4, seed 4): line 0xca, which holds a double-bit error logged as poisoned, is read by core 5 without poison from cycle 7090. It passed before the pipeline timing changes that close timing. Not traced.
 - `err_accept_random` (small, seeds 16 and 40): a word that a partial store covers in part is read without poison where the test expects it. In both cases another core's store over the whole word, made in its L1 while the partial store waited, took effect first and cleared the word's poison, and the block then applied the partial store on top of it, which the specification allows (Ordering and meeting requests). The read data and poison match that order. The test's reference model fixes the poison of such a word when the store is sent and does not allow for a write that lands before the store takes effect, so the test is wrong and is to be corrected. The wrong-data failure that `c8w8b4` seed 8 gave before the pipeline timing changes (line 0x145) has the same cause.
+- `err_accept_random` was also run by hand on this design at small seeds 20 to 70, c8w8b4 8 to 40, default 2 to 8, c2w8b1 4 to 10, c2w16b2 and c4w8b2 1 to 10, and c8w16b4 1 to 4. Small 31 and c8w8b4 32 failed on two faults of the block that are fixed, and both are now in the test list. Seeds c8w8b4 26, 27 and 31 and c8w16b4 2 and 3 fail on faults of the test's poison model and pass with that model corrected as described for small 16 (c8w16b4 2 and 3 were traced and are the same case, the other three were not). Seeds c2w8b1 6 and 8 log one clean-line data double-bit error twice, because a scrub read and a request read both find it before its recovery, which the test reports as an extra log entry. Every other seed passes. The failing seeds are not in the test list.
 
 Not built yet:
 
