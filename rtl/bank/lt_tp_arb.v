@@ -313,9 +313,9 @@ module lt_tp_arb (
       slot_responds[index] = op_responds(rb_opcode[index*REQ_OP_W+:REQ_OP_W]);
     end
 
-    // A recovery waiting for a WBB entry holds its set against maintenance and scrub passes only.
-    // The internal passes of lt_evict and the snoops may free that entry (a clean's finish pass, a
-    // snoop that a victim's COMP waits for), so holding them could deadlock.
+    // A recovery waiting for a WBB entry holds the maintenance and scrub passes of its set, but
+    // not internal passes or snoops, because a clean's finish pass or a snoop that a victim's COMP
+    // waits for can be what frees the entry.
     for (index = 0; index < AUX_N; index = index + 1) begin
       candidate_set = set_of(aux_addr[index*LA_W+:LA_W]);
       aux_elig[index] = aux_valid[index] && !set_busy(candidate_set, busy_valid, busy_set) &&

@@ -180,10 +180,9 @@ module lt_tp_req (
   wire hit_unknown = hit_excl_t4 && ((hit_pres_t4 & (hit_pres_t4 - 1'b1)) != 0);
   wire holder = (hit_pres_t4 & core_bit) != 0;
 
-  // A rebuilt entry cannot tell a WRITE_BACK whose data an earlier probe already took from a live
-  // one, so on an owned line it goes to an MSHR that invalidates every core, the requester
-  // included. The requester answers its first probe with the data, and the WRITE_BACK then
-  // completes as a store of no bytes. On an S line no L1 can hold M data, so its data is dropped.
+  // A rebuilt entry cannot tell a live WRITE_BACK from one whose data a probe already took, so on
+  // an owned line it runs in an MSHR as a store of no bytes that invalidates every core, the
+  // requester included. On an S line no L1 can hold M data, so the data is dropped.
   wire wb_probe_all = (opcode_t4 == OP_WRITE_BACK) && hit_unknown && hit_owned;
 
   // A rebuilt entry probes the requester too, so that the acks give every core's state
