@@ -76,14 +76,14 @@ You need Verilator 5.052, slang, Verible, GNU make and a C++ compiler, and the t
 | `make test` | the four unit testbenches and the top-level test list in the team's simulator, and a short top-level list in Verilator |
 | `make mutants` | runs the deliberate test bugs of the units whose rows are all killed |
 | `make synth` | synthesizes the default configuration at the slow corner against the 320 MHz clock, with the RAM macros, and prints area and the worst slack of each path group (outside CI) |
-| `make model` | checks both Murphi models with rumur (outside CI) |
+| `make model` | checks the message model and two runs of the pipeline model with rumur (outside CI) |
 | `make formal` | the bounded proofs at the proof configuration (outside CI) |
 
 The top-level tests are listed in `dv/tests/tests.list` with the configuration of each (`dv/tests/configs.list`). One test runs by hand with `LT_TEST_LIST=<file> bash dv/run_tests.sh`.
 
 ## Verification
 
-The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. The protocol models were checked with rumur (`make model`) while the coherence RTL was being written. The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank; their results are in `doc/formal.rst`.
+The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. The protocol models were checked with rumur (`make model`) while the coherence RTL was being written, and brought up to the pipeline timing changes, the maintenance clean and the refetch after a clean-line double-bit error; they found three faults of the RTL, which are now fixed (see Known issues). The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank; their results are in `doc/formal.rst`.
 
 ## Measured results
 
@@ -96,11 +96,12 @@ The testbench in `dv/` has an L1 model per core, a home node with DRAM and a pee
 | the same with dirty victims | reported | 0.918 | `make test` (`perf_all_miss_dirty`) |
 | isolation, victim hit rate shared over alone (Equation 4.1 of Understanding Cache Interference, Section 4.7.2), streaming aggressor on core 3 | at least 0.98 | 1.0000 (default), 0.9823 (8 cores, 16 ways) | `make test` (`part_isolation`) |
 | clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | worst setup slack 145 ps, no failing endpoint | `make synth` |
-| message model | no error, under 5 minutes | 986,392 states, no error | `make model` |
-| pipeline model | no error, under 5 minutes | 1,094,238 states, no error | `make model` |
+| message model | no error, under 5 minutes | error after 520,751 states and 1,771,142 rules fired in 33 s: dataless UPGRADE grant after a refetch (known issue); with `REFETCH_KEEPS_LISTING=0`, 2,044,756 states and 7,878,058 rules fired in 187 s, no error | `make model` |
+| pipeline model, clean run (2 ways) | no error, under 5 minutes | deadlock after 1,262,260 states and 3,345,707 rules fired in 93 s (known issue); with `RECOVERY_HOLDS_ALL=false`, 1,381,194 states and 3,658,969 rules fired in 110 s, no error | `make model` |
+| pipeline model, snoop run (1 way) | no error, under 5 minutes | deadlock after 336,495 states and 841,425 rules fired in 18 s (known issue); with `RECOVERY_HOLDS_ALL=false`, 1,046,886 states and 2,800,915 rules fired in 69 s, no error | `make model` |
 | deliberate test bugs (mutants) | every row killed, at most two waived | 29 of 30 killed, 1 survived (M23), none waived | `dv/mutants/run.sh` (all rows); `make mutants` runs the 28 rows of the units whose rows are all killed |
 
-The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The protocol and pipeline models were not rerun after the latest RTL changes, and the pipeline model still has one write stage (the RTL now writes the arrays one cycle after T4).
+The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give the `make model` run, which models the RTL as it is, and then the run of the same model with the constant that stands for the RTL fault changed (`doc/protocol_models.rst`, `doc/pipeline_model.rst`), which checks the rest of the design. With two checker threads the count of states before an error changes from run to run.
 
 `make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output). The last run gave 1,073,158 um2 in 1,186,453 cells, of which 596 are RAM macros, with 228,947 flip-flops, and this worst setup slack per path group:
 
@@ -126,6 +127,10 @@ Failing tests (run by `make test`, reported and not counted):
 - `err_accept_random` (small, seeds 16 and 40): a word that a partial store covers in part is read without poison where the test expects it. In both cases another core's store over the whole word, made in its L1 while the partial store waited, took effect first and cleared the word's poison, and the block then applied the partial store on top of it, which the specification allows (Ordering and meeting requests). The read data and poison match that order. The test's reference model fixes the poison of such a word when the store is sent and does not allow for a write that lands before the store takes effect, so the test is wrong and is to be corrected. The wrong-data failure that `c8w8b4` seed 8 gave before the pipeline timing changes (line 0x145) has the same cause.
 - `err_accept_random` was also run by hand on this design at small seeds 20 to 70, c8w8b4 8 to 40, default 2 to 8, c2w8b1 4 to 10, c2w16b2 and c4w8b2 1 to 10, and c8w16b4 1 to 4. Small 31 and c8w8b4 32 failed on two faults of the block that are fixed, and both are now in the test list. Seeds c8w8b4 26, 27 and 31 and c8w16b4 2 and 3 fail on faults of the test's poison model and pass with that model corrected as described for small 16 (c8w16b4 2 and 3 were traced and are the same case, the other three were not). Seeds c2w8b1 6 and 8 log one clean-line data double-bit error twice, because a scrub read and a request read both find it before its recovery, which the test reports as an extra log entry. Every other seed passes. The failing seeds are not in the test list.
 
+Model checks (run by `make model`, outside CI):
+
+- The message model and both runs of the pipeline model still stand for an earlier RTL and report its two faults: an UPGRADE acked without data to a core that the refetch of a probing hit invalidated, and the deadlock of a recovery that waits for a WBB entry while holding the snoops and the internal passes of its set. Both faults are fixed in the RTL. The completion of a refetched RD_SHARED now lists only its requester, which is the model's `REFETCH_KEEPS_LISTING=0`, and a waiting recovery no longer holds snoops or internal passes, which is `RECOVERY_HOLDS_ALL=false`. The runs with those settings in the table above found no error. The models' constants have not been changed to match the fixed RTL.
+
 Not built yet:
 
 - `make pnr`, the equivalence check of the routed netlists and the gate-level test: not scripted, so the layout of one bank reduced to 64 sets with the shared units has not been run.
@@ -135,7 +140,7 @@ Targets and checks not met or not measured:
 
 - Timing is met only by the synthesis estimate, with ideal clocks and wire loads estimated from area. Hold, the fast corner and placed wires are checked only by `make pnr`, which is not scripted.
 - `make formal` was not rerun after the latest RTL changes (maintenance, partitioning, error queue, pipeline timing). The proof copy without the response-slot fix now edits the new request rows. The allocation property reads the masks through lt_part, so the harness's expectation that an override applies at once may no longer hold in the first cycles, and the property with partition IDs and masks as free inputs has not been written. Before those changes the safety properties held to depth 28 and the progress property at depth 59 ran out of time (see `doc/formal.rst`).
-- The protocol models are cut down to fit five minutes: the message model acts on one line with stores, the pipeline model covers one set, and the response-slot deadlock shows only in a separate larger run of the pipeline model.
+- The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
 - `perf_random_hits_evict` (0.610) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
 - The isolation ratio at 8 cores and 16 ways is 0.9823, only just above the 0.98 target, after the pipeline timing changes (0.9947 before them).
 - One mutant survives: M23 in lt_csr, because every protocol error the tests raise is also reported by the ingress or fabric detectors, so a fault that drops the banks' reports is not seen. lt_csr has not joined the mutant run of CI.
@@ -144,9 +149,10 @@ Targets and checks not met or not measured:
 Weaknesses found by reading or by runs:
 
 - A snoop in its probe phase blocks its whole set at T0, which is safe but costs throughput under snoop load.
+- T5 is in the same-set busy list, which holds the next pass of the set one more cycle. The pipeline model finds no error without it, because the check one cycle ahead and the registered selection already keep every T1 read after the T5 write; whether another reader of the arrays needs it has not been checked.
 - A maintenance or scrub pass waiting at T0 goes ahead of every other pass after four cycles, and new requests are held back while its set is busy, so it is taken within the specification's 16 cycles only while its set is not held longer. A snoop in its probe phase or a run of completions to that set can delay it further.
 - An EVICT, or a WRITE_BACK to a line that is S in the L2, that finds a directory entry rebuilt after a double-bit error does not probe the other cores (the WRITE_BACK's data is dropped, because no L1 can hold such a line in M), so the entry stays rebuilt until the next read or store of the line. A WRITE_BACK to an E or M line on a rebuilt entry takes an MSHR and invalidates every core, which also removes S copies that a downgrade would have kept, and leaves the line M even when its data did not change.
-- A clean-line double-bit error found by the data read of a hit that probes another holder is refetched by that hit's own MSHR in the same way, not through the WBB and a replay as a miss. The ports see the same invalidate probes, no write back, one fabric read and the grant a miss would give, but the line stays in its way and keeps its stored partition ID, where a miss would choose a victim and take the requester's partition.
+- A clean-line double-bit error found by the data read of a hit that probes another holder is refetched by that hit's own MSHR in the same way, not through the WBB and a replay as a miss. The ports see the same invalidate probes, no write back, one fabric read and the grant a miss would give, but the line stays in its way and keeps its stored partition ID, where a miss would choose a victim and take the requester's partition. A SNP_SHARED during the refetch is answered S and leaves the L2 copy, which the refetch replaces, in E.
 - A scrub read that finds a clean-line double-bit error while another recovery waits in its bank is dropped, and so is a recovery whose line has become dirty, been locked or left; the next access to the line finds the error again. The scrub interval timer is shared by the banks, and the scrub position is kept when `SCRUB_CTRL.EN` is cleared and set again.
 - A way-disable request already offered to lt_maint is not withdrawn when software clears that way's correctable count in the meantime.
 - An MSHR that was hit by a SNP_INV during an upgrade sends a second, redundant invalidate probe after its fill.
