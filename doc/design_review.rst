@@ -233,6 +233,12 @@ configuration and three others.
        and a peer snoop)
    * - DBE in a clean line found by the scrubber or a victim read
      - ``err_scrub_idle``
+   * - the same clean-line DBE found again by a later read before the line
+       is written (logged once)
+     - the bank testbench (a scrub read, then a hit that probes an M
+       holder), the data unit testbench (``double_bit_clean_logged_once``,
+       ``double_bit_clean_kept_lines``), and ``err_accept_random`` under
+       random traffic. No directed top-level test yet
    * - DBE in a directory entry
      - ``err_dir_dbe_probe`` (also during a probe), ``err_accept_random`` at
        ``c8w8b4`` seed 32, and the bank testbench case of a stale WRITE_BACK
@@ -246,7 +252,11 @@ configuration and three others.
    * - correctable count reaches ``CE_THRESHOLD``
      - ``err_ce_threshold``, ``maint_ce_disable``
    * - protocol errors
-     - ``prot_err_causes``, ``prot_err_first``, ``prot_idle_fields``
+     - ``prot_err_causes``, ``prot_err_first``, ``prot_idle_fields``,
+       ``prot_edge_fabric``, ``prot_edge_pack``, ``prot_same_cycle`` (every
+       row of the protocol error table, most cases both idle and under
+       random traffic in the other banks), and ``prot_comp_before_data`` (a
+       COMP before its write's data beats)
    * - log overflow, pop and the interrupt
      - ``err_log_overflow``, ``err_irq``
 
