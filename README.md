@@ -116,7 +116,7 @@ The worst register-to-register path is the write enable of a bank's data array, 
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
-In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the top-level list gave 137 passed, 0 failed, with three `err_accept_random` known failures run and reported but not counted. One of them, `err_accept_random` at c2w8b1 seed 3, passes now and is counted, and two seeds of that test (c2w8b1 8 and 12) have been added since. The seven lines of the four protocol-error edge tests were added to the list after that run, and they pass when run by themselves in the team's simulator. A COMP that comes before its write's last data beat on FDAT_DN is now flagged as `COMP_NO_ENTRY`, so `prot_comp_before_data` passes. After that change the bank unit testbench and the `prot_*`, `smoke_*`, `maint_*` and `model_clean_*` lines and `perf_all_miss_dirty` were run by themselves and passed, but the whole list was not rerun. Before those lines were merged, the whole list of that time ran on the design with the refetch, rebuilt-entry and recovery-hold fixes and gave 139 passed, 0 failed, with four known-failure lines reported. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration. In a clean-clone run of `bash .ci/run` on 8 cores, lint, elab, the unit and top-level tests and the mutants passed within 460 s while the Verilator short list was still building. That build at -O1 did not finish within 20 minutes, so the short list is now built at -O0, which took 9 minutes by itself (6 of them in Verilator's own translation), and a full CI run is expected to take 10 to 13 minutes. The target is ten.
+In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the top-level list gave 137 passed, 0 failed, with three `err_accept_random` known failures run and reported but not counted. One of them, `err_accept_random` at c2w8b1 seed 3, passes now and is counted, and two seeds of that test (c2w8b1 8 and 12) have been added since. The seven lines of the four protocol-error edge tests were added to the list after that run, and they pass when run by themselves in the team's simulator. A COMP that comes before its write's last data beat on FDAT_DN is now flagged as `COMP_NO_ENTRY`, so `prot_comp_before_data` passes. After that change the bank unit testbench and the `prot_*`, `smoke_*`, `maint_*` and `model_clean_*` lines and `perf_all_miss_dirty` were run by themselves and passed, but the whole list was not rerun. The whole list was then run once more, with these tests and with the refetch, rebuilt-entry and recovery-hold fixes in the design, and gave 149 passed, 0 failed, with four known-failure lines run and reported, of which `err_accept_random` at c2w8b1 seed 17 passes on this design. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration. In a clean-clone run of `bash .ci/run` on 8 cores, lint, elab, the unit and top-level tests and the mutants passed within 460 s while the Verilator short list was still building. That build at -O1 did not finish within 20 minutes, so the short list is now built at -O0, which took 9 minutes by itself (6 of them in Verilator's own translation), and a full CI run is expected to take 10 to 13 minutes. The target is ten.
 
 ## Known issues
 
@@ -125,7 +125,7 @@ Each line is a failing test, a missed or unmeasured target, a feature not yet bu
 Failing tests (run by `make test`, reported and not counted):
 
 - `err_accept_random` (c8w8b4, seed 4): line 0xca is read by core 5 without the poison that the reference model expects, from cycle 7090. The block is right and the model is wrong. The double-bit error hit the L2 copy of a line whose M data core 5 had already queued as a WRITE_BACK, and that WRITE_BACK then replaced the poisoned word. The model treats the L1 data as handed over when the WRITE_BACK is queued rather than when the block takes it.
-- `err_accept_random` (c2w8b1, seed 17): a peer SNP_INV of line 0x41 is answered at cycle 21221 after an invalidate probe to core 1 only, while core 0 holds the line in S with an UPGRADE pending. A double-bit error had been injected into the line's directory entry and logged just before, so the entry should list every core and the snoop should probe core 0 as well. The coherence checker flags every cycle after it. The seed first ran with the data unit's list of logged lines, which removes a double log that stopped it earlier. Not traced.
+- `err_accept_random` (c2w8b1, seed 17): a peer SNP_INV of line 0x41 is answered at cycle 21221 after an invalidate probe to core 1 only, while core 0 holds the line in S with an UPGRADE pending. A double-bit error had been injected into the line's directory entry and logged just before, so the entry should list every core and the snoop should probe core 0 as well. The coherence checker flags every cycle after it. The seed first ran with the data unit's list of logged lines, which removes a double log that stopped it earlier. On the design with the rebuilt-entry and recovery-hold fixes the seed passes, probably because it no longer reaches the case. Not traced. Reading the RTL points at the UPGRADE that finds a rebuilt entry: its lookup clears the requester's presence bit so that its completion answers with data, and a SNP_INV that meets the UPGRADE while it waits for its fill then probes only the listed cores, not the requester, which still holds S.
 - `err_accept_random` (small, seeds 16 and 40): a word that a partial store covers in part is read without poison where the test expects it. In both cases another core's store over the whole word, made in its L1 while the partial store waited, took effect first and cleared the word's poison, and the block then applied the partial store on top of it, which the specification allows (Ordering and meeting requests). The read data and poison match that order. The test's reference model fixes the poison of such a word when the store is sent and does not allow for a write that lands before the store takes effect, so the test is wrong and is to be corrected. The wrong-data failure that `c8w8b4` seed 8 gave before the pipeline timing changes (line 0x145) has the same cause.
 - `err_accept_random` was also run by hand on this design at small seeds 20 to 70, c8w8b4 8 to 40, default 2 to 8, c2w8b1 4 to 10, c2w16b2 and c4w8b2 1 to 10, and c8w16b4 1 to 4. Small 31 and c8w8b4 32 failed on two faults of the block that are fixed, and both are now in the test list. Seeds c8w8b4 26, 27 and 31 and c8w16b4 2 and 3 fail on faults of the test's poison model and pass with that model corrected as described for small 16 (c8w16b4 2 and 3 were traced and are the same case, the other three were not). Seeds c2w8b1 6 and 8 logged one clean-line data double-bit error twice, because a scrub read and a request read both found it before its recovery, which the data unit's list of logged lines now prevents. Every other seed passes. The failing seeds are not in the test list.
 
