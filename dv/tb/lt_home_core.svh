@@ -240,7 +240,7 @@ class lt_home_core;
       end
       default: begin
         if (ops[seq].phase == PH_HEAD) begin
-          if (cycle < ops[seq].arrived + 4) return;
+          if (cycle < ops[seq].arrived + 4 + peer_snoop_delay) return;
           if (ops[seq].kind == K_PEER_READ && (home == 2 || (home == 1 && chance(20)))) send_snoop(seq, SNP_SHARED);
           else if (ops[seq].kind != K_PEER_READ && (home != 0 || chance(10))) send_snoop(seq, SNP_INV);
           else peer_finish(seq);
@@ -421,7 +421,10 @@ class lt_home_core;
       fill_beats++;
       if (fill_q[up_fill].next_beat == 1) begin
         log_event("FILL", ops.exists(fill_q[up_fill].seq) ? ops[fill_q[up_fill].seq].addr : '0, -1, fill_q[up_fill].resp);
-        if (ops.exists(fill_q[up_fill].seq)) ops[fill_q[up_fill].seq].phase = PH_COMP_ACK;
+        if (ops.exists(fill_q[up_fill].seq)) begin
+          ops[fill_q[up_fill].seq].phase = PH_COMP_ACK;
+          ref_model.l2_filled(ops[fill_q[up_fill].seq].addr);
+        end
         fill_q.delete(up_fill);
       end else begin
         fill_q[up_fill].next_beat = 1;

@@ -68,6 +68,7 @@ class lt_l1_core;
   req_xfer_t req_q[$];
   pack_xfer_t pack_q[$];
   addr_t pack_addr_q[$];
+  logic [BEAT_WORDS-1:0] pack_low_poison;
   int mid_txn;
   int wait_cycles;
   int outstanding;
@@ -417,8 +418,12 @@ class lt_l1_core;
     log_event("RSP_ACK", txns[t].addr, core, int'(txns[t].opcode));
     note($sformatf("core %0d ack for %s txn %0d line %h", core, opname(txns[t].opcode), t, txns[t].addr));
     case (txns[t].opcode)
-      OP_WRITE_BACK, OP_EVICT: free_txn(t);
+      OP_WRITE_BACK, OP_EVICT: begin
+        if (txns[t].opcode == OP_WRITE_BACK) ref_model.l1_writeback(txns[t].addr, 0);
+        free_txn(t);
+      end
       OP_WRITE_PARTIAL: begin
+        ref_model.l2_store(txns[t].addr, 0);
         ref_model.close_write(txns[t].addr, txns[t].write_id, cycle);
         free_txn(t);
       end
@@ -488,13 +493,18 @@ class lt_l1_core;
     int t;
     t = int'(x.txn);
     if (!x.last) return;
-    if (x.opcode == OP_WRITE_BACK) ref_model.l1_data_given(x.addr);
+    if (x.opcode == OP_WRITE_BACK) begin
+      ref_model.l1_writeback(x.addr, 1);
+      ref_model.l1_data_given(x.addr, txns[t].wb_poison);
+    end
     log_event("REQ", x.addr, core, int'(x.opcode));
     txns[t].sent = 1;
     txns[t].issued = cycle;
     if (is_read(x.opcode)) txns[t].read_id = ref_model.read_open();
-    if (x.opcode == OP_WRITE_PARTIAL)
+    if (x.opcode == OP_WRITE_PARTIAL) begin
+      ref_model.l2_store(x.addr, 1);
       txns[t].write_id = ref_model.write(x.addr, txns[t].store_data, txns[t].store_mask, txns[t].poison, cycle, OPEN);
+    end
     note($sformatf("core %0d sent %s txn %0d line %h", core, opname(x.opcode), t, x.addr));
   endfunction
 
@@ -589,7 +599,8 @@ class lt_l1_core;
 
   function void pack_taken();
     if (pack_q[0].beat == 1'b0) log_event("PACK_SENT", pack_addr_q[0], core, int'(pack_q[0].state));
-    if (pack_q[0].beat == 1'b1) ref_model.l1_data_given(pack_addr_q[0]);
+    if (pack_q[0].beat == 1'b0) pack_low_poison = pack_q[0].poison;
+    if (pack_q[0].beat == 1'b1) ref_model.l1_data_given(pack_addr_q[0], {pack_q[0].poison, pack_low_poison});
     if (pack_q[0].state != ST_M || pack_q[0].beat) void'(pack_addr_q.pop_front());
     void'(pack_q.pop_front());
     progress();
