@@ -63,7 +63,9 @@ First review
      - A hit's response is queued only after its data passes the check, and
        the set stays blocked at T0 until then.
      - ``review_r4_clean_dbe_hit`` (with and without another L1 holding X
-       in E), ``review_r4_clean_dbe_hit_probe``, ``review_r4_clean_dbe_upgrade``
+       in E), ``review_r4_clean_dbe_hit_probe``, ``review_r4_clean_dbe_upgrade``,
+       and the bank testbench case in which the core downgraded by the hit
+       sends an UPGRADE before the refetch invalidates it
    * - R5
      - Core 1 holds X in M. A double-bit error in X's tag entry invalidates
        the way, core 0 reads stale data from the home node, and core 1's
@@ -228,7 +230,8 @@ several open errors per set and every L1 hit checked.
        ``err_dbe_clean_two_readers``, ``err_dbe_clean_scrub_probe``,
        ``err_upgrade_refetch`` (an UPGRADE sent from S during the refetch),
        ``err_recover_wbb_snoops`` (every WBB entry held by a victim whose
-       COMP waits for a snoop)
+       COMP waits for a snoop), and ``err_accept_random`` at ``small`` seed
+       31
    * - DBE in a data word of a dirty line
      - ``err_dbe_dirty_poison``, ``err_dirty_poison_paths`` (RSP, WRITE_BACK
        and a peer snoop)
@@ -244,7 +247,9 @@ several open errors per set and every L1 hit checked.
        ``err_accept_random`` under random traffic
    * - DBE in a directory entry
      - ``err_dir_dbe_probe`` (also during a probe), ``err_dir_dbe_writeback``
-       (a stale and a live WRITE_BACK meeting the error)
+       (a stale and a live WRITE_BACK meeting the error),
+       ``err_accept_random`` at ``c8w8b4`` seed 32, and the bank testbench
+       case of a stale WRITE_BACK
    * - DBE in a PLRU word
      - ``err_plru_dbe``
    * - DBE in a tag entry

@@ -759,8 +759,10 @@ A store writes exactly the masked bytes. The poison bit of a word that the
 store covers completely becomes the store's poison bit for that word. A word
 that the store covers in part keeps its other bytes, and its poison becomes
 the OR of its old poison and the store's. Words with no masked byte are
-unchanged. The same rule holds when stores merge into a miss, with the fill
-as the old value.
+unchanged. The old value is the line as it stands when the store takes
+effect in the order of `Ordering and meeting requests`_, which can include a
+store made by another core in its L1 after this store was sent. The same
+rule holds when stores merge into a miss, with the fill as the old value.
 
 A miss chooses its victim way from the requester's effective way mask (see
 `Partitioning`_). A victim that is dirty in the L2 leaves as WRITE_BACK with
@@ -1047,7 +1049,12 @@ error of the block and is not logged.
        completion pass of an RD_UNIQUE, UPGRADE or WRITE_PARTIAL, that pass
        writes the entry whole (only the requester listed, or none) and no
        core is probed, because the MSHR's own probes have already removed
-       every other copy
+       every other copy. A WRITE_BACK that finds the error, or an entry
+       rebuilt after one, on an E or M line sends invalidate probes to
+       every core, the requester included, whose first-probe ack carries
+       its data when the WRITE_BACK is still live (L1 duty 7). The
+       WRITE_BACK's own data is then dropped and it is acked, leaving the
+       line M with no core listed
      - uncorrectable, recovered
    * - DBE in a PLRU word
      - word reset to zero

@@ -116,7 +116,7 @@ The worst register-to-register path is the write enable of a bank's data array, 
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
-In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the top-level list gave 137 passed, 0 failed, with three `err_accept_random` known failures run and reported but not counted. One of them, `err_accept_random` at c2w8b1 seed 3, passes now and is counted, and two seeds of that test (c2w8b1 8 and 12) have been added since. The seven lines of the four protocol-error edge tests were added to the list after that run, and they pass when run by themselves in the team's simulator. A COMP that comes before its write's last data beat on FDAT_DN is now flagged as `COMP_NO_ENTRY`, so `prot_comp_before_data` passes. After that change the bank unit testbench and the `prot_*`, `smoke_*`, `maint_*` and `model_clean_*` lines and `perf_all_miss_dirty` were run by themselves and passed, but the whole list was not rerun. Also since that run, `err_accept_multi`, `err_dbe_clean_scrub_probe`, `err_dbe_clean_scrub_window`, `err_dbe_clean_two_readers`, `err_dir_dbe_writeback`, `err_upgrade_refetch` and `err_recover_wbb_snoops` were added and the reference model's poison rules were corrected, which turned the `err_accept_random` failures at c8w8b4 seed 4 and small seed 16 into passes. Those lines were run one at a time, not in a run of the whole list. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration. In a clean-clone run of `bash .ci/run` on 8 cores, lint, elab, the unit and top-level tests and the mutants passed within 460 s while the Verilator short list was still building. That build at -O1 did not finish within 20 minutes, so the short list is now built at -O0, which took 9 minutes by itself (6 of them in Verilator's own translation), and a full CI run is expected to take 10 to 13 minutes. The target is ten.
+In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the top-level list gave 137 passed, 0 failed, with three `err_accept_random` known failures run and reported but not counted. One of them, `err_accept_random` at c2w8b1 seed 3, passes now and is counted, and two seeds of that test (c2w8b1 8 and 12) have been added since. The seven lines of the four protocol-error edge tests were added to the list after that run, and they pass when run by themselves in the team's simulator. A COMP that comes before its write's last data beat on FDAT_DN is now flagged as `COMP_NO_ENTRY`, so `prot_comp_before_data` passes. After that change the bank unit testbench and the `prot_*`, `smoke_*`, `maint_*` and `model_clean_*` lines and `perf_all_miss_dirty` were run by themselves and passed, but the whole list was not rerun. Also since that run, `err_accept_multi`, `err_dbe_clean_scrub_probe`, `err_dbe_clean_scrub_window`, `err_dbe_clean_two_readers`, `err_dir_dbe_writeback`, `err_upgrade_refetch` and `err_recover_wbb_snoops` were added and the reference model's poison rules were corrected, which turned the `err_accept_random` failures at c8w8b4 seed 4 and small seed 16 into passes. Those lines were run one at a time, not in a run of the whole list. Before the corrected poison model and the directed error tests were merged, the whole list was run once more with the refetch, rebuilt-entry and recovery-hold fixes in the design, and gave 149 passed, 0 failed, with four known-failure lines run and reported, of which `err_accept_random` at c2w8b1 seed 17 passes on this design. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration. In a clean-clone run of `bash .ci/run` on 8 cores, lint, elab, the unit and top-level tests and the mutants passed within 460 s while the Verilator short list was still building. That build at -O1 did not finish within 20 minutes, so the short list is now built at -O0, which took 9 minutes by itself (6 of them in Verilator's own translation), and a full CI run is expected to take 10 to 13 minutes. The target is ten.
 
 ## Known issues
 
@@ -124,15 +124,13 @@ Each line is a failing test, a missed or unmeasured target, a feature not yet bu
 
 Failing tests (run by `make test`, reported and not counted):
 
-- `err_accept_random` (c2w8b1, seed 17): a peer SNP_INV of line 0x41 is answered at cycle 21221 after an invalidate probe to core 1 only, while core 0 holds the line in S with an UPGRADE pending. A double-bit error had been injected into the line's directory entry and logged just before, so the entry should list every core and the snoop should probe core 0 as well. The coherence checker flags every cycle after it. The seed first ran with the data unit's list of logged lines, which removes a double log that stopped it earlier. Not traced.
-- `err_upgrade_refetch` (small seed 1, c8w8b4 seed 2): a core that sends UPGRADE from S while a downgrading hit refetches the line after a clean-line double-bit error is invalidated by the refetch and then gets an ack without data, so it holds E on nothing.
-- `err_dir_dbe_writeback` (small, seed 1): a WRITE_BACK that finds its directory entry with a double-bit error is taken without probing the cores. A stale WRITE_BACK, whose data the core had already given to a probe for another core's store, then overwrites that store, and a live one is taken from the request instead of from the core's first probe ack.
-- `err_recover_wbb_snoops` (small, seed 1): hangs. Every WBB entry of a bank holds a dirty victim of one set whose WRITE_BACK waits at the home node behind a peer read of that line, and a hit in the same set finds a clean-line double-bit error. The recovery waits for a WBB entry and holds the set, including the eight snoops, which the specification lets wait only for a probe phase or a completion pass, so no COMP ever comes and the watchdog ends the test.
+- `err_accept_random` (c2w8b1, seed 17): a peer SNP_INV of line 0x41 is answered at cycle 21221 after an invalidate probe to core 1 only, while core 0 holds the line in S with an UPGRADE pending. A double-bit error had been injected into the line's directory entry and logged just before, so the entry should list every core and the snoop should probe core 0 as well. The coherence checker flags every cycle after it. The seed first ran with the data unit's list of logged lines, which removes a double log that stopped it earlier. On the design with the rebuilt-entry and recovery-hold fixes the seed passes, probably because it no longer reaches the case. Not traced. Reading the RTL points at the UPGRADE that finds a rebuilt entry: its lookup clears the requester's presence bit so that its completion answers with data, and a SNP_INV that meets the UPGRADE while it waits for its fill then probes only the listed cores, not the requester, which still holds S.
+- `err_dir_dbe_writeback` (small, seed 1): core 2 reads line 0x271 at cycle 317 without bytes 48 to 55 of core 0's partial store. The test's store masks bytes 8 to 15 and 48 to 55, which lie in both beats, but a WRITE_PARTIAL carries one beat, and the L1 model sends only the low one while the reference model records both. The block applied bytes 8 to 15 and is right, so the test is to be corrected. The stale WRITE_BACK that the test is about was invalidated by the rebuild probes and dropped, and the live case of the test passes.
+- `err_accept_random` was also run by hand on this design at small seeds 20 to 70, c8w8b4 8 to 40, default 2 to 8, c2w8b1 4 to 10, c2w16b2 and c4w8b2 1 to 10, and c8w16b4 1 to 4. Small 31 and c8w8b4 32 failed on two faults of the block that are fixed, and both are now in the test list. Seeds c8w8b4 26, 27 and 31 and c8w16b4 2 and 3 failed on faults of the test's poison model that are now corrected, as did small 16 and 40. Seeds c2w8b1 6 and 8 logged one clean-line data double-bit error twice, because a scrub read and a request read both found it before its recovery, which the data unit's list of logged lines now prevents. Every other seed passes. Small 16 and 40 are in the test list, the other failing seeds are not. With the corrected poison model, but before the data unit's list of logged lines was merged, `err_accept_random` also passed at small 71 to 100, c8w8b4 41 to 70, default 9 to 12, c8w16b4 5 to 10, c2w16b2 and c4w8b2 11 to 20 and c2w8b1 13 to 22, and `err_accept_multi` at small and c8w8b4 2 to 8 and c2w8b1 2, 4 and 5, except for these: c2w8b1 14 and 17 and `err_accept_multi` c2w8b1 3 logged a word twice (the case that the list of logged lines fixes, not rerun with it), and c8w8b4 44 fails because the model, when an UPGRADE lets an L1 keep its copy of a poisoned word, takes the word's value from one order of two overlapping writes where the block used the other (a test fault).
 
-Failing model checks (run by `make model`, outside CI):
+Model checks (run by `make model`, outside CI):
 
-- `make model`, message model: an UPGRADE is acked without data to a core that a refetch invalidated. A probing hit that finds a clean-line double-bit error refetches through its MSHR and invalidates the cores it downgraded (and an UPGRADE requester), but those cores answer prior S, so the completion leaves them listed, and a later UPGRADE from one of them takes the dataless grant of a listed holder. This corrupts the L1's line. Fix not made.
-- `make model`, pipeline model, both runs: deadlock. A hit that finds a clean-line double-bit error keeps its set held while its recovery pass waits for a free WBB entry, and that hold also stops snoops and the merge and finish passes of cleans. When every WBB entry of the bank waits for such a pass (a clean whose COMP has come), or for a COMP that the home node sends only after answering a held snoop of the victim's line, nothing moves. This also breaks the specification's rule that a snoop never waits for a core request. A bank has eight WBB entries, so all eight must be held this way by lines of one set. Fix not made.
+- The message model and both runs of the pipeline model still stand for an earlier RTL and report its two faults: an UPGRADE acked without data to a core that the refetch of a probing hit invalidated, and the deadlock of a recovery that waits for a WBB entry while holding the snoops and the internal passes of its set. Both faults are fixed in the RTL. The completion of a refetched RD_SHARED now lists only its requester, which is the model's `REFETCH_KEEPS_LISTING=0`, and a waiting recovery no longer holds snoops or internal passes, which is `RECOVERY_HOLDS_ALL=false`. The runs with those settings in the table above found no error. The models' constants have not been changed to match the fixed RTL.
 
 Not built yet:
 
@@ -154,8 +152,8 @@ Weaknesses found by reading or by runs:
 - A snoop in its probe phase blocks its whole set at T0, which is safe but costs throughput under snoop load.
 - T5 is in the same-set busy list, which holds the next pass of the set one more cycle. The pipeline model finds no error without it, because the check one cycle ahead and the registered selection already keep every T1 read after the T5 write; whether another reader of the arrays needs it has not been checked.
 - A maintenance or scrub pass waiting at T0 goes ahead of every other pass after four cycles, and new requests are held back while its set is busy, so it is taken within the specification's 16 cycles only while its set is not held longer. A snoop in its probe phase or a run of completions to that set can delay it further.
-- A WRITE_BACK is accepted into a directory entry rebuilt after a double-bit error, which is wrong only if a stale WRITE_BACK meets a directory error. A WRITE_BACK or EVICT that finds a rebuilt entry does not probe the other cores, so the entry stays rebuilt until the next read or store of the line.
-- A clean-line double-bit error found by the data read of a hit that probes another holder is refetched by that hit's own MSHR in the same way, not through the WBB and a replay as a miss. The ports see the same invalidate probes, no write back and one fabric read, but an RD_SHARED then gets `GRANT_S` where a miss would get `GRANT_E` after DATA_E, and the directory keeps listing a core that the refetch invalidated, which leads to the dataless UPGRADE grant listed under failing model checks. A SNP_SHARED during the refetch is answered S and leaves the L2 copy, which the refetch replaces, in E.
+- An EVICT, or a WRITE_BACK to a line that is S in the L2, that finds a directory entry rebuilt after a double-bit error does not probe the other cores (the WRITE_BACK's data is dropped, because no L1 can hold such a line in M), so the entry stays rebuilt until the next read or store of the line. A WRITE_BACK to an E or M line on a rebuilt entry takes an MSHR and invalidates every core, which also removes S copies that a downgrade would have kept, and leaves the line M even when its data did not change.
+- A clean-line double-bit error found by the data read of a hit that probes another holder is refetched by that hit's own MSHR in the same way, not through the WBB and a replay as a miss. The ports see the same invalidate probes, no write back, one fabric read and the grant a miss would give, but the line stays in its way and keeps its stored partition ID, where a miss would choose a victim and take the requester's partition. A SNP_SHARED during the refetch is answered S and leaves the L2 copy, which the refetch replaces, in E.
 - A scrub read that finds a clean-line double-bit error while another recovery waits in its bank is dropped, and so is a recovery whose line has become dirty, been locked or left; the next access to the line finds the error again. It is not logged again while the line is among the last four such lines of its bank, but a line found again after four newer ones is logged twice. The scrub interval timer is shared by the banks, and the scrub position is kept when `SCRUB_CTRL.EN` is cleared and set again.
 - A way-disable request already offered to lt_maint is not withdrawn when software clears that way's correctable count in the meantime.
 - An MSHR that was hit by a SNP_INV during an upgrade sends a second, redundant invalidate probe after its fill.
