@@ -16,9 +16,10 @@ const
   SNOOP_LINE: 0;
   -- Clean-line double-bit errors found by the data read of a probing hit
   DBE_BUDGET: 1;
-  -- The refetch's invalidate acks leave their cores listed when they answer S,
-  -- as the RTL does. Set false, the acks clear the presence bits.
-  REFETCH_KEEPS_LISTING: 1;
+  -- Set to 1, the refetch's completion keeps listing the cores that its
+  -- invalidate acks answered S, as an older RTL did, and an UPGRADE from such
+  -- a core is acked without data. The RTL lists only the requester.
+  REFETCH_KEEPS_LISTING: 0;
 
 type
   Core: scalarset(NCORE);

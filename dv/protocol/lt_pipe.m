@@ -30,10 +30,10 @@ const
   LIVE_WAKE_CHECK: true;
   CLEAN_DBE_DISCARD: true;
   WRITE_STAGE_INTERLOCK: true;
-  -- A recovery waiting for a WBB entry also holds its set against snoops and
-  -- the merge and finish passes of cleans, as the RTL does. Set false, the
-  -- model checks the rest of the design with that hold narrowed.
-  RECOVERY_HOLDS_ALL: true;
+  -- Set true, a recovery waiting for a WBB entry also holds its set against
+  -- snoops and the merge and finish passes of cleans, as an older RTL did, and
+  -- the model deadlocks. The RTL holds only requests and maintenance passes.
+  RECOVERY_HOLDS_ALL: false;
 
 type
   Core: scalarset(NCORE);
