@@ -427,17 +427,57 @@
     endfunction
 
     // An L1 granted E on its own older copy can give that copy back, so either value stands from now on
+    // The copy may hold any value the word could have had without the poisoning, so every write that would
+    // still be live without it goes back on the history, not just the one that record order picks.
     function void release_word(int i);
-      line_t value;
+      addr_t a;
+      bmask_t word_bytes;
+      bmask_t later;
+      bmask_t kept;
+      wrec_t sources[$];
+      wrec_t rec;
       line_t now_value;
       lpoison_t now_poison;
-      note($sformatf("poison outcome of line %h word %0d: either, L1 data can replace it", pends[i].addr,
-                     pends[i].word));
-      now_value = latest(pends[i].addr, now_poison);
-      value = '0;
-      value[64*pends[i].word +: 64] = now_value[64*pends[i].word +: 64];
-      void'(write(pends[i].addr, value, words_to_bytes(lpoison_t'(1) << pends[i].word),
-                  lpoison_t'(pends[i].pre_poison) << pends[i].word, cycle, cycle));
+      a = pends[i].addr;
+      word_bytes = words_to_bytes(lpoison_t'(1) << pends[i].word);
+      note($sformatf("poison outcome of line %h word %0d: either, L1 data can replace it", a, pends[i].word));
+
+      // Collect the writes live now with the poisoning records left out
+      foreach (hist[a][j]) begin
+        if (hist[a][j].id < 0 || hist[a][j].any_data != '0 || (hist[a][j].mask & word_bytes) == '0) continue;
+        later = '0;
+        foreach (hist[a][k])
+          if (k != j && hist[a][k].id >= 0 && hist[a][k].any_data == '0 && hist[a][j].hi < hist[a][k].lo
+              && hist[a][k].hi < cycle)
+            later |= hist[a][k].mask;
+        kept = hist[a][j].mask & word_bytes & ~later;
+        if (kept == '0) continue;
+        rec = hist[a][j];
+        rec.mask = kept;
+        rec.poison = lpoison_t'(hist[a][j].poison[pends[i].word]) << pends[i].word;
+        rec.own_poison = rec.poison;
+        rec.part_words = '0;
+        sources.push_back(rec);
+      end
+
+      // Keep the record-order value with the poison it had before
+      now_value = latest(a, now_poison);
+      rec = '{default: '0};
+      rec.data[64*pends[i].word +: 64] = now_value[64*pends[i].word +: 64];
+      rec.mask = word_bytes;
+      rec.poison = lpoison_t'(pends[i].pre_poison) << pends[i].word;
+      rec.own_poison = rec.poison;
+      sources.push_back(rec);
+
+      // Put the copies back as writes of this cycle
+      foreach (sources[j]) begin
+        sources[j].any_data = '0;
+        sources[j].lo = cycle;
+        sources[j].hi = cycle;
+        sources[j].id = next_write++;
+        hist[a].push_back(sources[j]);
+      end
+      if (hist[a].size() > 12) prune(a);
       pends[i].state = PEND_EITHER;
       pends[i].commit = cycle;
       ambiguous++;

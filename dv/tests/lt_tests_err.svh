@@ -669,7 +669,7 @@
     flush(1, x);
     wait_cycles(20);
     start = cycle;
-    partial(0, x, 64'h00ff_0000_0000_ff00);
+    partial(0, x, 64'h0000_0000_00ff_ff00);
     wait_event("RSP_ACK", x, 0, start);
     must_find_way(x, way);
     flip_double(ARR_DIR, bank, set, way, 0, DIR_PRES_LSB, DIR_PRES_LSB + 1);

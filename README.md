@@ -125,8 +125,7 @@ Each line is a failing test, a missed or unmeasured target, a feature not yet bu
 Failing tests (run by `make test`, reported and not counted):
 
 - `err_accept_random` (c2w8b1, seed 17): a peer SNP_INV of line 0x41 is answered at cycle 21221 after an invalidate probe to core 1 only, while core 0 holds the line in S with an UPGRADE pending. A double-bit error had been injected into the line's directory entry and logged just before, so the entry should list every core and the snoop should probe core 0 as well. The coherence checker flags every cycle after it. The seed first ran with the data unit's list of logged lines, which removes a double log that stopped it earlier. On the design with the rebuilt-entry and recovery-hold fixes the seed passes, probably because it no longer reaches the case. Not traced. Reading the RTL points at the UPGRADE that finds a rebuilt entry: its lookup clears the requester's presence bit so that its completion answers with data, and a SNP_INV that meets the UPGRADE while it waits for its fill then probes only the listed cores, not the requester, which still holds S.
-- `err_dir_dbe_writeback` (small, seed 1): core 2 reads line 0x271 at cycle 317 without bytes 48 to 55 of core 0's partial store. The test's store masks bytes 8 to 15 and 48 to 55, which lie in both beats, but a WRITE_PARTIAL carries one beat, and the L1 model sends only the low one while the reference model records both. The block applied bytes 8 to 15 and is right, so the test is to be corrected. The stale WRITE_BACK that the test is about was invalidated by the rebuild probes and dropped, and the live case of the test passes.
-- `err_accept_random` was also run by hand on this design at small seeds 20 to 70, c8w8b4 8 to 40, default 2 to 8, c2w8b1 4 to 10, c2w16b2 and c4w8b2 1 to 10, and c8w16b4 1 to 4. Small 31 and c8w8b4 32 failed on two faults of the block that are fixed, and both are now in the test list. Seeds c8w8b4 26, 27 and 31 and c8w16b4 2 and 3 failed on faults of the test's poison model that are now corrected, as did small 16 and 40. Seeds c2w8b1 6 and 8 logged one clean-line data double-bit error twice, because a scrub read and a request read both found it before its recovery, which the data unit's list of logged lines now prevents. Every other seed passes. Small 16 and 40 are in the test list, the other failing seeds are not. With the corrected poison model, but before the data unit's list of logged lines was merged, `err_accept_random` also passed at small 71 to 100, c8w8b4 41 to 70, default 9 to 12, c8w16b4 5 to 10, c2w16b2 and c4w8b2 11 to 20 and c2w8b1 13 to 22, and `err_accept_multi` at small and c8w8b4 2 to 8 and c2w8b1 2, 4 and 5, except for these: c2w8b1 14 and 17 and `err_accept_multi` c2w8b1 3 logged a word twice (the case that the list of logged lines fixes, not rerun with it), and c8w8b4 44 fails because the model, when an UPGRADE lets an L1 keep its copy of a poisoned word, takes the word's value from one order of two overlapping writes where the block used the other (a test fault).
+- `err_accept_random` was also run by hand on this design at small seeds 20 to 70, c8w8b4 8 to 40, default 2 to 8, c2w8b1 4 to 10, c2w16b2 and c4w8b2 1 to 10, and c8w16b4 1 to 4. Small 31 and c8w8b4 32 failed on two faults of the block that are fixed, and both are now in the test list. Seeds c8w8b4 26, 27 and 31 and c8w16b4 2 and 3 failed on faults of the test's poison model that are now corrected, as did small 16 and 40. Seeds c2w8b1 6 and 8 logged one clean-line data double-bit error twice, because a scrub read and a request read both found it before its recovery, which the data unit's list of logged lines now prevents. Every other seed passes. Small 16 and 40 are in the test list, the other failing seeds are not. With the corrected poison model, but before the data unit's list of logged lines was merged, `err_accept_random` also passed at small 71 to 100, c8w8b4 41 to 70, default 9 to 12, c8w16b4 5 to 10, c2w16b2 and c4w8b2 11 to 20 and c2w8b1 13 to 22, and `err_accept_multi` at small and c8w8b4 2 to 8 and c2w8b1 2, 4 and 5, except for these: c2w8b1 14 and 17 and `err_accept_multi` c2w8b1 3 logged a word twice (the case that the list of logged lines fixes, not rerun with it), and c8w8b4 44 failed because the model, when an UPGRADE let an L1 keep its copy of a poisoned word, took the word's value from one order of two overlapping writes where the block used the other. That test fault is corrected, since the model now accepts every value the word could have held without the poisoning, and c8w8b4 44 passes and is in the test list.
 
 Model checks (run by `make model`, outside CI):
 
