@@ -182,7 +182,7 @@
     fill_hold[x] = 1;
     partial(0, x, 64'h0000_0000_0000_00ff);
     partial(1, x, 64'h0000_0000_ff00_0000);
-    partial(0, x, 64'h0000_00ff_0000_0000 << 32);
+    partial(0, x, 64'hff00_0000_0000_0000);
     wait_event("READ_UNIQUE", x);
     wait_cycles(200);
     expect_int(count_since("RSP_ACK", x, -1, 0), 0, "acks of merged stores before the fill");
