@@ -44,10 +44,20 @@ test-unit:
 test-top:
 	LT_SIM=$(TB_SIM) bash dv/run_tests.sh
 
-# The testbench module compiles to one C++ file of over 20 MB, which takes more than ten
-# minutes at -O1, so the short list is built at -O0.
+# The short list names no test of the error, partitioning and maintenance groups, so
+# its build leaves them out (LT_TB_BASE_TESTS). That cuts Verilator's translation from
+# about six minutes to under two and the testbench module's largest C++ file from
+# 23 MB to 4 MB, so the build runs at -O0 on every core. Verilator first parses and
+# elaborates the whole testbench (JSON output only, a few seconds), so a construct
+# that it cannot read still fails in any group. The C++ of the whole testbench is
+# not built here.
 test-top-verilator:
+	@mkdir -p $(BUILD)/verilator/whole
+	@echo "test-top-verilator: Verilator reads the whole testbench"
+	$(VERILATOR) --json-only --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module lt_tb \
+	  -Mdir $(BUILD)/verilator/whole -f rtl/lt_l2.f -f rtl/lt_chk.f -f dv/tb/tb.f
 	LT_BUILD_DIR=$(BUILD)/verilator LT_TEST_LIST=dv/tests/verilator.list \
+	  LT_VERILATOR_ARGS=+define+LT_TB_BASE_TESTS \
 	  LT_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" bash dv/run_tests.sh
 
 # Protocol models, outside CI

@@ -17,7 +17,8 @@ failures=()
 declare -A built
 
 # Simulator: Verilator by default, or a wrapper script named in LT_SIM that takes
-# "build DIR ARGS..." once per configuration and "run DIR TEST SEED" per test
+# "build DIR ARGS..." once per configuration and "run DIR TEST SEED" per test.
+# LT_VERILATOR_ARGS adds options and defines to the Verilator build only.
 sim=${LT_SIM:-}
 
 # Build one configuration once, return non-zero when it does not build
@@ -50,7 +51,7 @@ build_config() {
   fi
   if timeout 3600 verilator --binary --timing --assert -j ${LT_JOBS:-2} --x-assign unique --x-initial unique \
       -Wno-fatal -Wno-lint -Wno-style --top-module lt_tb -Mdir "$build/$config" -o lt_tb \
-      -MAKEFLAGS "${LT_MAKEFLAGS:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0}" \
+      -MAKEFLAGS "${LT_MAKEFLAGS:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0}" ${LT_VERILATOR_ARGS:-} \
       "${args[@]}" < /dev/null > "$build/$config/build.log" 2>&1 \
       && [ -x "$build/$config/lt_tb" ]; then
     built[$config]=ok

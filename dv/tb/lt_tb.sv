@@ -380,9 +380,15 @@ module lt_tb;
 
 `include "lt_tb_tasks.svh"
 `include "lt_tb_err.svh"
+
+  // Leave out the error, partitioning and maintenance test groups when LT_TB_BASE_TESTS is defined. The Verilator
+  // short list names none of their tests, and without them its C++ model builds in a fraction of the time.
+`ifndef LT_TB_BASE_TESTS
 `include "lt_tests_err.svh"
 `include "lt_tests_part.svh"
 `include "lt_tests_maint.svh"
+`endif
+
 `include "lt_tests.svh"
 
   initial begin

@@ -1057,9 +1057,12 @@
       "model_clean_store": test_model_clean_store();
       default: begin
         bit found;
+        found = 0;
+`ifndef LT_TB_BASE_TESTS
         run_test_err(name, found);
         if (!found) run_test_part(name, found);
         if (!found) run_test_maint(name, found);
+`endif
         if (!found) fail($sformatf("unknown test %s", name));
       end
     endcase
