@@ -79,7 +79,22 @@ You need Verilator 5.052, slang, Verible, GNU make and a C++ compiler, and the t
 | `make model` | checks both Murphi models with rumur (outside CI) |
 | `make formal` | the bounded proofs at the proof configuration (outside CI) |
 
-The top-level tests are listed in `dv/tests/tests.list` with the configuration of each (`dv/tests/configs.list`). One test runs by hand with `LT_TEST_LIST=<file> bash dv/run_tests.sh`.
+The top-level tests are listed in `dv/tests/tests.list` with the configuration of each (`dv/tests/configs.list`). One test runs by hand with `LT_TEST_LIST=<file> bash dv/run_tests.sh`. The runner starts `LT_JOBS` tests at a time in list order, so the list begins with the tests that take 30 s or more, longest first.
+
+The Verilator short list (`dv/tests/verilator.list`) is built with `LT_TB_BASE_TESTS` defined, which leaves the error, partitioning and maintenance test groups out of the testbench. It can therefore name only tests of `dv/tests/lt_tests.svh`, and a test of another group fails as unknown. Before that build, Verilator parses and elaborates the whole testbench, so a construct it cannot read fails in any group. With every group in, Verilator's translation takes about six minutes and the testbench module becomes one 23 MB C++ file, most of it one coroutine that holds every test. Without them the translation takes under two minutes, the largest file is 4 MB, and the C++ is built at `-O0` on every core.
+
+CI runs `bash .ci/run` on a clean clone. It starts `make test-top-verilator` and `make lint` in the background, runs `make elab` and `make test-unit`, and then runs `make mutants` beside `make test-top`, so that the mutants fill the cores that the list's last long tests leave idle. Every log is printed. The last line, `ci: N passed, N failed`, adds up the unit testbenches, the top-level list, the mutants and the Verilator short list, and a step that stops without its count line (a missing tool, a failed build, a crash or a time-out) counts as one failure. CI aims at ten minutes. These are the times of each step run alone:
+
+| Step | Alone, two threads |
+| --- | --- |
+| `make lint` | 141 s |
+| `make elab` | 9 s |
+| `make test-unit` | 10 s |
+| `make test-top`, 140 tests | 1,775 s (`LT_JOBS=2`) |
+| `make mutants`, 28 rows | 772 s (one row at a time) |
+| `make test-top-verilator` | 516 s (`LT_JOBS=2`): 99 s translation, 292 s C++, about 110 s for the five tests |
+
+The times alone were taken on a machine that other jobs shared, so they are upper bounds.
 
 ## Verification
 
@@ -113,7 +128,7 @@ The figures are from the default configuration, seed 1, in the team's simulator,
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
-In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the top-level list gives 137 passed, 0 failed, with the three known failures below run and reported but not counted. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration. In a clean-clone run of `bash .ci/run` on 8 cores, lint, elab, the unit and top-level tests and the mutants passed within 460 s while the Verilator short list was still building. That build at -O1 did not finish within 20 minutes, so the short list is now built at -O0, which took 9 minutes by itself (6 of them in Verilator's own translation), and a full CI run is expected to take 10 to 13 minutes. The target is ten.
+In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the top-level list gives 137 passed, 0 failed, with the three known failures below run and reported but not counted. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration. The times of the CI steps are under Build and test. A clean-clone run with the present CI order has not been timed yet.
 
 ## Known issues
 
@@ -128,7 +143,7 @@ Failing tests (run by `make test`, reported and not counted):
 Not built yet:
 
 - `make pnr`, the equivalence check of the routed netlists and the gate-level test: not scripted, so the layout of one bank reduced to 64 sets with the shared units has not been run.
-- `make coverage`: not set up. The testbench builds in Verilator (`dv/tests/verilator.list`), which is the step coverage will use.
+- `make coverage`: not set up. The testbench without the error, partitioning and maintenance groups builds and runs in Verilator (`dv/tests/verilator.list`), which is the step coverage will use. Coverage of the whole list needs the whole testbench in Verilator, whose translation alone takes about six minutes.
 
 Targets and checks not met or not measured:
 
@@ -141,6 +156,8 @@ Targets and checks not met or not measured:
 - The partition counters stop at 2^32 - 1 and the monitors' hit counters at 65,535, but no test reaches either limit: the first needs over four billion counted requests and the second 65,536 sampled hits at one stack position within about one epoch.
 
 Weaknesses found by reading or by runs:
+
+- CI builds the C++ of the testbench in Verilator only without the error, partitioning and maintenance groups. For the whole testbench Verilator only parses and elaborates, so a construct that fails in its later passes or in the C++ compiler shows only when the whole testbench is built by hand, for example with `LT_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" LT_TEST_LIST=dv/tests/verilator.list bash dv/run_tests.sh`, which takes about ten minutes.
 
 - A snoop in its probe phase blocks its whole set at T0, which is safe but costs throughput under snoop load.
 - A maintenance or scrub pass waiting at T0 goes ahead of every other pass after four cycles, and new requests are held back while its set is busy, so it is taken within the specification's 16 cycles only while its set is not held longer. A snoop in its probe phase or a run of completions to that set can delay it further.
