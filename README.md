@@ -92,7 +92,7 @@ CI runs `bash .ci/run` on a clean clone. It starts `make test-top-verilator` and
 | `make test-unit` | 10 s |
 | `make test-top`, 140 tests | 1,775 s (`LT_JOBS=2`) |
 | `make mutants`, 28 rows | 772 s (one row at a time) |
-| `make test-top-verilator` | 516 s (`LT_JOBS=2`): 99 s translation, 292 s C++, about 110 s for the five tests |
+| `make test-top-verilator` | 288 s (`LT_JOBS=2`): 73 s translation, 135 s C++, about 60 s for the five tests |
 
 The times alone were taken on a machine that other jobs shared, so they are upper bounds.
 
