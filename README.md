@@ -76,12 +76,12 @@ You need Verilator 5.052, slang, Verible, GNU make and a C++ compiler, and the t
 | `make test` | the four unit testbenches and the top-level test list in the team's simulator, and a short top-level list in Verilator |
 | `make mutants` | runs the deliberate test bugs of the units whose rows are all killed |
 | `make synth` | synthesizes the default configuration at the slow corner against the 320 MHz clock, with the RAM macros, and prints area and the worst slack of each path group (outside CI) |
-| `make model` | checks both Murphi models with rumur (outside CI) |
+| `make model` | checks the message model and two runs of the pipeline model with rumur (outside CI) |
 | `make formal` | the bounded proofs at the proof configuration (outside CI) |
 
 The top-level tests are listed in `dv/tests/tests.list` with the configuration of each (`dv/tests/configs.list`). One test runs by hand with `LT_TEST_LIST=<file> bash dv/run_tests.sh`. The runner starts `LT_JOBS` tests at a time in list order, so the list begins with the tests that take 30 s or more, longest first.
 
-The Verilator short list (`dv/tests/verilator.list`) is built with `LT_TB_BASE_TESTS` defined, which leaves the error, partitioning and maintenance test groups out of the testbench. It can therefore name only tests of `dv/tests/lt_tests.svh`, and a test of another group fails as unknown. Before that build, Verilator parses and elaborates the whole testbench, so a construct it cannot read fails in any group. With every group in, Verilator's translation takes about six minutes and the testbench module becomes one 23 MB C++ file, most of it one coroutine that holds every test. Without them the translation takes under two minutes, the largest file is 4 MB, and the C++ is built at `-O0` on every core.
+The Verilator short list (`dv/tests/verilator.list`) is built with `LT_TB_BASE_TESTS` defined, which leaves the error, partitioning, maintenance and protocol-error test groups out of the testbench. It can therefore name only tests of `dv/tests/lt_tests.svh`, and a test of another group fails as unknown. Before that build, Verilator parses and elaborates the whole testbench, so a construct it cannot read fails in any group. With every group in, Verilator's translation takes about six minutes and the testbench module becomes one 23 MB C++ file, most of it one coroutine that holds every test. Without them the translation takes under two minutes, the largest file is 4 MB, and the C++ is built at `-O0` on every core.
 
 CI runs `bash .ci/run` on a clean clone. It starts `make test-top-verilator` and `make lint` in the background, runs `make elab` and `make test-unit`, and then runs `make mutants` beside `make test-top`, so that the mutants fill the cores that the list's last long tests leave idle. Every log is printed. The last line, `ci: N passed, N failed`, adds up the unit testbenches, the top-level list, the mutants and the Verilator short list, and a step that stops without its count line (a missing tool, a failed build, a crash or a time-out) counts as one failure. CI aims at ten minutes. These are the times of each step run alone:
 
@@ -90,7 +90,7 @@ CI runs `bash .ci/run` on a clean clone. It starts `make test-top-verilator` and
 | `make lint` | 141 s |
 | `make elab` | 9 s |
 | `make test-unit` | 10 s |
-| `make test-top`, 140 tests | 1,775 s (`LT_JOBS=2`) |
+| `make test-top` | 1,775 s (`LT_JOBS=2`, the 140 tests before the protocol-error edge tests) |
 | `make mutants`, 28 rows | 772 s (one row at a time) |
 | `make test-top-verilator` | 288 s (`LT_JOBS=2`): 73 s translation, 135 s C++, about 60 s for the five tests |
 
@@ -98,7 +98,7 @@ The times alone were taken on a machine that other jobs shared, so they are uppe
 
 ## Verification
 
-The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. The protocol models were checked with rumur (`make model`) while the coherence RTL was being written. The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank; their results are in `doc/formal.rst`.
+The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. The protocol models were checked with rumur (`make model`) while the coherence RTL was being written, and brought up to the pipeline timing changes, the maintenance clean and the refetch after a clean-line double-bit error; they now find three faults of the RTL (see Known issues). The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank; their results are in `doc/formal.rst`.
 
 ## Measured results
 
@@ -111,11 +111,12 @@ The testbench in `dv/` has an L1 model per core, a home node with DRAM and a pee
 | the same with dirty victims | reported | 0.918 | `make test` (`perf_all_miss_dirty`) |
 | isolation, victim hit rate shared over alone (Equation 4.1 of Understanding Cache Interference, Section 4.7.2), streaming aggressor on core 3 | at least 0.98 | 1.0000 (default), 0.9823 (8 cores, 16 ways) | `make test` (`part_isolation`) |
 | clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | worst setup slack 145 ps, no failing endpoint | `make synth` |
-| message model | no error, under 5 minutes | 986,392 states, no error | `make model` |
-| pipeline model | no error, under 5 minutes | 1,094,238 states, no error | `make model` |
+| message model | no error, under 5 minutes | error after 520,751 states and 1,771,142 rules fired in 33 s: dataless UPGRADE grant after a refetch (known issue); with `REFETCH_KEEPS_LISTING=0`, 2,044,756 states and 7,878,058 rules fired in 187 s, no error | `make model` |
+| pipeline model, clean run (2 ways) | no error, under 5 minutes | deadlock after 1,262,260 states and 3,345,707 rules fired in 93 s (known issue); with `RECOVERY_HOLDS_ALL=false`, 1,381,194 states and 3,658,969 rules fired in 110 s, no error | `make model` |
+| pipeline model, snoop run (1 way) | no error, under 5 minutes | deadlock after 336,495 states and 841,425 rules fired in 18 s (known issue); with `RECOVERY_HOLDS_ALL=false`, 1,046,886 states and 2,800,915 rules fired in 69 s, no error | `make model` |
 | deliberate test bugs (mutants) | every row killed, at most two waived | 29 of 30 killed, 1 survived (M23), none waived | `dv/mutants/run.sh` (all rows); `make mutants` runs the 28 rows of the units whose rows are all killed |
 
-The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The protocol and pipeline models were not rerun after the latest RTL changes, and the pipeline model still has one write stage (the RTL now writes the arrays one cycle after T4).
+The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give the `make model` run, which models the RTL as it is, and then the run of the same model with the constant that stands for the RTL fault changed (`doc/protocol_models.rst`, `doc/pipeline_model.rst`), which checks the rest of the design. With two checker threads the count of states before an error changes from run to run.
 
 `make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output). The last run gave 1,073,158 um2 in 1,186,453 cells, of which 596 are RAM macros, with 228,947 flip-flops, and this worst setup slack per path group:
 
@@ -128,7 +129,7 @@ The figures are from the default configuration, seed 1, in the team's simulator,
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
-In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the top-level list gives 137 passed, 0 failed, with the three known failures below run and reported but not counted. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration. The times of the CI steps are under Build and test. A clean-clone run with the present CI order has not been timed yet.
+In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the top-level list gave 137 passed, 0 failed, with the three `err_accept_random` known failures below run and reported but not counted. The seven lines of the four protocol-error edge tests were added to the list after that run, and they pass when run by themselves in the team's simulator. A COMP that comes before its write's last data beat on FDAT_DN is now flagged as `COMP_NO_ENTRY`, so `prot_comp_before_data` passes. After that change the bank unit testbench and the `prot_*`, `smoke_*`, `maint_*` and `model_clean_*` lines and `perf_all_miss_dirty` were run by themselves and passed, but the whole list was not rerun. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration. The times of the CI steps are under Build and test. A clean-clone run with the present CI order has not been timed yet.
 
 ## Known issues
 
@@ -140,29 +141,34 @@ Failing tests (run by `make test`, reported and not counted):
 - `err_accept_random` (c8w8b4, seed 4): line 0xca, which holds a double-bit error logged as poisoned, is read by core 5 without poison from cycle 7090. It passed before the pipeline timing changes that close timing. Not traced.
 - `err_accept_random` (small, seed 16): line 0x51d is read by core 1 with wrong data at cycle 5457 (byte 1 reads 0xf6 where the model expects 0x1d, no poison). Under random error injection a rare case therefore still returns wrong data or misses poison, which the first requirement forbids. Of twelve further seeds run by hand on the final design (small 14 to 19, c8w8b4 4 to 9), this one and the listed c8w8b4 seed 4 failed; before the timing changes c8w8b4 seed 8 had failed with wrong data for line 0x145. Not traced.
 
+Failing model checks (run by `make model`, outside CI):
+
+- `make model`, message model: an UPGRADE is acked without data to a core that a refetch invalidated. A probing hit that finds a clean-line double-bit error refetches through its MSHR and invalidates the cores it downgraded (and an UPGRADE requester), but those cores answer prior S, so the completion leaves them listed, and a later UPGRADE from one of them takes the dataless grant of a listed holder. This corrupts the L1's line. Fix not made.
+- `make model`, pipeline model, both runs: deadlock. A hit that finds a clean-line double-bit error keeps its set held while its recovery pass waits for a free WBB entry, and that hold also stops snoops and the merge and finish passes of cleans. When every WBB entry of the bank waits for such a pass (a clean whose COMP has come), or for a COMP that the home node sends only after answering a held snoop of the victim's line, nothing moves. This also breaks the specification's rule that a snoop never waits for a core request. A bank has eight WBB entries, so all eight must be held this way by lines of one set. Fix not made.
+
 Not built yet:
 
 - `make pnr`, the equivalence check of the routed netlists and the gate-level test: not scripted, so the layout of one bank reduced to 64 sets with the shared units has not been run.
-- `make coverage`: not set up. The testbench without the error, partitioning and maintenance groups builds and runs in Verilator (`dv/tests/verilator.list`), which is the step coverage will use. Coverage of the whole list needs the whole testbench in Verilator, whose translation alone takes about six minutes.
+- `make coverage`: not set up. The testbench without the error, partitioning, maintenance and protocol-error groups builds and runs in Verilator (`dv/tests/verilator.list`), which is the step coverage will use. Coverage of the whole list needs the whole testbench in Verilator, whose translation alone takes about six minutes.
 
 Targets and checks not met or not measured:
 
 - Timing is met only by the synthesis estimate, with ideal clocks and wire loads estimated from area. Hold, the fast corner and placed wires are checked only by `make pnr`, which is not scripted.
 - `make formal` was not rerun after the latest RTL changes (maintenance, partitioning, error queue, pipeline timing). The proof copy without the response-slot fix now edits the new request rows. The allocation property reads the masks through lt_part, so the harness's expectation that an override applies at once may no longer hold in the first cycles, and the property with partition IDs and masks as free inputs has not been written. Before those changes the safety properties held to depth 28 and the progress property at depth 59 ran out of time (see `doc/formal.rst`).
-- The protocol models are cut down to fit five minutes: the message model acts on one line with stores, the pipeline model covers one set, and the response-slot deadlock shows only in a separate larger run of the pipeline model.
+- The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
 - `perf_random_hits_evict` (0.610) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
 - The isolation ratio at 8 cores and 16 ways is 0.9823, only just above the 0.98 target, after the pipeline timing changes (0.9947 before them).
-- One mutant survives: M23 in lt_csr, because every protocol error the tests raise is also reported by the ingress or fabric detectors, so a fault that drops the banks' reports is not seen. lt_csr has not joined the mutant run of CI.
+- One mutant survives: M23 in lt_csr, because every protocol error the tests raise is also reported by the ingress or fabric detectors, so a fault that drops the banks' reports is not seen. It also survives `prot_edge_fabric`, `prot_edge_pack` and `prot_same_cycle` (small seed 1, and c8w8b4 seed 2), which raise every cause at the edges of its transaction, idle and under traffic. lt_csr has not joined the mutant run of CI.
 - The partition counters stop at 2^32 - 1 and the monitors' hit counters at 65,535, but no test reaches either limit: the first needs over four billion counted requests and the second 65,536 sampled hits at one stack position within about one epoch.
 
 Weaknesses found by reading or by runs:
 
-- CI builds the C++ of the testbench in Verilator only without the error, partitioning and maintenance groups. For the whole testbench Verilator only parses and elaborates, so a construct that fails in its later passes or in the C++ compiler shows only when the whole testbench is built by hand, for example with `LT_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" LT_TEST_LIST=dv/tests/verilator.list bash dv/run_tests.sh`, which takes about ten minutes.
-
+- CI builds the C++ of the testbench in Verilator only without the error, partitioning, maintenance and protocol-error groups. For the whole testbench Verilator only parses and elaborates, so a construct that fails in its later passes or in the C++ compiler shows only when the whole testbench is built by hand, for example with `LT_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" LT_TEST_LIST=dv/tests/verilator.list bash dv/run_tests.sh`, which takes about ten minutes.
 - A snoop in its probe phase blocks its whole set at T0, which is safe but costs throughput under snoop load.
+- T5 is in the same-set busy list, which holds the next pass of the set one more cycle. The pipeline model finds no error without it, because the check one cycle ahead and the registered selection already keep every T1 read after the T5 write; whether another reader of the arrays needs it has not been checked.
 - A maintenance or scrub pass waiting at T0 goes ahead of every other pass after four cycles, and new requests are held back while its set is busy, so it is taken within the specification's 16 cycles only while its set is not held longer. A snoop in its probe phase or a run of completions to that set can delay it further.
 - A WRITE_BACK is accepted into a directory entry rebuilt after a double-bit error, which is wrong only if a stale WRITE_BACK meets a directory error. A WRITE_BACK or EVICT that finds a rebuilt entry does not probe the other cores, so the entry stays rebuilt until the next read or store of the line.
-- A clean-line double-bit error found by the data read of a hit that probes another holder is refetched by that hit's own MSHR in the same way, not through the WBB and a replay as a miss. The ports see the same invalidate probes, no write back and one fabric read, but an RD_SHARED then gets `GRANT_S` where a miss would get `GRANT_E` after DATA_E, and the directory can keep listing a core that the refetch invalidated, which costs a needless probe later.
+- A clean-line double-bit error found by the data read of a hit that probes another holder is refetched by that hit's own MSHR in the same way, not through the WBB and a replay as a miss. The ports see the same invalidate probes, no write back and one fabric read, but an RD_SHARED then gets `GRANT_S` where a miss would get `GRANT_E` after DATA_E, and the directory keeps listing a core that the refetch invalidated, which leads to the dataless UPGRADE grant listed under failing model checks. A SNP_SHARED during the refetch is answered S and leaves the L2 copy, which the refetch replaces, in E.
 - A scrub read that finds a clean-line double-bit error while another recovery waits in its bank is dropped, and so is a recovery whose line has become dirty, been locked or left; the next access to the line finds the error again. The scrub interval timer is shared by the banks, and the scrub position is kept when `SCRUB_CTRL.EN` is cleared and set again.
 - A way-disable request already offered to lt_maint is not withdrawn when software clears that way's correctable count in the meantime.
 - An MSHR that was hit by a SNP_INV during an upgrade sends a second, redundant invalidate probe after its fill.
@@ -174,6 +180,8 @@ Weaknesses found by reading or by runs:
 - The count model of `part_counters` predicts hits only while every L2 line is E or M and every mask holds every way, so the counters are checked exactly only under those conditions.
 - `err_accept_random` learns the poison of a data double-bit error from the error log, because the testbench does not track whether the L2 copy is dirty. It accepts either outcome for a word that a store or an L1 copy may have replaced (reported as poison outcomes left open), does not check L1 hits, keeps at most one open error per set, and treats an error whose word changes and then stays unlogged for 2,000 cycles as rewritten.
 - The older helper `flip_data_word` flips the two bits of a double-bit error in separate cycles, so the hardware can see two single-bit errors instead. The newer error tests flip both bits at once.
-- The coherence checker takes the grant of a fill beat that the block drops as a protocol error, so `prot_err_causes` repeats the real grant in its injected beats.
+- The coherence checker takes the grant of a fill beat that the block drops as a protocol error, so `prot_err_causes` and `prot_edge_fabric` repeat the real grant in their injected beats, and inject beats only into reads whose grant they know, never into reads of the random traffic.
+- A beat 0 of an M probe ack followed by another beat 0 of the same core is dropped without a report, and a beat 1 is matched to the beat 0 before it without comparing IDs, as the specification states. A broken M ack is reported only when a beat 1 comes without its beat 0, and the probe it belonged to stays open.
+- The protocol-error edge tests run their random traffic in every bank but the one they inject into, so no other request shares that bank's MSHRs, WBB entries or probe IDs while the errors come. The round under traffic is left out on one-bank configurations, and `prot_same_cycle` runs with the block idle only.
 - The request buffer of each bank keeps 8,192 bits of request data in flops, above the 4,096-bit size at which other arrays use RAM macros (`make synth` lists it with the other flop arrays).
 - `make elab` warns that the read of the data unit's seven-place queue can pass the end of the array. The read pointer wraps at seven, so the read never leaves the array.
