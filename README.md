@@ -83,18 +83,19 @@ The top-level tests are listed in `dv/tests/tests.list` with the configuration o
 
 The Verilator short list (`dv/tests/verilator.list`) is built with `LT_TB_BASE_TESTS` defined, which leaves the error, partitioning, maintenance and protocol-error test groups out of the testbench. It can therefore name only tests of `dv/tests/lt_tests.svh`, and a test of another group fails as unknown. Before that build, Verilator parses and elaborates the whole testbench, so a construct it cannot read fails in any group. With every group in, Verilator's translation takes about six minutes and the testbench module becomes one 23 MB C++ file, most of it one coroutine that holds every test. Without them the translation takes under two minutes, the largest file is 4 MB, and the C++ is built at `-O0` on every core.
 
-CI runs `bash .ci/run` on a clean clone. It starts `make test-top-verilator` and `make lint` in the background, runs `make elab` and `make test-unit`, and then runs `make mutants` beside `make test-top`, so that the mutants fill the cores that the list's last long tests leave idle. Every log is printed. The last line, `ci: N passed, N failed`, adds up the unit testbenches, the top-level list, the mutants and the Verilator short list, and a step that stops without its count line (a missing tool, a failed build, a crash or a time-out) counts as one failure. CI aims at ten minutes. These are the times of each step run alone:
+CI runs `bash .ci/run` on a clean clone. It starts `make test-top-verilator` and `make lint` in the background, runs `make elab` and `make test-unit`, and then runs `make mutants` beside `make test-top`, so that the mutants fill the cores that the list's last long tests leave idle. Every log is printed. The last line, `ci: N passed, N failed`, adds up the unit testbenches, the top-level list, the mutants and the Verilator short list, and a step that stops without its count line (a missing tool, a failed build, a crash or a time-out) counts as one failure. CI aims at ten minutes. These are the times of each step run alone and in the last clean-clone run:
 
-| Step | Alone, two threads |
-| --- | --- |
-| `make lint` | 141 s |
-| `make elab` | 9 s |
-| `make test-unit` | 10 s |
-| `make test-top` | 1,775 s (`LT_JOBS=2`, the 140 tests before the protocol-error edge tests) |
-| `make mutants`, 28 rows | 772 s (one row at a time) |
-| `make test-top-verilator` | 288 s (`LT_JOBS=2`): 73 s translation, 135 s C++, about 60 s for the five tests |
+| Step | Alone, two threads | Clean-clone run, 8 cores |
+| --- | --- | --- |
+| `make lint` | 141 s | 1,100 s |
+| `make elab` | 9 s | 10 s |
+| `make test-unit` | 10 s | 16 s |
+| `make test-top` | 1,775 s (`LT_JOBS=2`, the 140 tests before the protocol-error edge tests) | 1,092 s |
+| `make mutants`, 28 rows | 772 s (one row at a time) | 820 s |
+| `make test-top-verilator` | 288 s (`LT_JOBS=2`): 73 s translation, 135 s C++, about 60 s for the five tests | 1,215 s |
+| `bash .ci/run` | | 1,215 s |
 
-The times alone were taken on a machine that other jobs shared, so they are upper bounds.
+The times alone were taken on a machine that other jobs shared, so they are upper bounds. In the clean-clone run each figure is the time from the start of the run to the end of the step, because the steps overlap. Other jobs shared the machine during that run (load average about 35), and Verilator got 93 s of processor time for a translation that took 757 s.
 
 ## Verification
 
@@ -131,7 +132,7 @@ The worst register-to-register path is the write enable of a bank's data array, 
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
-In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the top-level list gave 137 passed, 0 failed, with three `err_accept_random` known failures run and reported but not counted. One of them, `err_accept_random` at c2w8b1 seed 3, passes now and is counted, and two seeds of that test (c2w8b1 8 and 12) have been added since. The seven lines of the four protocol-error edge tests were added to the list after that run, and they pass when run by themselves in the team's simulator. A COMP that comes before its write's last data beat on FDAT_DN is now flagged as `COMP_NO_ENTRY`, so `prot_comp_before_data` passes. After that change the bank unit testbench and the `prot_*`, `smoke_*`, `maint_*` and `model_clean_*` lines and `perf_all_miss_dirty` were run by themselves and passed, but the whole list was not rerun. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration. The times of the CI steps are under Build and test. A clean-clone run with the present CI order has not been timed yet.
+In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the top-level list gave 137 passed, 0 failed, with three `err_accept_random` known failures run and reported but not counted. One of them, `err_accept_random` at c2w8b1 seed 3, passes now and is counted, and two seeds of that test (c2w8b1 8 and 12) have been added since. The seven lines of the four protocol-error edge tests were added to the list after that run, and they pass when run by themselves in the team's simulator. A COMP that comes before its write's last data beat on FDAT_DN is now flagged as `COMP_NO_ENTRY`, so `prot_comp_before_data` passes. After that change the bank unit testbench and the `prot_*`, `smoke_*`, `maint_*` and `model_clean_*` lines and `perf_all_miss_dirty` were run by themselves and passed, but the whole list was not rerun. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration. The times of the CI steps are under Build and test. A clean-clone run of `bash .ci/run` on 8 cores that other jobs shared took 1,215 s (184 passed, 0 failed), so the ten-minute aim has not been shown.
 
 ## Known issues
 
@@ -155,6 +156,7 @@ Not built yet:
 
 Targets and checks not met or not measured:
 
+- The ten-minute aim of CI is not shown. The only clean-clone run of the present CI order took 1,215 s on a machine that other jobs loaded to about 35 runnable jobs on 8 cores. The steps alone add up to about 3,500 s of processor time, so an unshared 8-core run should take about eight minutes, which has not been measured.
 - Timing is met only by the synthesis estimate, with ideal clocks and wire loads estimated from area. Hold, the fast corner and placed wires are checked only by `make pnr`, which is not scripted.
 - `make formal` was not rerun after the latest RTL changes (maintenance, partitioning, error queue, pipeline timing). The proof copy without the response-slot fix now edits the new request rows. The allocation property reads the masks through lt_part, so the harness's expectation that an override applies at once may no longer hold in the first cycles, and the property with partition IDs and masks as free inputs has not been written. Before those changes the safety properties held to depth 28 and the progress property at depth 59 ran out of time (see `doc/formal.rst`).
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
