@@ -156,7 +156,7 @@ Not built yet:
 
 Targets and checks not met or not measured:
 
-- The ten-minute aim of CI is not shown. The only clean-clone run of the present CI order took 1,215 s on a machine that other jobs loaded to about 35 runnable jobs on 8 cores. The steps alone add up to about 3,500 s of processor time, so an unshared 8-core run should take about eight minutes, which has not been measured.
+- The ten-minute aim of CI is not shown. The only clean-clone run of the present CI order took 1,215 s on a machine that other jobs loaded to about 35 runnable jobs on 8 cores. The steps run alone took about 3,600 s of processor time in all, which an unshared 8-core machine needs at least 7.5 minutes for. The time of an unshared run has not been measured.
 - Timing is met only by the synthesis estimate, with ideal clocks and wire loads estimated from area. Hold, the fast corner and placed wires are checked only by `make pnr`, which is not scripted.
 - `make formal` was not rerun after the latest RTL changes (maintenance, partitioning, error queue, pipeline timing). The proof copy without the response-slot fix now edits the new request rows. The allocation property reads the masks through lt_part, so the harness's expectation that an override applies at once may no longer hold in the first cycles, and the property with partition IDs and masks as free inputs has not been written. Before those changes the safety properties held to depth 28 and the progress property at depth 59 ran out of time (see `doc/formal.rst`).
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
