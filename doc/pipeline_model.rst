@@ -187,12 +187,10 @@ Results
 ``make model`` runs the clean run as shipped and the snoop run with the
 constants ``NWAY=1 SNP_BUDGET=1 CLEAN_BUDGET=0``, with two checker threads.
 The run script takes such overrides after the model name and applies them to
-a copy in the build folder. The other runs changed the constants named in the
-table. All ran on a machine shared with other jobs, so the times vary, and
-with two threads the count of states before an error changes from run to run
-(1,137,991 and 410,573 in another run).
+a copy in the build folder. With two threads the count of states before an
+error changes from run to run.
 
-.. list-table:: Runs
+.. list-table:: Runs of ``make model``
    :header-rows: 1
 
    * - Run
@@ -200,26 +198,16 @@ with two threads the count of states before an error changes from run to run
      - States
      - Rules fired
      - Time
-   * - clean run (``make model``)
-     - deadlock
-     - 1,262,260
-     - 3,345,707
-     - 93 s
-   * - snoop run (``make model``)
-     - deadlock
-     - 336,495
-     - 841,425
-     - 18 s
-   * - clean run, ``RECOVERY_HOLDS_ALL=false``
+   * - clean run
      - no error
      - 1,381,194
      - 3,658,969
-     - 110 s
-   * - snoop run, ``RECOVERY_HOLDS_ALL=false``
+     - 61 s
+   * - snoop run
      - no error
      - 1,046,886
      - 2,800,915
-     - 69 s
+     - 38 s
 
 A run with one way, a clean and a snoop together and the hold narrowed
 explored 7,850,000 states in 13 minutes without an error and was stopped
@@ -258,9 +246,9 @@ and were not run again.
      - T5 is in the busy list
      - no error, 1,839,661 states and 5,090,474 rules fired in 177 s
      - none
-   * - ``RECOVERY_HOLDS_ALL`` true (shipped)
+   * - ``RECOVERY_HOLDS_ALL`` true
      - a recovery that waits for a WBB entry holds its set against snoops and
-       the merge and finish passes of cleans
+       the merge and finish passes of cleans, as an older RTL did
      - deadlock, two cases below
      - 1,262,260 (clean run), 336,495 (snoop run)
 
@@ -270,7 +258,7 @@ write. T5's entry therefore costs the next pass of the set one cycle without
 closing a hazard of its own in the model. Whether the RTL has another reader
 of the arrays that needs it was not checked.
 
-The recovery hold is a fault of the RTL, listed in the README's known issues.
+The wide recovery hold was a fault of the RTL, found by this model and fixed.
 A hit read of a clean S line finds a double-bit error, and its recovery pass
 needs a WBB entry to invalidate the two L1 copies. The only entry is held in
 one of two ways:
@@ -282,9 +270,9 @@ one of two ways:
   recovery.
 
 In the RTL a bank has eight WBB entries, so the hang needs all of them held in
-these ways by lines of the recovering set. With the hold narrowed to requests,
-replays and maintenance commands (``RECOVERY_HOLDS_ALL`` false) the model
-finds no other error.
+these ways by lines of the recovering set. The RTL now holds only requests,
+replays and maintenance commands behind a waiting recovery, which is
+``RECOVERY_HOLDS_ALL`` false, and with that hold the model finds no error.
 
 Decisions taken in the model
 ----------------------------

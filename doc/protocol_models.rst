@@ -157,15 +157,15 @@ Results
      - Run time
      - Result
    * - ``lt_msg.m`` (``make model``)
+     - 2,044,756
+     - 7,878,058
+     - 185 s
+     - pass, every cover reached
+   * - ``lt_msg.m`` with ``REFETCH_KEEPS_LISTING`` 1
      - 520,751
      - 1,771,142
      - 33 s
      - error: UPGRADE acked without data for a line no longer held
-   * - ``lt_msg.m`` with ``REFETCH_KEEPS_LISTING`` 0
-     - 2,044,756
-     - 7,878,058
-     - 187 s
-     - pass, every cover reached
 
 The figures were measured with two threads on a machine shared with other
 jobs, and the run time of a full run includes the liveness proof. With two
@@ -173,15 +173,15 @@ threads the count of states before an error changes from run to run (656,512
 in another run). Before the
 refetch was added the model passed with 986,392 states.
 
-The error is a fault of the RTL, listed in the README's known issues. The
-constant ``REFETCH_KEEPS_LISTING`` keeps the RTL's directory update after a
-refetch, in which a core that the refetch invalidated stays listed when it
+The error was a fault of the RTL, found by this model and fixed. The
+constant ``REFETCH_KEEPS_LISTING`` set to 1 keeps the older directory update
+after a refetch, in which a core that the refetch invalidated stays listed when it
 answers prior S. In the trace, core 1 holds the line in E, core 0 reads it,
 and the MSHR downgrades core 1, which then sends UPGRADE. The MSHR's data read
 finds a clean-line double-bit error, so it invalidates core 1 (which answers S
 by L1 duty 8) and refetches. Core 1 stays listed, and its UPGRADE is later
-acked without data although it holds nothing. Set to 0, the refetch's acks
-clear the presence bits, and the model checks the rest of the protocol.
+acked without data although it holds nothing. The RTL now lists only the
+requester after a refetch, which is the shipped setting 0.
 
 The model was also run with single faults put into a copy, to show that it
 catches the faults of the design review. Each copy failed within a few
