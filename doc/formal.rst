@@ -29,6 +29,9 @@ a tool is missing. A run that times out counts as a failure, never as a pass.
        placed there
    * - ``FORMAL_TIMEOUT``
      - wall-clock limit of each run in seconds, 1100 by default
+   * - ``FORMAL_JOBS``
+     - 2 (default) runs ``bmc`` then ``progress`` beside ``r3_copy`` then
+       ``alloc``. 1 runs the four tasks one after another
 
 Every function of the RTL is declared ``automatic``, because Yosys refuses a
 static function that is called from two always blocks.
@@ -75,7 +78,8 @@ APB writer for the partition registers, and the properties.
 Reset is asserted in the first cycle and never again. In that cycle the
 prover also picks the partition set-up. Either no register is written, or
 ``CTRL.PART_EN`` is set and one ``PART_OVERRIDE`` is written with ``EN`` and a
-mask of the prover's choice, after which the cores start.
+mask of the prover's choice, after which the cores start. The ``alloc`` task
+writes no register and cuts the partition state instead (see below).
 
 Every data, byte-mask and poison input is constant (data and poison zero,
 byte masks all ones), because no property reads data. The memories and the
@@ -127,15 +131,48 @@ Its view of the L2 becomes the fill's state on the first fill beat, the
 answer's state on a snoop answer, and I when the last data beat of a
 WRITE_BACK from the owner arrives.
 
+Cut partition state
+~~~~~~~~~~~~~~~~~~~
+
+The ``alloc`` task makes the partition ID of every request and the effective
+way masks free. The script applies the Yosys ``cutpoint`` command to two
+registers of the elaborated design: the ``CORE_PART`` register of each core in
+lt_csr (``csr_core_part_q``) and the effective mask register of lt_part
+(``part_eff_mask_q``). The registers are removed and their outputs take a new
+value of the prover's choice in every cycle, so lt_ingress captures a free
+partition ID with each request and the bank reads a free mask for each
+partition in every cycle. One assumption remains: a partition ID is below
+``NUM_CORES``, because lt_csr ignores a larger ``CORE_PART`` write. A mask can
+take any value, an empty one included.
+
+The cut is made at the top level rather than in a harness of one bank. The
+bank's other inputs (requests from lt_ingress, probe acks, fills, snoops and
+the passes of lt_maint and lt_ras) then come from the product's own units and
+from the same abstract L1s and home node as in the other tasks. A bank harness
+would need a second model of every one of those interfaces, and an error in
+that model could hide a fault or report a false one.
+
+``bk_way_enable`` is not cut. No run writes ``WAY_ENABLE`` or injects an
+error, so every way stays enabled and the bank's mask is the cut mask itself.
+The fallbacks of the specification (an override that leaves no enabled way,
+or a computed mask that has lost every way) are applied inside lt_part, which
+the cut removes. At the bank's inputs they show only as masks that are never
+empty. The free masks include empty ones, with which a miss parks and
+allocates nothing.
+
 Properties
 ----------
 
 Every property is a clocked ``assert property`` of one expression, as the
 prover takes it. The expression is computed in the harness from the tracking
-state. The allocation property reads the MSHR allocation of a miss at T4
-(``tp_mshr_alloc_t4`` with kind ``MSHR_MISS``, ``tp_mshr_alloc_way_t4`` and
-``tp_mshr_alloc_core_t4`` of ``lt_bank``) by hierarchical reference. Every
-other property observes only the ports.
+state. The allocation properties read the MSHR allocation of a miss at T4
+(``tp_mshr_alloc_t4`` with kind ``MSHR_MISS``, ``tp_mshr_alloc_way_t4``,
+``tp_mshr_alloc_core_t4`` and ``tp_mshr_alloc_txn_t4`` of ``lt_bank``) by
+hierarchical reference. Every miss that allocates a way passes there: a
+RD_SHARED, RD_UNIQUE or WRITE_PARTIAL that misses, one that replays after it
+parked, and the replay that refetches a clean line after a data DBE (which no
+proof reaches, because data is constant). ``p_alloc_mask`` also reads the two
+cut registers. Every other property observes only the ports.
 
 .. list-table::
    :header-rows: 1
@@ -179,7 +216,21 @@ other property observes only the ports.
        valid
    * - ``p_way_mask``
      - every miss allocates a way of the requester's effective way mask, as
-       computed from the registers written (the override, or all four ways)
+       computed from the registers written (the override, or all four ways
+       when the override is clear or zero). The specification lets a mask
+       change take 64 cycles, during which the old mask (all four ways) is
+       allowed too, so allocations within 64 cycles of a register write are
+       not checked
+   * - ``p_alloc_mask``
+     - ``alloc`` task only. A miss allocation of way *w* by core *c* with
+       transaction ID *t* must find bit *w* set in the cut ``part_eff_mask``
+       of partition *p* in the cycle before the allocation, which is the
+       request's T3, where the bank chooses the victim. *p* is the cut
+       ``CORE_PART`` value of core *c* in the cycle the core port accepted
+       the request's first beat, kept by the harness per core and ID and not
+       taken from the bank. A bank that used a later or earlier mask, the
+       mask of another partition, or a partition ID other than the one
+       captured at acceptance fails it
    * - ``p_fabric_legal``
      - COMP_ACK, snoop answers and FDAT_DN beats match an open transaction,
        and the L2 reads only lines of the harness
@@ -214,10 +265,19 @@ Runs
      - as ``progress``, on a copy of the RTL without the response-slot fix of
        review R3
      - ``p_progress`` must fail
+   * - ``alloc``
+     - as ``bmc``, with no register writes, and the partition IDs and
+       effective masks cut to free values (``FREE_PART``)
+     - ``p_alloc_mask`` only
 
-A fourth task, ``cover``, looks for traces of an L1 line in E or M, a line
-shared by both cores, a snoop answer, a WRITE_BACK and an allocation under a
-restricting override. It is not part of ``make formal``.
+Two more tasks are not part of ``make formal``. ``cover`` looks for traces
+of an L1 line in E or M, a line shared by both cores, a snoop answer, a
+WRITE_BACK and an allocation under a restricting override. ``alloc_cover``
+runs the covers in the environment of ``alloc``, where
+``c_free_masked_alloc`` shows that a miss of partition 1 can allocate while
+its mask restricts the ways and differs from partition 0's mask. You run one
+with ``sby -f -d`` and a work folder in the build folder, from
+``dv/formal``.
 
 The ``r3_copy`` task edits three lines of the staged copy
 (``dv/formal/r3_unfix.py``): a parked request keeps its response slot, and a
@@ -286,9 +346,15 @@ What is left out
   utility monitors and the epoch allocation.
 * More than one bank, and more than four lines or four transaction IDs per
   core.
-* Register writes while the cores run. The partition set-up is written before
-  the first request, so the mask property does not cover a mask change under
-  traffic.
+* Register writes while the cores run in the ``bmc`` task, and the way lt_part
+  derives the masks from the registers (overrides, fallbacks, epochs and the
+  64-cycle update). ``p_way_mask`` is vacuous within the ``bmc`` depth,
+  because every allocation falls in the 64 cycles after the set-up writes.
+  The ``alloc`` task covers mask and partition changes under traffic at the
+  bank, and lt_part is covered by its unit testbench and the ``part_*``
+  top-level tests.
+* Way disable and ``WAY_ENABLE``. ``bk_way_enable`` stays all ones in every
+  task.
 * A home node that accepts a FREQ request for a busy line and queues it.
 
 SVA checker
@@ -297,7 +363,13 @@ SVA checker
 ``rtl/chk/lt_coh_chk.sv`` holds the same properties as concurrent SVA
 (``a_single_writer``, ``a_home_view``, ``a_inclusion``, ``a_one_response``,
 ``a_upgrade_ack``, ``a_probe_legal``, ``a_progress``, ``a_snoop_progress``,
-``a_snoop_answer``, ``a_way_mask``, ``a_connect`` and ``a_fill_ready``). It is
+``a_snoop_answer``, ``a_way_mask``, ``a_alloc_mask``, ``a_connect`` and
+``a_fill_ready``). ``a_alloc_mask`` is ``p_alloc_mask`` on every bank: it
+keeps the ``CORE_PART`` output of the register block at each request's
+acceptance and checks each miss allocation against ``part_eff_mask`` of the
+cycle before it. ``a_way_mask`` checks against the masks computed from the
+register writes, with the enabled ways standing for a computed mask, so it
+is weaker than ``a_alloc_mask`` once epochs have run. It is
 bound to ``lt_l2`` and listed in ``rtl/lt_chk.f`` for the top-level tests. It
 has no abstract models of its own. It infers each L1's state from the core
 port and the home node's view from the fabric port, at every address, so it

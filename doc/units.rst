@@ -244,6 +244,15 @@ Reliability, maintenance and partitioning
      - per bank and partition, ``NUM_WAYS`` bits each, partition *p* of bank
        *b* at ``[(b*NUM_CORES+p)*NUM_WAYS +: NUM_WAYS]``
 
+A bank takes the partition ID that lt_ingress captured from ``CORE_PART``
+when the core port accepted the request. A miss chooses its victim at T3 of
+the pass that allocates it, from ``part_eff_mask`` of that partition as it
+stands in that cycle, ANDed with ``bk_way_enable``, and allocates that way at
+T4. A mask value therefore holds for every allocation whose T3 falls in a
+cycle that presents it. When the result leaves no way, the miss parks until a
+way is released and allocates nothing. lt_part never presents such a mask,
+because it applies the fallbacks of the specification's Partitioning section.
+
 lt_maint waits 128 cycles after changing ``mnt_alloc_ways`` before the first
 pass of a disable sweep. lt_part needs up to 64 of them to apply the new
 masks, and the rest let an allocation made with the old mask leave the

@@ -4,8 +4,11 @@ module lt_fv_top #(
     parameter int PROGRESS_BOUND = 48,
     parameter int TXN_BOUND = 96,
     parameter int SNOOP_BOUND = 24,
+    parameter int MASK_SETTLE = 64,
     // Core 0 reads alone against a prompt environment, for the deep runs
-    parameter bit DIRECTED = 1'b0
+    parameter bit DIRECTED = 1'b0,
+    // Partition IDs and effective masks are cut to free values, for the allocation run
+    parameter bit FREE_PART = 1'b0
 ) (
     input logic clk,
 
@@ -73,7 +76,7 @@ module lt_fv_top #(
 
   always_ff @(posedge clk) begin
     if (!rst_done) begin
-      cfg_on   <= pick_cfg_on && !DIRECTED;
+      cfg_on   <= pick_cfg_on && !DIRECTED && !FREE_PART;
       cfg_part <= pick_cfg_part;
       cfg_mask <= pick_cfg_mask;
     end
@@ -489,16 +492,73 @@ module lt_fv_top #(
   wire [1:0] alloc_kind_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_kind_t4;
   wire [1:0] alloc_way_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_way_t4;
   wire alloc_core_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_core_t4;
+  wire [4:0] alloc_txn_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_txn_t4;
+  wire alloc_miss_t4 = alloc_t4 && alloc_kind_t4 == 2'd0;
 
+  // Count down the mask update window after each register write
+  logic [AGE_W-1:0] settle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settle_q <= '0;
+    else if (apb_psel && apb_penable && apb_pready) settle_q <= AGE_W'(MASK_SETTLE);
+    else if (settle_q != '0) settle_q <= settle_q - 1'b1;
+  end
+
+  // Inside the window the old mask (every way) is allowed as well, so only later allocations are checked
   always_comb begin
     way_mask_ok = 1'b1;
-    if (alloc_t4 && alloc_kind_t4 == 2'd0 && cfg_done) begin
+    if (alloc_miss_t4 && cfg_done && settle_q == '0) begin
       way_mask_ok = expected_mask(alloc_core_t4) [alloc_way_t4];
     end
   end
 
+  // Values at the cuts of the allocation run
+  localparam int MASK_W = NUM_CORES * NUM_WAYS;
+  wire [NUM_CORES*PART_W-1:0] cut_core_part = u_l2.csr_core_part;
+  wire [MASK_W-1:0] cut_eff_mask = u_l2.part_eff_mask;
+
+  // Keep the partition of each request from its acceptance, and the masks of the cycle before
+  logic [NUM_CORES*NUM_IDS*PART_W-1:0] txn_part_q;
+  logic [MASK_W-1:0] eff_mask_t3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txn_part_q  <= '0;
+      eff_mask_t3 <= '0;
+    end else begin
+      eff_mask_t3 <= cut_eff_mask;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (core_req_valid[core] && core_req_ready[core] && !core_req_beat[core]) begin
+          txn_part_q[(core*NUM_IDS+int'(core_req_txn_id[core*5+:2]))*PART_W+:PART_W] <=
+              cut_core_part[core*PART_W+:PART_W];
+        end
+      end
+    end
+  end
+
+  // A miss allocates a way of its partition's mask as the bank saw it at T3
+  logic alloc_mask_ok;
+  logic [PART_W-1:0] alloc_part;
+  logic [NUM_WAYS-1:0] alloc_mask;
+
+  always_comb begin
+    alloc_part = txn_part_q[(int'(alloc_core_t4)*NUM_IDS+int'(alloc_txn_t4[1:0]))*PART_W+:PART_W];
+    alloc_mask = '0;
+    for (int part = 0; part < NUM_CORES; part++) begin
+      if (alloc_part == PART_W'(part)) alloc_mask = eff_mask_t3[part*NUM_WAYS+:NUM_WAYS];
+    end
+    alloc_mask_ok = !alloc_miss_t4 || alloc_mask[alloc_way_t4];
+  end
+
+  // The register block never holds a partition ID of NUM_CORES or more
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_part_range
+    a_part_range :
+    assume property (@(posedge clk) !FREE_PART ||
+                     cut_core_part[core*PART_W+:PART_W] < PART_W'(NUM_CORES));
+  end
+
   // Properties; the directed runs check progress only
-  localparam bit CHECK_ALL = !DIRECTED;
+  localparam bit CHECK_ALL = !DIRECTED && !FREE_PART;
 
   p_single_writer :
   assert property (@(posedge clk) !rst_n || !CHECK_ALL || single_writer_ok);
@@ -513,9 +573,9 @@ module lt_fv_top #(
   p_probe_legal :
   assert property (@(posedge clk) !rst_n || !CHECK_ALL || l1_bad_probe == '0);
   p_progress :
-  assert property (@(posedge clk) !rst_n || progress_ok);
+  assert property (@(posedge clk) !rst_n || FREE_PART || progress_ok);
   p_txn_bound :
-  assert property (@(posedge clk) !rst_n || txn_bound_ok);
+  assert property (@(posedge clk) !rst_n || FREE_PART || txn_bound_ok);
   p_snoop_progress :
   assert property (@(posedge clk) !rst_n || !CHECK_ALL || snoop_progress_ok);
   p_way_mask :
@@ -530,6 +590,8 @@ module lt_fv_top #(
   assert property (@(posedge clk) !rst_n || !CHECK_ALL || !connected || fab_up_ready);
   p_config_write :
   assert property (@(posedge clk) !rst_n || !CHECK_ALL || !(apb_penable && apb_pready && apb_pslverr));
+  p_alloc_mask :
+  assert property (@(posedge clk) !rst_n || !FREE_PART || alloc_mask_ok);
 
   // Reachability of the cases the properties are about
   c_owned :
@@ -548,4 +610,7 @@ module lt_fv_top #(
                   expected_mask(
       alloc_core_t4
   ) != {NUM_WAYS{1'b1}});
+  c_free_masked_alloc :
+  cover property (@(posedge clk) rst_n && FREE_PART && alloc_miss_t4 && alloc_part == 3'd1 &&
+                  alloc_mask != {NUM_WAYS{1'b1}} && eff_mask_t3[NUM_WAYS-1:0] != alloc_mask);
 endmodule

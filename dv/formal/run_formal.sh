@@ -5,9 +5,16 @@ set -u
 repo=$(cd "$(dirname "$0")/../.." && pwd)
 build=${FORMAL_BUILD:-$repo/build/formal}
 limit=${FORMAL_TIMEOUT:-1100}
+jobs=${FORMAL_JOBS:-2}
 status=0
 
-echo "formal: build folder $build, $limit s per run"
+echo "formal: build folder $build, $limit s per run, $jobs prover jobs at a time"
+
+# Check the job count
+if [ "$jobs" != 1 ] && [ "$jobs" != 2 ]; then
+  echo "formal: FAIL FORMAL_JOBS must be 1 or 2, not '$jobs'"
+  exit 1
+fi
 
 # Check the tools
 for tool in yosys sby yosys-smtbmc yices-smt2 timeout python3; do
@@ -46,6 +53,7 @@ run_task() {
   local depth
   depth=$(sed -n "s/^$task: depth \([0-9]*\)/\1/p" "$tree/dv/formal/lt_coh.sby")
   echo "formal: $task, BMC to depth $depth"
+  echo "formal: $task started" >&3
   local start=$SECONDS
   (cd "$tree/dv/formal" && timeout "$limit" sby -f -d "$work" lt_coh.sby "$task" > "$work.log" 2>&1)
   local rc=$?
@@ -60,8 +68,12 @@ run_task() {
     echo "formal: $task ERROR (sby exit $rc), see $work.log"
     return 1
   fi
-  local checked=$properties
-  [ "$task" = bmc ] || checked="p_progress p_txn_bound"
+  local checked
+  case $task in
+    bmc) checked=$(echo "$properties" | grep -vx p_alloc_mask) ;;
+    alloc) checked=p_alloc_mask ;;
+    *) checked="p_progress p_txn_bound" ;;
+  esac
   for property in $checked; do
     if echo "$failed" | grep -qx "$property"; then
       echo "  $property: failed, traces in $work/engine_0"
@@ -84,9 +96,10 @@ run_task() {
 }
 
 mkdir -p "$build"
+exec 3>&1
 echo "formal: staging sources"
 
-# Product RTL and a copy with the response-slot fix removed, in parallel
+# Stage the product RTL and a copy without the response-slot fix
 stage "$build/tree"
 stage "$build/tree_r3"
 if ! python3 "$repo/dv/formal/r3_unfix.py" "$build/tree_r3"; then
@@ -94,21 +107,37 @@ if ! python3 "$repo/dv/formal/r3_unfix.py" "$build/tree_r3"; then
   exit 1
 fi
 
-# Run the full environment and then the directed run on one thread, and the
-# copy without the R3 fix on the other
-echo "formal: running bmc then progress, and r3_copy beside them"
-{
+# Run the tasks one after another, or in two lanes
+first_lane() {
   run_task "$build/tree" bmc "" > "$build/bmc.summary" 2>&1
   echo $? > "$build/bmc.status"
   run_task "$build/tree" progress "" > "$build/progress.summary" 2>&1
   echo $? > "$build/progress.status"
-} &
-main_pid=$!
-run_task "$build/tree_r3" r3_copy p_progress > "$build/r3_copy.summary" 2>&1
-echo $? > "$build/r3_copy.status"
-wait $main_pid
-for task in bmc progress r3_copy; do
-  cat "$build/$task.summary"
+}
+second_lane() {
+  run_task "$build/tree_r3" r3_copy p_progress > "$build/r3_copy.summary" 2>&1
+  echo $? > "$build/r3_copy.status"
+  run_task "$build/tree" alloc "" > "$build/alloc.summary" 2>&1
+  echo $? > "$build/alloc.status"
+}
+rm -f "$build"/*.status "$build"/*.summary
+if [ "$jobs" = 1 ]; then
+  echo "formal: running bmc, progress, r3_copy and alloc in turn"
+  first_lane
+  second_lane
+else
+  echo "formal: running bmc then progress, and r3_copy then alloc beside them"
+  first_lane &
+  lane_pid=$!
+  second_lane
+  wait $lane_pid
+fi
+for task in bmc progress r3_copy alloc; do
+  if [ -f "$build/$task.summary" ]; then
+    cat "$build/$task.summary"
+  else
+    echo "formal: $task FAIL, no result"
+  fi
   [ "$(cat "$build/$task.status" 2> /dev/null)" = "0" ] || status=1
 done
 

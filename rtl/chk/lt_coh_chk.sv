@@ -195,6 +195,7 @@ module lt_coh_chk #(
   logic err_snoop_progress;
   logic err_snoop_answer;
   logic err_way_mask;
+  logic err_alloc_mask;
 
   function automatic bit [63:0] key(input int core, input logic [LA_W-1:0] addr);
     key = {core[15:0], {(48 - LA_W) {1'b0}}, addr};
@@ -499,6 +500,54 @@ module lt_coh_chk #(
     end
   end
 
+  // Keep the partition of each request from its acceptance, and the masks the banks saw at T3
+  logic [PART_W-1:0] txn_part[NUM_CORES][NUM_TXN];
+  logic [NUM_BANKS*NUM_CORES*NUM_WAYS-1:0] eff_mask_t3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        for (int id = 0; id < NUM_TXN; id++) txn_part[core][id] <= '0;
+      end
+      eff_mask_t3 <= '0;
+    end else begin
+      eff_mask_t3 <= u_part.part_eff_mask;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (core_req_valid[core] && core_req_ready[core] && !core_req_beat[core]) begin
+          txn_part[core][core_req_txn_id[core*TXN_W+:TXN_W]] <=
+              u_csr.csr_core_part[core*PART_W+:PART_W];
+        end
+      end
+    end
+  end
+
+  // Check every miss allocation against its partition's effective mask at T3
+  logic [NUM_BANKS-1:0] alloc_mask_miss;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_alloc_t3
+    wire alloc_t4 = g_bank[bank].u_bank.tp_mshr_alloc_t4;
+    wire [MSHR_KIND_W-1:0] alloc_kind_t4 = g_bank[bank].u_bank.tp_mshr_alloc_kind_t4;
+    wire [WAY_W-1:0] alloc_way_t4 = g_bank[bank].u_bank.tp_mshr_alloc_way_t4;
+    wire [CORE_W-1:0] alloc_core_t4 = g_bank[bank].u_bank.tp_mshr_alloc_core_t4;
+    wire [TXN_W-1:0] alloc_txn_t4 = g_bank[bank].u_bank.tp_mshr_alloc_txn_t4;
+    wire [PART_W-1:0] alloc_part = txn_part[alloc_core_t4][alloc_txn_t4];
+
+    always_comb begin
+      alloc_mask_miss[bank] = alloc_t4 && alloc_kind_t4 == MSHR_MISS &&
+          (int'(alloc_part) >= NUM_CORES ||
+           !eff_mask_t3[(bank*NUM_CORES+int'(alloc_part))*NUM_WAYS+int'(alloc_way_t4)]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) err_alloc_mask <= 1'b0;
+    else if (alloc_mask_miss != '0) begin
+      err_alloc_mask <= 1'b1;
+      $error("lt_coh_chk: allocation outside the partition's mask at T3, banks %b",
+             alloc_mask_miss);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) err_way_mask <= 1'b0;
     else if (way_mask_miss != '0) begin
@@ -527,6 +576,8 @@ module lt_coh_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !err_snoop_answer);
   a_way_mask :
   assert property (@(posedge clk) disable iff (!rst_n) !err_way_mask);
+  a_alloc_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_alloc_mask);
   a_connect :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(fab_coh_req && fab_coh_ack) |-> !fab_req_valid && !fab_srsp_valid && !fab_dn_valid);
