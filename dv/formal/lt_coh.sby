@@ -16,7 +16,7 @@ alloc_cover: mode cover
 bmc: depth 28
 progress: depth 59
 r3_copy: depth 58
-alloc: depth 24
+alloc: depth 31
 cover: depth 28
 alloc_cover: depth 20
 multiclock off
