@@ -528,7 +528,8 @@ module lt_fv_top #(
     end else begin
       eff_mask_t3 <= cut_eff_mask;
       for (int core = 0; core < NUM_CORES; core++) begin
-        if (core_req_valid[core] && core_req_ready[core] && !core_req_beat[core]) begin
+        if (core_req_valid[core] && core_req_ready[core] &&
+            !(core_req_opcode[core*3+:3] == OP_WRITE_BACK && core_req_beat[core])) begin
           txn_part_q[(core*NUM_IDS+int'(core_req_txn_id[core*5+:2]))*PART_W+:PART_W] <=
               cut_core_part[core*PART_W+:PART_W];
         end

@@ -513,7 +513,8 @@ module lt_coh_chk #(
     end else begin
       eff_mask_t3 <= u_part.part_eff_mask;
       for (int core = 0; core < NUM_CORES; core++) begin
-        if (core_req_valid[core] && core_req_ready[core] && !core_req_beat[core]) begin
+        if (core_req_valid[core] && core_req_ready[core] &&
+            !(core_req_opcode[core*REQ_OP_W+:REQ_OP_W] == OP_WRITE_BACK && core_req_beat[core])) begin
           txn_part[core][core_req_txn_id[core*TXN_W+:TXN_W]] <=
               u_csr.csr_core_part[core*PART_W+:PART_W];
         end
@@ -537,15 +538,21 @@ module lt_coh_chk #(
           (int'(alloc_part) >= NUM_CORES ||
            !eff_mask_t3[(bank*NUM_CORES+int'(alloc_part))*NUM_WAYS+int'(alloc_way_t4)]);
     end
+
+    // Name the request, way, partition and mask
+    always_ff @(posedge clk) begin
+      if (rst_n && alloc_mask_miss[bank]) begin
+        $error(
+            "lt_coh_chk: bank %0d core %0d txn %0d partition %0d allocated way %0d, mask at T3 %h",
+            bank, alloc_core_t4, alloc_txn_t4, alloc_part, alloc_way_t4,
+            eff_mask_t3[bank*NUM_CORES*NUM_WAYS+:NUM_CORES*NUM_WAYS]);
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) err_alloc_mask <= 1'b0;
-    else if (alloc_mask_miss != '0) begin
-      err_alloc_mask <= 1'b1;
-      $error("lt_coh_chk: allocation outside the partition's mask at T3, banks %b",
-             alloc_mask_miss);
-    end
+    else if (alloc_mask_miss != '0) err_alloc_mask <= 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
