@@ -135,8 +135,8 @@ Cut partition state
 ~~~~~~~~~~~~~~~~~~~
 
 The ``alloc`` task makes the partition ID of every request and the effective
-way masks free. The script applies the Yosys ``cutpoint`` command to two
-registers of the elaborated design: the ``CORE_PART`` register of each core in
+way masks free. Its script in ``lt_coh.sby`` applies the Yosys ``cutpoint``
+command to two registers of the elaborated design: the ``CORE_PART`` register of each core in
 lt_csr (``csr_core_part_q``) and the effective mask register of lt_part
 (``part_eff_mask_q``). The registers are removed and their outputs take a new
 value of the prover's choice in every cycle, so lt_ingress captures a free
@@ -287,11 +287,11 @@ of review R3, which the task must catch.
 Results
 -------
 
-The table gives the results of one run of ``run_formal.sh``, the script that
-``make formal`` calls, on two threads, with the RTL as it stood when the run
-staged it. The run took 23 min 27 s and ended in FAIL, because the ``progress`` task
-reached its 1,100-second limit. Every result is a
-bounded model check, with no unbounded proof.
+The table gives the results of one run of ``make formal`` with
+``FORMAL_JOBS=1`` and ``FORMAL_TIMEOUT=1500``, so the four tasks ran one after
+another on one thread each, with a limit of 1,500 seconds per task. The run
+took 39 min 40 s and ended in PASS. Every result is a bounded model check, with
+no unbounded proof.
 
 .. list-table::
    :header-rows: 1
@@ -302,36 +302,59 @@ bounded model check, with no unbounded proof.
      - Task, depth, solver and run time
    * - ``p_single_writer``, ``p_home_view``, ``p_inclusion``,
        ``p_one_response``, ``p_upgrade_ack``, ``p_probe_legal``,
-       ``p_way_mask``, ``p_fabric_legal``, ``p_snoop_answer``,
-       ``p_connect``, ``p_fill_ready``, ``p_config_write``
+       ``p_fabric_legal``, ``p_snoop_answer``, ``p_connect``,
+       ``p_fill_ready``, ``p_config_write``
      - bounded to depth 28
-     - ``bmc``, Bitwuzla, 5 min 4 s for every property together
+     - ``bmc``, Bitwuzla, 6 min 12 s for every property together
+   * - ``p_way_mask``
+     - bounded to depth 28, vacuously
+     - ``bmc``. Every allocation within 28 cycles falls in the 64 cycles
+       after the set-up writes, where the old mask (every way) is allowed
    * - ``p_progress``, ``p_txn_bound``, ``p_snoop_progress``
      - bounded to depth 28, vacuously
-     - ``bmc``. The first request is accepted about 7 cycles after reset,
-       so none of the three counters can reach its bound within 28 cycles
+     - ``bmc``. None of the three counters can reach its bound within 28
+       cycles
    * - ``p_progress``
-     - undecided, counted as a failure
-     - ``progress`` at depth 60, Yices. Steps 0 to 58 were checked without a
-       failure in 15 min 2 s, and the run timed out in step 59. The task is
-       now set to depth 59, which covers a deadlock that starts by step 10,
-       but that setting has not been run as a whole
+     - bounded to depth 59
+     - ``progress``, Yices, 14 min 33 s. The depth covers a deadlock that
+       starts by step 10
    * - ``p_txn_bound``
-     - undecided
-     - ``progress``, as above. The 96-cycle bound is out of reach at this
-       depth in any case
+     - bounded to depth 59, vacuously
+     - ``progress``. The 96-cycle bound is out of reach at this depth
    * - ``p_progress`` on the copy without the R3 fix
      - failed at step 57, as required
-     - ``r3_copy`` at depth 60 (now 58), Yices, 7 min 27 s. Core 0 sends four reads to four lines,
-       two take the MSHRs and two park holding both response slots. The fills
-       of both MSHRs arrive, no completion pass can take a slot, and no
-       response is sent after acceptance
+     - ``r3_copy`` at depth 58, Yices, 6 min 11 s. In the trace core 0
+       sends four reads to four lines, two of them go to the fabric and
+       their fills arrive, and no response is sent. The two parked reads
+       hold both response slots, which is the fault of review R3
+   * - ``p_alloc_mask``
+     - bounded to depth 31
+     - ``alloc`` at depth 31, Bitwuzla, 12 min 43 s. The depth was chosen
+       before this run, as the deepest that finished within 20 minutes in an
+       earlier run to depth 40, which checked steps 0 to 30 in 17 min 32 s
+       and was stopped in step 31 at 20 minutes
+
+In the ``alloc`` environment the first miss allocates at step 16, so depth 31
+checks the allocations of steps 16 to 30, with partition IDs and masks
+changing in every cycle. A run of the ``alloc_cover`` task by hand to depth
+31 (Bitwuzla, 8 min 35 s) reached ``c_free_masked_alloc`` at step 16, so an
+allocation under a restricting mask that differs between the partitions is
+checked. It did not reach ``c_free_victim_alloc`` (a miss whose victim holds
+a valid line), nor ``c_owned``, ``c_shared_by_two``, ``c_snoop_answered``
+and ``c_write_back``. Within depth 31 no line is installed yet, so the
+property covers the masked choice among invalid and MSHR-locked ways, and
+not the tree-PLRU choice among valid lines. The top-level tests check that
+choice with ``a_alloc_mask``.
+
+The run staged the harness before it took the partition of a WRITE_PARTIAL
+to the upper half. The abstract L1 sends every WRITE_PARTIAL as beat 0, so
+the change does not alter what the ``alloc`` task checks.
 
 Earlier runs found one fault, since fixed: ``fab_up_ready`` followed the
 port's connection two cycles late, which failed ``p_fill_ready`` at step 11.
-A separate run of the ``cover`` task reached ``c_masked_alloc`` at step 19.
-The other covers were not run to their end, so the reachability of the
-other cases within depth 28 is not shown.
+A separate run of the ``cover`` task, before the pipeline timing changes,
+reached ``c_masked_alloc`` at step 19. The other covers of that task were
+not run to their end.
 
 What is left out
 ----------------
@@ -343,7 +366,8 @@ What is left out
   value a read returns nor any error path is covered. The testbench and the
   reference model cover them.
 * Mid-run reset, maintenance operations, the scrubber, way disable, the
-  utility monitors and the epoch allocation.
+  utility monitors and the epoch allocation. ``bk_way_enable`` stays all ones
+  in every task.
 * More than one bank, and more than four lines or four transaction IDs per
   core.
 * Register writes while the cores run in the ``bmc`` task, and the way lt_part
@@ -351,10 +375,8 @@ What is left out
   64-cycle update). ``p_way_mask`` is vacuous within the ``bmc`` depth,
   because every allocation falls in the 64 cycles after the set-up writes.
   The ``alloc`` task covers mask and partition changes under traffic at the
-  bank, and lt_part is covered by its unit testbench and the ``part_*``
-  top-level tests.
-* Way disable and ``WAY_ENABLE``. ``bk_way_enable`` stays all ones in every
-  task.
+  bank. lt_part is covered by the unit testbench of the utility monitors and
+  the epoch allocation, and by the ``part_*`` top-level tests.
 * A home node that accepts a FREQ request for a busy line and queues it.
 
 SVA checker
@@ -369,7 +391,13 @@ keeps the ``CORE_PART`` output of the register block at each request's
 acceptance and checks each miss allocation against ``part_eff_mask`` of the
 cycle before it. ``a_way_mask`` checks against the masks computed from the
 register writes, with the enabled ways standing for a computed mask, so it
-is weaker than ``a_alloc_mask`` once epochs have run. It is
+is weaker than ``a_alloc_mask`` once epochs have run. With ``a_alloc_mask``
+in place, every ``part_*``, ``maint_way_disable``, ``maint_reconfig_traffic``
+and ``review_r7_*`` entry of the test list passed, and so did
+``err_accept_random``, ``err_dbe_dirty_poison``, ``reset_mid_traffic`` and
+``maint_flush_partition`` on one configuration each. On a copy of the RTL
+whose victim choice ignores the mask, ``part_override`` failed on it. The
+checker is
 bound to ``lt_l2`` and listed in ``rtl/lt_chk.f`` for the top-level tests. It
 has no abstract models of its own. It infers each L1's state from the core
 port and the home node's view from the fabric port, at every address, so it

@@ -18,7 +18,7 @@ progress: depth 59
 r3_copy: depth 58
 alloc: depth 31
 cover: depth 28
-alloc_cover: depth 20
+alloc_cover: depth 31
 multiclock off
 
 [engines]

@@ -611,6 +611,8 @@ module lt_fv_top #(
                   expected_mask(
       alloc_core_t4
   ) != {NUM_WAYS{1'b1}});
+  c_free_victim_alloc :
+  cover property (@(posedge clk) rst_n && FREE_PART && u_l2.g_bank[0].u_bank.bk_evt_evict_valid);
   c_free_masked_alloc :
   cover property (@(posedge clk) rst_n && FREE_PART && alloc_miss_t4 && alloc_part == 3'd1 &&
                   alloc_mask != {NUM_WAYS{1'b1}} && eff_mask_t3[NUM_WAYS-1:0] != alloc_mask);

@@ -8,7 +8,7 @@ limit=${FORMAL_TIMEOUT:-1100}
 jobs=${FORMAL_JOBS:-2}
 status=0
 
-echo "formal: build folder $build, $limit s per run, $jobs prover jobs at a time"
+echo "formal: build folder $build, $limit s per run, up to $jobs prover runs at once"
 
 # Check the job count
 if [ "$jobs" != 1 ] && [ "$jobs" != 2 ]; then

@@ -77,13 +77,13 @@ You need Verilator 5.052, slang, Verible, GNU make and a C++ compiler, and the t
 | `make mutants` | runs the deliberate test bugs of the units whose rows are all killed |
 | `make synth` | synthesizes the default configuration at the slow corner against the 320 MHz clock, with the RAM macros, and prints area and the worst slack of each path group (outside CI) |
 | `make model` | checks both Murphi models with rumur (outside CI) |
-| `make formal` | the bounded proofs at the proof configuration (outside CI) |
+| `make formal` | the bounded proofs at the proof configuration (outside CI). `FORMAL_JOBS=1` runs one task at a time |
 
 The top-level tests are listed in `dv/tests/tests.list` with the configuration of each (`dv/tests/configs.list`). One test runs by hand with `LT_TEST_LIST=<file> bash dv/run_tests.sh`.
 
 ## Verification
 
-The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. The protocol models were checked with rumur (`make model`) while the coherence RTL was being written. The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank; their results are in `doc/formal.rst`.
+The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. The protocol models were checked with rumur (`make model`) while the coherence RTL was being written. The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank. One of their tasks cuts the partition registers and the effective way masks to values that the prover changes in every cycle and checks each miss allocation against the mask of its partition. Their results are in `doc/formal.rst`.
 
 ## Measured results
 
@@ -98,6 +98,7 @@ The testbench in `dv/` has an L1 model per core, a home node with DRAM and a pee
 | clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | worst setup slack 145 ps, no failing endpoint | `make synth` |
 | message model | no error, under 5 minutes | 986,392 states, no error | `make model` |
 | pipeline model | no error, under 5 minutes | 1,094,238 states, no error | `make model` |
+| proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank | bounded, with the depth stated | safety properties to depth 28, progress to depth 59, allocation with free partition IDs and masks to depth 31, all held; the copy without the response-slot fix fails progress as required | `make formal` |
 | deliberate test bugs (mutants) | every row killed, at most two waived | 29 of 30 killed, 1 survived (M23), none waived | `dv/mutants/run.sh` (all rows); `make mutants` runs the 28 rows of the units whose rows are all killed |
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The protocol and pipeline models were not rerun after the latest RTL changes, and the pipeline model still has one write stage (the RTL now writes the arrays one cycle after T4).
@@ -133,7 +134,7 @@ Not built yet:
 Targets and checks not met or not measured:
 
 - Timing is met only by the synthesis estimate, with ideal clocks and wire loads estimated from area. Hold, the fast corner and placed wires are checked only by `make pnr`, which is not scripted.
-- `make formal` was not rerun after the latest RTL changes (maintenance, partitioning, error queue, pipeline timing). The proof copy without the response-slot fix now edits the new request rows. The allocation property reads the masks through lt_part, so the harness's expectation that an override applies at once may no longer hold in the first cycles, and the property with partition IDs and masks as free inputs has not been written. Before those changes the safety properties held to depth 28 and the progress property at depth 59 ran out of time (see `doc/formal.rst`).
+- `make formal` proves nothing unbounded. In its last run (one task at a time, 1,500 s limit per task, 39 min 40 s, PASS) the safety properties held to depth 28, `p_progress` to depth 59, and the allocation property with free partition IDs and masks to depth 31. At those depths `p_way_mask` of the `bmc` task, `p_txn_bound` and the progress counters of the `bmc` task are vacuous, and the allocation property sees only the allocations of the first 15 cycles after the first miss, before any line is installed, so it does not reach a victim that holds a valid line (the tree-PLRU choice). The top-level tests check every allocation with `a_alloc_mask`. The proofs do not cover data, errors, maintenance, way disable, or the way lt_part derives the masks from the registers (see `doc/formal.rst`).
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores, the pipeline model covers one set, and the response-slot deadlock shows only in a separate larger run of the pipeline model.
 - `perf_random_hits_evict` (0.610) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
 - The isolation ratio at 8 cores and 16 ways is 0.9823, only just above the 0.98 target, after the pipeline timing changes (0.9947 before them).
