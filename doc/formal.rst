@@ -136,9 +136,9 @@ Cut partition state
 
 The ``alloc`` task makes the partition ID of every request and the effective
 way masks free. Its script in ``lt_coh.sby`` applies the Yosys ``cutpoint``
-command to two registers of the elaborated design: the ``CORE_PART`` register of each core in
-lt_csr (``csr_core_part_q``) and the effective mask register of lt_part
-(``part_eff_mask_q``). The registers are removed and their outputs take a new
+command to two registers of the elaborated design: the ``CORE_PART``
+register of each core in lt_csr (``csr_core_part_q``) and the effective mask
+register of lt_part (``part_eff_mask_q``). The registers are removed and their outputs take a new
 value of the prover's choice in every cycle, so lt_ingress captures a free
 partition ID with each request and the bank reads a free mask for each
 partition in every cycle. One assumption remains: a partition ID is below
@@ -227,10 +227,10 @@ cut registers. Every other property observes only the ports.
        of partition *p* in the cycle before the allocation, which is the
        request's T3, where the bank chooses the victim. *p* is the cut
        ``CORE_PART`` value of core *c* in the cycle the core port accepted
-       the request's first beat, kept by the harness per core and ID and not
-       taken from the bank. A bank that used a later or earlier mask, the
-       mask of another partition, or a partition ID other than the one
-       captured at acceptance fails it
+       the request (the first beat of a WRITE_BACK), kept by the harness per
+       core and ID and not taken from the bank. A bank that used a later or
+       earlier mask, the mask of another partition, or a partition ID other
+       than the one captured at acceptance can fail it
    * - ``p_fabric_legal``
      - COMP_ACK, snoop answers and FDAT_DN beats match an open transaction,
        and the L2 reads only lines of the harness
@@ -332,7 +332,9 @@ no unbounded proof.
      - ``alloc`` at depth 31, Bitwuzla, 12 min 43 s. The depth was chosen
        before this run, as the deepest that finished within 20 minutes in an
        earlier run to depth 40, which checked steps 0 to 30 in 17 min 32 s
-       and was stopped in step 31 at 20 minutes
+       and was stopped in step 31 at 20 minutes. Because this run was
+       faster, depth 32 or 33 may also finish within 20 minutes, which was
+       not tried
 
 In the ``alloc`` environment the first miss allocates at step 16, so depth 31
 checks the allocations of steps 16 to 30, with partition IDs and masks
