@@ -249,8 +249,8 @@ when the core port accepted the request. A miss chooses its victim at T3 of
 the pass that allocates it, from ``part_eff_mask`` of that partition as it
 stands in that cycle, ANDed with ``bk_way_enable``, and allocates that way at
 T4. A mask value therefore holds for every allocation whose T3 falls in a
-cycle that presents it. When the result leaves no way, the miss parks until a
-way is released and allocates nothing. lt_part never presents such a mask,
+cycle that presents it. When the result leaves no way, the miss allocates
+nothing and parks until an MSHR of its set or a WBB entry is released. lt_part never presents such a mask,
 because it applies the fallbacks of the specification's Partitioning section.
 
 lt_maint waits 128 cycles after changing ``mnt_alloc_ways`` before the first
