@@ -345,8 +345,11 @@ checked. It did not reach ``c_free_victim_alloc`` (a miss whose victim holds
 a valid line), nor ``c_owned``, ``c_shared_by_two``, ``c_snoop_answered``
 and ``c_write_back``. Within depth 31 no line is installed yet, so the
 property covers the masked choice among invalid and MSHR-locked ways, and
-not the tree-PLRU choice among valid lines. The top-level tests check that
-choice with ``a_alloc_mask``.
+not the tree-PLRU choice among valid lines. A second run of ``alloc_cover``
+by hand, to depth 44 with a 40-minute limit, reached ``c_owned`` at step 35
+(the first L1 line in E) and found no miss that evicts a valid line up to
+step 34. It was stopped at the limit in step 35. The top-level tests check
+the tree-PLRU choice with ``a_alloc_mask``.
 
 The run staged the harness before it took the partition of a WRITE_PARTIAL
 to the upper half. The abstract L1 sends every WRITE_PARTIAL as beat 0, so
