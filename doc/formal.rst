@@ -351,6 +351,14 @@ by hand, to depth 44 with a 40-minute limit, reached ``c_owned`` at step 35
 step 34. It was stopped at the limit in step 35. The top-level tests check
 the tree-PLRU choice with ``a_alloc_mask``.
 
+The ``make formal`` run above staged the RTL before a later change to the
+data unit, the WBB and the fabric unit (the list of logged clean lines with
+a double-bit error, and the COMP that waits for the write's last data beat).
+On the RTL with that change, the ``alloc`` task was run again by hand and
+``p_alloc_mask`` held to depth 31 (Bitwuzla, 10 min 24 s). So was ``bmc``, whose properties held to depth 28 (Bitwuzla, 5 min 3 s). ``r3_unfix.py``
+still edits its three places in that RTL. ``progress`` and ``r3_copy`` were
+not run again on it.
+
 The run staged the harness before it took the partition of a WRITE_PARTIAL
 to the upper half. The abstract L1 sends every WRITE_PARTIAL as beat 0, so
 the change does not alter what the ``alloc`` task checks.
