@@ -72,6 +72,7 @@ run_task() {
   case $task in
     bmc) checked=$(echo "$properties" | grep -vx p_alloc_mask) ;;
     alloc) checked=p_alloc_mask ;;
+    stray | stray_evict) checked="p_bank_prot_quiet" ;;
     *) checked="p_progress p_txn_bound" ;;
   esac
   for property in $checked; do
@@ -119,20 +120,24 @@ second_lane() {
   echo $? > "$build/r3_copy.status"
   run_task "$build/tree" alloc "" > "$build/alloc.summary" 2>&1
   echo $? > "$build/alloc.status"
+  run_task "$build/tree" stray "" > "$build/stray.summary" 2>&1
+  echo $? > "$build/stray.status"
+  run_task "$build/tree" stray_evict "" > "$build/stray_evict.summary" 2>&1
+  echo $? > "$build/stray_evict.status"
 }
 rm -f "$build"/*.status "$build"/*.summary
 if [ "$jobs" = 1 ]; then
-  echo "formal: running bmc, progress, r3_copy and alloc in turn"
+  echo "formal: running bmc, progress, r3_copy, alloc, stray and stray_evict in turn"
   first_lane
   second_lane
 else
-  echo "formal: running bmc then progress, and r3_copy then alloc beside them"
+  echo "formal: running bmc then progress, and r3_copy, alloc, stray and stray_evict beside them"
   first_lane &
   lane_pid=$!
   second_lane
   wait $lane_pid
 fi
-for task in bmc progress r3_copy alloc; do
+for task in bmc progress r3_copy alloc stray stray_evict; do
   if [ -f "$build/$task.summary" ]; then
     cat "$build/$task.summary"
   else
