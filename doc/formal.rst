@@ -399,7 +399,9 @@ data unit, the WBB and the fabric unit (the list of logged clean lines with
 a double-bit error, and the COMP that waits for the write's last data beat).
 On the RTL with that change, the ``alloc`` task was run again by hand and
 ``p_alloc_mask`` held to depth 31 (Bitwuzla, 10 min 24 s). So was ``bmc``, whose properties held to depth 28 (Bitwuzla, 5 min 3 s). ``r3_unfix.py``
-still edits its three places in that RTL. ``progress`` and ``r3_copy`` were
+still edits its three places in that RTL. After the merge of the stray tasks into the harness, a
+last run of ``alloc`` by hand was stopped at a 14-minute limit in step 30,
+with steps 0 to 29 checked and no failure. ``progress`` and ``r3_copy`` were
 not run again on it.
 
 The run staged the harness before it took the partition of a WRITE_PARTIAL
