@@ -30,6 +30,9 @@ a tool is missing. A run that times out counts as a failure, never as a pass.
        placed there
    * - ``FORMAL_TIMEOUT``
      - wall-clock limit of each run in seconds, 1100 by default
+   * - ``FORMAL_JOBS``
+     - 2 (default) runs ``bmc`` then ``progress`` beside ``r3_copy`` then
+       ``alloc``. 1 runs the four tasks one after another
 
 Every function of the RTL is declared ``automatic``, because Yosys refuses a
 static function that is called from two always blocks.
@@ -76,7 +79,8 @@ APB writer for the partition registers, and the properties.
 Reset is asserted in the first cycle and never again. In that cycle the
 prover also picks the partition set-up. Either no register is written, or
 ``CTRL.PART_EN`` is set and one ``PART_OVERRIDE`` is written with ``EN`` and a
-mask of the prover's choice, after which the cores start.
+mask of the prover's choice, after which the cores start. The ``alloc`` task
+writes no register and cuts the partition state instead (see below).
 
 Every data, byte-mask and poison input is constant (data and poison zero,
 byte masks all ones), because no property reads data. The memories and the
@@ -128,6 +132,35 @@ Its view of the L2 becomes the fill's state on the first fill beat, the
 answer's state on a snoop answer, and I when the last data beat of a
 WRITE_BACK from the owner arrives.
 
+Cut partition state
+~~~~~~~~~~~~~~~~~~~
+
+The ``alloc`` task makes the partition ID of every request and the effective
+way masks free. Its script in ``lt_coh.sby`` applies the Yosys ``cutpoint``
+command to two registers of the elaborated design: the ``CORE_PART``
+register of each core in lt_csr (``csr_core_part_q``) and the effective mask
+register of lt_part (``part_eff_mask_q``). The registers are removed and their outputs take a new
+value of the prover's choice in every cycle, so lt_ingress captures a free
+partition ID with each request and the bank reads a free mask for each
+partition in every cycle. One assumption remains: a partition ID is below
+``NUM_CORES``, because lt_csr ignores a larger ``CORE_PART`` write. A mask can
+take any value, an empty one included.
+
+The cut is made at the top level rather than in a harness of one bank. The
+bank's other inputs (requests from lt_ingress, probe acks, fills, snoops and
+the passes of lt_maint and lt_ras) then come from the product's own units and
+from the same abstract L1s and home node as in the other tasks. A bank harness
+would need a second model of every one of those interfaces, and an error in
+that model could hide a fault or report a false one.
+
+``bk_way_enable`` is not cut. No run writes ``WAY_ENABLE`` or injects an
+error, so every way stays enabled and the bank's mask is the cut mask itself.
+The fallbacks of the specification (an override that leaves no enabled way,
+or a computed mask that has lost every way) are applied inside lt_part, which
+the cut removes. At the bank's inputs they show only as masks that are never
+empty. The free masks include empty ones, with which a miss parks and
+allocates nothing.
+
 Stray transfers
 ~~~~~~~~~~~~~~~
 
@@ -148,11 +181,16 @@ Properties
 
 Every property is a clocked ``assert property`` of one expression, as the
 prover takes it. The expression is computed in the harness from the tracking
-state. The allocation property reads the MSHR allocation of a miss at T4
-(``tp_mshr_alloc_t4`` with kind ``MSHR_MISS``, ``tp_mshr_alloc_way_t4`` and
-``tp_mshr_alloc_core_t4`` of ``lt_bank``) by hierarchical reference, and
-``p_bank_prot_quiet`` reads the banks' protocol error reports (``bk_prot_err``
-of ``lt_l2``) the same way. Every other property observes only the ports.
+state. The allocation properties read the MSHR allocation of a miss at T4
+(``tp_mshr_alloc_t4`` with kind ``MSHR_MISS``, ``tp_mshr_alloc_way_t4``,
+``tp_mshr_alloc_core_t4`` and ``tp_mshr_alloc_txn_t4`` of ``lt_bank``) by
+hierarchical reference. Every miss that allocates a way passes there: a
+RD_SHARED, RD_UNIQUE or WRITE_PARTIAL that misses, one that replays after it
+parked, and the replay that refetches a clean line after a data DBE (which no
+proof reaches, because data is constant). ``p_alloc_mask`` also reads the two
+cut registers, and ``p_bank_prot_quiet`` reads the banks' protocol error
+reports (``bk_prot_err`` of ``lt_l2``) the same way. Every other property
+observes only the ports.
 
 .. list-table::
    :header-rows: 1
@@ -196,7 +234,21 @@ of ``lt_l2``) the same way. Every other property observes only the ports.
        valid
    * - ``p_way_mask``
      - every miss allocates a way of the requester's effective way mask, as
-       computed from the registers written (the override, or all four ways)
+       computed from the registers written (the override, or all four ways
+       when the override is clear or zero). The specification lets a mask
+       change take 64 cycles, during which the old mask (all four ways) is
+       allowed too, so allocations within 64 cycles of a register write are
+       not checked
+   * - ``p_alloc_mask``
+     - ``alloc`` task only. A miss allocation of way *w* by core *c* with
+       transaction ID *t* must find bit *w* set in the cut ``part_eff_mask``
+       of partition *p* in the cycle before the allocation, which is the
+       request's T3, where the bank chooses the victim. *p* is the cut
+       ``CORE_PART`` value of core *c* in the cycle the core port accepted
+       the request (the first beat of a WRITE_BACK), kept by the harness per
+       core and ID and not taken from the bank. A bank that used a later or
+       earlier mask, the mask of another partition, or a partition ID other
+       than the one captured at acceptance can fail it
    * - ``p_fabric_legal``
      - COMP_ACK, snoop answers and FDAT_DN beats match an open transaction,
        and the L2 reads only lines of the harness
@@ -250,13 +302,23 @@ Runs
      - ``p_bank_prot_quiet`` while a probe, a WRITE_BACK and a second read
        are open, which the ``stray`` task cannot reach
 
+   * - ``alloc``
+     - as ``bmc``, with no register writes, and the partition IDs and
+       effective masks cut to free values (``FREE_PART``)
+     - ``p_alloc_mask`` only
+
+
 The task ``cover`` looks for traces of an L1 line in E or M, a line shared by
 both cores, a snoop answer, a WRITE_BACK and an allocation under a
 restricting override. The tasks ``stray_cover`` and ``stray_evict_cover``
 look, in the ``stray`` and ``stray_evict`` environments, for a stray fill
 beat, COMP and PACK that the cluster units pass on to the bank
 (``c_stray_fill_passed``, ``c_stray_comp_passed`` and
-``c_stray_pack_passed``). No cover task is part of ``make formal``.
+``c_stray_pack_passed``). ``alloc_cover`` runs the covers in the environment
+of ``alloc``, where ``c_free_masked_alloc`` shows that a miss of partition 1
+can allocate while its mask restricts the ways and differs from partition
+0's mask. No cover task is part of ``make formal``. You run one with
+``sby -f -d`` and a work folder in the build folder, from ``dv/formal``.
 
 The ``r3_copy`` task edits three lines of the staged copy
 (``dv/formal/r3_unfix.py``): a parked request keeps its response slot, and a
@@ -266,11 +328,13 @@ of review R3, which the task must catch.
 Results
 -------
 
-The table gives the results of one run of ``run_formal.sh``, the script that
-``make formal`` calls, on two threads, with the RTL as it stood when the run
-staged it. The run took 23 min 27 s and ended in FAIL, because the ``progress`` task
-reached its 1,100-second limit. Every result is a
-bounded model check, with no unbounded proof.
+The table gives the results of one run of ``make formal`` with
+``FORMAL_JOBS=1`` and ``FORMAL_TIMEOUT=1500``, so the four tasks ran one after
+another on one thread each, with a limit of 1,500 seconds per task. The run
+took 39 min 40 s and ended in PASS. Every result is a bounded model check, with
+no unbounded proof. That run had no ``stray`` or ``stray_evict`` task, because they
+came from another branch afterwards. Their results are given further down,
+from runs without the ``alloc`` task.
 
 .. list-table::
    :header-rows: 1
@@ -281,36 +345,74 @@ bounded model check, with no unbounded proof.
      - Task, depth, solver and run time
    * - ``p_single_writer``, ``p_home_view``, ``p_inclusion``,
        ``p_one_response``, ``p_upgrade_ack``, ``p_probe_legal``,
-       ``p_way_mask``, ``p_fabric_legal``, ``p_snoop_answer``,
-       ``p_connect``, ``p_fill_ready``, ``p_config_write``
+       ``p_fabric_legal``, ``p_snoop_answer``, ``p_connect``,
+       ``p_fill_ready``, ``p_config_write``
      - bounded to depth 28
-     - ``bmc``, Bitwuzla, 5 min 4 s for every property together
+     - ``bmc``, Bitwuzla, 6 min 12 s for every property together
+   * - ``p_way_mask``
+     - bounded to depth 28, vacuously
+     - ``bmc``. Every allocation within 28 cycles falls in the 64 cycles
+       after the set-up writes, where the old mask (every way) is allowed
    * - ``p_progress``, ``p_txn_bound``, ``p_snoop_progress``
      - bounded to depth 28, vacuously
-     - ``bmc``. The first request is accepted about 7 cycles after reset,
-       so none of the three counters can reach its bound within 28 cycles
+     - ``bmc``. None of the three counters can reach its bound within 28
+       cycles
    * - ``p_progress``
-     - undecided, counted as a failure
-     - ``progress`` at depth 60, Yices. Steps 0 to 58 were checked without a
-       failure in 15 min 2 s, and the run timed out in step 59. The task is
-       now set to depth 59, which covers a deadlock that starts by step 10,
-       but that setting has not been run as a whole
+     - bounded to depth 59
+     - ``progress``, Yices, 14 min 33 s. The depth covers a deadlock that
+       starts by step 10
    * - ``p_txn_bound``
-     - undecided
-     - ``progress``, as above. The 96-cycle bound is out of reach at this
-       depth in any case
+     - bounded to depth 59, vacuously
+     - ``progress``. The 96-cycle bound is out of reach at this depth
    * - ``p_progress`` on the copy without the R3 fix
      - failed at step 57, as required
-     - ``r3_copy`` at depth 60 (now 58), Yices, 7 min 27 s. Core 0 sends four reads to four lines,
-       two take the MSHRs and two park holding both response slots. The fills
-       of both MSHRs arrive, no completion pass can take a slot, and no
-       response is sent after acceptance
+     - ``r3_copy`` at depth 58, Yices, 6 min 11 s. In the trace core 0
+       sends four reads to four lines, two of them go to the fabric and
+       their fills arrive, and no response is sent. The two parked reads
+       hold both response slots, which is the fault of review R3
+   * - ``p_alloc_mask``
+     - bounded to depth 31
+     - ``alloc`` at depth 31, Bitwuzla, 12 min 43 s. The depth was chosen
+       before this run, as the deepest that finished within 20 minutes in an
+       earlier run to depth 40, which checked steps 0 to 30 in 17 min 32 s
+       and was stopped in step 31 at 20 minutes. Because this run was
+       faster, depth 32 or 33 may also finish within 20 minutes, which was
+       not tried
+
+In the ``alloc`` environment the first miss allocates at step 16, so depth 31
+checks the allocations of steps 16 to 30, with partition IDs and masks
+changing in every cycle. A run of the ``alloc_cover`` task by hand to depth
+31 (Bitwuzla, 8 min 35 s) reached ``c_free_masked_alloc`` at step 16, so an
+allocation under a restricting mask that differs between the partitions is
+checked. It did not reach ``c_free_victim_alloc`` (a miss whose victim holds
+a valid line), nor ``c_owned``, ``c_shared_by_two``, ``c_snoop_answered``
+and ``c_write_back``. Within depth 31 no line is installed yet, so the
+property covers the masked choice among invalid and MSHR-locked ways, and
+not the tree-PLRU choice among valid lines. A second run of ``alloc_cover``
+by hand, to depth 44 with a 40-minute limit, reached ``c_owned`` at step 35
+(the first L1 line in E) and found no miss that evicts a valid line up to
+step 34. It was stopped at the limit in step 35. The top-level tests check
+the tree-PLRU choice with ``a_alloc_mask``.
+
+The ``make formal`` run above staged the RTL before a later change to the
+data unit, the WBB and the fabric unit (the list of logged clean lines with
+a double-bit error, and the COMP that waits for the write's last data beat).
+On the RTL with that change, the ``alloc`` task was run again by hand and
+``p_alloc_mask`` held to depth 31 (Bitwuzla, 10 min 24 s). So was ``bmc``, whose properties held to depth 28 (Bitwuzla, 5 min 3 s). ``r3_unfix.py``
+still edits its three places in that RTL. After the merge of the stray tasks into the harness, a
+last run of ``alloc`` by hand was stopped at a 14-minute limit in step 30,
+with steps 0 to 29 checked and no failure. ``progress`` and ``r3_copy`` were
+not run again on it.
+
+The run staged the harness before it took the partition of a WRITE_PARTIAL
+to the upper half. The abstract L1 sends every WRITE_PARTIAL as beat 0, so
+the change does not alter what the ``alloc`` task checks.
 
 Earlier runs found one fault, since fixed: ``fab_up_ready`` followed the
 port's connection two cycles late, which failed ``p_fill_ready`` at step 11.
-A separate run of the ``cover`` task reached ``c_masked_alloc`` at step 19.
-The other covers were not run to their end, so the reachability of the
-other cases within depth 28 is not shown.
+A separate run of the ``cover`` task, before the pipeline timing changes,
+reached ``c_masked_alloc`` at step 19. The other covers of that task were
+not run to their end.
 
 A later run of ``run_formal.sh`` on two threads, with the stray tasks added,
 on the design just before the COMP change below, took about 20 minutes and ended in PASS: every
@@ -376,12 +478,17 @@ What is left out
   value a read returns nor any error path is covered. The testbench and the
   reference model cover them.
 * Mid-run reset, maintenance operations, the scrubber, way disable, the
-  utility monitors and the epoch allocation.
+  utility monitors and the epoch allocation. ``bk_way_enable`` stays all ones
+  in every task.
 * More than one bank, and more than four lines or four transaction IDs per
   core.
-* Register writes while the cores run. The partition set-up is written before
-  the first request, so the mask property does not cover a mask change under
-  traffic.
+* Register writes while the cores run in the ``bmc`` task, and the way lt_part
+  derives the masks from the registers (overrides, fallbacks, epochs and the
+  64-cycle update). ``p_way_mask`` is vacuous within the ``bmc`` depth,
+  because every allocation falls in the 64 cycles after the set-up writes.
+  The ``alloc`` task covers mask and partition changes under traffic at the
+  bank. lt_part is covered by the unit testbench of the utility monitors and
+  the epoch allocation, and by the ``part_*`` top-level tests.
 * A home node that accepts a FREQ request for a busy line and queues it.
 
 SVA checker
@@ -390,7 +497,19 @@ SVA checker
 ``rtl/chk/lt_coh_chk.sv`` holds the same properties as concurrent SVA
 (``a_single_writer``, ``a_home_view``, ``a_inclusion``, ``a_one_response``,
 ``a_upgrade_ack``, ``a_probe_legal``, ``a_progress``, ``a_snoop_progress``,
-``a_snoop_answer``, ``a_way_mask``, ``a_connect`` and ``a_fill_ready``). It is
+``a_snoop_answer``, ``a_way_mask``, ``a_alloc_mask``, ``a_connect`` and
+``a_fill_ready``). ``a_alloc_mask`` is ``p_alloc_mask`` on every bank: it
+keeps the ``CORE_PART`` output of the register block at each request's
+acceptance and checks each miss allocation against ``part_eff_mask`` of the
+cycle before it. ``a_way_mask`` checks against the masks computed from the
+register writes, with the enabled ways standing for a computed mask, so it
+is weaker than ``a_alloc_mask`` once epochs have run. With ``a_alloc_mask``
+in place, every ``part_*``, ``maint_way_disable``, ``maint_reconfig_traffic``
+and ``review_r7_*`` entry of the test list passed, and so did
+``err_accept_random``, ``err_dbe_dirty_poison``, ``reset_mid_traffic`` and
+``maint_flush_partition`` on one configuration each. On a copy of the RTL
+whose victim choice ignores the mask, ``part_override`` failed on it. The
+checker is
 bound to ``lt_l2`` and listed in ``rtl/lt_chk.f`` for the top-level tests. It
 has no abstract models of its own. It infers each L1's state from the core
 port and the home node's view from the fabric port, at every address, so it

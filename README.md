@@ -77,7 +77,7 @@ You need Verilator 5.052, slang, Verible, GNU make and a C++ compiler, and the t
 | `make mutants` | runs the deliberate test bugs of the units whose rows are all killed |
 | `make synth` | synthesizes the default configuration at the slow corner against the 320 MHz clock, with the RAM macros, and prints area and the worst slack of each path group (outside CI) |
 | `make model` | checks the message model and two runs of the pipeline model with rumur (outside CI) |
-| `make formal` | the bounded proofs at the proof configuration (outside CI) |
+| `make formal` | the bounded proofs at the proof configuration (outside CI). `FORMAL_JOBS=1` runs one task at a time |
 
 The top-level tests are listed in `dv/tests/tests.list` with the configuration of each (`dv/tests/configs.list`). One test runs by hand with `LT_TEST_LIST=<file> bash dv/run_tests.sh`. The runner starts `LT_JOBS` tests at a time in list order, so the list begins with the tests that take 30 s or more, longest first.
 
@@ -99,7 +99,7 @@ The times alone were taken on a machine that other jobs shared, so they are uppe
 
 ## Verification
 
-The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. Before the data unit kept a list of the clean lines whose errors it has logged, `err_accept_random` was also run by hand, one list file per batch with `dv/run_tests.sh`, on seeds 1 to 20 of every configuration but the default and on seeds 2 to 4 of the default: 119 of 123 runs passed, and the four failures, c2w8b1 seeds 6, 8, 12 and 17, logged one double-bit error twice. `err_accept_multi` passed 70 of 72 runs on seeds 1 to 12 of the same six configurations, and c2w8b1 seeds 3 and 6 failed the same way. With the list, c2w8b1 seeds 6, 8 and 12 of `err_accept_random`, seeds 3 and 6 of `err_accept_multi` and `err_dbe_clean_scrub_window` pass, and seed 17 fails on a directory error instead (see Known issues). The other sweep runs were not repeated on that design. The protocol models were checked with rumur (`make model`) while the coherence RTL was being written, and brought up to the pipeline timing changes, the maintenance clean and the refetch after a clean-line double-bit error. They found three faults of the RTL, which are fixed, and now pass. The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank; their results are in `doc/formal.rst`.
+The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. Before the data unit kept a list of the clean lines whose errors it has logged, `err_accept_random` was also run by hand, one list file per batch with `dv/run_tests.sh`, on seeds 1 to 20 of every configuration but the default and on seeds 2 to 4 of the default: 119 of 123 runs passed, and the four failures, c2w8b1 seeds 6, 8, 12 and 17, logged one double-bit error twice. `err_accept_multi` passed 70 of 72 runs on seeds 1 to 12 of the same six configurations, and c2w8b1 seeds 3 and 6 failed the same way. With the list, c2w8b1 seeds 6, 8 and 12 of `err_accept_random`, seeds 3 and 6 of `err_accept_multi` and `err_dbe_clean_scrub_window` pass, and seed 17 fails on a directory error instead (see Known issues). The other sweep runs were not repeated on that design. The protocol models were checked with rumur (`make model`) while the coherence RTL was being written, and brought up to the pipeline timing changes, the maintenance clean and the refetch after a clean-line double-bit error. They found three faults of the RTL, which are fixed, and now pass. The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank. One of their tasks cuts the partition registers and the effective way masks to values that the prover changes in every cycle and checks each miss allocation against the mask of its partition; their results are in `doc/formal.rst`.
 
 ## Measured results
 
@@ -115,6 +115,7 @@ The testbench in `dv/` has an L1 model per core, a home node with DRAM and a pee
 | message model | no error, under 5 minutes | 2,044,756 states, 7,878,058 rules fired in 185 s, no error | `make model` |
 | pipeline model, clean run (2 ways) | no error, under 5 minutes | 1,381,194 states, 3,658,969 rules fired in 61 s, no error | `make model` |
 | pipeline model, snoop run (1 way) | no error, under 5 minutes | 1,046,886 states, 2,800,915 rules fired in 38 s, no error | `make model` |
+| proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank | bounded, with the depth stated | safety properties to depth 28, progress to depth 59, allocation with free partition IDs and masks to depth 31, all held; the copy without the response-slot fix fails progress as required | `make formal` |
 | deliberate test bugs (mutants) | every row killed, at most two waived | 29 of 30 killed, 1 survived (M23), none waived | `dv/mutants/run.sh` (all rows); `make mutants` runs the 28 rows of the units whose rows are all killed |
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with two checker threads. With two threads the count of states before an error changes from run to run.
@@ -156,7 +157,7 @@ Targets and checks not met or not measured:
 
 - The ten-minute aim of CI is not shown. The only clean-clone run of the present CI order took 1,215 s on a machine that other jobs loaded to about 35 runnable jobs on 8 cores. The steps run alone took about 3,600 s of processor time in all, which an unshared 8-core machine needs at least 7.5 minutes for. The time of an unshared run has not been measured.
 - Timing is met only by the synthesis estimate, with ideal clocks and wire loads estimated from area. Hold, the fast corner and placed wires are checked only by `make pnr`, which is not scripted.
-- `make formal` passed on the design just before the COMP match moved behind the write data, and its two stray tasks passed again after that change, but every result is bounded: the safety properties to depth 28, the progress property to depth 59 in the directed run, and the bank protocol report property to depths 28 and 62. The proof copy without the response-slot fix now edits the new request rows. The allocation property reads the masks through lt_part, so the harness's expectation that an override applies at once may no longer hold in the first cycles, and the property with partition IDs and masks as free inputs has not been written. Before the latest RTL changes the progress property at depth 59 ran out of time (see `doc/formal.rst`).
+- `make formal` proves nothing unbounded. In its last run (one task at a time, 1,500 s limit per task, 39 min 40 s, PASS) the safety properties held to depth 28, `p_progress` to depth 59, and the allocation property with free partition IDs and masks to depth 31. After the later change to the data unit, the WBB and the fabric unit, only the `bmc` and `alloc` tasks were run again, with the same result. At those depths `p_way_mask` of the `bmc` task, `p_txn_bound` and the progress counters of the `bmc` task are vacuous, and the allocation property sees only the allocations of the first 15 cycles after the first miss, before any line is installed, so it does not reach a victim that holds a valid line (the tree-PLRU choice). The top-level tests check every allocation with `a_alloc_mask`. The proofs do not cover data, errors, maintenance, way disable, or the way lt_part derives the masks from the registers (see `doc/formal.rst`). The stray tasks, which check that the banks report no protocol error, came from another branch: they passed on the design just before the COMP match moved behind the write data and again after that change, `p_bank_prot_quiet` bounded to depths 28 and 62, but were not part of the run above.
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
 - `perf_random_hits_evict` (0.610) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
 - The isolation ratio at 8 cores and 16 ways is 0.9823, only just above the 0.98 target, after the pipeline timing changes (0.9947 before them).
