@@ -4,9 +4,11 @@ progress
 r3_copy
 stray
 stray_evict
+alloc
 cover
 stray_cover
 stray_evict_cover
+alloc_cover
 
 [options]
 bmc: mode bmc
@@ -14,17 +16,21 @@ progress: mode bmc
 r3_copy: mode bmc
 stray: mode bmc
 stray_evict: mode bmc
+alloc: mode bmc
 cover: mode cover
 stray_cover: mode cover
 stray_evict_cover: mode cover
+alloc_cover: mode cover
 bmc: depth 28
 progress: depth 59
 r3_copy: depth 58
 stray: depth 28
 stray_evict: depth 62
+alloc: depth 31
 cover: depth 28
 stray_cover: depth 28
 stray_evict_cover: depth 62
+alloc_cover: depth 31
 multiclock off
 
 [engines]
@@ -36,6 +42,8 @@ progress: smtbmc --keep-going yices
 r3_copy: smtbmc --keep-going yices
 stray: smtbmc --keep-going bitwuzla
 stray_evict: smtbmc --keep-going yices
+alloc: smtbmc --keep-going bitwuzla
+alloc_cover: smtbmc bitwuzla
 
 [script]
 bmc: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top
@@ -46,7 +54,11 @@ stray: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/
 stray_cover: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G STRAY=1
 stray_evict: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G STRAY=1 -G STRAY_FROM=40 -G DIRECTED=1 -G DIRTY_EVICT=1
 stray_evict_cover: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G STRAY=1 -G STRAY_FROM=40 -G DIRECTED=1 -G DIRTY_EVICT=1
+alloc: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G FREE_PART=1
+alloc_cover: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G FREE_PART=1
 prep -top lt_fv_top
+alloc: cutpoint lt_fv_top/w:u_l2.u_csr.csr_core_part_q %ci1 lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 %u lt_fv_top/t:* %i
+alloc_cover: cutpoint lt_fv_top/w:u_l2.u_csr.csr_core_part_q %ci1 lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 %u lt_fv_top/t:* %i
 memory_map
 opt -fast
 setundef -undriven -zero

@@ -77,13 +77,29 @@ You need Verilator 5.052, slang, Verible, GNU make and a C++ compiler, and the t
 | `make mutants` | runs the deliberate test bugs of the units whose rows are all killed |
 | `make synth` | synthesizes the default configuration at the slow corner against the 320 MHz clock, with the RAM macros, and prints area and the worst slack of each path group (outside CI) |
 | `make model` | checks the message model and two runs of the pipeline model with rumur (outside CI) |
-| `make formal` | the bounded proofs at the proof configuration (outside CI) |
+| `make formal` | the bounded proofs at the proof configuration (outside CI). `FORMAL_JOBS=1` runs one task at a time |
 
-The top-level tests are listed in `dv/tests/tests.list` with the configuration of each (`dv/tests/configs.list`). One test runs by hand with `LT_TEST_LIST=<file> bash dv/run_tests.sh`.
+The top-level tests are listed in `dv/tests/tests.list` with the configuration of each (`dv/tests/configs.list`). One test runs by hand with `LT_TEST_LIST=<file> bash dv/run_tests.sh`. The runner starts `LT_JOBS` tests at a time in list order, so the list begins with the tests that take 30 s or more, longest first.
+
+The Verilator short list (`dv/tests/verilator.list`) is built with `LT_TB_BASE_TESTS` defined, which leaves the error, partitioning, maintenance and protocol-error test groups out of the testbench. It can therefore name only tests of `dv/tests/lt_tests.svh`, and a test of another group fails as unknown. Before that build, Verilator parses and elaborates the whole testbench, so a construct it cannot read fails in any group. With every group in, Verilator's translation takes about six minutes and the testbench module becomes one 23 MB C++ file, most of it one coroutine that holds every test. Without them the translation takes under two minutes, the largest file is 4 MB, and the C++ is built at `-O0` on every core.
+
+CI runs `bash .ci/run` on a clean clone. It starts `make test-top-verilator` and `make lint` in the background, runs `make elab` and `make test-unit`, and then runs `make mutants` beside `make test-top`, so that the mutants fill the cores that the list's last long tests leave idle. Every log is printed. The last line, `ci: N passed, N failed`, adds up the unit testbenches, the top-level list, the mutants and the Verilator short list, and a step that stops without its count line (a missing tool, a failed build, a crash or a time-out) counts as one failure. CI aims at ten minutes. These are the times of each step run alone and in the last clean-clone run:
+
+| Step | Alone, two threads | Clean-clone run, 8 cores |
+| --- | --- | --- |
+| `make lint` | 141 s | 1,100 s |
+| `make elab` | 9 s | 10 s |
+| `make test-unit` | 10 s | 16 s |
+| `make test-top` | 1,775 s (`LT_JOBS=2`, the 140 tests before the protocol-error edge tests) | 1,092 s |
+| `make mutants`, 28 rows | 772 s (one row at a time) | 820 s |
+| `make test-top-verilator` | 288 s (`LT_JOBS=2`): 73 s translation, 135 s C++, about 60 s for the five tests | 1,215 s |
+| `bash .ci/run` | | 1,215 s |
+
+The times alone were taken on a machine that other jobs shared, so they are upper bounds. In the clean-clone run each figure is the time from the start of the run to the end of the step, because the steps overlap. Other jobs shared the machine during that run (load average about 35), and Verilator got 93 s of processor time for a translation that took 757 s.
 
 ## Verification
 
-The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. Before the data unit kept a list of the clean lines whose errors it has logged, `err_accept_random` was also run by hand, one list file per batch with `dv/run_tests.sh`, on seeds 1 to 20 of every configuration but the default and on seeds 2 to 4 of the default: 119 of 123 runs passed, and the four failures, c2w8b1 seeds 6, 8, 12 and 17, logged one double-bit error twice. `err_accept_multi` passed 70 of 72 runs on seeds 1 to 12 of the same six configurations, and c2w8b1 seeds 3 and 6 failed the same way. With the list, c2w8b1 seeds 6, 8 and 12 of `err_accept_random`, seeds 3 and 6 of `err_accept_multi` and `err_dbe_clean_scrub_window` pass. Seed 17 then failed on a directory double-bit error met by a snoop during an UPGRADE, and it passes since the rebuilt entry keeps the UPGRADE's requester listed. With the corrected poison model, seeds 17 to 30 of c2w8b1 pass. The other sweep runs were not repeated on that design. The protocol models were checked with rumur (`make model`) while the coherence RTL was being written, and brought up to the pipeline timing changes, the maintenance clean and the refetch after a clean-line double-bit error; they now find three faults of the RTL (see Known issues). The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank; their results are in `doc/formal.rst`.
+The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. Before the data unit kept a list of the clean lines whose errors it has logged, `err_accept_random` was also run by hand, one list file per batch with `dv/run_tests.sh`, on seeds 1 to 20 of every configuration but the default and on seeds 2 to 4 of the default: 119 of 123 runs passed, and the four failures, c2w8b1 seeds 6, 8, 12 and 17, logged one double-bit error twice. `err_accept_multi` passed 70 of 72 runs on seeds 1 to 12 of the same six configurations, and c2w8b1 seeds 3 and 6 failed the same way. With the list, c2w8b1 seeds 6, 8 and 12 of `err_accept_random`, seeds 3 and 6 of `err_accept_multi` and `err_dbe_clean_scrub_window` pass. Seed 17 then failed on a directory double-bit error met by a snoop during an UPGRADE, and it passes since the rebuilt entry keeps the UPGRADE's requester listed. With the corrected poison model, seeds 17 to 30 of c2w8b1 pass. The other sweep runs were not repeated on that design. The protocol models were checked with rumur (`make model`) while the coherence RTL was being written, and brought up to the pipeline timing changes, the maintenance clean and the refetch after a clean-line double-bit error. They found three faults of the RTL, which are fixed, and now pass. The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank. One of their tasks cuts the partition registers and the effective way masks to values that the prover changes in every cycle and checks each miss allocation against the mask of its partition; their results are in `doc/formal.rst`.
 
 ## Measured results
 
@@ -96,12 +112,13 @@ The testbench in `dv/` has an L1 model per core, a home node with DRAM and a pee
 | the same with dirty victims | reported | 0.918 | `make test` (`perf_all_miss_dirty`) |
 | isolation, victim hit rate shared over alone (Equation 4.1 of Understanding Cache Interference, Section 4.7.2), streaming aggressor on core 3 | at least 0.98 | 1.0000 (default), 0.9823 (8 cores, 16 ways) | `make test` (`part_isolation`) |
 | clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | worst setup slack 119 ps, no failing endpoint | `make synth` |
-| message model | no error, under 5 minutes | error after 520,751 states and 1,771,142 rules fired in 33 s: dataless UPGRADE grant after a refetch (known issue); with `REFETCH_KEEPS_LISTING=0`, 2,044,756 states and 7,878,058 rules fired in 187 s, no error | `make model` |
-| pipeline model, clean run (2 ways) | no error, under 5 minutes | deadlock after 1,262,260 states and 3,345,707 rules fired in 93 s (known issue); with `RECOVERY_HOLDS_ALL=false`, 1,381,194 states and 3,658,969 rules fired in 110 s, no error | `make model` |
-| pipeline model, snoop run (1 way) | no error, under 5 minutes | deadlock after 336,495 states and 841,425 rules fired in 18 s (known issue); with `RECOVERY_HOLDS_ALL=false`, 1,046,886 states and 2,800,915 rules fired in 69 s, no error | `make model` |
+| message model | no error, under 5 minutes | 2,044,756 states, 7,878,058 rules fired in 185 s, no error | `make model` |
+| pipeline model, clean run (2 ways) | no error, under 5 minutes | 1,381,194 states, 3,658,969 rules fired in 61 s, no error | `make model` |
+| pipeline model, snoop run (1 way) | no error, under 5 minutes | 1,046,886 states, 2,800,915 rules fired in 38 s, no error | `make model` |
+| proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank | bounded, with the depth stated | safety properties to depth 28, progress to depth 59, allocation with free partition IDs and masks to depth 31, all held; the copy without the response-slot fix fails progress as required | `make formal` |
 | deliberate test bugs (mutants) | every row killed, at most two waived | 29 of 30 killed, 1 survived (M23), none waived | `dv/mutants/run.sh` (all rows); `make mutants` runs the 28 rows of the units whose rows are all killed |
 
-The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give the `make model` run, which models the RTL as it is, and then the run of the same model with the constant that stands for the RTL fault changed (`doc/protocol_models.rst`, `doc/pipeline_model.rst`), which checks the rest of the design. With two checker threads the count of states before an error changes from run to run.
+The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with two checker threads. With two threads the count of states before an error changes from run to run.
 
 `make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output). The last run gave 1,073,172 um2 in 1,187,320 cells, of which 596 are RAM macros, with 229,339 flip-flops, and this worst setup slack per path group:
 
@@ -116,7 +133,7 @@ The worst register-to-register path is the write enable of a bank's data array, 
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
-In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the top-level list gave 137 passed, 0 failed, with three `err_accept_random` known failures run and reported but not counted. One of them, `err_accept_random` at c2w8b1 seed 3, passes now and is counted, and two seeds of that test (c2w8b1 8 and 12) have been added since. The seven lines of the four protocol-error edge tests were added to the list after that run, and they pass when run by themselves in the team's simulator. A COMP that comes before its write's last data beat on FDAT_DN is now flagged as `COMP_NO_ENTRY`, so `prot_comp_before_data` passes. After that change the bank unit testbench and the `prot_*`, `smoke_*`, `maint_*` and `model_clean_*` lines and `perf_all_miss_dirty` were run by themselves and passed, but the whole list was not rerun. Also since that run, `err_accept_multi`, `err_dbe_clean_scrub_probe`, `err_dbe_clean_scrub_window`, `err_dbe_clean_two_readers`, `err_dir_dbe_writeback`, `err_upgrade_refetch` and `err_recover_wbb_snoops` were added and the reference model's poison rules were corrected, which turned the `err_accept_random` failures at c8w8b4 seed 4 and small seed 16 into passes. Those lines were run one at a time, not in a run of the whole list. Before the corrected poison model and the directed error tests were merged, the whole list was run once more with the refetch, rebuilt-entry and recovery-hold fixes in the design, and gave 149 passed, 0 failed, with four known-failure lines run and reported, of which `err_accept_random` at c2w8b1 seed 17 passes on this design. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration. In a clean-clone run of `bash .ci/run` on 8 cores, lint, elab, the unit and top-level tests and the mutants passed within 460 s while the Verilator short list was still building. That build at -O1 did not finish within 20 minutes, so the short list is now built at -O0, which took 9 minutes by itself (6 of them in Verilator's own translation), and a full CI run is expected to take 10 to 13 minutes. The target is ten.
+In `make test` the four unit testbenches pass (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), and the top-level list gave 137 passed, 0 failed, with three `err_accept_random` known failures run and reported but not counted. One of them, `err_accept_random` at c2w8b1 seed 3, passes now and is counted, and two seeds of that test (c2w8b1 8 and 12) have been added since. The seven lines of the four protocol-error edge tests were added to the list after that run, and they pass when run by themselves in the team's simulator. A COMP that comes before its write's last data beat on FDAT_DN is now flagged as `COMP_NO_ENTRY`, so `prot_comp_before_data` passes. After that change the bank unit testbench and the `prot_*`, `smoke_*`, `maint_*` and `model_clean_*` lines and `perf_all_miss_dirty` were run by themselves and passed, but the whole list was not rerun. Also since that run, `err_accept_multi`, `err_dbe_clean_scrub_probe`, `err_dbe_clean_scrub_window`, `err_dbe_clean_two_readers`, `err_dir_dbe_writeback`, `err_upgrade_refetch` and `err_recover_wbb_snoops` were added and the reference model's poison rules were corrected, which turned the `err_accept_random` failures at c8w8b4 seed 4 and small seed 16 into passes. Those lines were run one at a time, not in a run of the whole list. Before the corrected poison model and the directed error tests were merged, the whole list was run once more with the refetch, rebuilt-entry and recovery-hold fixes in the design, and gave 149 passed, 0 failed, with four known-failure lines run and reported, of which `err_accept_random` at c2w8b1 seed 17 passes on this design. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. Five of its tests also run in Verilator on the 64-set configuration. The times of the CI steps are under Build and test. A clean-clone run of `bash .ci/run` on 8 cores that other jobs shared took 1,215 s (184 passed, 0 failed), so the ten-minute aim has not been shown.
 
 ## Known issues
 
@@ -128,17 +145,18 @@ Failing tests (run by `make test`, reported and not counted):
 
 Model checks (run by `make model`, outside CI):
 
-- The message model and both runs of the pipeline model still stand for an earlier RTL and report its two faults: an UPGRADE acked without data to a core that the refetch of a probing hit invalidated, and the deadlock of a recovery that waits for a WBB entry while holding the snoops and the internal passes of its set. Both faults are fixed in the RTL. The completion of a refetched RD_SHARED now lists only its requester, which is the model's `REFETCH_KEEPS_LISTING=0`, and a waiting recovery no longer holds snoops or internal passes, which is `RECOVERY_HOLDS_ALL=false`. The runs with those settings in the table above found no error. The models' constants have not been changed to match the fixed RTL.
+- Before the fixes of the refetch listing and of the recovery hold, the message model found an UPGRADE acked without data to a core that the refetch of a probing hit had invalidated (520,751 states), and both runs of the pipeline model found the deadlock of a recovery that waits for a WBB entry while holding the snoops and the internal passes of its set. The models keep these two older rules behind the constants `REFETCH_KEEPS_LISTING` and `RECOVERY_HOLDS_ALL`, which are now set to what the RTL does.
 
 Not built yet:
 
 - `make pnr`, the equivalence check of the routed netlists and the gate-level test: not scripted, so the layout of one bank reduced to 64 sets with the shared units has not been run.
-- `make coverage`: not set up. The testbench builds in Verilator (`dv/tests/verilator.list`), which is the step coverage will use.
+- `make coverage`: not set up. The testbench without the error, partitioning, maintenance and protocol-error groups builds and runs in Verilator (`dv/tests/verilator.list`), which is the step coverage will use. Coverage of the whole list needs the whole testbench in Verilator, whose translation alone takes about six minutes.
 
 Targets and checks not met or not measured:
 
+- The ten-minute aim of CI is not shown. The only clean-clone run of the present CI order took 1,215 s on a machine that other jobs loaded to about 35 runnable jobs on 8 cores. The steps run alone took about 3,600 s of processor time in all, which an unshared 8-core machine needs at least 7.5 minutes for. The time of an unshared run has not been measured.
 - Timing is met only by the synthesis estimate, with ideal clocks and wire loads estimated from area. Hold, the fast corner and placed wires are checked only by `make pnr`, which is not scripted.
-- `make formal` passed on the design just before the COMP match moved behind the write data, and its two stray tasks passed again after that change, but every result is bounded: the safety properties to depth 28, the progress property to depth 59 in the directed run, and the bank protocol report property to depths 28 and 62. The proof copy without the response-slot fix now edits the new request rows. The allocation property reads the masks through lt_part, so the harness's expectation that an override applies at once may no longer hold in the first cycles, and the property with partition IDs and masks as free inputs has not been written. Before the latest RTL changes the progress property at depth 59 ran out of time (see `doc/formal.rst`).
+- `make formal` proves nothing unbounded. In its last run (one task at a time, 1,500 s limit per task, 39 min 40 s, PASS) the safety properties held to depth 28, `p_progress` to depth 59, and the allocation property with free partition IDs and masks to depth 31. After the later change to the data unit, the WBB and the fabric unit, only the `bmc` and `alloc` tasks were run again, with the same result. At those depths `p_way_mask` of the `bmc` task, `p_txn_bound` and the progress counters of the `bmc` task are vacuous, and the allocation property sees only the allocations of the first 15 cycles after the first miss, before any line is installed, so it does not reach a victim that holds a valid line (the tree-PLRU choice). The top-level tests check every allocation with `a_alloc_mask`. The proofs do not cover data, errors, maintenance, way disable, or the way lt_part derives the masks from the registers (see `doc/formal.rst`). The stray tasks, which check that the banks report no protocol error, came from another branch: they passed on the design just before the COMP match moved behind the write data and again after that change, `p_bank_prot_quiet` bounded to depths 28 and 62, but were not part of the run above.
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
 - `perf_random_hits_evict` (0.610) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
 - The isolation ratio at 8 cores and 16 ways is 0.9823, only just above the 0.98 target, after the pipeline timing changes (0.9947 before them).
@@ -147,6 +165,7 @@ Targets and checks not met or not measured:
 
 Weaknesses found by reading or by runs:
 
+- CI builds the C++ of the testbench in Verilator only without the error, partitioning, maintenance and protocol-error groups. For the whole testbench Verilator only parses and elaborates, so a construct that fails in its later passes or in the C++ compiler shows only when the whole testbench is built by hand, for example with `LT_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" LT_TEST_LIST=dv/tests/verilator.list bash dv/run_tests.sh`, which takes about ten minutes.
 - A snoop in its probe phase blocks its whole set at T0, which is safe but costs throughput under snoop load.
 - T5 is in the same-set busy list, which holds the next pass of the set one more cycle. The pipeline model finds no error without it, because the check one cycle ahead and the registered selection already keep every T1 read after the T5 write; whether another reader of the arrays needs it has not been checked.
 - A maintenance or scrub pass waiting at T0 goes ahead of every other pass after four cycles, and new requests are held back while its set is busy, so it is taken within the specification's 16 cycles only while its set is not held longer. A snoop in its probe phase or a run of completions to that set can delay it further.
@@ -163,7 +182,6 @@ Weaknesses found by reading or by runs:
 - The count model of `part_counters` predicts hits only while every L2 line is E or M and every mask holds every way, so the counters are checked exactly only under those conditions.
 - `err_accept_random` learns the poison of a data double-bit error from the error log, because the testbench does not track whether the L2 copy is dirty. It accepts either outcome for a word that a store or an L1 copy may have replaced (reported as poison outcomes left open), does not check L1 hits, keeps at most one open error per set, and treats an error whose word changes and then stays unlogged for 2,000 cycles as rewritten. `err_accept_multi` runs the same traffic with up to three open errors per set, in different code words and never in the tag and directory entries of one way, and checks every L1 hit. It also requires a data double-bit error to be logged as recovered when the line's L2 copy is clean for sure, that is filled from the fabric before the injection and given no WRITE_BACK, M probe ack or WRITE_PARTIAL since. That holds for few errors (0 to 19 per run), and for every other line the poison is still learned from the log. Both tests keep the 2,000-cycle rule.
 - The error tests accept either poison outcome for a poisoned word once an L1 has sent M data without poison on that word (WRITE_BACK or probe ack), or while a WRITE_BACK of the line is open at the log entry, because the L1's copy may predate the poisoning. The unpoisoned outcome then takes the word's value from any write that was live without the poisoning, in either order of overlapping writes, so it is as loose as the check of a read at that time.
-- `store_merge_miss` sends its third partial store with the mask `64'h0000_00ff_0000_0000 << 32`, which is zero in 64 bits, so the L1 model sends a WRITE_PARTIAL with an all-zero byte mask for the upper half, which the specification says an L1 never sends. The test passes, but it does not store the bytes it was written for. Found by reading, not changed.
 - `err_dbe_clean_scrub_probe` holds a probe ack while the scrubber sweeps the line's set and way, but the scrubber and the hit do not both log the word there, so only `err_dbe_clean_scrub_window`, which times the read against the scrub pass, reproduced the double entry before the data unit's fix. The hold is kept under the 2,000 cycles that the coherence checker allows a request.
 - The older helper `flip_data_word` flips the two bits of a double-bit error in separate cycles, so the hardware can see two single-bit errors instead. The newer error tests flip both bits at once.
 - The coherence checker takes the grant of a fill beat that the block drops as a protocol error, so `prot_err_causes` and `prot_edge_fabric` repeat the real grant in their injected beats, and inject beats only into reads whose grant they know, never into reads of the random traffic.
