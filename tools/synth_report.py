@@ -44,14 +44,16 @@ def main():
     if missing:
         sys.exit(f"synth report: missing sections: {', '.join(missing)}")
 
-    # Parse every line of every section
+    # Parse every line of every section. The tool's own progress notes can land
+    # inside a section, because it prints them on a timer, so they are skipped.
+    tool_message = re.compile(r"(Note|Warning): \[[A-Z]+-[0-9]+\] .*")
     found = {}
     errors = 0
     for name in SECTIONS:
         patterns = PATTERNS["group" if name.startswith("group ") else name]
         for line in body[name]:
             text = line.strip()
-            if not text:
+            if not text or tool_message.fullmatch(text):
                 continue
             match = next((m for m in (re.fullmatch(p, text) for p in patterns) if m), None)
             if match is None:

@@ -24,4 +24,5 @@ synth:
 	@echo "synth: gatesyn on lt_l2, log in $(BUILD)/syn/synth.log"
 	@TMPDIR=/tmp timeout 3600 $(GATESYN) tools/synth.tcl $(BUILD)/syn rtl/lt_l2.f syn/lt_l2.sdc lt_l2 \
 	  LT_ASAP7_MACROS=1 > $(BUILD)/syn/synth.log 2>&1 || { tail -n 20 $(BUILD)/syn/synth.log; exit 1; }
-	@python3 tools/synth_report.py $(BUILD)/syn/synth.log | tee $(BUILD)/syn/summary.txt
+	@python3 tools/synth_report.py $(BUILD)/syn/synth.log > $(BUILD)/syn/summary.txt; status=$$?; \
+	  cat $(BUILD)/syn/summary.txt; exit $$status
