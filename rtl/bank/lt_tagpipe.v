@@ -1199,7 +1199,7 @@ module lt_tagpipe (
       .victim_way_t4(victim_way_t4),
       .victim_ok_t4(victim_ok_t4),
       .cam_mshr_t4(cam_mshr_t4),
-      .cam_wbb_t4(cam_wbb_t4 & ~ev_release_pulse),
+      .cam_wbb_t4(cam_wbb_t4),
       .parked_t4(parked_t4),
       .mnt_sub_t4(mnt_sub_t4),
       .mnt_op_t4(mnt_op_t4),
