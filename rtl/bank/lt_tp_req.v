@@ -176,7 +176,9 @@ module lt_tp_req (
   wire hit_owned = (hit_state == ST_E) || (hit_state == ST_M);
   wire hit_dirty = (hit_state == ST_M);
 
-  // An exclusive flag with more than one core listed marks an entry rebuilt after a DBE
+  // An exclusive flag with more than one core listed marks an entry rebuilt after a DBE. An
+  // MSHR leaves it as it is, requester included, so that a snoop during the fill still probes
+  // the requester's S copy, and the completion then answers an UPGRADE with data.
   wire hit_unknown = hit_excl_t4 && ((hit_pres_t4 & (hit_pres_t4 - 1'b1)) != 0);
   wire holder = (hit_pres_t4 & core_bit) != 0;
 
@@ -327,14 +329,6 @@ module lt_tp_req (
               req_probe = 1'b1;
               req_probe_cores = probe_set;
               req_probe_type = req_alloc_probe_type;
-            end
-
-            // An entry rebuilt after a DBE cannot vouch for the requester's copy, so drop its
-            // presence bit and let the completion answer the UPGRADE with data.
-            if (!is_shared && hit_unknown) begin
-              req_wr = 1'b1;
-              req_wr_pres = others;
-              req_wr_excl = 1'b1;
             end
           end
         end else if (is_write_partial) begin

@@ -99,7 +99,7 @@ The times alone were taken on a machine that other jobs shared, so they are uppe
 
 ## Verification
 
-The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. Before the data unit kept a list of the clean lines whose errors it has logged, `err_accept_random` was also run by hand, one list file per batch with `dv/run_tests.sh`, on seeds 1 to 20 of every configuration but the default and on seeds 2 to 4 of the default: 119 of 123 runs passed, and the four failures, c2w8b1 seeds 6, 8, 12 and 17, logged one double-bit error twice. `err_accept_multi` passed 70 of 72 runs on seeds 1 to 12 of the same six configurations, and c2w8b1 seeds 3 and 6 failed the same way. With the list, c2w8b1 seeds 6, 8 and 12 of `err_accept_random`, seeds 3 and 6 of `err_accept_multi` and `err_dbe_clean_scrub_window` pass, and seed 17 fails on a directory error instead (see Known issues). The other sweep runs were not repeated on that design. The protocol models were checked with rumur (`make model`) while the coherence RTL was being written, and brought up to the pipeline timing changes, the maintenance clean and the refetch after a clean-line double-bit error. They found three faults of the RTL, which are fixed, and now pass. The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank. One of their tasks cuts the partition registers and the effective way masks to values that the prover changes in every cycle and checks each miss allocation against the mask of its partition; their results are in `doc/formal.rst`.
+The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. Before the data unit kept a list of the clean lines whose errors it has logged, `err_accept_random` was also run by hand, one list file per batch with `dv/run_tests.sh`, on seeds 1 to 20 of every configuration but the default and on seeds 2 to 4 of the default: 119 of 123 runs passed, and the four failures, c2w8b1 seeds 6, 8, 12 and 17, logged one double-bit error twice. `err_accept_multi` passed 70 of 72 runs on seeds 1 to 12 of the same six configurations, and c2w8b1 seeds 3 and 6 failed the same way. With the list, c2w8b1 seeds 6, 8 and 12 of `err_accept_random`, seeds 3 and 6 of `err_accept_multi` and `err_dbe_clean_scrub_window` pass. Seed 17 then failed on a directory double-bit error met by a snoop during an UPGRADE, and it passes since the rebuilt entry keeps the UPGRADE's requester listed. With the corrected poison model, seeds 17 to 30 of c2w8b1 pass. The other sweep runs were not repeated on that design. The protocol models were checked with rumur (`make model`) while the coherence RTL was being written, and brought up to the pipeline timing changes, the maintenance clean and the refetch after a clean-line double-bit error. They found three faults of the RTL, which are fixed, and now pass. The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank. One of their tasks cuts the partition registers and the effective way masks to values that the prover changes in every cycle and checks each miss allocation against the mask of its partition; their results are in `doc/formal.rst`.
 
 ## Measured results
 
@@ -141,7 +141,6 @@ Each line is a failing test, a missed or unmeasured target, a feature not yet bu
 
 Failing tests (run by `make test`, reported and not counted):
 
-- `err_accept_random` (c2w8b1, seed 17): a peer SNP_INV of line 0x41 is answered at cycle 21221 after an invalidate probe to core 1 only, while core 0 holds the line in S with an UPGRADE pending. A double-bit error had been injected into the line's directory entry and logged just before, so the entry should list every core and the snoop should probe core 0 as well. The coherence checker flags every cycle after it. The seed first ran with the data unit's list of logged lines, which removes a double log that stopped it earlier. On the design with the rebuilt-entry and recovery-hold fixes the seed passes, probably because it no longer reaches the case. Not traced. Reading the RTL points at the UPGRADE that finds a rebuilt entry: its lookup clears the requester's presence bit so that its completion answers with data, and a SNP_INV that meets the UPGRADE while it waits for its fill then probes only the listed cores, not the requester, which still holds S.
 - `err_accept_random` was also run by hand on this design at small seeds 20 to 70, c8w8b4 8 to 40, default 2 to 8, c2w8b1 4 to 10, c2w16b2 and c4w8b2 1 to 10, and c8w16b4 1 to 4. Small 31 and c8w8b4 32 failed on two faults of the block that are fixed, and both are now in the test list. Seeds c8w8b4 26, 27 and 31 and c8w16b4 2 and 3 failed on faults of the test's poison model that are now corrected, as did small 16 and 40. Seeds c2w8b1 6 and 8 logged one clean-line data double-bit error twice, because a scrub read and a request read both found it before its recovery, which the data unit's list of logged lines now prevents. Every other seed passes. Small 16 and 40 are in the test list, the other failing seeds are not. With the corrected poison model, but before the data unit's list of logged lines was merged, `err_accept_random` also passed at small 71 to 100, c8w8b4 41 to 70, default 9 to 12, c8w16b4 5 to 10, c2w16b2 and c4w8b2 11 to 20 and c2w8b1 13 to 22, and `err_accept_multi` at small and c8w8b4 2 to 8 and c2w8b1 2, 4 and 5, except for these: c2w8b1 14 and 17 and `err_accept_multi` c2w8b1 3 logged a word twice (the case that the list of logged lines fixes, not rerun with it), and c8w8b4 44 failed because the model, when an UPGRADE let an L1 keep its copy of a poisoned word, took the word's value from one order of two overlapping writes where the block used the other. That test fault is corrected, since the model now accepts every value the word could have held without the poisoning, and c8w8b4 44 passes and is in the test list.
 
 Model checks (run by `make model`, outside CI):
