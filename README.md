@@ -115,7 +115,7 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | all-miss loads, FDAT_UP cycles with a fill beat, 64-cycle home node | at least 0.80 | 0.991 | `make test` (`perf_all_miss`) |
 | the same with dirty victims | reported | 0.918 | `make test` (`perf_all_miss_dirty`) |
 | isolation, victim hit rate shared over alone (Equation 4.1 of Understanding Cache Interference, Section 4.7.2), streaming aggressor on core 3 | at least 0.98 | 1.0000 (default), 0.9823 (8 cores, 16 ways) | `make test` (`part_isolation`) |
-| clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | missed: worst setup slack -35 ps, 92 failing endpoints, total -3,118 ps | `make synth` |
+| clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | worst setup slack 119 ps, no failing endpoint | `make synth` |
 | message model | no error, under 5 minutes | 2,044,756 states, 7,878,058 rules fired in 185 s, no error | `make model` |
 | pipeline model, clean run (2 ways) | no error, under 5 minutes | 1,381,194 states, 3,658,969 rules fired in 61 s, no error | `make model` |
 | pipeline model, snoop run (1 way) | no error, under 5 minutes | 1,046,886 states, 2,800,915 rules fired in 38 s, no error | `make model` |
@@ -124,16 +124,16 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with two checker threads. With two threads the count of states before an error changes from run to run.
 
-`make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output). The last run gave 1,073,296 um2 in 1,191,252 cells, of which 596 are RAM macros, with 229,388 flip-flops, and this worst setup slack per path group:
+`make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output). The last run, on the design of the last CI run, gave 1,073,316 um2 in 1,191,724 cells, of which 596 are RAM macros, with 229,388 flip-flops, and this worst setup slack per path group:
 
 | Path group | Worst slack | Make target |
 | --- | --- | --- |
 | input to register | 262 ps | `make synth` |
-| register to register | -35 ps | `make synth` |
-| register to output | 1,188 ps | `make synth` |
-| input to output | 785 ps | `make synth` |
+| register to register | 119 ps | `make synth` |
+| register to output | 1,168 ps | `make synth` |
+| input to output | 766 ps | `make synth` |
 
-The failing paths end at the registered tag and directory rows of a bank's T4 decision, which are written at T5. The worst starts at the COMP of the fabric unit, which can release a WBB entry in the same cycle. The release drops the entry's match at T4, so that a snoop never meets a freed entry, and the snoop and completion row then chooses the way entry that is written. Before the release was taken out of the request row, the worst path (-73 ps, 393 failing endpoints, total -2,775 ps) started at the ack bookkeeping of the data unit's stage D3. The snoop data leaving D3 ends the WBB entry's snoop and so releases it, and the request row's hit or miss choice followed the release. The request row now matches against the registered WBB lookup, and a request that meets an entry released in that cycle parks with an immediate wake and replays. The WRITE_BACK on a rebuilt directory entry, which takes an MSHR, added a branch to that choice. Earlier runs met the clock with 145 ps and then 119 ps.
+The worst register-to-register path is the write enable of a bank's data array, which synthesis leaves unbuffered on the 60 RAM macros of the bank and on the read-row register of the macro wrapper. Two changes of the bank's decision at T4 during this round missed the clock on the way: the WRITE_BACK on a rebuilt directory entry, which takes an MSHR, gave -73 ps (393 failing endpoints among the 2,000 listed), because the request row's hit or miss choice followed a WBB release caused by the data unit's snoop data at D3. The request row now matches against the registered WBB lookup, and a request that meets an entry released in that cycle parks with an immediate wake and replays, which gave -35 ps, with the worst path from the fabric unit's COMP through the release into the snoop and completion row. Keeping a rebuilt directory entry whole while an MSHR waits removed the rewrite of the entry from the request row, and the run above met the clock again.
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
@@ -150,7 +150,7 @@ Not built yet:
 
 Targets and checks not met or not measured:
 
-- The 320 MHz clock is missed by 35 ps in the synthesis estimate (`make synth`, 92 failing endpoints). The worst path runs from the COMP of the fabric unit to the tag row written after T4. Reading the RTL, it goes through the WBB release and the snoop and completion row, which was not traced gate by gate. Taking the release out of that row needs another way to hold a snoop that meets an entry being freed, without a change at the fabric port, and has not been done. Timing is checked only by the synthesis estimate, with ideal clocks and wire loads estimated from area. Hold, the fast corner and placed wires are checked only by `make pnr`, which is not scripted.
+- Timing is checked only by the synthesis estimate, with ideal clocks and wire loads estimated from area, and its margin is 119 ps. Hold, the fast corner and placed wires are checked only by `make pnr`, which is not scripted. The snoop and completion row at T4 still takes the WBB release of the same cycle, which ran 35 ps over the clock when the request row had more logic, so a change of that row should be followed by `make synth`.
 - `make formal` proves nothing unbounded. In its last whole run (one task at a time, 1,500 s limit per task, 39 min 40 s, PASS) the safety properties held to depth 28, `p_progress` to depth 59, and the allocation property with free partition IDs and masks to depth 31. After the change of the data unit, the WBB and the fabric unit, only the `bmc` and `alloc` tasks were run again, with the same result, and the stray tasks (`p_bank_prot_quiet`, depths 28 and 62) were run on their own. The later bank changes (the recovery hold, the refetch listing, the WRITE_BACK on a rebuilt directory entry, the rebuilt entry kept while an MSHR waits, and the request row's registered WBB match) have not been through the proofs. At those depths `p_way_mask` of the `bmc` task, `p_txn_bound` and the progress counters of the `bmc` task are vacuous, and the allocation property sees only the allocations before any line is installed, so it does not reach a victim that holds a valid line (the tree-PLRU choice). The top-level tests check every allocation with `a_alloc_mask`. The proofs do not cover data, errors, maintenance, way disable, or the way lt_part derives the masks from the registers (see `doc/formal.rst`).
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
 - `perf_random_hits_evict` (0.610) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
