@@ -150,7 +150,7 @@ Not built yet:
 
 Targets and checks not met or not measured:
 
-- Timing is checked only by the synthesis estimate, with ideal clocks and wire loads estimated from area, and its margin is 119 ps. Hold, the fast corner and placed wires are checked only by `make pnr`, which is not scripted. The snoop and completion row at T4 still takes the WBB release of the same cycle, which ran 35 ps over the clock when the request row had more logic, so a change of that row should be followed by `make synth`.
+- Timing is checked only by the synthesis estimate, with ideal clocks and wire loads estimated from area, and its margin is 119 ps. Hold, the fast corner and placed wires are checked only by `make pnr`, which is not scripted. The snoop and completion row at T4 still takes the WBB release of the same cycle. The path from the fabric unit's COMP through that release was the worst one (-35 ps) in the run before the rebuilt-entry rewrite left the request row, by a reading of the RTL and not traced gate by gate, so a change of either row should be followed by `make synth`.
 - `make formal` proves nothing unbounded. In its last whole run (one task at a time, 1,500 s limit per task, 39 min 40 s, PASS) the safety properties held to depth 28, `p_progress` to depth 59, and the allocation property with free partition IDs and masks to depth 31. After the change of the data unit, the WBB and the fabric unit, only the `bmc` and `alloc` tasks were run again, with the same result, and the stray tasks (`p_bank_prot_quiet`, depths 28 and 62) were run on their own. The later bank changes (the recovery hold, the refetch listing, the WRITE_BACK on a rebuilt directory entry, the rebuilt entry kept while an MSHR waits, and the request row's registered WBB match) have not been through the proofs. At those depths `p_way_mask` of the `bmc` task, `p_txn_bound` and the progress counters of the `bmc` task are vacuous, and the allocation property sees only the allocations before any line is installed, so it does not reach a victim that holds a valid line (the tree-PLRU choice). The top-level tests check every allocation with `a_alloc_mask`. The proofs do not cover data, errors, maintenance, way disable, or the way lt_part derives the masks from the registers (see `doc/formal.rst`).
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
 - `perf_random_hits_evict` (0.610) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
