@@ -133,7 +133,7 @@ The figures are from the default configuration, seed 1, in the team's simulator,
 | register to output | 1,168 ps | `make synth` |
 | input to output | 766 ps | `make synth` |
 
-The worst register-to-register path is the write enable of a bank's data array, which synthesis leaves unbuffered on the 60 RAM macros of the bank and on the read-row register of the macro wrapper. Two changes of the bank's decision at T4 during this round missed the clock on the way: the WRITE_BACK on a rebuilt directory entry, which takes an MSHR, gave -73 ps (393 failing endpoints among the 2,000 listed), because the request row's hit or miss choice followed a WBB release caused by the data unit's snoop data at D3. The request row now matches against the registered WBB lookup, and a request that meets an entry released in that cycle parks with an immediate wake and replays, which gave -35 ps, with the worst path from the fabric unit's COMP through the release into the snoop and completion row. Keeping a rebuilt directory entry whole while an MSHR waits removed the rewrite of the entry from the request row, and the run above met the clock again.
+The worst register-to-register path is the write enable of a bank's data array, which synthesis leaves unbuffered on the 60 RAM macros of the bank and on the read-row register of the macro wrapper. Two later changes of the bank's decision at T4 missed the clock on the way: the WRITE_BACK on a rebuilt directory entry, which takes an MSHR, gave -73 ps (393 failing endpoints among the 2,000 listed), because the request row's hit or miss choice followed a WBB release caused by the data unit's snoop data at D3. The request row now matches against the registered WBB lookup, and a request that meets an entry released in that cycle parks with an immediate wake and replays, which gave -35 ps, with the worst path from the fabric unit's COMP through the release into the snoop and completion row. Keeping a rebuilt directory entry whole while an MSHR waits removed the rewrite of the entry from the request row, and the run above met the clock again.
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
