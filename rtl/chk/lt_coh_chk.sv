@@ -484,22 +484,6 @@ module lt_coh_chk #(
     end
   end
 
-  // Check allocations against the masks; a write leaves MASK_SETTLE cycles for
-  // allocations already past the mask lookup
-  logic [NUM_BANKS-1:0] way_mask_miss;
-
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_alloc
-    wire alloc_t4 = g_bank[bank].u_bank.tp_mshr_alloc_t4;
-    wire [MSHR_KIND_W-1:0] alloc_kind_t4 = g_bank[bank].u_bank.tp_mshr_alloc_kind_t4;
-    wire [WAY_W-1:0] alloc_way_t4 = g_bank[bank].u_bank.tp_mshr_alloc_way_t4;
-    wire [CORE_W-1:0] alloc_core_t4 = g_bank[bank].u_bank.tp_mshr_alloc_core_t4;
-
-    always_comb begin
-      way_mask_miss[bank] = alloc_t4 && alloc_kind_t4 == MSHR_MISS && !mask_of(
-          bank, int'(core_part[alloc_core_t4])) [alloc_way_t4] && since_config >= MASK_SETTLE;
-    end
-  end
-
   // Keep the partition of each request from its acceptance, and the masks the banks saw at T3
   logic [PART_W-1:0] txn_part[NUM_CORES][NUM_TXN];
   logic [NUM_BANKS*NUM_CORES*NUM_WAYS-1:0] eff_mask_t3;
@@ -522,16 +506,24 @@ module lt_coh_chk #(
     end
   end
 
-  // Check every miss allocation against its partition's effective mask at T3
+  // Check allocations against the masks written by the registers, where a write leaves
+  // MASK_SETTLE cycles for allocations already past the mask lookup, and against each
+  // partition's effective mask at T3
+  logic [NUM_BANKS-1:0] way_mask_miss;
   logic [NUM_BANKS-1:0] alloc_mask_miss;
 
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_alloc_t3
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_alloc
     wire alloc_t4 = g_bank[bank].u_bank.tp_mshr_alloc_t4;
     wire [MSHR_KIND_W-1:0] alloc_kind_t4 = g_bank[bank].u_bank.tp_mshr_alloc_kind_t4;
     wire [WAY_W-1:0] alloc_way_t4 = g_bank[bank].u_bank.tp_mshr_alloc_way_t4;
     wire [CORE_W-1:0] alloc_core_t4 = g_bank[bank].u_bank.tp_mshr_alloc_core_t4;
     wire [TXN_W-1:0] alloc_txn_t4 = g_bank[bank].u_bank.tp_mshr_alloc_txn_t4;
     wire [PART_W-1:0] alloc_part = txn_part[alloc_core_t4][alloc_txn_t4];
+
+    always_comb begin
+      way_mask_miss[bank] = alloc_t4 && alloc_kind_t4 == MSHR_MISS && !mask_of(
+          bank, int'(core_part[alloc_core_t4])) [alloc_way_t4] && since_config >= MASK_SETTLE;
+    end
 
     always_comb begin
       alloc_mask_miss[bank] = alloc_t4 && alloc_kind_t4 == MSHR_MISS &&
