@@ -24,6 +24,13 @@ lint-slang:
 	  echo "lint: slang on $$build"; \
 	  $(SLANG) --top lt_l2 -Wextra -Werror -f rtl/$$build.f || exit 1; \
 	done
+	@grep -v '^#' dv/tests/configs.list | while read -r config cores ways banks sets mshrs pa; do \
+	  [ -n "$$config" ] || continue; \
+	  echo "lint: slang on the testbench, configuration $$config"; \
+	  $(SLANG) --top lt_tb -Wextra -Werror +define+LT_NUM_CORES=$$cores +define+LT_NUM_WAYS=$$ways \
+	    +define+LT_NUM_BANKS=$$banks +define+LT_SETS_PER_BANK=$$sets +define+LT_MSHRS_PER_BANK=$$mshrs \
+	    +define+LT_PA_WIDTH=$$pa -f rtl/lt_l2.f -f rtl/lt_chk.f -f dv/tb/tb.f || exit 1; \
+	done
 
 lint-format:
 	@echo "lint: format check"
@@ -43,20 +50,11 @@ test-unit:
 test-top:
 	LT_SIM=$(TB_SIM) bash dv/run_tests.sh
 
-# The short list names no test of the error, partitioning, maintenance and protocol-error groups, so
-# its build leaves them out (LT_TB_BASE_TESTS). That cuts Verilator's translation from
-# about six minutes to under two and the testbench module's largest C++ file from
-# 23 MB to 4 MB, so the build runs at -O0 on every core. Verilator first parses and
-# elaborates the whole testbench (JSON output only, a few seconds), so a construct
-# that it cannot read still fails in any group. The C++ of the whole testbench is
-# not built here.
+# The Verilator list runs a few tests of every group in two configurations on the
+# whole testbench. Each test is a class method, and the C++ is split into many files
+# that compile in parallel at -O0, because the model runs only seconds per test.
 test-top-verilator:
-	@mkdir -p $(BUILD)/verilator/whole
-	@echo "test-top-verilator: Verilator reads the whole testbench"
-	$(VERILATOR) --json-only --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module lt_tb \
-	  -Mdir $(BUILD)/verilator/whole -f rtl/lt_l2.f -f rtl/lt_chk.f -f dv/tb/tb.f
 	LT_BUILD_DIR=$(BUILD)/verilator LT_TEST_LIST=dv/tests/verilator.list \
-	  LT_VERILATOR_ARGS=+define+LT_TB_BASE_TESTS \
 	  LT_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" bash dv/run_tests.sh
 
 # Protocol models, outside CI

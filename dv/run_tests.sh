@@ -49,14 +49,31 @@ build_config() {
     built[$config]=bad
     return 1
   fi
-  if timeout 3600 verilator --binary --timing --assert -j ${LT_JOBS:-2} --x-assign unique --x-initial unique \
-      -Wno-fatal -Wno-lint -Wno-style --top-module lt_tb -Mdir "$build/$config" -o lt_tb \
-      -MAKEFLAGS "${LT_MAKEFLAGS:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0}" ${LT_VERILATOR_ARGS:-} \
-      "${args[@]}" < /dev/null > "$build/$config/build.log" 2>&1 \
+  # Translate, then compile the C++ in parallel. The test groups are class methods and the
+  # output is split, so that no single C++ function or file holds every test.
+  local start=$SECONDS
+  if ! timeout 3600 verilator --cc --exe --main --timing --assert -j ${LT_JOBS:-2} --x-assign unique \
+      --x-initial unique --output-split 20000 --output-split-cfuncs 2000 -Wno-fatal -Wno-lint -Wno-style \
+      --top-module lt_tb -Mdir "$build/$config" -o lt_tb ${LT_VERILATOR_ARGS:-} "${args[@]}" \
+      < /dev/null > "$build/$config/build.log" 2>&1; then
+    echo "build $config: FAILED in translation, see $build/$config/build.log"
+    tail -n 20 "$build/$config/build.log"
+    built[$config]=bad
+    return 1
+  fi
+  local translated=$((SECONDS - start))
+  local largest
+  largest=$(ls -S "$build/$config"/*.cpp | head -n 1)
+  echo "build $config: translated in ${translated} s, $(ls "$build/$config"/*.cpp | wc -l) C++ files," \
+    "largest $(( $(stat -c %s "$largest") / 1024 )) KB ($(basename "$largest"))"
+  start=$SECONDS
+  if timeout 3600 make -C "$build/$config" -f Vlt_tb.mk -j ${LT_JOBS:-2} \
+      ${LT_MAKEFLAGS:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0} < /dev/null >> "$build/$config/build.log" 2>&1 \
       && [ -x "$build/$config/lt_tb" ]; then
+    echo "build $config: C++ compiled in $((SECONDS - start)) s"
     built[$config]=ok
   else
-    echo "build $config: FAILED, see $build/$config/build.log"
+    echo "build $config: FAILED in the C++ compile, see $build/$config/build.log"
     tail -n 20 "$build/$config/build.log"
     built[$config]=bad
     return 1

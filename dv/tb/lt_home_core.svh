@@ -456,7 +456,7 @@ class lt_home_core;
     up_fill = -1;
     if (fill_q.size() > 0 && connected) begin
       up_fill = 0;
-      if (home_interleave && fill_q.size() > 1 && chance(30)) up_fill = rnd((fill_q.size() < 3) ? fill_q.size() : 3);
+      if (home_interleave != 0 && fill_q.size() > 1 && chance(30)) up_fill = rnd((fill_q.size() < 3) ? fill_q.size() : 3);
     end
     up_has_comp = (comp_q.size() > 0) && connected;
     home_busy = ops.size() + fill_q.size() + comp_q.size() + snoop_q.size();

@@ -275,7 +275,7 @@ class lt_l1_core;
       CMD_LOAD: begin
         if (w >= 0 && state_array[s][w] != ST_I) begin
           hit_count++;
-          if (check_hits) void'(ref_model.check(a, data_array[s][w], poison_array[s][w], cycle, cycle,
+          if (check_hits != 0) void'(ref_model.check(a, data_array[s][w], poison_array[s][w], cycle, cycle,
                                                 $sformatf("core %0d L1 copy in %s", core, sname(state_array[s][w]))));
           return 1;
         end

@@ -381,17 +381,22 @@ module lt_tb;
 `include "lt_tb_tasks.svh"
 `include "lt_tb_err.svh"
 
-  // Leave out the error, partitioning, maintenance and protocol-error test groups when LT_TB_BASE_TESTS is
-  // defined. The Verilator short list names none of their tests, and without them its C++ model builds in a
-  // fraction of the time.
-`ifndef LT_TB_BASE_TESTS
+`include "lt_tests.svh"
 `include "lt_tests_err.svh"
 `include "lt_tests_part.svh"
 `include "lt_tests_maint.svh"
 `include "lt_tests_prot.svh"
-`endif
 
-`include "lt_tests.svh"
+  // Run the test named by +TEST from the group that holds it
+  task automatic run_test(string name);
+    bit found;
+    run_test_base(name, found);
+    if (!found) run_test_err(name, found);
+    if (!found) run_test_part(name, found);
+    if (!found) run_test_maint(name, found);
+    if (!found) run_test_prot(name, found);
+    if (!found) fail($sformatf("unknown test %s", name));
+  endtask
 
   initial begin
     // Start with an edge on rst_n so registers with random start values reset at once

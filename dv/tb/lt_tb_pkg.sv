@@ -71,12 +71,15 @@ package lt_tb_pkg;
   endfunction
 
   // Address map, written from the specification
+  // The fold's modulus is kept non-zero at one bank, where bank_of returns before it is used.
+  localparam int BANK_FOLD_W = (BANK_BITS > 0) ? BANK_BITS : 1;
+
   function automatic int bank_of(addr_t line_addr);
     int fold;
     fold = 0;
     if (BANK_BITS == 0) return 0;
     for (int i = BANK_BITS; i < LA_W; i++) begin
-      if (line_addr[i]) fold = fold ^ (1 << ((i - BANK_BITS) % BANK_BITS));
+      if (line_addr[i]) fold = fold ^ (1 << ((i - BANK_BITS) % BANK_FOLD_W));
     end
     return int'(line_addr & addr_t'((1 << BANK_BITS) - 1)) ^ fold;
   endfunction

@@ -180,19 +180,25 @@
     @(posedge clk);
   endtask
 
-  task automatic reg_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data);
+  // Register offsets are computed as int from a base and a stride, so check that they fit the port
+  function automatic logic [APB_ADDR_W-1:0] reg_offset(int addr);
+    if (addr < 0 || addr >= (1 << APB_ADDR_W)) fail($sformatf("register offset %h is outside the APB space", addr));
+    return APB_ADDR_W'(addr);
+  endfunction
+
+  task automatic reg_write(input int addr, input logic [APB_DATA_W-1:0] data);
     bit slverr;
-    apb_write(addr, data, slverr);
+    apb_write(reg_offset(addr), data, slverr);
     if (slverr) fail($sformatf("APB write of %h to %h ended with PSLVERR", data, addr));
   endtask
 
-  task automatic reg_read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data);
+  task automatic reg_read(input int addr, output logic [APB_DATA_W-1:0] data);
     bit slverr;
-    apb_read(addr, data, slverr);
+    apb_read(reg_offset(addr), data, slverr);
     if (slverr) fail($sformatf("APB read of %h ended with PSLVERR", addr));
   endtask
 
-  task automatic reg_expect(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] expected,
+  task automatic reg_expect(input int addr, input logic [APB_DATA_W-1:0] expected,
                             input logic [APB_DATA_W-1:0] mask = '1);
     logic [APB_DATA_W-1:0] data;
     reg_read(addr, data);

@@ -1,82 +1,5 @@
 // Directed and random tests
 
-  // Miss, fill and check the data
-  task automatic test_smoke_read_miss();
-    addr_t a;
-    reset_dut();
-    a = make_addr(0, 1, 5);
-    load(0, a);
-    wait_idle();
-    if (home.model.reads_accepted != 1) fail($sformatf("%0d fabric reads for one miss", home.model.reads_accepted));
-    if (reads_done != 1) fail($sformatf("%0d reads completed, expected 1", reads_done));
-  endtask
-
-  // Read a line again after the L1 dropped it, hitting in the L2
-  task automatic test_smoke_hit();
-    addr_t a;
-    reset_dut();
-    a = make_addr(NUM_BANKS - 1, 3, 9);
-    evict_mode = 0;
-    load(0, a);
-    flush(0, a);
-    load(0, a);
-    load(1, a);
-    wait_idle();
-    if (home.model.reads_accepted != 1) fail($sformatf("%0d fabric reads, expected 1", home.model.reads_accepted));
-    if (reads_done != 3) fail($sformatf("%0d reads completed, expected 3", reads_done));
-  endtask
-
-  // Read a line that another core wrote back
-  task automatic test_smoke_write_back();
-    addr_t a;
-    reset_dut();
-    a = make_addr(0, 2, 7);
-    store(0, a);
-    flush(0, a);
-    wait_idle();
-    load(1, a);
-    wait_idle();
-    if (home.model.reads_accepted != 1) fail($sformatf("%0d fabric reads, expected 1", home.model.reads_accepted));
-  endtask
-
-  // Read the identification and configuration registers and an unmapped address
-  task automatic test_smoke_regs();
-    logic [31:0] data;
-    bit slverr;
-    reset_dut();
-    reg_expect(REG_ID, LT_ID_VALUE);
-    reg_expect(REG_VERSION, LT_VERSION_VALUE);
-    reg_expect(REG_CONFIG, (NUM_CORES << 0) | (NUM_WAYS << 4) | (NUM_BANKS << 12) | ($clog2(SETS_PER_BANK) << 16)
-                           | (MSHRS_PER_BANK << 20) | (PA_WIDTH << 26));
-    reg_expect(REG_STATUS, 32'h7, 32'h7);
-    apb_read(12'hffc, data, slverr);
-    if (!slverr) fail("unmapped register 0xffc read without PSLVERR");
-    if (data != 0) fail($sformatf("unmapped register 0xffc read %h, expected zero", data));
-    apb_read(12'h002, data, slverr);
-    if (!slverr) fail("unaligned register address read without PSLVERR");
-  endtask
-
-  // Run every core on a shared pool of lines, with peer traffic and back-pressure
-  task automatic test_rand_shared();
-    reset_dut();
-    log_events = 0;
-    set_backpressure(70);
-    for (int c = 0; c < NUM_CORES; c++) begin
-      make_pool(c, 48, 4, 6);
-      ops_left[c] = 1500;
-    end
-    peer_pool = pool[0];
-    peer_pct = 5;
-    wait_cycles(200);
-    while (busy_total() > 0 || ops_left[0] > 0) begin
-      wait_cycles(100);
-      if (cycle > max_cycles) break;
-      if (ops_left[0] == 0 && ops_left[NUM_CORES-1] == 0) break;
-    end
-    drain();
-  endtask
-
-
   // Check helpers
   function automatic void expect_true(bit condition, string what);
     if (!condition) fail($sformatf("expected: %s", what));
@@ -104,844 +27,6 @@
     if (waited >= limit) fail($sformatf("no %s event for line %h within %0d cycles", kind, a, limit));
   endtask
 
-  // Evict clean and dirty victims through a one-way partition
-  task automatic test_evict_victims();
-    addr_t x;
-    addr_t y;
-    addr_t z;
-    longint start;
-    reset_dut();
-    one_way(1);
-    x = make_addr(1, 4, 1);
-    y = make_addr(1, 4, 2);
-    z = make_addr(1, 4, 3);
-    evict_mode = 1;
-
-    // Clean victim held by the L1: back-invalidated, then dropped silently
-    load(0, x);
-    wait_idle();
-    start = cycle;
-    load(0, y);
-    wait_idle();
-    expect_int(count_since("PRB", x, 0, start), 1, "invalidate probes of the clean victim");
-    expect_int(count_events("WRITE_BACK", x), 0, "WRITE_BACKs of a clean victim");
-
-    // Dirty victim in the L2 only
-    store(0, z);
-    flush(0, z);
-    wait_idle();
-    flush(0, y);
-    load(0, x);
-    wait_idle();
-    expect_int(count_events("WRITE_BACK", z), 1, "WRITE_BACKs of the dirty victim");
-    load(1, z);
-    wait_idle();
-    expect_int(count_events("READ_SHARED", z), 1, "reads of the written-back line");
-  endtask
-
-  // Send a dirty L1 copy of the victim in the WRITE_BACK and drop the racing one
-  task automatic test_model_wb_cross_back_inval();
-    addr_t x;
-    addr_t y;
-    reset_dut();
-    one_way(3);
-    x = make_addr(2, 7, 1);
-    y = make_addr(2, 7, 2);
-    store(0, x);
-    wait_idle();
-    req_hold[0] = 1;
-    flush(0, x);
-    wait_cycles(4);
-    load(1, y);
-    wait_event("WRITE_BACK", x);
-    req_hold[0] = 0;
-    wait_idle();
-    expect_int(count_events("PRB", x, 0), 1, "probes of core 0 for the victim");
-    expect_int(event_value("PACK", x, 0), ST_M, "prior state in the victim probe ack");
-    load(1, x);
-    wait_idle();
-  endtask
-
-  // Miss on one line from every core with one fabric read
-  task automatic test_secondary_miss();
-    addr_t x;
-    reset_dut();
-    x = make_addr(0, 9, 3);
-    for (int c = 0; c < NUM_CORES; c++) load(c, x);
-    wait_idle();
-    expect_int(count_events("READ_SHARED", x), 1, "fabric reads for one line");
-    expect_int(reads_done, NUM_CORES, "reads completed");
-  endtask
-
-  // Merge stores into a miss that waits for its fill
-  task automatic test_store_merge_miss();
-    addr_t x;
-    bmask_t mask;
-    reset_dut();
-    x = make_addr(1, 11, 4);
-    fill_hold[x] = 1;
-    partial(0, x, 64'h0000_0000_0000_00ff);
-    partial(1, x, 64'h0000_0000_ff00_0000);
-    partial(0, x, 64'hff00_0000_0000_0000);
-    wait_event("READ_UNIQUE", x);
-    wait_cycles(200);
-    expect_int(count_since("RSP_ACK", x, -1, 0), 0, "acks of merged stores before the fill");
-    fill_hold.delete(x);
-    wait_idle();
-    expect_int(count_events("READ_UNIQUE", x), 1, "fabric reads");
-    expect_int(count_events("RSP_ACK", x), 3, "store acks");
-    load(2 % NUM_CORES, x);
-    wait_idle();
-  endtask
-
-  // Race unique requests on an S line against SNP_INV
-  task automatic r1_case(int variant);
-    addr_t x;
-    longint start;
-    int requester;
-    x = make_addr(variant % NUM_BANKS, 20 + variant, 6);
-    home_grant_e = 0;
-    load(0, x);
-    wait_idle();
-    home_grant_e = 50;
-    snoop_first[x] = 1;
-    start = cycle;
-    requester = (variant == 0) ? 0 : 1;
-    case (variant)
-      0: upgrade(0, x);
-      1: store(1, x);
-      default: partial(1, x, 64'h0f0f);
-    endcase
-    wait_idle();
-    expect_int(count_since("SNP_INV", x, -1, start), 1, "SNP_INV sent");
-    expect_int(event_value("SNP_RESP", x), 0, "snoop answer (I without data)");
-    expect_true(event_cycle("SNP_RESP", x) < event_cycle("FILL", x, -1, start), "snoop answered before the fill");
-    expect_true(count_since("PRB", x, 0, start) >= 1, "an invalidate probe of core 0");
-    if (variant == 0) begin
-      expect_int(count_since("RSP_DATA", x, 0, start), 1, "data responses to the UPGRADE");
-      expect_int(count_since("RSP_ACK", x, 0, start), 0, "acks to the UPGRADE");
-    end
-    load(NUM_CORES - 1, x);
-    wait_idle();
-  endtask
-
-  task automatic test_review_r1_upgrade_snp_inv();
-    reset_dut();
-    for (int variant = 0; variant < 3; variant++) r1_case(variant);
-  endtask
-
-  // Snoop after a fill whose completion waits for a slow victim probe
-  task automatic test_review_r2_snoop_slow_victim();
-    addr_t x;
-    addr_t y;
-    longint start;
-    reset_dut();
-    one_way(3);
-    x = make_addr(3, 5, 1);
-    y = make_addr(3, 5, 2);
-    store(1, y);
-    wait_idle();
-    pack_hold[1] = 1;
-    start = cycle;
-    load(0, x);
-    wait_event("READ_SHARED", x, -1, start);
-    peer(PEER_READ, x);
-    wait_event("FILL", x, -1, start);
-    wait_cycles(300);
-    expect_int(count_since("COMP_ACK", x, -1, start), 0, "COMP_ACKs before the victim ack");
-    pack_hold[1] = 0;
-    wait_idle();
-    expect_true(event_cycle("COMP_ACK", x, -1, start) > event_cycle("PACK_SENT", y, 1, start),
-                "COMP_ACK after the victim probe ack");
-  endtask
-
-  // Snoop while an RD_UNIQUE holds L1 dirty data
-  task automatic test_review_r2_snoop_dirty_collect();
-    addr_t x;
-    longint start;
-    reset_dut();
-    x = make_addr(0, 6, 2);
-    store(1, x);
-    wait_idle();
-    pack_hold[1] = 1;
-    start = cycle;
-    store(0, x);
-    wait_event("PACK", x, 1, start);
-    peer(PEER_WRITE, x);
-    wait_cycles(100);
-    expect_int(count_since("SNP_RESP", x, -1, start), 0, "snoop answers before the probe ack");
-    pack_hold[1] = 0;
-    wait_idle();
-    expect_int(event_value("SNP_RESP", x) >> 1, 1, "snoop answer carries data");
-  endtask
-
-  // Send more misses to one bank than it has MSHRs, with RSP back-pressure
-  task automatic test_review_r3_parked_slots();
-    reset_dut();
-    rsp_ready_pct = 30;
-    l1_sets = 64;
-    l1_ways = 8;
-    for (int i = 0; i < 96; i++) load(0, make_addr(0, i % SETS_PER_BANK, 100 + i));
-    for (int c = 1; c < NUM_CORES; c++)
-      for (int i = 0; i < 24; i++) load(c, make_addr(0, i % SETS_PER_BANK, 300 + 32 * c + i));
-    wait_idle();
-    expect_int(reads_done, 96 + 24 * (NUM_CORES - 1), "reads completed");
-  endtask
-
-  // Reset with misses, writebacks and snoops outstanding, then access at once
-  task automatic test_review_r6_reset_outstanding();
-    addr_t first;
-    reset_dut();
-    log_events = 0;
-    set_backpressure(70);
-    for (int c = 0; c < NUM_CORES; c++) begin
-      make_pool(c, 64, 16, 8);
-      ops_left[c] = 100000;
-    end
-    peer_pool = pool[0];
-    peer_pct = 5;
-    for (int round = 0; round < 3; round++) begin
-      wait_cycles(1500 + rnd(500));
-      first = pool[0][0];
-      for (int c = 0; c < NUM_CORES; c++) cmd_q[c].delete();
-      load(0, first);
-      pulse_reset(4 + rnd(8));
-      wait_cycles(SETS_PER_BANK + 100);
-    end
-    drain();
-  endtask
-
-  // Hold a hit's response back so a later probe must wait behind it
-  task automatic test_review2_c2_probe_after_hit();
-    addr_t x;
-    reset_dut();
-    evict_mode = 0;
-    for (int i = 0; i < 4; i++) begin
-      x = make_addr(i % NUM_BANKS, 30 + i, 8);
-      load(0, x);
-      wait_idle();
-      flush(0, x);
-      wait_idle();
-      rsp_hold[0] = 1;
-      load(0, x);
-      pause(1, i);
-      store(1, x);
-      wait_cycles(100 + 20 * i);
-      rsp_hold[0] = 0;
-      wait_idle();
-    end
-  endtask
-
-  // Race a WRITE_BACK against a probe or a snoop
-  task automatic wb_race(int variant);
-    addr_t x;
-    longint start;
-    x = make_addr(variant % NUM_BANKS, 40 + variant, 5);
-    store(0, x);
-    wait_idle();
-    start = cycle;
-    req_hold[0] = 1;
-    flush(0, x);
-    wait_cycles(4);
-    case (variant)
-      0: load(1, x);
-      1: peer(PEER_READ, x);
-      2: peer(PEER_WRITE, x);
-      default: store(1, x);
-    endcase
-    wait_event("PACK_SENT", x, 0, start);
-    wait_cycles(50);
-    req_hold[0] = 0;
-    wait_idle();
-    expect_int(event_value("PACK", x, 0), ST_M, "prior state answered while the WRITE_BACK waits");
-    expect_int(count_since("RSP_ACK", x, 0, start), 1, "acks of the WRITE_BACK");
-    if (variant == 0) expect_int(event_value("RSP_DATA", x, 1), GRANT_S, "grant to the reader");
-    if (variant == 1) expect_int(count_since("SNP_RESP", x, -1, start) > 0 ? 1 : 0, 1, "snoop answered");
-    if (variant == 1 || variant == 2) begin
-      start = cycle;
-      peer(PEER_WRITE, x);
-      wait_idle();
-    end
-    load(NUM_CORES - 1, x);
-    wait_idle();
-  endtask
-
-  task automatic test_model_wb_cross_downgrade();
-    reset_dut();
-    wb_race(0);
-  endtask
-
-  task automatic test_model_wb_cross_snp_shared();
-    reset_dut();
-    wb_race(1);
-  endtask
-
-  task automatic test_model_wb_cross_snp_inv();
-    reset_dut();
-    wb_race(2);
-  endtask
-
-  // EVICT racing an invalidate probe
-  task automatic test_evict_race_probe();
-    addr_t x;
-    longint start;
-    reset_dut();
-    evict_mode = 1;
-    home_grant_e = 100;
-    x = make_addr(1, 50, 2);
-    load(0, x);
-    wait_idle();
-    start = cycle;
-    req_hold[0] = 1;
-    flush(0, x);
-    wait_cycles(4);
-    store(1, x);
-    wait_event("PACK_SENT", x, 0, start);
-    req_hold[0] = 0;
-    wait_idle();
-    expect_int(event_value("PACK", x, 0), ST_I, "prior state answered while the EVICT waits");
-    expect_int(count_since("RSP_ACK", x, 0, start), 1, "acks of the EVICT");
-    load(0, x);
-    wait_idle();
-  endtask
-
-  // Snoop the eviction of a dirty victim whose WRITE_BACK was sent
-  task automatic test_model_snp_wbb_sent();
-    addr_t x;
-    addr_t y;
-    longint start;
-    reset_dut();
-    one_way(1);
-    x = make_addr(0, 12, 1);
-    y = make_addr(0, 12, 2);
-    store(0, x);
-    flush(0, x);
-    wait_idle();
-    snoop_first[x] = 1;
-    start = cycle;
-    load(0, y);
-    wait_idle();
-    expect_int(count_since("WRITE_BACK", x, -1, start), 1, "WRITE_BACKs of the victim");
-    expect_int(event_value("SNP_RESP", x), 2, "snoop answer (I with data)");
-    expect_int(event_value("COMP", x), 0, "WRITE_BACK data taken by the home node (dropped as a non-owner)");
-    load(1, x);
-    wait_idle();
-  endtask
-
-  // Snoop during the victim's probe phase, which waits for the probe ack
-  task automatic test_model_snp_victim_probe();
-    addr_t x;
-    addr_t y;
-    longint start;
-    reset_dut();
-    one_way(3);
-    x = make_addr(2, 13, 1);
-    y = make_addr(2, 13, 2);
-    store(1, x);
-    wait_idle();
-    pack_hold[1] = 1;
-    start = cycle;
-    load(0, y);
-    wait_event("PACK", x, 1, start);
-    peer(PEER_WRITE, x);
-    wait_cycles(200);
-    expect_int(count_since("SNP_RESP", x, -1, start), 0, "snoop answers before the victim probe ack");
-    pack_hold[1] = 0;
-    wait_idle();
-    expect_true(event_cycle("SNP_RESP", x, -1, start) > event_cycle("PACK_SENT", x, 1, start), "snoop answered after the ack");
-    load(1, x);
-    wait_idle();
-  endtask
-
-  // Request a line while COMP frees its WBB entry, at several offsets
-  task automatic test_review2_c5_park_freed_wbb();
-    addr_t x;
-    addr_t y;
-    reset_dut();
-    one_way(1);
-    for (int offset = 0; offset < 6; offset++) begin
-      x = make_addr(offset % NUM_BANKS, 60 + offset, 1);
-      y = make_addr(offset % NUM_BANKS, 60 + offset, 2);
-      store(0, x);
-      flush(0, x);
-      wait_idle();
-      comp_hold[x] = 1;
-      load(0, y);
-      wait_event("WRITE_BACK", x);
-      wait_cycles(50);
-      comp_hold.delete(x);
-      pause(1, offset);
-      load(1, x);
-      wait_idle();
-    end
-  endtask
-
-  // Send many partial stores to missing lines with acks held back
-  task automatic test_review2_c6_merged_acks();
-    addr_t lines[4];
-    reset_dut();
-    for (int i = 0; i < 4; i++) lines[i] = make_addr(i % NUM_BANKS, 70 + i, 3);
-    rsp_hold[0] = 1;
-    for (int i = 0; i < 32; i++) partial(0, lines[i % 4], bmask_t'(1) << (i % 64));
-    wait_cycles(2000);
-    rsp_hold[0] = 0;
-    wait_idle();
-    for (int i = 0; i < 4; i++) begin
-      expect_int(count_events("RSP_ACK", lines[i], 0), 8, "acks of one line's stores");
-      load(1, lines[i]);
-    end
-    wait_idle();
-  endtask
-
-  // Run private pools with evictions on every core
-  task automatic test_rand_private();
-    reset_dut();
-    log_events = 0;
-    set_backpressure(70);
-    for (int c = 0; c < NUM_CORES; c++) begin
-      make_pool(c, 64, 4, 24, 1000 * (c + 1));
-      ops_left[c] = 2000;
-    end
-    while (ops_left[0] > 0 && cycle < max_cycles) wait_cycles(100);
-    drain();
-  endtask
-
-
-  // Measure the unloaded hit latency, at most 14 cycles from request transfer to first beat
-  task automatic test_perf_hit_latency();
-    addr_t x;
-    longint worst;
-    reset_dut();
-    set_backpressure(100);
-    evict_mode = 0;
-    worst = 0;
-    for (int i = 0; i < 8; i++) begin
-      x = make_addr(i % NUM_BANKS, 3 * i + 1, 2);
-      load(i % NUM_CORES, x);
-      wait_idle();
-      flush(i % NUM_CORES, x);
-      wait_idle();
-      load(i % NUM_CORES, x);
-      wait_idle();
-      if (hit_latency_last > worst) worst = hit_latency_last;
-    end
-    $display("FIGURE perf_hit_latency: %0d cycles from request transfer to first beat, worst of 8 (target at most 14)", worst);
-    if (worst > 14) fail($sformatf("unloaded hit latency %0d cycles is above 14", worst));
-  endtask
-
-  // Measure random hits from every core as a share of one beat per cycle on every RSP port
-  task automatic perf_random_hits(int mode, output real share);
-    longint beats_before;
-    longint start;
-    int lines;
-    reset_dut();
-    log_events = 0;
-    check_hits = 0;
-    set_backpressure(100);
-    l1_sets = 64;
-    l1_ways = 8;
-    issue_pct = 100;
-    load_pct = 100;
-    partial_pct = 0;
-    lines = (SETS_PER_BANK * NUM_BANKS * NUM_WAYS) / (4 * NUM_CORES);
-    if (lines > 2048) lines = 2048;
-    for (int c = 0; c < NUM_CORES; c++) begin
-      pool[c].delete();
-      for (int i = 0; i < lines; i++) pool[c].push_back(make_addr(i % NUM_BANKS, (i / NUM_BANKS) % SETS_PER_BANK, 16 * c + i / (NUM_BANKS * SETS_PER_BANK)));
-    end
-
-    // Warm the L2 with every line
-    evict_mode = 0;
-    for (int c = 0; c < NUM_CORES; c++) foreach (pool[c][i]) load(c, pool[c][i]);
-    wait_idle(2000000);
-
-    evict_mode = mode;
-    for (int c = 0; c < NUM_CORES; c++) ops_left[c] = 1000000;
-    wait_cycles(2000);
-    beats_before = 0;
-    for (int c = 0; c < NUM_CORES; c++) beats_before += rsp_beats[c];
-    start = cycle;
-    wait_cycles(20000);
-    share = 0;
-    for (int c = 0; c < NUM_CORES; c++) share += rsp_beats[c];
-    share = (share - beats_before) / (real'(cycle - start) * NUM_CORES);
-    drain();
-  endtask
-
-  task automatic test_perf_random_hits();
-    real share;
-    perf_random_hits(0, share);
-    $display("FIGURE perf_random_hits: %0.3f of two lines per cycle, L1s dropping clean lines silently (target at least 0.85)", share);
-    if (share < 0.85) fail($sformatf("random hits reach %0.3f of the peak, below 0.85", share));
-  endtask
-
-  task automatic test_perf_random_hits_evict();
-    real share;
-    perf_random_hits(1, share);
-    $display("FIGURE perf_random_hits_evict: %0.3f of two lines per cycle, L1s sending EVICT (reported beside perf_random_hits)", share);
-  endtask
-
-  // Measure all-miss fill beats per cycle on FDAT_UP against the 64-cycle home node, once the L2 is full
-  task automatic perf_all_miss(bit dirty, output real share, output longint writebacks);
-    longint beats_before;
-    longint writebacks_before;
-    longint start;
-    longint capacity;
-    reset_dut();
-    log_events = 0;
-    check_hits = 0;
-    set_backpressure(100);
-    home_rt = 64;
-    l1_sets = 64;
-    l1_ways = 8;
-    issue_pct = 100;
-    evict_mode = 0;
-    load_pct = dirty ? 0 : 100;
-    partial_pct = 0;
-    upgrade_pct = 100;
-    for (int c = 0; c < NUM_CORES; c++) begin
-      pool[c].delete();
-      for (int i = 0; i < 40000; i++) pool[c].push_back(make_addr(rnd(NUM_BANKS), rnd(SETS_PER_BANK), 1000 + 64 * c + rnd(1 << 20)));
-      ops_left[c] = 100000000;
-    end
-
-    // Fill the L2 first, so that every miss has a victim
-    capacity = longint'(SETS_PER_BANK) * NUM_BANKS * NUM_WAYS;
-    while (home.model.reads_accepted < capacity + capacity / 4 && cycle < max_cycles / 2) wait_cycles(100);
-    beats_before = fill_beats;
-    writebacks_before = home.model.writebacks_accepted;
-    start = cycle;
-    wait_cycles(20000);
-    share = real'(fill_beats - beats_before) / real'(cycle - start);
-    writebacks = home.model.writebacks_accepted - writebacks_before;
-    drain();
-  endtask
-
-  task automatic test_perf_all_miss();
-    real share;
-    longint writebacks;
-    perf_all_miss(0, share, writebacks);
-    $display("FIGURE perf_all_miss: fill beats on FDAT_UP in %0.3f of cycles, loads, %0d WRITE_BACKs in the window (target at least 0.80)",
-             share, writebacks);
-    if (share < 0.80) fail($sformatf("all-miss fill occupancy %0.3f is below 0.80", share));
-  endtask
-
-  task automatic test_perf_all_miss_dirty();
-    real share;
-    longint writebacks;
-    perf_all_miss(1, share, writebacks);
-    $display("FIGURE perf_all_miss_dirty: fill beats on FDAT_UP in %0.3f of cycles, stores, %0d WRITE_BACKs in the window (reported beside perf_all_miss)",
-             share, writebacks);
-  endtask
-
-
-  // Recover a double-bit error in a clean line, found by a hit, by a refetch
-  task automatic clean_dbe_hit(int variant);
-    addr_t x;
-    longint start;
-    x = make_addr(1, 33 + variant, 4);
-    evict_mode = 0;
-    home_grant_e = 100;
-    load(0, x);
-    wait_idle();
-    flush(0, x);
-    if (variant == 1) load(1, x);
-    wait_idle();
-    flip_data_word(x, 2, 5, 17);
-    start = cycle;
-    if (variant == 2) store(0, x);
-    else load(0, x);
-    wait_idle();
-    expect_int(count_since(variant == 2 ? "READ_UNIQUE" : "READ_SHARED", x, -1, start), 1, "refetches of the line");
-    load(NUM_CORES - 1, x);
-    wait_idle();
-  endtask
-
-  task automatic test_review_r4_clean_dbe_hit();
-    reset_dut();
-    clean_dbe_hit(0);
-  endtask
-
-  task automatic test_review_r4_clean_dbe_hit_probe();
-    reset_dut();
-    clean_dbe_hit(1);
-  endtask
-
-  // Refetch for an UPGRADE whose hit probes another S holder, then grant with data
-  task automatic test_review_r4_clean_dbe_upgrade();
-    addr_t x;
-    longint start;
-    reset_dut();
-    x = make_addr(3, 35, 4);
-    evict_mode = 0;
-    home_grant_e = 100;
-    load(0, x);
-    wait_idle();
-    load(1, x);
-    wait_idle();
-    flip_data_word(x, 4, 2, 50);
-    start = cycle;
-    upgrade(0, x);
-    wait_idle();
-    expect_int(count_since("READ_UNIQUE", x, -1, start), 1, "refetches of the line");
-    expect_int(count_since("RSP_DATA", x, 0, start), 1, "data responses to the UPGRADE");
-    expect_int(count_since("RSP_ACK", x, 0, start), 0, "acks to the UPGRADE");
-    load(NUM_CORES - 1, x);
-    wait_idle();
-  endtask
-
-  // Withhold a WRITE_PARTIAL that finds a double-bit error in a clean line, refetch, apply once
-  task automatic partial_clean_dbe(bit listed);
-    addr_t x;
-    longint start;
-    x = make_addr(2, 37, 4);
-    evict_mode = listed ? 0 : 1;
-    load(0, x);
-    wait_idle();
-    flush(0, x);
-    wait_idle();
-    flip_data_word(x, 6, 0, 40);
-    start = cycle;
-    partial(1, x, 64'h000f_0000_0000_0000);
-    wait_idle();
-    expect_int(count_since("READ_UNIQUE", x, -1, start), 1, "refetches of the line");
-    peer(PEER_READ, x);
-    wait_idle();
-    load(2 % NUM_CORES, x);
-    wait_idle();
-  endtask
-
-  task automatic test_review2_c4_partial_clean_dbe();
-    reset_dut();
-    partial_clean_dbe(0);
-  endtask
-
-  task automatic test_review2_c4_partial_clean_dbe_probe();
-    reset_dut();
-    partial_clean_dbe(1);
-  endtask
-
-  // Poison a dirty line's word for every later reader and the write back
-  task automatic test_err_dbe_dirty_poison();
-    addr_t x;
-    addr_t y;
-    reset_dut();
-    one_way(1);
-    x = make_addr(3, 41, 1);
-    y = make_addr(3, 41, 2);
-    store(0, x);
-    flush(0, x);
-    wait_idle();
-    flip_data_word(x, 5, 3, 60);
-    ref_model.poison_words(x, 8'b0010_0000, cycle);
-    load(1, x);
-    wait_idle();
-    flush(1, x);
-    load(0, y);
-    wait_idle();
-    expect_int(count_events("WRITE_BACK", x), 1, "WRITE_BACKs of the poisoned line");
-    load(1, x);
-    wait_idle();
-  endtask
-
-  // Run random traffic with single-bit errors in the data array, every read exact
-  task automatic test_err_sbe_random();
-    bit used[string];
-    string key;
-    int bank;
-    int entry;
-    int word;
-    reset_dut();
-    log_events = 0;
-    set_backpressure(80);
-    for (int c = 0; c < NUM_CORES; c++) begin
-      make_pool(c, 48, 8, 6);
-      ops_left[c] = 4000;
-    end
-    while (ops_left[0] > 0 && cycle < max_cycles) begin
-      wait_cycles(10 + rnd(40));
-      bank = rnd(NUM_BANKS);
-      entry = rnd(SETS_PER_BANK << WAY_W);
-      word = rnd(LINE_WORDS);
-      key = $sformatf("%0d.%0d.%0d", bank, entry, word);
-      if (!used.exists(key)) begin
-        used[key] = 1;
-        flip(ARR_DATA, bank, entry, word * DATA_WORD_CODE_W + rnd(DATA_WORD_CODE_W));
-      end
-    end
-    drain();
-    $display("FIGURE err_sbe_random: %0d single-bit errors injected", flips_done);
-  endtask
-
-  // Read the error log entry of a clean-line double-bit error
-  task automatic test_errlog_clean_dbe();
-    logic [31:0] status;
-    logic [31:0] entry;
-    logic [31:0] entry_set;
-    reset_dut();
-    clean_dbe_hit(0);
-    reg_read(REG_ERRLOG_STATUS, status);
-    expect_true(status[3:0] >= 1, "an error log entry after a clean-line double-bit error");
-    reg_read(REG_ERRLOG_DATA0, entry);
-    reg_read(REG_ERRLOG_DATA1, entry_set);
-    expect_int(entry[2:0], ERR_UE_RECOVERED, "error log class");
-    expect_int(entry[6:4], ARR_DATA, "error log array");
-    expect_int(entry[9:8], 1, "error log bank");
-    expect_int(entry[18:16], 2, "error log word");
-    expect_int(entry_set[8:0], 33, "error log set");
-    reg_read(REG_IRQ_STATUS, status);
-    expect_true(status[IRQ_UE_RECOVERED], "IRQ_STATUS.UE_RECOVERED set");
-  endtask
-
-
-  // Cross a clean with SNP_SHARED before its WRITE_CLEAN is sent
-  task automatic test_model_clean_snp_unsent();
-    addr_t x;
-    longint start;
-    reset_dut();
-    x = make_addr(0, 45, 3);
-    store(0, x);
-    wait_idle();
-    start = cycle;
-    freq_ready_pct = 0;
-    maint_line(MAINT_CLEAN_ADDR, x, 0);
-    wait_event("PRB", x, 0, start);
-    peer(PEER_READ, x);
-    wait_event("SNP_RESP", x, -1, start);
-    freq_ready_pct = 80;
-    maint_wait();
-    wait_idle();
-    expect_int(count_since("PRB", x, 0, start), 1, "probes of core 0");
-    expect_int(event_value("SNP_RESP", x), 3, "snoop answer (S with data)");
-    load(1, x);
-    wait_idle();
-  endtask
-
-  // Cross a clean with SNP_INV after its WRITE_CLEAN is sent
-  task automatic test_model_clean_snp_sent();
-    addr_t x;
-    longint start;
-    reset_dut();
-    x = make_addr(1, 46, 3);
-    store(0, x);
-    wait_idle();
-    start = cycle;
-    snoop_first[x] = 1;
-    maint_line(MAINT_CLEAN_ADDR, x);
-    wait_idle();
-    expect_int(count_since("WRITE_CLEAN", x, -1, start), 1, "WRITE_CLEANs");
-    expect_int(event_value("SNP_RESP", x), 2, "snoop answer (I with data)");
-    expect_int(event_value("COMP", x), 0, "WRITE_CLEAN data taken by the home node (dropped as a non-owner)");
-    load(1, x);
-    wait_idle();
-  endtask
-
-  // Store to a line whose clean waits for its COMP
-  task automatic test_model_clean_store();
-    addr_t x;
-    longint start;
-    reset_dut();
-    x = make_addr(2, 47, 3);
-    store(0, x);
-    wait_idle();
-    start = cycle;
-    comp_hold[x] = 1;
-    maint_line(MAINT_CLEAN_ADDR, x, 0);
-    wait_event("WRITE_CLEAN", x, -1, start);
-    partial(1, x, 64'hff);
-    wait_cycles(300);
-    expect_int(count_since("RSP_ACK", x, 1, start), 0, "acks of the store before the COMP");
-    comp_hold.delete(x);
-    maint_wait();
-    wait_idle();
-    expect_int(count_since("RSP_ACK", x, 1, start), 1, "acks of the store");
-    load(2 % NUM_CORES, x);
-    wait_idle();
-  endtask
-
-
-  // Give the partitions of some cores the same ways
-  task automatic share_ways(int cores, int mask);
-    reg_write(REG_CTRL, 1 << CTRL_PART_EN);
-    for (int c = 0; c < NUM_CORES; c++)
-      if (cores[c]) reg_write(REG_PART_OVERRIDE_BASE + 4 * c, (1 << OVERRIDE_EN_BIT) | mask);
-  endtask
-
-  // Keep a completion response ahead of a later probe of its line
-  task automatic test_model_px1_completion_probe();
-    addr_t x;
-    reset_dut();
-    for (int offset = 0; offset < 10; offset++) begin
-      x = make_addr(offset % NUM_BANKS, 80 + offset, 5);
-      fill_hold[x] = 1;
-      load(1, x);
-      wait_event("READ_SHARED", x);
-      fill_hold.delete(x);
-      wait_cycles(home_rt - 4 + offset);
-      partial(0, x, 64'hff00);
-      wait_idle();
-      load(1, x);
-      wait_idle();
-    end
-  endtask
-
-  // Keep a line under a snoop's probe phase out of victim choice
-  task automatic test_model_px2_snoop_victim();
-    addr_t x;
-    addr_t y;
-    addr_t z;
-    longint start;
-    reset_dut();
-    share_ways(3, 3);
-    x = make_addr(1, 90, 1);
-    z = make_addr(1, 90, 2);
-    y = make_addr(1, 90, 3);
-    load(1, x);
-    wait_idle();
-    fill_hold[z] = 1;
-    load(0, z);
-    wait_event("READ_SHARED", z);
-    start = cycle;
-    pack_hold[1] = 1;
-    peer(PEER_WRITE, x);
-    wait_event("PRB", x, 1, start);
-    load(1, y);
-    wait_cycles(150);
-    pack_hold[1] = 0;
-    wait_cycles(50);
-    fill_hold.delete(z);
-    wait_idle();
-    expect_int(event_value("SNP_RESP", x) >> 1, 0, "snoop answer carries data for a clean line");
-    load(0, x);
-    wait_idle();
-  endtask
-
-  // Meet an UPGRADE with the recovery of a clean-line double-bit error
-  task automatic test_model_px3_upgrade_recovery();
-    addr_t x;
-    reset_dut();
-    home_grant_e = 0;
-    for (int offset = 0; offset < 6; offset++) begin
-      x = make_addr(offset % NUM_BANKS, 100 + offset, 7);
-      load(1, x);
-      wait_idle();
-      flip_data_word(x, 1, 9, 30);
-      load(0, x);
-      pause(1, offset);
-      upgrade(1, x);
-      wait_idle();
-      load(2 % NUM_CORES, x);
-      wait_idle();
-    end
-  endtask
-
-  // Cross a WRITE_BACK with an RD_UNIQUE of another core
-  task automatic test_model_wb_cross_rd_unique();
-    reset_dut();
-    wb_race(3);
-  endtask
-
-
   // Check that every effective way mask is non-empty and inside the enabled ways
   task automatic check_masks();
     logic [31:0] enabled;
@@ -956,115 +41,1025 @@
     end
   endtask
 
-  // Disable the only way of a partition's override under traffic
-  task automatic test_review_r7_disable_override_way();
-    logic [31:0] status;
-    logic [31:0] mask;
-    reset_dut();
-    log_events = 0;
-    set_backpressure(80);
-    reg_write(REG_CTRL, 1 << CTRL_PART_EN);
-    reg_write(REG_PART_OVERRIDE_BASE, (1 << OVERRIDE_EN_BIT) | 1);
-    for (int c = 0; c < NUM_CORES; c++) begin
-      make_pool(c, 64, 16, 8);
-      ops_left[c] = 1500;
-    end
-    wait_cycles(1500);
-    reg_write(REG_WAY_ENABLE_BASE + 4 * (NUM_BANKS > 2 ? 2 : 0), ((1 << NUM_WAYS) - 1) & ~1);
-    wait_cycles(100);
-    reg_read(REG_PART_STATUS, status);
-    expect_true(status[0], "PART_STATUS.FALLBACK[0] set once the override leaves no enabled way");
-    reg_read(REG_EFF_MASK_BASE + 4 * (8 * (NUM_BANKS > 2 ? 2 : 0)), mask);
-    expect_true(mask != 0 && !mask[0], "the computed mask of partition 0 in the bank, without way 0");
-    check_masks();
-    while (ops_left[0] > 0 && cycle < max_cycles) wait_cycles(100);
-    drain();
-  endtask
+  // Tests are static methods, so that Verilator builds each as a function of its own instead of
+  // inlining every test into the one process that calls run_test
+  class lt_tests_base;
+    // Miss, fill and check the data
+    static task test_smoke_read_miss();
+      addr_t a;
+      reset_dut();
+      a = make_addr(0, 1, 5);
+      load(0, a);
+      wait_idle();
+      if (home.model.reads_accepted != 1) fail($sformatf("%0d fabric reads for one miss", home.model.reads_accepted));
+      if (reads_done != 1) fail($sformatf("%0d reads completed, expected 1", reads_done));
+    endtask
 
-  // Disable ways in every bank under traffic, leaving fewer ways than partitions
-  task automatic test_review_r7_disable_8c8w();
-    reset_dut();
-    log_events = 0;
-    set_backpressure(80);
-    for (int c = 0; c < NUM_CORES; c++) begin
-      make_pool(c, 64, 16, 8);
-      ops_left[c] = 1000;
-    end
-    wait_cycles(1000);
-    // A WAY_ENABLE write during a sweep is ignored, so wait for each bank's sweep to end
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      logic [31:0] status;
-      reg_write(REG_WAY_ENABLE_BASE + 4 * b, (1 << (NUM_WAYS / 2 - 1)) - 1);
-      status = 32'(1 << STATUS_MAINT_BUSY);
-      for (int polls = 0; status[STATUS_MAINT_BUSY] && polls < 20000; polls++) reg_read(REG_STATUS, status);
-      if (status[STATUS_MAINT_BUSY]) fail($sformatf("way-disable sweep of bank %0d still running", b));
-      reg_expect(REG_WAY_ENABLE_BASE + 4 * b, (1 << (NUM_WAYS / 2 - 1)) - 1);
-    end
-    wait_cycles(100);
-    check_masks();
-    while (ops_left[0] > 0 && cycle < max_cycles) wait_cycles(100);
-    drain();
-    check_masks();
-  endtask
+    // Read a line again after the L1 dropped it, hitting in the L2
+    static task test_smoke_hit();
+      addr_t a;
+      reset_dut();
+      a = make_addr(NUM_BANKS - 1, 3, 9);
+      evict_mode = 0;
+      load(0, a);
+      flush(0, a);
+      load(0, a);
+      load(1, a);
+      wait_idle();
+      if (home.model.reads_accepted != 1) fail($sformatf("%0d fabric reads, expected 1", home.model.reads_accepted));
+      if (reads_done != 3) fail($sformatf("%0d reads completed, expected 3", reads_done));
+    endtask
 
-  task automatic run_test(string name);
-    case (name)
-      "smoke_read_miss": test_smoke_read_miss();
-      "smoke_hit": test_smoke_hit();
-      "smoke_write_back": test_smoke_write_back();
-      "smoke_regs": test_smoke_regs();
-      "rand_shared": test_rand_shared();
-      "rand_private": test_rand_private();
-      "review_r4_clean_dbe_hit": test_review_r4_clean_dbe_hit();
-      "review_r4_clean_dbe_hit_probe": test_review_r4_clean_dbe_hit_probe();
-      "review_r4_clean_dbe_upgrade": test_review_r4_clean_dbe_upgrade();
-      "review2_c4_partial_clean_dbe": test_review2_c4_partial_clean_dbe();
-      "review2_c4_partial_clean_dbe_probe": test_review2_c4_partial_clean_dbe_probe();
-      "err_dbe_dirty_poison": test_err_dbe_dirty_poison();
-      "err_sbe_random": test_err_sbe_random();
-      "errlog_clean_dbe": test_errlog_clean_dbe();
-      "review_r7_disable_override_way": test_review_r7_disable_override_way();
-      "review_r7_disable_8c8w": test_review_r7_disable_8c8w();
-      "perf_hit_latency": test_perf_hit_latency();
-      "perf_random_hits": test_perf_random_hits();
-      "perf_random_hits_evict": test_perf_random_hits_evict();
-      "perf_all_miss": test_perf_all_miss();
-      "perf_all_miss_dirty": test_perf_all_miss_dirty();
-      "evict_victims": test_evict_victims();
-      "secondary_miss": test_secondary_miss();
-      "store_merge_miss": test_store_merge_miss();
-      "evict_race_probe": test_evict_race_probe();
-      "review_r1_upgrade_snp_inv": test_review_r1_upgrade_snp_inv();
-      "review_r2_snoop_slow_victim": test_review_r2_snoop_slow_victim();
-      "review_r2_snoop_dirty_collect": test_review_r2_snoop_dirty_collect();
-      "review_r3_parked_slots": test_review_r3_parked_slots();
-      "review_r6_reset_outstanding": test_review_r6_reset_outstanding();
-      "review2_c2_probe_after_hit": test_review2_c2_probe_after_hit();
-      "review2_c5_park_freed_wbb": test_review2_c5_park_freed_wbb();
-      "review2_c6_merged_acks": test_review2_c6_merged_acks();
-      "model_wb_cross_downgrade": test_model_wb_cross_downgrade();
-      "model_wb_cross_snp_shared": test_model_wb_cross_snp_shared();
-      "model_wb_cross_snp_inv": test_model_wb_cross_snp_inv();
-      "model_wb_cross_back_inval": test_model_wb_cross_back_inval();
-      "model_snp_wbb_sent": test_model_snp_wbb_sent();
-      "model_snp_victim_probe": test_model_snp_victim_probe();
-      "model_clean_snp_unsent": test_model_clean_snp_unsent();
-      "model_px1_completion_probe": test_model_px1_completion_probe();
-      "model_px2_snoop_victim": test_model_px2_snoop_victim();
-      "model_px3_upgrade_recovery": test_model_px3_upgrade_recovery();
-      "model_wb_cross_rd_unique": test_model_wb_cross_rd_unique();
-      "model_clean_snp_sent": test_model_clean_snp_sent();
-      "model_clean_store": test_model_clean_store();
-      default: begin
-        bit found;
-        found = 0;
-`ifndef LT_TB_BASE_TESTS
-        run_test_err(name, found);
-        if (!found) run_test_part(name, found);
-        if (!found) run_test_maint(name, found);
-        if (!found) run_test_prot(name, found);
-`endif
-        if (!found) fail($sformatf("unknown test %s", name));
+    // Read a line that another core wrote back
+    static task test_smoke_write_back();
+      addr_t a;
+      reset_dut();
+      a = make_addr(0, 2, 7);
+      store(0, a);
+      flush(0, a);
+      wait_idle();
+      load(1, a);
+      wait_idle();
+      if (home.model.reads_accepted != 1) fail($sformatf("%0d fabric reads, expected 1", home.model.reads_accepted));
+    endtask
+
+    // Read the identification and configuration registers and an unmapped address
+    static task test_smoke_regs();
+      logic [31:0] data;
+      bit slverr;
+      reset_dut();
+      reg_expect(REG_ID, LT_ID_VALUE);
+      reg_expect(REG_VERSION, LT_VERSION_VALUE);
+      reg_expect(REG_CONFIG, (NUM_CORES << 0) | (NUM_WAYS << 4) | (NUM_BANKS << 12) | ($clog2(SETS_PER_BANK) << 16)
+                             | (MSHRS_PER_BANK << 20) | (PA_WIDTH << 26));
+      reg_expect(REG_STATUS, 32'h7, 32'h7);
+      apb_read(12'hffc, data, slverr);
+      if (!slverr) fail("unmapped register 0xffc read without PSLVERR");
+      if (data != 0) fail($sformatf("unmapped register 0xffc read %h, expected zero", data));
+      apb_read(12'h002, data, slverr);
+      if (!slverr) fail("unaligned register address read without PSLVERR");
+    endtask
+
+    // Run every core on a shared pool of lines, with peer traffic and back-pressure
+    static task test_rand_shared();
+      reset_dut();
+      log_events = 0;
+      set_backpressure(70);
+      for (int c = 0; c < NUM_CORES; c++) begin
+        make_pool(c, 48, 4, 6);
+        ops_left[c] = 1500;
       end
-    endcase
+      peer_pool = pool[0];
+      peer_pct = 5;
+      wait_cycles(200);
+      while (busy_total() > 0 || ops_left[0] > 0) begin
+        wait_cycles(100);
+        if (cycle > max_cycles) break;
+        if (ops_left[0] == 0 && ops_left[NUM_CORES-1] == 0) break;
+      end
+      drain();
+    endtask
+
+    // Evict clean and dirty victims through a one-way partition
+    static task test_evict_victims();
+      addr_t x;
+      addr_t y;
+      addr_t z;
+      longint start;
+      reset_dut();
+      one_way(1);
+      x = make_addr(1, 4, 1);
+      y = make_addr(1, 4, 2);
+      z = make_addr(1, 4, 3);
+      evict_mode = 1;
+
+      // Clean victim held by the L1: back-invalidated, then dropped silently
+      load(0, x);
+      wait_idle();
+      start = cycle;
+      load(0, y);
+      wait_idle();
+      expect_int(count_since("PRB", x, 0, start), 1, "invalidate probes of the clean victim");
+      expect_int(count_events("WRITE_BACK", x), 0, "WRITE_BACKs of a clean victim");
+
+      // Dirty victim in the L2 only
+      store(0, z);
+      flush(0, z);
+      wait_idle();
+      flush(0, y);
+      load(0, x);
+      wait_idle();
+      expect_int(count_events("WRITE_BACK", z), 1, "WRITE_BACKs of the dirty victim");
+      load(1, z);
+      wait_idle();
+      expect_int(count_events("READ_SHARED", z), 1, "reads of the written-back line");
+    endtask
+
+    // Send a dirty L1 copy of the victim in the WRITE_BACK and drop the racing one
+    static task test_model_wb_cross_back_inval();
+      addr_t x;
+      addr_t y;
+      reset_dut();
+      one_way(3);
+      x = make_addr(2, 7, 1);
+      y = make_addr(2, 7, 2);
+      store(0, x);
+      wait_idle();
+      req_hold[0] = 1;
+      flush(0, x);
+      wait_cycles(4);
+      load(1, y);
+      wait_event("WRITE_BACK", x);
+      req_hold[0] = 0;
+      wait_idle();
+      expect_int(count_events("PRB", x, 0), 1, "probes of core 0 for the victim");
+      expect_int(event_value("PACK", x, 0), ST_M, "prior state in the victim probe ack");
+      load(1, x);
+      wait_idle();
+    endtask
+
+    // Miss on one line from every core with one fabric read
+    static task test_secondary_miss();
+      addr_t x;
+      reset_dut();
+      x = make_addr(0, 9, 3);
+      for (int c = 0; c < NUM_CORES; c++) load(c, x);
+      wait_idle();
+      expect_int(count_events("READ_SHARED", x), 1, "fabric reads for one line");
+      expect_int(reads_done, NUM_CORES, "reads completed");
+    endtask
+
+    // Merge stores into a miss that waits for its fill
+    static task test_store_merge_miss();
+      addr_t x;
+      bmask_t mask;
+      reset_dut();
+      x = make_addr(1, 11, 4);
+      fill_hold[x] = 1;
+      partial(0, x, 64'h0000_0000_0000_00ff);
+      partial(1, x, 64'h0000_0000_ff00_0000);
+      partial(0, x, 64'hff00_0000_0000_0000);
+      wait_event("READ_UNIQUE", x);
+      wait_cycles(200);
+      expect_int(count_since("RSP_ACK", x, -1, 0), 0, "acks of merged stores before the fill");
+      fill_hold.delete(x);
+      wait_idle();
+      expect_int(count_events("READ_UNIQUE", x), 1, "fabric reads");
+      expect_int(count_events("RSP_ACK", x), 3, "store acks");
+      load(2 % NUM_CORES, x);
+      wait_idle();
+    endtask
+
+    // Race unique requests on an S line against SNP_INV
+    static task r1_case(int variant);
+      addr_t x;
+      longint start;
+      int requester;
+      x = make_addr(variant % NUM_BANKS, 20 + variant, 6);
+      home_grant_e = 0;
+      load(0, x);
+      wait_idle();
+      home_grant_e = 50;
+      snoop_first[x] = 1;
+      start = cycle;
+      requester = (variant == 0) ? 0 : 1;
+      case (variant)
+        0: upgrade(0, x);
+        1: store(1, x);
+        default: partial(1, x, 64'h0f0f);
+      endcase
+      wait_idle();
+      expect_int(count_since("SNP_INV", x, -1, start), 1, "SNP_INV sent");
+      expect_int(event_value("SNP_RESP", x), 0, "snoop answer (I without data)");
+      expect_true(event_cycle("SNP_RESP", x) < event_cycle("FILL", x, -1, start), "snoop answered before the fill");
+      expect_true(count_since("PRB", x, 0, start) >= 1, "an invalidate probe of core 0");
+      if (variant == 0) begin
+        expect_int(count_since("RSP_DATA", x, 0, start), 1, "data responses to the UPGRADE");
+        expect_int(count_since("RSP_ACK", x, 0, start), 0, "acks to the UPGRADE");
+      end
+      load(NUM_CORES - 1, x);
+      wait_idle();
+    endtask
+
+    static task test_review_r1_upgrade_snp_inv();
+      reset_dut();
+      for (int variant = 0; variant < 3; variant++) r1_case(variant);
+    endtask
+
+    // Snoop after a fill whose completion waits for a slow victim probe
+    static task test_review_r2_snoop_slow_victim();
+      addr_t x;
+      addr_t y;
+      longint start;
+      reset_dut();
+      one_way(3);
+      x = make_addr(3, 5, 1);
+      y = make_addr(3, 5, 2);
+      store(1, y);
+      wait_idle();
+      pack_hold[1] = 1;
+      start = cycle;
+      load(0, x);
+      wait_event("READ_SHARED", x, -1, start);
+      peer(PEER_READ, x);
+      wait_event("FILL", x, -1, start);
+      wait_cycles(300);
+      expect_int(count_since("COMP_ACK", x, -1, start), 0, "COMP_ACKs before the victim ack");
+      pack_hold[1] = 0;
+      wait_idle();
+      expect_true(event_cycle("COMP_ACK", x, -1, start) > event_cycle("PACK_SENT", y, 1, start),
+                  "COMP_ACK after the victim probe ack");
+    endtask
+
+    // Snoop while an RD_UNIQUE holds L1 dirty data
+    static task test_review_r2_snoop_dirty_collect();
+      addr_t x;
+      longint start;
+      reset_dut();
+      x = make_addr(0, 6, 2);
+      store(1, x);
+      wait_idle();
+      pack_hold[1] = 1;
+      start = cycle;
+      store(0, x);
+      wait_event("PACK", x, 1, start);
+      peer(PEER_WRITE, x);
+      wait_cycles(100);
+      expect_int(count_since("SNP_RESP", x, -1, start), 0, "snoop answers before the probe ack");
+      pack_hold[1] = 0;
+      wait_idle();
+      expect_int(event_value("SNP_RESP", x) >> 1, 1, "snoop answer carries data");
+    endtask
+
+    // Send more misses to one bank than it has MSHRs, with RSP back-pressure
+    static task test_review_r3_parked_slots();
+      reset_dut();
+      rsp_ready_pct = 30;
+      l1_sets = 64;
+      l1_ways = 8;
+      for (int i = 0; i < 96; i++) load(0, make_addr(0, i % SETS_PER_BANK, 100 + i));
+      for (int c = 1; c < NUM_CORES; c++)
+        for (int i = 0; i < 24; i++) load(c, make_addr(0, i % SETS_PER_BANK, 300 + 32 * c + i));
+      wait_idle();
+      expect_int(reads_done, 96 + 24 * (NUM_CORES - 1), "reads completed");
+    endtask
+
+    // Reset with misses, writebacks and snoops outstanding, then access at once
+    static task test_review_r6_reset_outstanding();
+      addr_t first;
+      reset_dut();
+      log_events = 0;
+      set_backpressure(70);
+      for (int c = 0; c < NUM_CORES; c++) begin
+        make_pool(c, 64, 16, 8);
+        ops_left[c] = 100000;
+      end
+      peer_pool = pool[0];
+      peer_pct = 5;
+      for (int round = 0; round < 3; round++) begin
+        wait_cycles(1500 + rnd(500));
+        first = pool[0][0];
+        for (int c = 0; c < NUM_CORES; c++) cmd_q[c].delete();
+        load(0, first);
+        pulse_reset(4 + rnd(8));
+        wait_cycles(SETS_PER_BANK + 100);
+      end
+      drain();
+    endtask
+
+    // Hold a hit's response back so a later probe must wait behind it
+    static task test_review2_c2_probe_after_hit();
+      addr_t x;
+      reset_dut();
+      evict_mode = 0;
+      for (int i = 0; i < 4; i++) begin
+        x = make_addr(i % NUM_BANKS, 30 + i, 8);
+        load(0, x);
+        wait_idle();
+        flush(0, x);
+        wait_idle();
+        rsp_hold[0] = 1;
+        load(0, x);
+        pause(1, i);
+        store(1, x);
+        wait_cycles(100 + 20 * i);
+        rsp_hold[0] = 0;
+        wait_idle();
+      end
+    endtask
+
+    // Race a WRITE_BACK against a probe or a snoop
+    static task wb_race(int variant);
+      addr_t x;
+      longint start;
+      x = make_addr(variant % NUM_BANKS, 40 + variant, 5);
+      store(0, x);
+      wait_idle();
+      start = cycle;
+      req_hold[0] = 1;
+      flush(0, x);
+      wait_cycles(4);
+      case (variant)
+        0: load(1, x);
+        1: peer(PEER_READ, x);
+        2: peer(PEER_WRITE, x);
+        default: store(1, x);
+      endcase
+      wait_event("PACK_SENT", x, 0, start);
+      wait_cycles(50);
+      req_hold[0] = 0;
+      wait_idle();
+      expect_int(event_value("PACK", x, 0), ST_M, "prior state answered while the WRITE_BACK waits");
+      expect_int(count_since("RSP_ACK", x, 0, start), 1, "acks of the WRITE_BACK");
+      if (variant == 0) expect_int(event_value("RSP_DATA", x, 1), GRANT_S, "grant to the reader");
+      if (variant == 1) expect_int(count_since("SNP_RESP", x, -1, start) > 0 ? 1 : 0, 1, "snoop answered");
+      if (variant == 1 || variant == 2) begin
+        start = cycle;
+        peer(PEER_WRITE, x);
+        wait_idle();
+      end
+      load(NUM_CORES - 1, x);
+      wait_idle();
+    endtask
+
+    static task test_model_wb_cross_downgrade();
+      reset_dut();
+      wb_race(0);
+    endtask
+
+    static task test_model_wb_cross_snp_shared();
+      reset_dut();
+      wb_race(1);
+    endtask
+
+    static task test_model_wb_cross_snp_inv();
+      reset_dut();
+      wb_race(2);
+    endtask
+
+    // EVICT racing an invalidate probe
+    static task test_evict_race_probe();
+      addr_t x;
+      longint start;
+      reset_dut();
+      evict_mode = 1;
+      home_grant_e = 100;
+      x = make_addr(1, 50, 2);
+      load(0, x);
+      wait_idle();
+      start = cycle;
+      req_hold[0] = 1;
+      flush(0, x);
+      wait_cycles(4);
+      store(1, x);
+      wait_event("PACK_SENT", x, 0, start);
+      req_hold[0] = 0;
+      wait_idle();
+      expect_int(event_value("PACK", x, 0), ST_I, "prior state answered while the EVICT waits");
+      expect_int(count_since("RSP_ACK", x, 0, start), 1, "acks of the EVICT");
+      load(0, x);
+      wait_idle();
+    endtask
+
+    // Snoop the eviction of a dirty victim whose WRITE_BACK was sent
+    static task test_model_snp_wbb_sent();
+      addr_t x;
+      addr_t y;
+      longint start;
+      reset_dut();
+      one_way(1);
+      x = make_addr(0, 12, 1);
+      y = make_addr(0, 12, 2);
+      store(0, x);
+      flush(0, x);
+      wait_idle();
+      snoop_first[x] = 1;
+      start = cycle;
+      load(0, y);
+      wait_idle();
+      expect_int(count_since("WRITE_BACK", x, -1, start), 1, "WRITE_BACKs of the victim");
+      expect_int(event_value("SNP_RESP", x), 2, "snoop answer (I with data)");
+      expect_int(event_value("COMP", x), 0, "WRITE_BACK data taken by the home node (dropped as a non-owner)");
+      load(1, x);
+      wait_idle();
+    endtask
+
+    // Snoop during the victim's probe phase, which waits for the probe ack
+    static task test_model_snp_victim_probe();
+      addr_t x;
+      addr_t y;
+      longint start;
+      reset_dut();
+      one_way(3);
+      x = make_addr(2, 13, 1);
+      y = make_addr(2, 13, 2);
+      store(1, x);
+      wait_idle();
+      pack_hold[1] = 1;
+      start = cycle;
+      load(0, y);
+      wait_event("PACK", x, 1, start);
+      peer(PEER_WRITE, x);
+      wait_cycles(200);
+      expect_int(count_since("SNP_RESP", x, -1, start), 0, "snoop answers before the victim probe ack");
+      pack_hold[1] = 0;
+      wait_idle();
+      expect_true(event_cycle("SNP_RESP", x, -1, start) > event_cycle("PACK_SENT", x, 1, start), "snoop answered after the ack");
+      load(1, x);
+      wait_idle();
+    endtask
+
+    // Request a line while COMP frees its WBB entry, at several offsets
+    static task test_review2_c5_park_freed_wbb();
+      addr_t x;
+      addr_t y;
+      reset_dut();
+      one_way(1);
+      for (int offset = 0; offset < 6; offset++) begin
+        x = make_addr(offset % NUM_BANKS, 60 + offset, 1);
+        y = make_addr(offset % NUM_BANKS, 60 + offset, 2);
+        store(0, x);
+        flush(0, x);
+        wait_idle();
+        comp_hold[x] = 1;
+        load(0, y);
+        wait_event("WRITE_BACK", x);
+        wait_cycles(50);
+        comp_hold.delete(x);
+        pause(1, offset);
+        load(1, x);
+        wait_idle();
+      end
+    endtask
+
+    // Send many partial stores to missing lines with acks held back
+    static task test_review2_c6_merged_acks();
+      addr_t lines[4];
+      reset_dut();
+      for (int i = 0; i < 4; i++) lines[i] = make_addr(i % NUM_BANKS, 70 + i, 3);
+      rsp_hold[0] = 1;
+      for (int i = 0; i < 32; i++) partial(0, lines[i % 4], bmask_t'(1) << (i % 64));
+      wait_cycles(2000);
+      rsp_hold[0] = 0;
+      wait_idle();
+      for (int i = 0; i < 4; i++) begin
+        expect_int(count_events("RSP_ACK", lines[i], 0), 8, "acks of one line's stores");
+        load(1, lines[i]);
+      end
+      wait_idle();
+    endtask
+
+    // Run private pools with evictions on every core
+    static task test_rand_private();
+      reset_dut();
+      log_events = 0;
+      set_backpressure(70);
+      for (int c = 0; c < NUM_CORES; c++) begin
+        make_pool(c, 64, 4, 24, 1000 * (c + 1));
+        ops_left[c] = 2000;
+      end
+      while (ops_left[0] > 0 && cycle < max_cycles) wait_cycles(100);
+      drain();
+    endtask
+
+    // Measure the unloaded hit latency, at most 14 cycles from request transfer to first beat
+    static task test_perf_hit_latency();
+      addr_t x;
+      longint worst;
+      reset_dut();
+      set_backpressure(100);
+      evict_mode = 0;
+      worst = 0;
+      for (int i = 0; i < 8; i++) begin
+        x = make_addr(i % NUM_BANKS, 3 * i + 1, 2);
+        load(i % NUM_CORES, x);
+        wait_idle();
+        flush(i % NUM_CORES, x);
+        wait_idle();
+        load(i % NUM_CORES, x);
+        wait_idle();
+        if (hit_latency_last > worst) worst = hit_latency_last;
+      end
+      $display("FIGURE perf_hit_latency: %0d cycles from request transfer to first beat, worst of 8 (target at most 14)", worst);
+      if (worst > 14) fail($sformatf("unloaded hit latency %0d cycles is above 14", worst));
+    endtask
+
+    // Measure random hits from every core as a share of one beat per cycle on every RSP port
+    static task perf_random_hits(int mode, output real share);
+      longint beats_before;
+      longint start;
+      int lines;
+      reset_dut();
+      log_events = 0;
+      check_hits = 0;
+      set_backpressure(100);
+      l1_sets = 64;
+      l1_ways = 8;
+      issue_pct = 100;
+      load_pct = 100;
+      partial_pct = 0;
+      lines = (SETS_PER_BANK * NUM_BANKS * NUM_WAYS) / (4 * NUM_CORES);
+      if (lines > 2048) lines = 2048;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        pool[c].delete();
+        for (int i = 0; i < lines; i++) pool[c].push_back(make_addr(i % NUM_BANKS, (i / NUM_BANKS) % SETS_PER_BANK, 16 * c + i / (NUM_BANKS * SETS_PER_BANK)));
+      end
+
+      // Warm the L2 with every line
+      evict_mode = 0;
+      for (int c = 0; c < NUM_CORES; c++) foreach (pool[c][i]) load(c, pool[c][i]);
+      wait_idle(2000000);
+
+      evict_mode = mode;
+      for (int c = 0; c < NUM_CORES; c++) ops_left[c] = 1000000;
+      wait_cycles(2000);
+      beats_before = 0;
+      for (int c = 0; c < NUM_CORES; c++) beats_before += rsp_beats[c];
+      start = cycle;
+      wait_cycles(20000);
+      share = 0;
+      for (int c = 0; c < NUM_CORES; c++) share += rsp_beats[c];
+      share = (share - beats_before) / (real'(cycle - start) * NUM_CORES);
+      drain();
+    endtask
+
+    static task test_perf_random_hits();
+      real share;
+      perf_random_hits(0, share);
+      $display("FIGURE perf_random_hits: %0.3f of two lines per cycle, L1s dropping clean lines silently (target at least 0.85)", share);
+      if (share < 0.85) fail($sformatf("random hits reach %0.3f of the peak, below 0.85", share));
+    endtask
+
+    static task test_perf_random_hits_evict();
+      real share;
+      perf_random_hits(1, share);
+      $display("FIGURE perf_random_hits_evict: %0.3f of two lines per cycle, L1s sending EVICT (reported beside perf_random_hits)", share);
+    endtask
+
+    // Measure all-miss fill beats per cycle on FDAT_UP against the 64-cycle home node, once the L2 is full
+    static task perf_all_miss(bit dirty, output real share, output longint writebacks);
+      longint beats_before;
+      longint writebacks_before;
+      longint start;
+      longint capacity;
+      reset_dut();
+      log_events = 0;
+      check_hits = 0;
+      set_backpressure(100);
+      home_rt = 64;
+      l1_sets = 64;
+      l1_ways = 8;
+      issue_pct = 100;
+      evict_mode = 0;
+      load_pct = dirty ? 0 : 100;
+      partial_pct = 0;
+      upgrade_pct = 100;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        pool[c].delete();
+        for (int i = 0; i < 40000; i++) pool[c].push_back(make_addr(rnd(NUM_BANKS), rnd(SETS_PER_BANK), 1000 + 64 * c + rnd(1 << 20)));
+        ops_left[c] = 100000000;
+      end
+
+      // Fill the L2 first, so that every miss has a victim
+      capacity = longint'(SETS_PER_BANK) * NUM_BANKS * NUM_WAYS;
+      while (home.model.reads_accepted < capacity + capacity / 4 && cycle < max_cycles / 2) wait_cycles(100);
+      beats_before = fill_beats;
+      writebacks_before = home.model.writebacks_accepted;
+      start = cycle;
+      wait_cycles(20000);
+      share = real'(fill_beats - beats_before) / real'(cycle - start);
+      writebacks = home.model.writebacks_accepted - writebacks_before;
+      drain();
+    endtask
+
+    static task test_perf_all_miss();
+      real share;
+      longint writebacks;
+      perf_all_miss(0, share, writebacks);
+      $display("FIGURE perf_all_miss: fill beats on FDAT_UP in %0.3f of cycles, loads, %0d WRITE_BACKs in the window (target at least 0.80)",
+               share, writebacks);
+      if (share < 0.80) fail($sformatf("all-miss fill occupancy %0.3f is below 0.80", share));
+    endtask
+
+    static task test_perf_all_miss_dirty();
+      real share;
+      longint writebacks;
+      perf_all_miss(1, share, writebacks);
+      $display("FIGURE perf_all_miss_dirty: fill beats on FDAT_UP in %0.3f of cycles, stores, %0d WRITE_BACKs in the window (reported beside perf_all_miss)",
+               share, writebacks);
+    endtask
+
+    // Recover a double-bit error in a clean line, found by a hit, by a refetch
+    static task clean_dbe_hit(int variant);
+      addr_t x;
+      longint start;
+      x = make_addr(1, 33 + variant, 4);
+      evict_mode = 0;
+      home_grant_e = 100;
+      load(0, x);
+      wait_idle();
+      flush(0, x);
+      if (variant == 1) load(1, x);
+      wait_idle();
+      flip_data_word(x, 2, 5, 17);
+      start = cycle;
+      if (variant == 2) store(0, x);
+      else load(0, x);
+      wait_idle();
+      expect_int(count_since(variant == 2 ? "READ_UNIQUE" : "READ_SHARED", x, -1, start), 1, "refetches of the line");
+      load(NUM_CORES - 1, x);
+      wait_idle();
+    endtask
+
+    static task test_review_r4_clean_dbe_hit();
+      reset_dut();
+      clean_dbe_hit(0);
+    endtask
+
+    static task test_review_r4_clean_dbe_hit_probe();
+      reset_dut();
+      clean_dbe_hit(1);
+    endtask
+
+    // Refetch for an UPGRADE whose hit probes another S holder, then grant with data
+    static task test_review_r4_clean_dbe_upgrade();
+      addr_t x;
+      longint start;
+      reset_dut();
+      x = make_addr(3, 35, 4);
+      evict_mode = 0;
+      home_grant_e = 100;
+      load(0, x);
+      wait_idle();
+      load(1, x);
+      wait_idle();
+      flip_data_word(x, 4, 2, 50);
+      start = cycle;
+      upgrade(0, x);
+      wait_idle();
+      expect_int(count_since("READ_UNIQUE", x, -1, start), 1, "refetches of the line");
+      expect_int(count_since("RSP_DATA", x, 0, start), 1, "data responses to the UPGRADE");
+      expect_int(count_since("RSP_ACK", x, 0, start), 0, "acks to the UPGRADE");
+      load(NUM_CORES - 1, x);
+      wait_idle();
+    endtask
+
+    // Withhold a WRITE_PARTIAL that finds a double-bit error in a clean line, refetch, apply once
+    static task partial_clean_dbe(bit listed);
+      addr_t x;
+      longint start;
+      x = make_addr(2, 37, 4);
+      evict_mode = listed ? 0 : 1;
+      load(0, x);
+      wait_idle();
+      flush(0, x);
+      wait_idle();
+      flip_data_word(x, 6, 0, 40);
+      start = cycle;
+      partial(1, x, 64'h000f_0000_0000_0000);
+      wait_idle();
+      expect_int(count_since("READ_UNIQUE", x, -1, start), 1, "refetches of the line");
+      peer(PEER_READ, x);
+      wait_idle();
+      load(2 % NUM_CORES, x);
+      wait_idle();
+    endtask
+
+    static task test_review2_c4_partial_clean_dbe();
+      reset_dut();
+      partial_clean_dbe(0);
+    endtask
+
+    static task test_review2_c4_partial_clean_dbe_probe();
+      reset_dut();
+      partial_clean_dbe(1);
+    endtask
+
+    // Poison a dirty line's word for every later reader and the write back
+    static task test_err_dbe_dirty_poison();
+      addr_t x;
+      addr_t y;
+      reset_dut();
+      one_way(1);
+      x = make_addr(3, 41, 1);
+      y = make_addr(3, 41, 2);
+      store(0, x);
+      flush(0, x);
+      wait_idle();
+      flip_data_word(x, 5, 3, 60);
+      ref_model.poison_words(x, 8'b0010_0000, cycle);
+      load(1, x);
+      wait_idle();
+      flush(1, x);
+      load(0, y);
+      wait_idle();
+      expect_int(count_events("WRITE_BACK", x), 1, "WRITE_BACKs of the poisoned line");
+      load(1, x);
+      wait_idle();
+    endtask
+
+    // Run random traffic with single-bit errors in the data array, every read exact
+    static task test_err_sbe_random();
+      bit used[string];
+      string key;
+      int bank;
+      int entry;
+      int word;
+      reset_dut();
+      log_events = 0;
+      set_backpressure(80);
+      for (int c = 0; c < NUM_CORES; c++) begin
+        make_pool(c, 48, 8, 6);
+        ops_left[c] = 4000;
+      end
+      while (ops_left[0] > 0 && cycle < max_cycles) begin
+        wait_cycles(10 + rnd(40));
+        bank = rnd(NUM_BANKS);
+        entry = rnd(SETS_PER_BANK << WAY_W);
+        word = rnd(LINE_WORDS);
+        key = $sformatf("%0d.%0d.%0d", bank, entry, word);
+        if (!used.exists(key)) begin
+          used[key] = 1;
+          flip(ARR_DATA, bank, entry, word * DATA_WORD_CODE_W + rnd(DATA_WORD_CODE_W));
+        end
+      end
+      drain();
+      $display("FIGURE err_sbe_random: %0d single-bit errors injected", flips_done);
+    endtask
+
+    // Read the error log entry of a clean-line double-bit error
+    static task test_errlog_clean_dbe();
+      logic [31:0] status;
+      logic [31:0] entry;
+      logic [31:0] entry_set;
+      reset_dut();
+      clean_dbe_hit(0);
+      reg_read(REG_ERRLOG_STATUS, status);
+      expect_true(status[3:0] >= 1, "an error log entry after a clean-line double-bit error");
+      reg_read(REG_ERRLOG_DATA0, entry);
+      reg_read(REG_ERRLOG_DATA1, entry_set);
+      expect_int(entry[2:0], ERR_UE_RECOVERED, "error log class");
+      expect_int(entry[6:4], ARR_DATA, "error log array");
+      expect_int(entry[9:8], 1, "error log bank");
+      expect_int(entry[18:16], 2, "error log word");
+      expect_int(entry_set[8:0], 33, "error log set");
+      reg_read(REG_IRQ_STATUS, status);
+      expect_true(status[IRQ_UE_RECOVERED], "IRQ_STATUS.UE_RECOVERED set");
+    endtask
+
+    // Cross a clean with SNP_SHARED before its WRITE_CLEAN is sent
+    static task test_model_clean_snp_unsent();
+      addr_t x;
+      longint start;
+      reset_dut();
+      x = make_addr(0, 45, 3);
+      store(0, x);
+      wait_idle();
+      start = cycle;
+      freq_ready_pct = 0;
+      maint_line(MAINT_CLEAN_ADDR, x, 0);
+      wait_event("PRB", x, 0, start);
+      peer(PEER_READ, x);
+      wait_event("SNP_RESP", x, -1, start);
+      freq_ready_pct = 80;
+      maint_wait();
+      wait_idle();
+      expect_int(count_since("PRB", x, 0, start), 1, "probes of core 0");
+      expect_int(event_value("SNP_RESP", x), 3, "snoop answer (S with data)");
+      load(1, x);
+      wait_idle();
+    endtask
+
+    // Cross a clean with SNP_INV after its WRITE_CLEAN is sent
+    static task test_model_clean_snp_sent();
+      addr_t x;
+      longint start;
+      reset_dut();
+      x = make_addr(1, 46, 3);
+      store(0, x);
+      wait_idle();
+      start = cycle;
+      snoop_first[x] = 1;
+      maint_line(MAINT_CLEAN_ADDR, x);
+      wait_idle();
+      expect_int(count_since("WRITE_CLEAN", x, -1, start), 1, "WRITE_CLEANs");
+      expect_int(event_value("SNP_RESP", x), 2, "snoop answer (I with data)");
+      expect_int(event_value("COMP", x), 0, "WRITE_CLEAN data taken by the home node (dropped as a non-owner)");
+      load(1, x);
+      wait_idle();
+    endtask
+
+    // Store to a line whose clean waits for its COMP
+    static task test_model_clean_store();
+      addr_t x;
+      longint start;
+      reset_dut();
+      x = make_addr(2, 47, 3);
+      store(0, x);
+      wait_idle();
+      start = cycle;
+      comp_hold[x] = 1;
+      maint_line(MAINT_CLEAN_ADDR, x, 0);
+      wait_event("WRITE_CLEAN", x, -1, start);
+      partial(1, x, 64'hff);
+      wait_cycles(300);
+      expect_int(count_since("RSP_ACK", x, 1, start), 0, "acks of the store before the COMP");
+      comp_hold.delete(x);
+      maint_wait();
+      wait_idle();
+      expect_int(count_since("RSP_ACK", x, 1, start), 1, "acks of the store");
+      load(2 % NUM_CORES, x);
+      wait_idle();
+    endtask
+
+    // Give the partitions of some cores the same ways
+    static task share_ways(int cores, int mask);
+      reg_write(REG_CTRL, 1 << CTRL_PART_EN);
+      for (int c = 0; c < NUM_CORES; c++)
+        if (cores[c]) reg_write(REG_PART_OVERRIDE_BASE + 4 * c, (1 << OVERRIDE_EN_BIT) | mask);
+    endtask
+
+    // Keep a completion response ahead of a later probe of its line
+    static task test_model_px1_completion_probe();
+      addr_t x;
+      reset_dut();
+      for (int offset = 0; offset < 10; offset++) begin
+        x = make_addr(offset % NUM_BANKS, 80 + offset, 5);
+        fill_hold[x] = 1;
+        load(1, x);
+        wait_event("READ_SHARED", x);
+        fill_hold.delete(x);
+        wait_cycles(home_rt - 4 + offset);
+        partial(0, x, 64'hff00);
+        wait_idle();
+        load(1, x);
+        wait_idle();
+      end
+    endtask
+
+    // Keep a line under a snoop's probe phase out of victim choice
+    static task test_model_px2_snoop_victim();
+      addr_t x;
+      addr_t y;
+      addr_t z;
+      longint start;
+      reset_dut();
+      share_ways(3, 3);
+      x = make_addr(1, 90, 1);
+      z = make_addr(1, 90, 2);
+      y = make_addr(1, 90, 3);
+      load(1, x);
+      wait_idle();
+      fill_hold[z] = 1;
+      load(0, z);
+      wait_event("READ_SHARED", z);
+      start = cycle;
+      pack_hold[1] = 1;
+      peer(PEER_WRITE, x);
+      wait_event("PRB", x, 1, start);
+      load(1, y);
+      wait_cycles(150);
+      pack_hold[1] = 0;
+      wait_cycles(50);
+      fill_hold.delete(z);
+      wait_idle();
+      expect_int(event_value("SNP_RESP", x) >> 1, 0, "snoop answer carries data for a clean line");
+      load(0, x);
+      wait_idle();
+    endtask
+
+    // Meet an UPGRADE with the recovery of a clean-line double-bit error
+    static task test_model_px3_upgrade_recovery();
+      addr_t x;
+      reset_dut();
+      home_grant_e = 0;
+      for (int offset = 0; offset < 6; offset++) begin
+        x = make_addr(offset % NUM_BANKS, 100 + offset, 7);
+        load(1, x);
+        wait_idle();
+        flip_data_word(x, 1, 9, 30);
+        load(0, x);
+        pause(1, offset);
+        upgrade(1, x);
+        wait_idle();
+        load(2 % NUM_CORES, x);
+        wait_idle();
+      end
+    endtask
+
+    // Cross a WRITE_BACK with an RD_UNIQUE of another core
+    static task test_model_wb_cross_rd_unique();
+      reset_dut();
+      wb_race(3);
+    endtask
+
+    // Disable the only way of a partition's override under traffic
+    static task test_review_r7_disable_override_way();
+      logic [31:0] status;
+      logic [31:0] mask;
+      reset_dut();
+      log_events = 0;
+      set_backpressure(80);
+      reg_write(REG_CTRL, 1 << CTRL_PART_EN);
+      reg_write(REG_PART_OVERRIDE_BASE, (1 << OVERRIDE_EN_BIT) | 1);
+      for (int c = 0; c < NUM_CORES; c++) begin
+        make_pool(c, 64, 16, 8);
+        ops_left[c] = 1500;
+      end
+      wait_cycles(1500);
+      reg_write(REG_WAY_ENABLE_BASE + 4 * (NUM_BANKS > 2 ? 2 : 0), ((1 << NUM_WAYS) - 1) & ~1);
+      wait_cycles(100);
+      reg_read(REG_PART_STATUS, status);
+      expect_true(status[0], "PART_STATUS.FALLBACK[0] set once the override leaves no enabled way");
+      reg_read(REG_EFF_MASK_BASE + 4 * (8 * (NUM_BANKS > 2 ? 2 : 0)), mask);
+      expect_true(mask != 0 && !mask[0], "the computed mask of partition 0 in the bank, without way 0");
+      check_masks();
+      while (ops_left[0] > 0 && cycle < max_cycles) wait_cycles(100);
+      drain();
+    endtask
+
+    // Disable ways in every bank under traffic, leaving fewer ways than partitions
+    static task test_review_r7_disable_8c8w();
+      reset_dut();
+      log_events = 0;
+      set_backpressure(80);
+      for (int c = 0; c < NUM_CORES; c++) begin
+        make_pool(c, 64, 16, 8);
+        ops_left[c] = 1000;
+      end
+      wait_cycles(1000);
+      // A WAY_ENABLE write during a sweep is ignored, so wait for each bank's sweep to end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        logic [31:0] status;
+        reg_write(REG_WAY_ENABLE_BASE + 4 * b, (1 << (NUM_WAYS / 2 - 1)) - 1);
+        status = 1 << STATUS_MAINT_BUSY;
+        for (int polls = 0; status[STATUS_MAINT_BUSY] && polls < 20000; polls++) reg_read(REG_STATUS, status);
+        if (status[STATUS_MAINT_BUSY]) fail($sformatf("way-disable sweep of bank %0d still running", b));
+        reg_expect(REG_WAY_ENABLE_BASE + 4 * b, (1 << (NUM_WAYS / 2 - 1)) - 1);
+      end
+      wait_cycles(100);
+      check_masks();
+      while (ops_left[0] > 0 && cycle < max_cycles) wait_cycles(100);
+      drain();
+      check_masks();
+    endtask
+
+    // Run a test of this group, or return 0 when the name is not one of them
+    static task run(string name, output bit found);
+      found = 1;
+      case (name)
+        "smoke_read_miss": test_smoke_read_miss();
+        "smoke_hit": test_smoke_hit();
+        "smoke_write_back": test_smoke_write_back();
+        "smoke_regs": test_smoke_regs();
+        "rand_shared": test_rand_shared();
+        "rand_private": test_rand_private();
+        "review_r4_clean_dbe_hit": test_review_r4_clean_dbe_hit();
+        "review_r4_clean_dbe_hit_probe": test_review_r4_clean_dbe_hit_probe();
+        "review_r4_clean_dbe_upgrade": test_review_r4_clean_dbe_upgrade();
+        "review2_c4_partial_clean_dbe": test_review2_c4_partial_clean_dbe();
+        "review2_c4_partial_clean_dbe_probe": test_review2_c4_partial_clean_dbe_probe();
+        "err_dbe_dirty_poison": test_err_dbe_dirty_poison();
+        "err_sbe_random": test_err_sbe_random();
+        "errlog_clean_dbe": test_errlog_clean_dbe();
+        "review_r7_disable_override_way": test_review_r7_disable_override_way();
+        "review_r7_disable_8c8w": test_review_r7_disable_8c8w();
+        "perf_hit_latency": test_perf_hit_latency();
+        "perf_random_hits": test_perf_random_hits();
+        "perf_random_hits_evict": test_perf_random_hits_evict();
+        "perf_all_miss": test_perf_all_miss();
+        "perf_all_miss_dirty": test_perf_all_miss_dirty();
+        "evict_victims": test_evict_victims();
+        "secondary_miss": test_secondary_miss();
+        "store_merge_miss": test_store_merge_miss();
+        "evict_race_probe": test_evict_race_probe();
+        "review_r1_upgrade_snp_inv": test_review_r1_upgrade_snp_inv();
+        "review_r2_snoop_slow_victim": test_review_r2_snoop_slow_victim();
+        "review_r2_snoop_dirty_collect": test_review_r2_snoop_dirty_collect();
+        "review_r3_parked_slots": test_review_r3_parked_slots();
+        "review_r6_reset_outstanding": test_review_r6_reset_outstanding();
+        "review2_c2_probe_after_hit": test_review2_c2_probe_after_hit();
+        "review2_c5_park_freed_wbb": test_review2_c5_park_freed_wbb();
+        "review2_c6_merged_acks": test_review2_c6_merged_acks();
+        "model_wb_cross_downgrade": test_model_wb_cross_downgrade();
+        "model_wb_cross_snp_shared": test_model_wb_cross_snp_shared();
+        "model_wb_cross_snp_inv": test_model_wb_cross_snp_inv();
+        "model_wb_cross_back_inval": test_model_wb_cross_back_inval();
+        "model_snp_wbb_sent": test_model_snp_wbb_sent();
+        "model_snp_victim_probe": test_model_snp_victim_probe();
+        "model_clean_snp_unsent": test_model_clean_snp_unsent();
+        "model_px1_completion_probe": test_model_px1_completion_probe();
+        "model_px2_snoop_victim": test_model_px2_snoop_victim();
+        "model_px3_upgrade_recovery": test_model_px3_upgrade_recovery();
+        "model_wb_cross_rd_unique": test_model_wb_cross_rd_unique();
+        "model_clean_snp_sent": test_model_clean_snp_sent();
+        "model_clean_store": test_model_clean_store();
+        default: found = 0;
+      endcase
+    endtask
+  endclass
+
+  // Find the test in this group
+  task automatic run_test_base(string name, output bit found);
+    lt_tests_base::run(name, found);
   endtask
