@@ -50,9 +50,10 @@ test-unit:
 test-top:
 	LT_SIM=$(TB_SIM) bash dv/run_tests.sh
 
-# The Verilator list runs a few tests of every group in two configurations on the
-# whole testbench. Each test is a class method, and the C++ is split into many files
-# that compile in parallel at -O0, because the model runs only seconds per test.
+# The Verilator list runs tests of every group in two configurations on the whole
+# testbench. Tests and timed steps are class methods, so Verilator builds each as a
+# function of its own, and the split C++ compiles at -O0 on LT_JOBS jobs, which for
+# this short list costs less than the slower runs.
 test-top-verilator:
 	LT_BUILD_DIR=$(BUILD)/verilator LT_TEST_LIST=dv/tests/verilator.list \
 	  LT_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" bash dv/run_tests.sh

@@ -49,11 +49,14 @@ build_config() {
     built[$config]=bad
     return 1
   fi
-  # Translate, then compile the C++ in parallel. The test groups are class methods and the
-  # output is split, so that no single C++ function or file holds every test.
+  # Translate, then compile the C++ in parallel. Tests and timed steps are class methods, and the
+  # output is split and grouped into four compile units per job, so that no single C++ function
+  # or file holds every test and the units that hold tests spread over the jobs.
   local start=$SECONDS
-  if ! timeout 3600 verilator --cc --exe --main --timing --assert -j ${LT_JOBS:-2} --x-assign unique \
-      --x-initial unique --output-split 20000 --output-split-cfuncs 2000 -Wno-fatal -Wno-lint -Wno-style \
+  local jobs=${LT_JOBS:-2}
+  if ! timeout 3600 verilator --cc --exe --main --timing --assert -j "$jobs" --x-assign unique \
+      --x-initial unique --output-split 20000 --output-split-cfuncs 2000 --output-groups $((4 * jobs)) \
+      -Wno-fatal -Wno-lint -Wno-style \
       --top-module lt_tb -Mdir "$build/$config" -o lt_tb ${LT_VERILATOR_ARGS:-} "${args[@]}" \
       < /dev/null > "$build/$config/build.log" 2>&1; then
     echo "build $config: FAILED in translation, see $build/$config/build.log"
@@ -67,7 +70,7 @@ build_config() {
   echo "build $config: translated in ${translated} s, $(ls "$build/$config"/*.cpp | wc -l) C++ files," \
     "largest $(( $(stat -c %s "$largest") / 1024 )) KB ($(basename "$largest"))"
   start=$SECONDS
-  if timeout 3600 make -C "$build/$config" -f Vlt_tb.mk -j ${LT_JOBS:-2} \
+  if timeout 3600 make -C "$build/$config" -f Vlt_tb.mk -j "$jobs" \
       ${LT_MAKEFLAGS:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0} < /dev/null >> "$build/$config/build.log" 2>&1 \
       && [ -x "$build/$config/lt_tb" ]; then
     echo "build $config: C++ compiled in $((SECONDS - start)) s"

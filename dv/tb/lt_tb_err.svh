@@ -106,10 +106,10 @@
 
   // Flip one bit of a code word
   task automatic flip_code(int array, int bank, int set, int way, int word, int bit_index);
-    flip(array, bank, ram_entry(array, set, way), code_base(array, way, word) + bit_index);
+    lt_tb_steps::flip(array, bank, ram_entry(array, set, way), code_base(array, way, word) + bit_index);
   endtask
 
-  // Flip bits of one code word and return the code word right after the flip (second -1 for a single bit)
+  // Flip bits of one code word and return the code word right after the lt_tb_steps::flip (second -1 for a single bit)
   task automatic flip_capture(int array, int bank, int set, int way, int word, int first, int second,
                               output logic [127:0] code);
     pair_array = array;
@@ -188,15 +188,15 @@
     log_entry_t e;
     apb_lock.get();
     progress();
-    reg_read(REG_ERRLOG_STATUS, status);
+    lt_tb_steps::reg_read(REG_ERRLOG_STATUS, status);
     if (status[ERRLOG_OVERFLOW_BIT]) begin
       log_overflows++;
-      reg_write(REG_ERRLOG_STATUS, 1 << ERRLOG_OVERFLOW_BIT);
+      lt_tb_steps::reg_write(REG_ERRLOG_STATUS, 1 << ERRLOG_OVERFLOW_BIT);
     end
     for (int i = 0; i < int'(status[3:0]); i++) begin
-      reg_read(REG_ERRLOG_DATA0, data0);
-      reg_read(REG_ERRLOG_DATA1, data1);
-      reg_write(REG_ERRLOG_POP, 32'h1);
+      lt_tb_steps::reg_read(REG_ERRLOG_DATA0, data0);
+      lt_tb_steps::reg_read(REG_ERRLOG_DATA1, data1);
+      lt_tb_steps::reg_write(REG_ERRLOG_POP, 32'h1);
       if (!data0[ERRLOG_VALID_BIT]) fail("ERRLOG_DATA0.VALID is clear while ERRLOG_STATUS.COUNT is not zero");
       e.cls = int'(data0[2:0]);
       e.arr = int'(data0[6:4]);
@@ -218,7 +218,7 @@
     waited = 0;
     errlog_poll();
     while (log_entries.size() < count && waited < limit) begin
-      wait_cycles(32);
+      lt_tb_steps::wait_cycles(32);
       waited += 32;
       errlog_poll();
     end
@@ -267,7 +267,7 @@
     status = '0;
     while (!status[bit_index] && waited < limit) begin
       progress();
-      reg_read(REG_IRQ_STATUS, status);
+      lt_tb_steps::reg_read(REG_IRQ_STATUS, status);
       waited += 3;
     end
     if (!status[bit_index]) fail($sformatf("IRQ_STATUS bit %0d not set within %0d cycles", bit_index, limit));
@@ -742,7 +742,7 @@
     int want;
     for (int b = 0; b < NUM_BANKS; b++)
       for (int g = 0; g < (NUM_WAYS + 3) / 4; g++) begin
-        reg_read(REG_CE_COUNT_BASE + CE_COUNT_BANK_STRIDE * b + 4 * g, value);
+        lt_tb_steps::reg_read(REG_CE_COUNT_BASE + CE_COUNT_BANK_STRIDE * b + 4 * g, value);
         for (int i = 0; i < 4 && 4 * g + i < NUM_WAYS; i++) begin
           count = int'(value[8*i +: 8]);
           want = (ce_tally[b][4*g+i] > 255) ? 255 : ce_tally[b][4*g+i];

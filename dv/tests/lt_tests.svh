@@ -11,9 +11,9 @@
 
   // Give the partitions of some cores one way, so misses in a set evict each other
   task automatic one_way(int cores);
-    reg_write(REG_CTRL, 1 << CTRL_PART_EN);
+    lt_tb_steps::reg_write(REG_CTRL, 1 << CTRL_PART_EN);
     for (int c = 0; c < NUM_CORES; c++)
-      if (cores[c]) reg_write(REG_PART_OVERRIDE_BASE + 4 * c, (1 << OVERRIDE_EN_BIT) | 1);
+      if (cores[c]) lt_tb_steps::reg_write(REG_PART_OVERRIDE_BASE + 4 * c, (1 << OVERRIDE_EN_BIT) | 1);
   endtask
 
   // Wait until a line's event has happened
@@ -32,9 +32,9 @@
     logic [31:0] enabled;
     logic [31:0] mask;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      reg_read(REG_WAY_ENABLE_BASE + 4 * b, enabled);
+      lt_tb_steps::reg_read(REG_WAY_ENABLE_BASE + 4 * b, enabled);
       for (int p = 0; p < NUM_CORES; p++) begin
-        reg_read(REG_EFF_MASK_BASE + 4 * (8 * b + p), mask);
+        lt_tb_steps::reg_read(REG_EFF_MASK_BASE + 4 * (8 * b + p), mask);
         if (mask == 0) fail($sformatf("EFF_MASK[%0d][%0d] is empty", b, p));
         if ((mask & ~enabled) != 0) fail($sformatf("EFF_MASK[%0d][%0d] %h leaves the enabled ways %h", b, p, mask, enabled));
       end
@@ -43,7 +43,7 @@
 
   // Tests are static methods, so that Verilator builds each as a function of its own instead of
   // inlining every test into the one process that calls run_test
-  class lt_tests_base;
+  class lt_tests_base extends lt_tb_steps;
     // Miss, fill and check the data
     static task test_smoke_read_miss();
       addr_t a;

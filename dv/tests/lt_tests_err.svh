@@ -2,7 +2,7 @@
 
   // Tests are static methods, so that Verilator builds each as a function of its own instead of
   // inlining every test into the one process that calls run_test
-  class lt_tests_err;
+  class lt_tests_err extends lt_tb_steps;
     // Install a line clean in the L2 with no L1 holding it
     static task clean_line(addr_t a, int core = 0);
       evict_mode = 1;

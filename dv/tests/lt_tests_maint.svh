@@ -276,8 +276,8 @@
     logic [31:0] info;
     logic [31:0] want;
     logic [31:0] mask;
-    reg_expect(REG_PROT_ERR_STATUS, status, 32'hf);
-    reg_read(REG_PROT_ERR_INFO, info);
+    lt_tb_steps::reg_expect(REG_PROT_ERR_STATUS, status, 32'hf);
+    lt_tb_steps::reg_read(REG_PROT_ERR_INFO, info);
     if (status == 0) begin
       if (info[PROT_INFO_VALID_BIT]) fail($sformatf("%s: PROT_ERR_INFO.VALID set while PROT_ERR_STATUS is zero", what));
       return;
@@ -292,8 +292,8 @@
 
   // Clear every protocol error and the interrupt bit
   task automatic mnt_clear_prot();
-    reg_write(REG_PROT_ERR_STATUS, 32'hf);
-    reg_write(REG_IRQ_STATUS, 1 << IRQ_PROTOCOL);
+    lt_tb_steps::reg_write(REG_PROT_ERR_STATUS, 32'hf);
+    lt_tb_steps::reg_write(REG_IRQ_STATUS, 1 << IRQ_PROTOCOL);
   endtask
 
   // Present the armed injections for one cycle in which the targeted channels are idle
@@ -363,7 +363,7 @@
 
   // Tests are static methods, so that Verilator builds each as a function of its own instead of
   // inlining every test into the one process that calls run_test
-  class lt_tests_maint;
+  class lt_tests_maint extends lt_tb_steps;
     // Assert reset between clock edges and check that every valid output falls at once
     static task mnt_reset_assert();
       @(negedge clk);

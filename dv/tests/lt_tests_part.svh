@@ -28,7 +28,7 @@
 
   // Tests are static methods, so that Verilator builds each as a function of its own instead of
   // inlining every test into the one process that calls run_test
-  class lt_tests_part;
+  class lt_tests_part extends lt_tb_steps;
     static function logic [MAX_WAYS-1:0] part_all_ways();
       return MAX_WAYS'((1 << NUM_WAYS) - 1);
     endfunction

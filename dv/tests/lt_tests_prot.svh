@@ -49,7 +49,7 @@
 
   // Tests are static methods, so that Verilator builds each as a function of its own instead of
   // inlining every test into the one process that calls run_test
-  class lt_tests_prot;
+  class lt_tests_prot extends lt_tb_steps;
     // Expect exactly one protocol error with its whole PROT_ERR_INFO, nothing logged, then clear it
     static task prot_expect(int cause, int id, int core, string what);
       logic [31:0] info;
