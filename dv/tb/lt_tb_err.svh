@@ -109,7 +109,7 @@
     lt_tb_steps::flip(array, bank, ram_entry(array, set, way), code_base(array, way, word) + bit_index);
   endtask
 
-  // Flip bits of one code word and return the code word right after the lt_tb_steps::flip (second -1 for a single bit)
+  // Flip bits of one code word and return the code word right after the flip (second -1 for a single bit)
   task automatic flip_capture(int array, int bank, int set, int way, int word, int first, int second,
                               output logic [127:0] code);
     pair_array = array;
