@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 
-.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top test-top-verilator elab model formal mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top test-top-verilator coverage elab model formal mutants clean
 
 all: lint test elab
 
@@ -58,6 +58,10 @@ test-top-verilator:
 	LT_BUILD_DIR=$(BUILD)/verilator LT_TEST_LIST=dv/tests/verilator.list \
 	  LT_VERILATOR_ARGS=+define+LT_TB_BASE_TESTS \
 	  LT_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" bash dv/run_tests.sh
+
+# Line and branch coverage of the shipped RTL and the test plan's cover points, in Verilator
+coverage:
+	LT_BUILD_DIR=$(abspath $(BUILD)) bash dv/coverage/run_coverage.sh
 
 # Protocol models, outside CI
 # The pipeline model runs twice to fit the time limit of each run: with a clean at two ways, and

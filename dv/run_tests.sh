@@ -18,7 +18,8 @@ declare -A built
 
 # Simulator: Verilator by default, or a wrapper script named in LT_SIM that takes
 # "build DIR ARGS..." once per configuration and "run DIR TEST SEED" per test.
-# LT_VERILATOR_ARGS adds options and defines to the Verilator build only.
+# LT_VERILATOR_ARGS adds options and defines to the Verilator build only, and with
+# LT_COVERAGE_DIR set each Verilator run writes its coverage data there.
 sim=${LT_SIM:-}
 
 # Build one configuration once, return non-zero when it does not build
@@ -103,8 +104,10 @@ run_one() {
     if [ -n "$sim" ]; then
       timeout "$run_limit" "$sim" run "$build/$config" "$name" "$seed" < /dev/null > "$log" 2>&1
     else
+      local coverage=()
+      [ -n "${LT_COVERAGE_DIR:-}" ] && coverage=(+verilator+coverage+file+"$LT_COVERAGE_DIR/$config.$name.$seed.dat")
       timeout "$run_limit" "$build/$config/lt_tb" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
-        +verilator+rand+reset+2 < /dev/null > "$log" 2>&1
+        +verilator+rand+reset+2 "${coverage[@]}" < /dev/null > "$log" 2>&1
     fi
     status=$?
     if [ $status -eq 0 ] && grep -q "^PASS $name " "$log"; then

@@ -10,8 +10,12 @@ mkdir -p "$build"
 # The benches and their pass lines are listed once, for this runner and the mutant runner
 benches=dv/mutants/benches.list
 
-# Simulator: Verilator by default, or the wrapper named in LT_SIM with its unit-build and unit-run modes
+# Simulator: Verilator by default, or the wrapper named in LT_SIM with its unit-build and unit-run modes.
+# LT_VERILATOR_ARGS adds options to the Verilator build, LT_MAKEFLAGS sets its C++ optimization, and with
+# LT_COVERAGE_DIR set each Verilator run writes its coverage data there.
 sim=${LT_SIM:-}
+makeflags=()
+[ -n "${LT_MAKEFLAGS:-}" ] && makeflags=(-MAKEFLAGS "$LT_MAKEFLAGS")
 
 passed=0
 failed=0
@@ -25,7 +29,8 @@ while read -r name top list pass; do
   else
     built=0
     timeout 1200 verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
-      --top-module "$top" -Mdir "$build/$name" -o sim -f "$list" < /dev/null > "$build/$name.build.log" 2>&1 \
+      --top-module "$top" -Mdir "$build/$name" -o sim "${makeflags[@]}" ${LT_VERILATOR_ARGS:-} -f "$list" \
+      < /dev/null > "$build/$name.build.log" 2>&1 \
       && built=1
   fi
   if [ $built -eq 0 ]; then
@@ -40,7 +45,9 @@ while read -r name top list pass; do
   if [ -n "$sim" ]; then
     timeout 900 "$sim" unit-run "$build/$name" < /dev/null > "$build/$name.run.log" 2>&1
   else
-    timeout 900 "$build/$name/sim" < /dev/null > "$build/$name.run.log" 2>&1
+    coverage=()
+    [ -n "${LT_COVERAGE_DIR:-}" ] && coverage=(+verilator+coverage+file+"$LT_COVERAGE_DIR/unit.$name.dat")
+    timeout 900 "$build/$name/sim" "${coverage[@]}" < /dev/null > "$build/$name.run.log" 2>&1
   fi
   status=$?
   if [ $status -eq 0 ] && ! grep -qE "FAIL|ERROR|Error|[1-9][0-9]* failed" "$build/$name.run.log" \
