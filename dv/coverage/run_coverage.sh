@@ -32,7 +32,8 @@ count() {
 
 # Run the unit testbenches
 echo "coverage: unit testbenches"
-LT_BUILD_DIR=$build bash dv/unit/run_units.sh 2>&1 | tee "$build/units.log"
+LT_BUILD_DIR=$build LT_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" bash dv/unit/run_units.sh 2>&1 \
+  | tee "$build/units.log"
 count "$build/units.log"
 
 # Run the top-level list, one configuration built at a time
