@@ -1,0 +1,458 @@
+Test plan
+=========
+
+Latur-L2 is verified at the top level by one SystemVerilog testbench
+(``lt_tb``) and, for the hardest units, by four unit testbenches. The
+top-level testbench drives every port from behavioral models of the L1s, the
+home node with its DRAM and a peer agent, and checks every read value, every
+poison bit and exactly one response per request against a transaction-level
+reference model written from the interface specification. The bound checkers
+of ``rtl/chk`` run in every test, including the coherence properties of the
+proofs as concurrent assertions. This page maps each section of the interface
+specification to the tests that exercise it and to the cover points that show
+the case was reached.
+
+Tests are named as in ``dv/tests/tests.list``, which also gives the
+configuration and seed of each run (the configurations are in
+``dv/tests/configs.list``). Unit tests are named by testbench and task, for
+example ``tb_bank/test_snoops``. The unit testbenches are ``tb_bank`` (one
+bank with its five units), ``tb_lt_mshr``, ``tb_lt_data`` (random operations
+against a model of the array) and ``tb_lt_part`` (monitors, allocation and
+counters against a model).
+
+Cover points
+------------
+
+The cover points are covergroups in ``dv/tb/lt_tb_cov.sv``, a module that
+is bound into ``lt_tb`` and samples the block's internal signals by
+hierarchical reference. They never fail a test and run in both simulators,
+but only Verilator counts them (``--coverage-user``). Every bin that must be
+hit is listed in ``dv/coverage/cover_points.list`` as
+``<covergroup type>::<coverpoint or cross>::<bin>``, which is the name
+Verilator writes into its coverage data. Cross bins are named from their
+coverpoint bins joined by ``_x_``, for example
+``cg_req_lookup::x_opcode_state_holders::upgrade_x_s_x_one``.
+
+Verilator ignores ``binsof``, so a cross holds every combination of its
+coverpoint bins. Combinations that cannot occur are left out of the list and
+named under `Bins left out`_ with the reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Covergroup
+     - Sampled
+     - Coverpoints and crosses
+   * - ``cg_req_lookup``
+     - every core request pass at T4, replays included
+     - opcode, L2 state of the line, other L1 holders (none, one, several
+       in S, one exclusive, or a rebuilt "unknown" entry), and their cross
+   * - ``cg_snoop_lookup``
+     - the first lookup of every snoop at T4
+     - snoop type, where the line is found (WBB eviction, clean in flight,
+       S copy of an upgrading MSHR, MSHR holding data, MSHR with its read
+       outstanding, tag array, nowhere), L2 state, and their cross
+   * - ``cg_snoop_tag``
+     - snoops that find the line in the tag array alone
+     - snoop type, L2 state, listed L1 holders, and their cross
+   * - ``cg_snoop_wbb``
+     - snoops that find a WBB entry
+     - snoop type and the entry's phase (probing, WRITE_BACK not yet handed
+       to the fabric port, WRITE_BACK open until COMP, and the same three
+       for a clean)
+   * - ``cg_ecc_error``
+     - every error found, once per array and kind in each access
+     - single or double, array (tag, directory, PLRU, data), clean or dirty
+       line, finder (request, completion pass, snoop, probing hit, scrub,
+       maintenance, victim read, recovery pass), and their cross
+   * - ``cg_maint_pass``
+     - every maintenance pass at T4
+     - operation (clean and clean-invalidate by address and by set/way,
+       partition flush, way-disable sweep), line state, listed L1 holders,
+       and the crosses of the operation with each
+   * - ``cg_part_events``
+     - every cycle
+     - epoch end, effective mask change, override applied, override
+       fallback, inter-partition eviction
+   * - ``cg_queue_full``
+     - every cycle while the block is open for traffic
+     - each queue or buffer full, listed in `Flow control`_
+   * - ``cg_backpressure``
+     - every cycle out of reset
+     - valid high and ready low on each channel, FCOH request waiting for its
+       acknowledge, and an APB access waiting for PREADY
+   * - ``cg_reset_phase``
+     - each assertion of ``rst_n`` after the first
+     - a request queued, an MSHR waiting for its fill, one fill beat of two
+       received, a completion pending, a WRITE_BACK or WRITE_CLEAN open
+
+A line counts as dirty in ``cg_ecc_error`` when its L2 state is M. For tag
+and directory errors the state is that of the way in error after correction,
+so an error in an invalid way counts as clean. The finder of a data error is
+the data operation that read the word, and a maintenance clean reads its line
+as a victim read does.
+
+Which listed bins the current tests hit, and how to reach the others, is
+kept in ``dv/coverage/unhit.rst``.
+
+Parameters and address map
+--------------------------
+
+Every top-level test runs on one of seven configurations, from 2 cores, 8
+ways and one bank with 4 MSHRs per bank (``c2w8b1``) to 8 cores, 16 ways and
+4 banks with 16 MSHRs per bank (``c8w16b4``). Directed tests place their
+addresses by bank and set with the specification's hash (``make_addr``), and
+the tests that flip bits in one bank's arrays find no error when the block
+hashes otherwise. ``smoke_regs`` checks ``CONFIG`` against the build
+parameters. ``PA_WIDTH`` is run at 32, 40, 44 and 48 bits only, and no
+top-level configuration has fewer than 16 sets per bank.
+
+Channel rules and the core port
+-------------------------------
+
+``lt_tb_channel_check`` checks on every channel that valid never waits for
+ready and that the payload holds while valid waits. The L1 models apply
+random back-pressure on RSP and PRB (``set_backpressure``), and the home node
+on FREQ, FSRSP and FDAT_DN.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - REQ opcodes, two-beat WRITE_BACK, WRITE_PARTIAL byte masks
+     - ``smoke_read_miss``, ``smoke_write_back``, ``store_merge_miss``,
+       ``rand_shared``, ``rand_private``, ``tb_bank/test_partial_store``
+     - ``cg_req_lookup::cp_opcode``
+   * - RSP: two beats back to back, acks beside data beats, grants
+     - every test through the reference model, ``review2_c6_merged_acks``
+     - ``cg_backpressure::cp_rsp``
+   * - PRB: probe types, probe never overtaking a queued response
+     - ``review2_c2_probe_after_hit``, ``model_px1_completion_probe``
+     - ``cg_queue_full::cp_probe_queue``, ``cg_backpressure::cp_prb``
+   * - PACK: prior state, M data on two beats, always accepted
+     - ``tb_bank/test_shared_modified``, ``model_wb_cross_downgrade``,
+       ``prot_edge_pack``
+     - none (PACK is never held off, see `Bins left out`_)
+
+Fabric port
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - FREQ: READ_SHARED, READ_UNIQUE, WRITE_BACK, WRITE_CLEAN
+     - ``smoke_read_miss``, ``evict_victims``, ``maint_clean_ops``,
+       ``perf_all_miss_dirty``
+     - ``cg_backpressure::cp_freq``
+   * - FSNP, FSRSP, FDAT_DN: snoop answers and snoop data
+     - ``rand_shared`` (peer agent), the tests under `Snoops`_
+     - ``cg_backpressure::cp_fsnp``, ``cp_fsrsp``, ``cp_fdat_dn``,
+       ``cg_queue_full::cp_snoop_tracker``
+   * - FDAT_UP: fill beats, COMP beside data, always accepted
+     - ``perf_all_miss``, ``perf_all_miss_dirty``, ``prot_edge_fabric``
+     - none (FDAT_UP is never held off)
+   * - FCOH connect sequence
+     - ``reset_first_cycle``, ``reset_mid_traffic``,
+       ``review_r6_reset_outstanding``
+     - ``cg_backpressure::cp_fcoh``
+
+APB port and interrupt
+----------------------
+
+``smoke_regs``, ``part_regs`` and ``part_epoch_len`` read and write the
+register map, including an unmapped address with PSLVERR.
+``reset_wait_ready`` and ``maint_reset_cmd`` access the APB port during reset
+and the init sweep. ``err_irq`` raises and clears ``irq_err`` through
+``IRQ_ENABLE`` and ``IRQ_STATUS``. The cover point is
+``cg_backpressure::cp_apb``. No test checks every read-write field of every
+register for its width and reset value.
+
+Line states and grants
+----------------------
+
+Every row of the core request table is a combination of
+``cg_req_lookup::x_opcode_state_holders``. The reference model checks the
+grant and the data of every response, and the coherence checker checks one
+writer or many readers and inclusion in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Feature
+     - Tests
+   * - RD_SHARED hit and miss, grant E or S, downgrade of an exclusive holder
+     - ``smoke_hit``, ``secondary_miss``, ``rand_shared``,
+       ``tb_bank/test_shared_hit_probe``
+   * - RD_UNIQUE and UPGRADE, with and without data
+     - ``review_r1_upgrade_snp_inv``, ``tb_bank/test_upgrade_shared_line``,
+       ``tb_bank/test_upgrade_owned_line``, ``rand_shared``
+   * - WRITE_PARTIAL hit and miss, stores merged into a miss
+     - ``store_merge_miss``, ``review2_c6_merged_acks``,
+       ``tb_lt_mshr/test_store_merge``
+   * - WRITE_BACK and EVICT, data dropped when the core is no longer listed
+     - ``smoke_write_back``, ``evict_race_probe``, ``model_wb_cross_*``
+   * - victims: dirty WRITE_BACK, L1-held victims invalidated first
+     - ``evict_victims``, ``model_wb_cross_back_inval``,
+       ``tb_bank/test_held_victim``, ``rand_private``
+
+Ordering and meeting requests
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Tests
+   * - requests from one core to one line, WRITE_PARTIALs of several cores
+     - ``rand_shared`` (reference model order check), ``store_merge_miss``
+   * - WRITE_BACK racing a probe or snoop
+     - ``model_wb_cross_downgrade``, ``model_wb_cross_snp_shared``,
+       ``model_wb_cross_snp_inv``, ``model_wb_cross_rd_unique``,
+       ``review2_c3_wb_after_snp_shared``
+   * - EVICT racing a probe
+     - ``evict_race_probe``
+   * - UPGRADE racing an invalidate probe or SNP_INV
+     - ``review_r1_upgrade_snp_inv``, ``tb_bank/test_upgrade_snoop_race``
+   * - store meeting a miss in flight
+     - ``store_merge_miss``, ``tb_lt_mshr/test_store_merge``
+   * - read, WRITE_BACK or EVICT meeting a miss
+     - ``secondary_miss``, ``tb_lt_mshr/test_replay``
+   * - request meeting a snoop in its probe phase, miss meeting a snoop on
+       another line of the set
+     - ``model_px2_snoop_victim``
+   * - request meeting an eviction or a clean of its line
+     - ``review2_c5_park_freed_wbb``, ``model_clean_store``
+   * - maintenance operation meeting a miss
+     - ``maint_flush_partition``, ``maint_reconfig_traffic``
+   * - parked requests and response slots with every MSHR taken
+     - ``review_r3_parked_slots``, ``tb_bank/test_parked_slots``
+
+Snoops
+------
+
+Each row of the snoop table is a bin of
+``cg_snoop_lookup::x_type_where_state``. ``cg_snoop_tag`` splits the
+tag-array row by the L1 holders that the snoop must probe, and
+``cg_snoop_wbb`` the WBB rows by the phase of the entry, which separates a
+WRITE_BACK that is cancelled from one already handed to the fabric port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Snoop finds
+     - Tests
+   * - a WBB entry evicting the line
+     - ``model_snp_victim_probe``, ``model_snp_wbb_sent``,
+       ``review_r2_snoop_slow_victim``, ``err_recover_wbb_snoops``
+   * - a clean in flight
+     - ``model_clean_snp_unsent``, ``model_clean_snp_sent``
+   * - the line in the tag array
+     - ``rand_shared``, ``tb_bank/test_snoops``
+   * - the S copy of an upgrading MSHR
+     - ``review_r1_upgrade_snp_inv``
+   * - an MSHR holding data
+     - ``review_r2_snoop_dirty_collect``
+   * - an MSHR with its read outstanding, or nothing
+     - ``rand_shared``, ``tb_bank/test_snoops``
+
+Maintenance cleans
+~~~~~~~~~~~~~~~~~~
+
+``maint_clean_ops`` runs each command on quiet lines, ``maint_flush_partition``
+flushes after traffic and under waiting misses, ``maint_way_disable`` removes
+ways with dirty and L1-held lines, and ``maint_reconfig_traffic`` runs all of
+them while every core runs, checking that no dirty line is lost or written
+back twice. The cover points are ``cg_maint_pass::x_op_state`` and
+``x_op_holders``, and the clean that meets a snoop is in ``cg_snoop_wbb``.
+
+Errors and poison
+-----------------
+
+The error tests flip bits in the behavioral RAM models and check every read
+against the reference model, or its poison where the model predicts it, and
+the error log against the injected errors. Each row of the error table is a
+set of bins of ``cg_ecc_error::x_kind_array_line_finder``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Tests
+   * - SBE in any array, written back
+     - ``err_sbe_random``, ``err_sbe_writeback``, ``err_sbe_dir_plru``,
+       ``err_accept_random``
+   * - DBE in a clean line found by a hit, a probing hit or a WRITE_PARTIAL
+     - ``review_r4_clean_dbe_hit``, ``review_r4_clean_dbe_hit_probe``,
+       ``review_r4_clean_dbe_upgrade``, ``review2_c4_partial_clean_dbe``,
+       ``err_upgrade_refetch``
+   * - DBE in a dirty line, poison on RSP, snoop data and WRITE_BACK
+     - ``err_dbe_dirty_poison``, ``err_dirty_poison_paths``
+   * - DBE found by the scrubber or a victim read
+     - ``err_scrub_idle``, ``err_dbe_clean_scrub_probe``,
+       ``err_dbe_clean_scrub_window``, ``err_recover_wbb_snoops``
+   * - DBE in a directory entry, during a probe and for a WRITE_BACK
+     - ``err_dir_dbe_probe``, ``err_dir_dbe_writeback``,
+       ``tb_bank/test_upgrade_dir_dbe_snoop``
+   * - DBE in a tag entry, in a PLRU word, in both tag and directory
+     - ``err_tag_dbe``, ``err_plru_dbe``, ``err_tag_dir_uncontained``
+   * - error log, overflow, one event per word, interrupt
+     - ``errlog_clean_dbe``, ``err_log_overflow``, ``err_multi_pass``,
+       ``err_dbe_clean_two_readers``, ``err_irq``
+   * - several errors at once under random traffic
+     - ``err_accept_random``, ``err_accept_multi``
+
+Scrubbing, way disable and protocol errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``err_scrub_idle`` and ``tb_bank/test_scrub_errors`` run the scrubber,
+``err_ce_threshold`` and ``maint_ce_disable`` disable a way by the
+correctable count, and ``review_r7_disable_override_way`` and
+``review_r7_disable_8c8w`` disable ways under traffic. The way-disable sweep
+is the ``way_disable`` bin of ``cg_maint_pass``. Protocol errors are covered
+by ``prot_err_causes``, ``prot_err_first``, ``prot_edge_fabric``,
+``prot_edge_pack``, ``prot_comp_before_data`` and ``prot_same_cycle``, and
+random payloads on idle channels by ``prot_idle_fields``. They have no cover
+points, because each test checks its own status bits.
+
+Partitioning and counters
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 40 24
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - epoch allocation, floors, gains, contiguous masks
+     - ``part_alloc``, ``part_few_ways``, ``tb_lt_part``
+     - ``cp_epoch_end``, ``cp_mask_change``
+   * - software override and its fallback
+     - ``part_override``, ``review_r7_disable_override_way``
+     - ``cp_override_applied``, ``cp_override_fallback``
+   * - masks changed without a flush, lines outside the mask
+     - ``part_shrink_hits``, ``part_disjoint``, ``part_toggle``
+     - ``cp_mask_change``
+   * - partition ID kept by the allocating partition
+     - ``part_owner``
+     -
+   * - counters, freeze and clear, inter-partition evictions
+     - ``part_counters``
+     - ``cp_inter_partition_eviction``
+   * - utility monitors and their dropped events
+     - ``part_umon_drops``, ``tb_lt_part``
+     -
+   * - isolation ratio of at least 0.98
+     - ``part_isolation``
+     -
+
+The allocation-inside-the-mask assertion (``a_alloc_mask``) checks every
+miss in every test. The counter limits (2^32 - 1 and 65,535) are not reached
+by any test.
+
+Reset
+-----
+
+``reset_first_cycle`` accesses every port in the first cycle after the init
+sweep, ``reset_wait_ready`` resets while transfers wait for ready,
+``reset_mid_traffic`` and ``review_r6_reset_outstanding`` reset under
+traffic, and ``maint_reset_cmd`` resets during a maintenance command and
+starts one during reset. ``tb_bank/test_reset_in_traffic`` resets one bank.
+``cg_reset_phase`` shows in which phase of a miss a reset was asserted. The
+reference model accepts either value for a line whose WRITE_BACK was open at
+reset.
+
+Performance
+-----------
+
+``perf_hit_latency``, ``perf_random_hits``, ``perf_random_hits_evict``,
+``perf_all_miss`` and ``perf_all_miss_dirty`` measure the targets and print
+each figure on a ``FIGURE`` line. ``part_isolation`` measures the isolation
+ratio. The 2,000-cycle response bound and the 500-cycle snoop bound are
+checked by the testbench in every test.
+
+Flow control
+------------
+
+Each queue and buffer of the specification has a bin in ``cg_queue_full``:
+the ingress queue of a core (two beats), a core's head request waiting for
+its bank's credit, every request-buffer slot of one core in one bank, every
+MSHR of a bank, all eight WBB entries of a bank, every request-buffer slot of
+a bank parked in the replay queue, both response lines of one bank to one
+core, all 32 places of a core's ack queue, a core's probe queue in
+``lt_egress``, and all eight snoop tracker entries. ``review_r3_parked_slots``
+fills the MSHRs and the response queues, and ``tb_bank/test_mshr_pressure``
+the MSHRs of one bank.
+
+Bins left out
+-------------
+
+These combinations of a cross, or bins of a coverpoint, cannot occur and are
+not in the list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bins
+     - Reason
+   * - ``cg_req_lookup``: state I with any holders but ``none``
+     - a miss has no directory entry, so the cover point counts no holders
+   * - ``cg_req_lookup``: state S with ``exclusive``
+     - an L1 is granted E only on an E or M line, and a snoop that turns a
+       line S clears the exclusive flag
+   * - ``cg_snoop_lookup``: ``wbb_victim`` with S, E or M
+     - an evicted line has left the tag array
+   * - ``cg_snoop_lookup``: ``wbb_clean`` with I or S
+     - a clean holds its line in the tag array, and only an E line probed
+       for an exclusive L1 or an M line takes a WBB entry
+   * - ``cg_snoop_lookup``: ``mshr_s_copy`` with I, E or M, and ``mshr_read``
+       with S, E or M
+     - the S-copy row needs the line in S, and a miss MSHR has no copy. The
+       refetch of a probing hit's clean line after a DBE, which the snoop
+       table also answers by the S-copy row, is counted there only when the
+       line is S, because its state while it refetches is left to the design
+   * - ``cg_snoop_lookup``: ``mshr_data`` with I or S
+     - the home node sends no snoop between a fill and its COMP_ACK, so an
+       MSHR holding data meets a snoop only while a hit probes, and a probing
+       hit is on an E or M line
+   * - ``cg_snoop_lookup``: ``tag`` and ``nowhere`` with the states they
+       exclude
+     - by definition
+   * - ``cg_snoop_tag``: S with ``exclusive``
+     - as for ``cg_req_lookup``
+   * - ``cg_snoop_wbb``: ``victim_clean``
+     - a clean victim leaves the WBB in the cycle its last probe ack arrives
+       unless its own data read is still in the data pipe, and that window
+       cannot be aimed at from the ports
+   * - ``cg_ecc_error``: PLRU with a clean or dirty line, tag, directory and
+       data with no line
+     - a PLRU word belongs to a set, not a line
+   * - ``cg_ecc_error``: tag, directory and PLRU found by a probing hit or a
+       victim read
+     - these finders are data reads. The lookup that chose the victim finds
+       its tag and directory errors as a request
+   * - ``cg_ecc_error``: data found by a completion pass or a maintenance
+       pass, and a clean line found by a snoop
+     - a completion pass writes the line without reading it, a maintenance
+       clean reads it as a victim read, and a snoop reads the data array only
+       for an M line
+   * - ``cg_ecc_error``: any array found by a recovery pass
+     - a recovery pass follows the access that found the error within a few
+       cycles, and the testbench flips bits only between accesses that it
+       controls
+   * - ``cg_backpressure::cp_pack`` and ``cp_fdat_up``
+     - PACK and FDAT_UP are always accepted once the block is out of reset
+       and its init sweep, and no probe or fill is outstanding before then

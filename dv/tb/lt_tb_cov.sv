@@ -1,0 +1,694 @@
+// Testbench cover points
+
+// Cover points of one bank
+module lt_tb_cov_bank
+  import lt_tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic valid_t4,
+    input logic [2:0] kind_t4,
+    input logic [REQ_OP_W-1:0] opcode_t4,
+    input logic [CORE_W-1:0] core_t4,
+    input logic hit_t4,
+    input logic [TAG_ENTRY_W-1:0] hit_tag,
+    input logic [NUM_CORES-1:0] hit_pres,
+    input logic hit_excl,
+    input logic [NUM_WAYS*TAG_ENTRY_W-1:0] tag_row_t4,
+    input logic [NUM_WAYS*(NUM_CORES+1+TAG_ENTRY_W)-1:0] dir_row_t4,
+    input logic snp_type_t4,
+    input logic mshr_hit,
+    input logic [2:0] mshr_hit_state,
+    input logic wbb_hit,
+    input logic [WBB_IDX_W-1:0] wbb_idx,
+    input logic wbb_probing,
+    input logic wbb_dirty,
+    input logic wbb_clean,
+    input logic [WBB_ENTRIES-1:0] wbb_sent,
+    input logic [1:0] mnt_sub_t4,
+    input logic mnt_op_t4,
+    input logic [WAY_W-1:0] mnt_way_t4,
+    input logic mnt_part_en_t4,
+    input logic maint_command,
+    input logic [NUM_WAYS-1:0] tag_sbe_t4,
+    input logic [NUM_WAYS-1:0] tag_dbe_t4,
+    input logic [NUM_WAYS-1:0] dir_sbe_t4,
+    input logic [NUM_WAYS-1:0] dir_dbe_t4,
+    input logic plru_err_valid,
+    input logic [ERR_CLASS_W-1:0] plru_err_class,
+    input logic data_check,
+    input logic [LINE_WORDS-1:0] data_sbe,
+    input logic [LINE_WORDS-1:0] data_dbe,
+    input logic [2:0] data_kind,
+    input logic data_dirty,
+    input logic data_scrub
+);
+  `include "lt_bank.vh"
+
+  localparam int DIR_W = NUM_CORES + 1 + TAG_ENTRY_W;
+
+  // Holder classes of the other L1s
+  localparam logic [2:0] HOLD_NONE = 3'd0;
+  localparam logic [2:0] HOLD_ONE = 3'd1;
+  localparam logic [2:0] HOLD_SEVERAL = 3'd2;
+  localparam logic [2:0] HOLD_EXCLUSIVE = 3'd3;
+  localparam logic [2:0] HOLD_UNKNOWN = 3'd4;
+
+  // Where a snoop finds its line
+  localparam logic [2:0] WHERE_WBB_VICTIM = 3'd0;
+  localparam logic [2:0] WHERE_WBB_CLEAN = 3'd1;
+  localparam logic [2:0] WHERE_MSHR_S_COPY = 3'd2;
+  localparam logic [2:0] WHERE_MSHR_DATA = 3'd3;
+  localparam logic [2:0] WHERE_MSHR_READ = 3'd4;
+  localparam logic [2:0] WHERE_TAG = 3'd5;
+  localparam logic [2:0] WHERE_NOWHERE = 3'd6;
+
+  // WBB entry phases met by a snoop
+  localparam logic [2:0] ENTRY_VICTIM_PROBING = 3'd0;
+  localparam logic [2:0] ENTRY_VICTIM_DIRTY = 3'd1;
+  localparam logic [2:0] ENTRY_VICTIM_WRITEBACK_OPEN = 3'd2;
+  localparam logic [2:0] ENTRY_VICTIM_CLEAN = 3'd3;
+  localparam logic [2:0] ENTRY_CLEAN_PROBING = 3'd4;
+  localparam logic [2:0] ENTRY_CLEAN_WAITING = 3'd5;
+  localparam logic [2:0] ENTRY_CLEAN_OPEN = 3'd6;
+
+  // Error arrays, lines and finders
+  localparam logic [1:0] ARRAY_TAG = 2'd0;
+  localparam logic [1:0] ARRAY_DIR = 2'd1;
+  localparam logic [1:0] ARRAY_PLRU = 2'd2;
+  localparam logic [1:0] ARRAY_DATA = 2'd3;
+  localparam logic [1:0] LINE_CLEAN = 2'd0;
+  localparam logic [1:0] LINE_DIRTY = 2'd1;
+  localparam logic [1:0] LINE_NONE = 2'd2;
+  localparam logic [2:0] FIND_REQUEST = 3'd0;
+  localparam logic [2:0] FIND_COMPLETION = 3'd1;
+  localparam logic [2:0] FIND_SNOOP = 3'd2;
+  localparam logic [2:0] FIND_PROBING_HIT = 3'd3;
+  localparam logic [2:0] FIND_SCRUB = 3'd4;
+  localparam logic [2:0] FIND_MAINTENANCE = 3'd5;
+  localparam logic [2:0] FIND_VICTIM_READ = 3'd6;
+  localparam logic [2:0] FIND_RECOVERY = 3'd7;
+
+  // Maintenance operations
+  localparam logic [2:0] MOP_CLEAN_ADDR = 3'd0;
+  localparam logic [2:0] MOP_CLEAN_INV_ADDR = 3'd1;
+  localparam logic [2:0] MOP_CLEAN_SET_WAY = 3'd2;
+  localparam logic [2:0] MOP_CLEAN_INV_SET_WAY = 3'd3;
+  localparam logic [2:0] MOP_FLUSH_PARTITION = 3'd4;
+  localparam logic [2:0] MOP_WAY_DISABLE = 3'd5;
+  localparam logic [2:0] MOP_OTHER = 3'd7;
+
+  // Classify the L1 holders other than the requester
+  function automatic logic [2:0] holder_class(input logic hit, input logic [NUM_CORES-1:0] pres,
+                                              input logic excl, input logic [CORE_W-1:0] core,
+                                              input logic skip_core);
+    logic [NUM_CORES-1:0] others;
+    others = pres;
+    if (skip_core) others[core] = 1'b0;
+    if (!hit) return HOLD_NONE;
+    if (excl && $countones(pres) > 1) return HOLD_UNKNOWN;
+    if (others == '0) return HOLD_NONE;
+    if (excl) return HOLD_EXCLUSIVE;
+    if ($countones(others) == 1) return HOLD_ONE;
+    return HOLD_SEVERAL;
+  endfunction
+
+  // Classify where a snoop finds its line, in the order of the snoop table
+  function automatic logic [2:0] snoop_where(input logic hit, input logic in_mshr,
+                                             input logic [2:0] mshr_state, input logic in_wbb,
+                                             input logic clean_op);
+    if (in_wbb && !clean_op) return WHERE_WBB_VICTIM;
+    if (in_wbb) return WHERE_WBB_CLEAN;
+    if (in_mshr && hit && mshr_state == MSHR_UPGRADE_WAIT) return WHERE_MSHR_S_COPY;
+    if (in_mshr && (mshr_state == MSHR_WAIT_FABRIC || mshr_state == MSHR_UPGRADE_WAIT))
+      return WHERE_MSHR_READ;
+    if (in_mshr) return WHERE_MSHR_DATA;
+    if (hit) return WHERE_TAG;
+    return WHERE_NOWHERE;
+  endfunction
+
+  // Classify the phase of the WBB entry that a snoop meets
+  function automatic logic [2:0] entry_phase(input logic clean_op, input logic probing,
+                                             input logic dirty, input logic sent);
+    if (clean_op && probing) return ENTRY_CLEAN_PROBING;
+    if (clean_op && sent) return ENTRY_CLEAN_OPEN;
+    if (clean_op) return ENTRY_CLEAN_WAITING;
+    if (probing) return ENTRY_VICTIM_PROBING;
+    if (dirty && sent) return ENTRY_VICTIM_WRITEBACK_OPEN;
+    if (dirty) return ENTRY_VICTIM_DIRTY;
+    return ENTRY_VICTIM_CLEAN;
+  endfunction
+
+  // Name the operation at T4 that read the tag, directory and PLRU arrays
+  function automatic logic [2:0] lookup_finder(input logic [2:0] kind, input logic [1:0] sub);
+    case (kind)
+      OPK_REQ: return FIND_REQUEST;
+      OPK_MSHR_CPL: return FIND_COMPLETION;
+      OPK_SNP_LOOKUP, OPK_SNP_CPL: return FIND_SNOOP;
+      OPK_MAINT: return (sub == MNT_SUB_SCRUB) ? FIND_SCRUB : FIND_MAINTENANCE;
+      default: return FIND_RECOVERY;
+    endcase
+  endfunction
+
+  // Name the data operation that read a line
+  function automatic logic [2:0] data_finder(input logic [2:0] kind, input logic scrub);
+    if (scrub) return FIND_SCRUB;
+    case (kind)
+      DOP_RD_HIT, DOP_RMW: return FIND_REQUEST;
+      DOP_RD_MSHR: return FIND_PROBING_HIT;
+      DOP_RD_SNOOP: return FIND_SNOOP;
+      default: return FIND_VICTIM_READ;
+    endcase
+  endfunction
+
+  // Name the maintenance operation of a pass
+  function automatic logic [2:0] maint_kind(input logic [1:0] sub, input logic op,
+                                            input logic part_en, input logic command);
+    if (sub == MNT_SUB_ADDR) return (op == MNT_CLEAN) ? MOP_CLEAN_ADDR : MOP_CLEAN_INV_ADDR;
+    if (sub != MNT_SUB_SET_WAY) return MOP_OTHER;
+    if (!command) return MOP_WAY_DISABLE;
+    if (part_en) return MOP_FLUSH_PARTITION;
+    return (op == MNT_CLEAN) ? MOP_CLEAN_SET_WAY : MOP_CLEAN_INV_SET_WAY;
+  endfunction
+
+  // Take the state of one way from the tag row
+  function automatic logic [1:0] way_state(input logic [NUM_WAYS*TAG_ENTRY_W-1:0] row,
+                                           input logic [WAY_W-1:0] way);
+    return row[way*TAG_ENTRY_W+TAG_STATE_LSB+:STATE_W];
+  endfunction
+
+  // Take the presence and exclusive flag of one way from the directory row
+  function automatic logic [NUM_CORES:0] way_holders(
+      input logic [NUM_WAYS*(NUM_CORES+1+TAG_ENTRY_W)-1:0] row, input logic [WAY_W-1:0] way);
+    return row[way*(NUM_CORES+1+TAG_ENTRY_W)+TAG_ENTRY_W+:NUM_CORES+1];
+  endfunction
+
+  // Find the lowest way flagged in a vector
+  function automatic logic [WAY_W-1:0] first_way(input logic [NUM_WAYS-1:0] ways);
+    first_way = '0;
+    for (int way = NUM_WAYS - 1; way >= 0; way--) begin
+      if (ways[way]) first_way = way[WAY_W-1:0];
+    end
+  endfunction
+
+  // Derive the values of the lookup at T4
+  logic [1:0] lookup_state;
+  logic [2:0] req_holders;
+  logic [2:0] snp_holders;
+  logic [2:0] snp_where;
+  logic [2:0] snp_entry;
+  logic [2:0] mnt_kind;
+  logic [1:0] mnt_state;
+  logic [2:0] mnt_holders;
+  logic [NUM_CORES:0] mnt_dir;
+
+  always @(*) begin
+    lookup_state = hit_t4 ? hit_tag[TAG_STATE_LSB+:STATE_W] : ST_I;
+    req_holders = holder_class(hit_t4, hit_pres, hit_excl, core_t4, 1'b1);
+    snp_holders = holder_class(hit_t4, hit_pres, hit_excl, core_t4, 1'b0);
+    snp_where = snoop_where(hit_t4, mshr_hit, mshr_hit_state, wbb_hit, wbb_clean);
+    snp_entry = entry_phase(wbb_clean, wbb_probing, wbb_dirty, wbb_sent[wbb_idx]);
+    mnt_kind = maint_kind(mnt_sub_t4, mnt_op_t4, mnt_part_en_t4, maint_command);
+    mnt_state = (mnt_sub_t4 == MNT_SUB_ADDR) ? lookup_state : way_state(tag_row_t4, mnt_way_t4);
+    mnt_dir = way_holders(dir_row_t4, mnt_way_t4);
+    mnt_holders = (mnt_sub_t4 == MNT_SUB_ADDR) ?
+        holder_class(hit_t4, hit_pres, hit_excl, core_t4, 1'b0) :
+        holder_class(mnt_state != ST_I, mnt_dir[NUM_CORES:1], mnt_dir[0], core_t4, 1'b0);
+  end
+
+  // Request at lookup
+  covergroup cg_req_lookup;
+    cp_opcode: coverpoint opcode_t4 {
+      bins rd_shared = {OP_RD_SHARED};
+      bins rd_unique = {OP_RD_UNIQUE};
+      bins upgrade = {OP_UPGRADE};
+      bins write_back = {OP_WRITE_BACK};
+      bins evict = {OP_EVICT};
+      bins write_partial = {OP_WRITE_PARTIAL};
+    }
+    cp_state: coverpoint lookup_state {
+      bins i = {ST_I};
+      bins s = {ST_S};
+      bins e = {ST_E};
+      bins m = {ST_M};
+    }
+    cp_holders: coverpoint req_holders {
+      bins none = {HOLD_NONE};
+      bins one = {HOLD_ONE};
+      bins several = {HOLD_SEVERAL};
+      bins exclusive = {HOLD_EXCLUSIVE};
+      bins unknown = {HOLD_UNKNOWN};
+    }
+    x_opcode_state_holders: cross cp_opcode, cp_state, cp_holders;
+  endgroup
+
+  // Snoop at lookup
+  covergroup cg_snoop_lookup;
+    cp_type: coverpoint snp_type_t4 {
+      bins snp_shared = {SNP_SHARED};
+      bins snp_inv = {SNP_INV};
+    }
+    cp_where: coverpoint snp_where {
+      bins wbb_victim = {WHERE_WBB_VICTIM};
+      bins wbb_clean = {WHERE_WBB_CLEAN};
+      bins mshr_s_copy = {WHERE_MSHR_S_COPY};
+      bins mshr_data = {WHERE_MSHR_DATA};
+      bins mshr_read = {WHERE_MSHR_READ};
+      bins tag = {WHERE_TAG};
+      bins nowhere = {WHERE_NOWHERE};
+    }
+    cp_state: coverpoint lookup_state {
+      bins i = {ST_I};
+      bins s = {ST_S};
+      bins e = {ST_E};
+      bins m = {ST_M};
+    }
+    x_type_where_state: cross cp_type, cp_where, cp_state;
+  endgroup
+
+  // Snoop that finds the line in the tag array alone
+  covergroup cg_snoop_tag;
+    cp_type: coverpoint snp_type_t4 {
+      bins snp_shared = {SNP_SHARED};
+      bins snp_inv = {SNP_INV};
+    }
+    cp_state: coverpoint lookup_state {
+      bins s = {ST_S};
+      bins e = {ST_E};
+      bins m = {ST_M};
+    }
+    cp_holders: coverpoint snp_holders {
+      bins none = {HOLD_NONE};
+      bins one = {HOLD_ONE};
+      bins several = {HOLD_SEVERAL};
+      bins exclusive = {HOLD_EXCLUSIVE};
+    }
+    x_type_state_holders: cross cp_type, cp_state, cp_holders;
+  endgroup
+
+  // Snoop that finds a WBB entry
+  covergroup cg_snoop_wbb;
+    cp_type: coverpoint snp_type_t4 {
+      bins snp_shared = {SNP_SHARED};
+      bins snp_inv = {SNP_INV};
+    }
+    cp_entry: coverpoint snp_entry {
+      bins victim_probing = {ENTRY_VICTIM_PROBING};
+      bins victim_dirty = {ENTRY_VICTIM_DIRTY};
+      bins victim_writeback_open = {ENTRY_VICTIM_WRITEBACK_OPEN};
+      bins victim_clean = {ENTRY_VICTIM_CLEAN};
+      bins clean_probing = {ENTRY_CLEAN_PROBING};
+      bins clean_waiting = {ENTRY_CLEAN_WAITING};
+      bins clean_open = {ENTRY_CLEAN_OPEN};
+    }
+    x_type_entry: cross cp_type, cp_entry;
+  endgroup
+
+  // Error found by an access
+  logic err_double;
+  logic [1:0] err_array;
+  logic [1:0] err_line;
+  logic [2:0] err_finder;
+
+  covergroup cg_ecc_error;
+    cp_kind: coverpoint err_double {
+      bins single = {1'b0};
+      bins double = {1'b1};
+    }
+    cp_array: coverpoint err_array {
+      bins tag = {ARRAY_TAG};
+      bins directory = {ARRAY_DIR};
+      bins plru = {ARRAY_PLRU};
+      bins data = {ARRAY_DATA};
+    }
+    cp_line: coverpoint err_line {
+      bins clean = {LINE_CLEAN};
+      bins dirty = {LINE_DIRTY};
+      bins none = {LINE_NONE};
+    }
+    cp_finder: coverpoint err_finder {
+      bins request = {FIND_REQUEST};
+      bins completion = {FIND_COMPLETION};
+      bins snoop = {FIND_SNOOP};
+      bins probing_hit = {FIND_PROBING_HIT};
+      bins scrub = {FIND_SCRUB};
+      bins maintenance = {FIND_MAINTENANCE};
+      bins victim_read = {FIND_VICTIM_READ};
+      bins recovery = {FIND_RECOVERY};
+    }
+    x_kind_array_line_finder: cross cp_kind, cp_array, cp_line, cp_finder;
+  endgroup
+
+  // Maintenance pass
+  covergroup cg_maint_pass;
+    cp_op: coverpoint mnt_kind {
+      bins clean_addr = {MOP_CLEAN_ADDR};
+      bins clean_inv_addr = {MOP_CLEAN_INV_ADDR};
+      bins clean_set_way = {MOP_CLEAN_SET_WAY};
+      bins clean_inv_set_way = {MOP_CLEAN_INV_SET_WAY};
+      bins flush_partition = {MOP_FLUSH_PARTITION};
+      bins way_disable = {MOP_WAY_DISABLE};
+    }
+    cp_state: coverpoint mnt_state {
+      bins i = {ST_I};
+      bins s = {ST_S};
+      bins e = {ST_E};
+      bins m = {ST_M};
+    }
+    cp_holders: coverpoint mnt_holders {
+      bins none = {HOLD_NONE};
+      bins shared = {HOLD_ONE, HOLD_SEVERAL};
+      bins exclusive = {HOLD_EXCLUSIVE};
+    }
+    x_op_state: cross cp_op, cp_state;
+    x_op_holders: cross cp_op, cp_holders;
+  endgroup
+
+  cg_req_lookup req_lookup = new();
+  cg_snoop_lookup snoop_lookup = new();
+  cg_snoop_tag snoop_tag = new();
+  cg_snoop_wbb snoop_wbb = new();
+  cg_ecc_error ecc_error = new();
+  cg_maint_pass maint_pass = new();
+
+  // Sample the lookups at T4
+  always @(posedge clk) begin
+    if (rst_n && valid_t4) begin
+      if (kind_t4 == OPK_REQ) req_lookup.sample();
+      if (kind_t4 == OPK_SNP_LOOKUP) begin
+        snoop_lookup.sample();
+        if (snp_where == WHERE_TAG) snoop_tag.sample();
+        if (wbb_hit) snoop_wbb.sample();
+      end
+      if (kind_t4 == OPK_MAINT && mnt_kind != MOP_OTHER) maint_pass.sample();
+    end
+  end
+
+  // Sample every error found, one sample per array and kind
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (valid_t4) begin
+        err_finder = lookup_finder(kind_t4, mnt_sub_t4);
+        err_array = ARRAY_TAG;
+        if (tag_sbe_t4 != '0) begin
+          err_double = 1'b0;
+          err_line = (way_state(tag_row_t4, first_way(tag_sbe_t4)) == ST_M) ? LINE_DIRTY : LINE_CLEAN;
+          ecc_error.sample();
+        end
+        if (tag_dbe_t4 != '0) begin
+          err_double = 1'b1;
+          err_line = (way_state(tag_row_t4, first_way(tag_dbe_t4)) == ST_M) ? LINE_DIRTY : LINE_CLEAN;
+          ecc_error.sample();
+        end
+        err_array = ARRAY_DIR;
+        if (dir_sbe_t4 != '0) begin
+          err_double = 1'b0;
+          err_line = (way_state(tag_row_t4, first_way(dir_sbe_t4)) == ST_M) ? LINE_DIRTY : LINE_CLEAN;
+          ecc_error.sample();
+        end
+        if (dir_dbe_t4 != '0) begin
+          err_double = 1'b1;
+          err_line = (way_state(tag_row_t4, first_way(dir_dbe_t4)) == ST_M) ? LINE_DIRTY : LINE_CLEAN;
+          ecc_error.sample();
+        end
+      end
+      if (plru_err_valid) begin
+        err_finder = lookup_finder(kind_t4, mnt_sub_t4);
+        err_array = ARRAY_PLRU;
+        err_line = LINE_NONE;
+        err_double = (plru_err_class != ERR_CORRECTABLE);
+        ecc_error.sample();
+      end
+      if (data_check) begin
+        err_finder = data_finder(data_kind, data_scrub);
+        err_array = ARRAY_DATA;
+        // A snoop reads the data array only for an M line, and its read carries no dirty flag.
+        err_line = (data_dirty || data_kind == DOP_RD_SNOOP) ? LINE_DIRTY : LINE_CLEAN;
+        if (data_sbe != '0) begin
+          err_double = 1'b0;
+          ecc_error.sample();
+        end
+        if (data_dbe != '0) begin
+          err_double = 1'b1;
+          ecc_error.sample();
+        end
+      end
+    end
+  end
+
+endmodule
+
+// Cover points of the block
+module lt_tb_cov
+  import lt_tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+  `include "lt_bank.vh"
+
+  localparam int PRB_QUEUE_DEPTH = 4;
+
+  // Count nothing before the first reset has ended
+  // The testbench starts with random register values, so the first reset would find misses
+  // that never happened.
+  logic released = 1'b0;
+  always @(posedge rst_n) released <= 1'b1;
+
+  logic port_live;
+  logic block_open;
+  assign port_live = released && rst_n;
+
+  // Collect the queue and buffer states of every bank and core
+  logic [NUM_BANKS-1:0] mshr_full;
+  logic [NUM_BANKS-1:0] wbb_full;
+  logic [NUM_BANKS-1:0] replay_full;
+  logic [NUM_BANKS*NUM_CORES-1:0] rbuf_core_full;
+  logic [NUM_BANKS*NUM_CORES-1:0] rsp_queue_full;
+  logic [NUM_CORES-1:0] ingress_full;
+  logic [NUM_CORES-1:0] ingress_queued;
+  logic [NUM_CORES-1:0] credit_stall;
+  logic [NUM_CORES-1:0] ack_queue_full;
+  logic [NUM_CORES-1:0] prb_queue_full;
+  logic [NUM_BANKS-1:0] inter_eviction;
+  logic [NUM_BANKS-1:0] bank_queued;
+  logic [NUM_BANKS-1:0] bank_mshr_waiting;
+  logic [NUM_BANKS-1:0] bank_fill_open;
+  logic [NUM_BANKS-1:0] bank_completing;
+  logic [NUM_BANKS-1:0] bank_writeback_open;
+
+  // Name one MSHR state vector's members in a given set of states
+  function automatic logic any_state(input logic [MSHRS_PER_BANK*MSHR_ST_W-1:0] states,
+                                     input logic [MSHR_ST_W-1:0] first,
+                                     input logic [MSHR_ST_W-1:0] second);
+    for (int entry = 0; entry < MSHRS_PER_BANK; entry++) begin
+      if (states[entry*MSHR_ST_W+:MSHR_ST_W] == first ||
+          states[entry*MSHR_ST_W+:MSHR_ST_W] == second)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Tell whether every MSHR of a bank is taken
+  function automatic logic all_busy(input logic [MSHRS_PER_BANK*MSHR_ST_W-1:0] states);
+    for (int entry = 0; entry < MSHRS_PER_BANK; entry++) begin
+      if (states[entry*MSHR_ST_W+:MSHR_ST_W] == MSHR_IDLE) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Tell whether any request buffer slot is taken, or every slot of one core
+  function automatic logic slot_taken(input logic [NUM_SLOTS*RB_ST_W-1:0] states,
+                                      input int first, input int count);
+    slot_taken = 1'b1;
+    for (int slot = first; slot < first + count; slot++) begin
+      if (states[slot*RB_ST_W+:RB_ST_W] == RB_FREE) slot_taken = 1'b0;
+    end
+  endfunction
+
+  function automatic logic any_slot(input logic [NUM_SLOTS*RB_ST_W-1:0] states);
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (states[slot*RB_ST_W+:RB_ST_W] != RB_FREE) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    logic [MSHRS_PER_BANK-1:0] fill_half;
+
+    lt_tb_cov_bank u_bank_cov (
+        .clk(clk),
+        .rst_n(port_live),
+        .valid_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.valid_t4),
+        .kind_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.kind_t4),
+        .opcode_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.opcode_t4),
+        .core_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.core_t4),
+        .hit_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.hit_t4),
+        .hit_tag(dut.g_bank[b].u_bank.u_tagpipe.u_decide.hit_tag),
+        .hit_pres(dut.g_bank[b].u_bank.u_tagpipe.u_decide.hit_pres),
+        .hit_excl(dut.g_bank[b].u_bank.u_tagpipe.u_decide.hit_excl),
+        .tag_row_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.tag_row_t4),
+        .dir_row_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.dir_row_t4),
+        .snp_type_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.snp_type_t4),
+        .mshr_hit(dut.g_bank[b].u_bank.u_tagpipe.u_decide.mshr_hit),
+        .mshr_hit_state(dut.g_bank[b].u_bank.u_tagpipe.u_decide.mshr_hit_state),
+        .wbb_hit(dut.g_bank[b].u_bank.u_tagpipe.u_decide.wbb_hit),
+        .wbb_idx(dut.g_bank[b].u_bank.u_tagpipe.u_decide.wbb_idx),
+        .wbb_probing(dut.g_bank[b].u_bank.u_tagpipe.u_decide.wbb_probing),
+        .wbb_dirty(dut.g_bank[b].u_bank.u_tagpipe.u_decide.wbb_dirty),
+        .wbb_clean(dut.g_bank[b].u_bank.u_tagpipe.u_decide.wbb_clean),
+        .wbb_sent(dut.g_bank[b].u_bank.u_evict.u_wbb.sent_q),
+        .mnt_sub_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.mnt_sub_t4),
+        .mnt_op_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.mnt_op_t4),
+        .mnt_way_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.mnt_way_t4),
+        .mnt_part_en_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.mnt_part_en_t4),
+        .maint_command(dut.u_maint.is_command_q),
+        .tag_sbe_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.tag_sbe_t4),
+        .tag_dbe_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.tag_dbe_t4),
+        .dir_sbe_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.dir_sbe_t4),
+        .dir_dbe_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.dir_dbe_t4),
+        .plru_err_valid(dut.g_bank[b].u_bank.u_evict.ev_err_valid),
+        .plru_err_class(dut.g_bank[b].u_bank.u_evict.ev_err_class),
+        .data_check(dut.g_bank[b].u_bank.u_data.d2_valid && !dut.g_bank[b].u_bank.u_data.hold &&
+                    dut.g_bank[b].u_bank.u_data.read_d2),
+        .data_sbe(dut.g_bank[b].u_bank.u_data.err_sbe_d2),
+        .data_dbe(dut.g_bank[b].u_bank.u_data.err_dbe_d2),
+        .data_kind(dut.g_bank[b].u_bank.u_data.kind_d2),
+        .data_dirty(dut.g_bank[b].u_bank.u_data.dirty_d2),
+        .data_scrub(dut.g_bank[b].u_bank.u_data.scrub_d2)
+    );
+
+    // Mark MSHRs that hold one fill beat of two
+    for (genvar entry = 0; entry < MSHRS_PER_BANK; entry++) begin : g_entry
+      assign fill_half[entry] =
+          ^dut.g_bank[b].u_bank.u_mshr.g_entry[entry].u_entry.fill_beats_q;
+    end
+
+    // Collect the bank's queue states
+    assign mshr_full[b] = all_busy(dut.g_bank[b].u_bank.u_tagpipe.u_decide.mshr_state);
+    assign wbb_full[b] = &dut.g_bank[b].u_bank.u_evict.u_wbb.valid_q;
+    assign replay_full[b] = &dut.g_bank[b].u_bank.u_mshr.u_replay.active_q;
+    assign inter_eviction[b] = dut.g_bank[b].u_bank.bk_evt_evict_valid &&
+        dut.g_bank[b].u_bank.bk_evt_evict_owner != dut.g_bank[b].u_bank.bk_evt_evict_part;
+    assign bank_queued[b] = any_slot(dut.g_bank[b].u_bank.u_tagpipe.u_rbuf.rb_state);
+    assign bank_mshr_waiting[b] = any_state(dut.g_bank[b].u_bank.u_tagpipe.u_decide.mshr_state,
+                                            MSHR_WAIT_FABRIC, MSHR_UPGRADE_WAIT);
+    assign bank_fill_open[b] = |fill_half;
+    assign bank_completing[b] = any_state(dut.g_bank[b].u_bank.u_tagpipe.u_decide.mshr_state,
+                                          MSHR_HAS_DATA, MSHR_COMPLETING);
+    assign bank_writeback_open[b] = |(dut.g_bank[b].u_bank.u_evict.u_wbb.valid_q &
+                                      dut.g_bank[b].u_bank.u_evict.u_wbb.sent_q &
+                                      ~dut.g_bank[b].u_bank.u_evict.u_wbb.comp_q);
+
+    for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+      assign rbuf_core_full[b*NUM_CORES+c] =
+          slot_taken(dut.g_bank[b].u_bank.u_tagpipe.u_rbuf.rb_state, c * RB_SLOTS, RB_SLOTS);
+      assign rsp_queue_full[b*NUM_CORES+c] = &dut.u_egress.g_core[c].g_bank[b].eg_busy_q;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    assign ingress_full[c] = dut.u_ingress.g_core[c].ig_count_q == 2'd2;
+    assign ingress_queued[c] = dut.u_ingress.g_core[c].ig_count_q != 2'd0;
+    assign credit_stall[c] = dut.u_ingress.g_core[c].ig_count_q != 2'd0 &&
+        dut.u_ingress.g_core[c].ig_head_complete && !dut.u_ingress.g_core[c].ig_head_credit;
+    assign ack_queue_full[c] = &dut.u_egress.g_core[c].eg_ack_pending_q;
+    assign prb_queue_full[c] = dut.u_egress.g_core[c].eg_prb_count_q == PRB_QUEUE_DEPTH;
+  end
+
+  // Queues and buffers full while the block is open for traffic
+  assign block_open = released && dut.u_ingress.ig_open;
+
+  covergroup cg_queue_full @(posedge clk);
+    cp_ingress_queue: coverpoint (block_open && |ingress_full) {bins full = {1'b1};}
+    cp_ingress_credit: coverpoint (block_open && |credit_stall) {bins stalled = {1'b1};}
+    cp_request_buffer: coverpoint (block_open && |rbuf_core_full) {bins full = {1'b1};}
+    cp_mshr: coverpoint (block_open && |mshr_full) {bins full = {1'b1};}
+    cp_wbb: coverpoint (block_open && |wbb_full) {bins full = {1'b1};}
+    cp_replay: coverpoint (block_open && |replay_full) {bins full = {1'b1};}
+    cp_response_queue: coverpoint (block_open && |rsp_queue_full) {bins full = {1'b1};}
+    cp_ack_queue: coverpoint (block_open && |ack_queue_full) {bins full = {1'b1};}
+    cp_probe_queue: coverpoint (block_open && |prb_queue_full) {bins full = {1'b1};}
+    cp_snoop_tracker: coverpoint (block_open && &dut.u_fabric.u_snoop_tracker.fb_valid_q) {
+      bins full = {1'b1};
+    }
+  endgroup
+
+  // Ready low while valid, on every channel of the ports
+  covergroup cg_backpressure @(posedge clk);
+    cp_req: coverpoint (port_live && |(dut.core_req_valid & ~dut.core_req_ready)) {
+      bins stalled = {1'b1};
+    }
+    cp_rsp: coverpoint (port_live && |(dut.core_rsp_valid & ~dut.core_rsp_ready)) {
+      bins stalled = {1'b1};
+    }
+    cp_prb: coverpoint (port_live && |(dut.core_prb_valid & ~dut.core_prb_ready)) {
+      bins stalled = {1'b1};
+    }
+    cp_pack: coverpoint (port_live && |(dut.core_pack_valid & ~dut.core_pack_ready)) {
+      bins stalled = {1'b1};
+    }
+    cp_freq: coverpoint (port_live && dut.fab_req_valid && !dut.fab_req_ready) {
+      bins stalled = {1'b1};
+    }
+    cp_fsnp: coverpoint (port_live && dut.fab_snp_valid && !dut.fab_snp_ready) {
+      bins stalled = {1'b1};
+    }
+    cp_fsrsp: coverpoint (port_live && dut.fab_srsp_valid && !dut.fab_srsp_ready) {
+      bins stalled = {1'b1};
+    }
+    cp_fdat_dn: coverpoint (port_live && dut.fab_dn_valid && !dut.fab_dn_ready) {
+      bins stalled = {1'b1};
+    }
+    cp_fdat_up: coverpoint (port_live && dut.fab_up_valid && !dut.fab_up_ready) {
+      bins stalled = {1'b1};
+    }
+    cp_fcoh: coverpoint (port_live && dut.fab_coh_req && !dut.fab_coh_ack) {
+      bins waiting = {1'b1};
+    }
+    cp_apb: coverpoint (port_live && dut.apb_psel && dut.apb_penable && !dut.apb_pready) {
+      bins waiting = {1'b1};
+    }
+  endgroup
+
+  // Partition events
+  covergroup cg_part_events @(posedge clk);
+    cp_epoch_end: coverpoint (port_live && dut.u_part.part_epoch_end) {bins seen = {1'b1};}
+    cp_mask_change: coverpoint (port_live && dut.u_part.part_eff_next != dut.u_part.part_eff_mask_q) {
+      bins seen = {1'b1};
+    }
+    cp_override_applied: coverpoint (port_live && dut.u_part.csr_part_en &&
+                                     |(dut.u_part.csr_override_en & ~dut.u_part.part_fallback_next)) {
+      bins seen = {1'b1};
+    }
+    cp_override_fallback: coverpoint (port_live && |dut.u_part.part_fallback_q) {bins seen = {1'b1};}
+    cp_inter_partition_eviction: coverpoint (port_live && |inter_eviction) {bins seen = {1'b1};}
+  endgroup
+
+  // Phase of the misses in flight when reset is asserted
+  covergroup cg_reset_phase;
+    cp_request_queued: coverpoint (|bank_queued || |ingress_queued) {
+      bins at_reset = {1'b1};
+    }
+    cp_mshr_waiting: coverpoint (|bank_mshr_waiting) {bins at_reset = {1'b1};}
+    cp_fill_beats: coverpoint (|bank_fill_open) {bins at_reset = {1'b1};}
+    cp_completion: coverpoint (|bank_completing) {bins at_reset = {1'b1};}
+    cp_writeback_open: coverpoint (|bank_writeback_open) {bins at_reset = {1'b1};}
+  endgroup
+
+  cg_queue_full queue_full = new();
+  cg_backpressure backpressure = new();
+  cg_part_events part_events = new();
+  cg_reset_phase reset_phase = new();
+
+  // Sample the state of the misses as reset is asserted
+  always @(negedge rst_n) begin
+    if (released) reset_phase.sample();
+  end
+
+endmodule
+
+bind lt_tb lt_tb_cov u_cov (
+    .clk(clk),
+    .rst_n(rst_n)
+);
