@@ -30,17 +30,22 @@ count() {
   failed=$((failed + $(echo "$line" | awk '{print $3}')))
 }
 
-# Run the unit testbenches
-echo "coverage: unit testbenches"
-LT_BUILD_DIR=$build LT_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" bash dv/unit/run_units.sh 2>&1 \
-  | tee "$build/units.log"
-count "$build/units.log"
+# Run the unit testbenches on two threads beside the top-level build, which is longer
+echo "coverage: unit testbenches in the background, log in $build/units.log"
+LT_BUILD_DIR=$build LT_JOBS=2 LT_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+  bash dv/unit/run_units.sh > "$build/units.log" 2>&1 &
+units=$!
 
 # Run the top-level list, one configuration built at a time
 echo "coverage: top-level list $list"
 LT_BUILD_DIR=$build LT_TEST_LIST=$list LT_MAKEFLAGS="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   bash dv/run_tests.sh 2>&1 | tee "$build/top.log"
 count "$build/top.log"
+
+# Collect the unit testbenches
+wait "$units"
+cat "$build/units.log"
+count "$build/units.log"
 echo "coverage: tests done after $(( $(date +%s) - start ))s"
 
 # Merge the data of every run and write it as lcov
