@@ -1,0 +1,259 @@
+Coverage
+========
+
+Line and branch coverage is measured on the shipped RTL, that is every file
+under ``rtl/`` except the bound checkers (``rtl/chk/``) and the simulation
+models of the RAM macros (``rtl/macros/``). Verilator builds the unit
+testbenches and the top-level testbench with ``--coverage-line`` and
+``--coverage-user``, every run writes its own data file, and the files are
+merged into one figure. The same runs collect the testbench's covergroups,
+which are checked against the test plan's list of cover points.
+
+Running it
+----------
+
+``make coverage`` runs ``bash dv/coverage/run_coverage.sh``. The script
+
+#. builds and runs the four unit testbenches through ``dv/unit/run_units.sh``,
+#. builds and runs the tests of ``dv/coverage/coverage.list`` through
+   ``dv/run_tests.sh``, one configuration at a time,
+#. merges the data files with ``verilator_coverage --write`` and writes the
+   merged data as lcov with ``--write-info``, and
+#. runs ``dv/coverage/coverage_report.py``, which prints the figures per unit
+   and in total and checks the targets and the cover points.
+
+Its results are placed in ``build/coverage``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``data/*.dat``
+     - the data of each run, named after its configuration, test and seed
+   * - ``merged.dat``, ``merged.info``
+     - the merged data, and the same as lcov for a viewer such as genhtml
+   * - ``uncovered.txt``
+     - every uncovered line and branch of the RTL, per unit, with its
+       source text
+   * - ``units.log``, ``top.log``
+     - the logs of the two test runners
+
+The top-level list holds 28 tests of the small configuration. They were chosen with
+``verilator_coverage --rank`` from every test of the top-level list that runs
+in the small configuration, together with the tests of the maintenance,
+partitioning and error groups that the top-level list runs only in the default
+configuration, which pass in the small configuration too. Each test of the
+list adds points that the unit testbenches and the tests ranked before it
+leave. One configuration keeps the time of the step down, because Verilator
+translates and compiles the whole testbench once per configuration.
+
+Both runners take the variables they take elsewhere. ``LT_JOBS`` sets the
+number of tests run at once and the build threads, and ``LT_COVERAGE_LIST``
+names another test list. ``LT_VERILATOR_ARGS`` and ``LT_COVERAGE_DIR`` are set
+by the script: the first adds the coverage options and
+``dv/coverage/coverage.vlt``, which leaves the testbench and the checkers
+uninstrumented, and the second makes every Verilator run write its data file
+there (``+verilator+coverage+file+``).
+
+The check fails when either figure is below its target, when a listed cover
+point has no hit or is not in the data, when the data or the lcov file is
+missing or empty, when a line of either cannot be parsed, when an exclusion no
+longer matches its source line, when an RTL module with procedural code has no
+coverage records, and when a test of either runner fails.
+
+How the figures are computed
+----------------------------
+
+Verilator's line coverage places one point on every block of statements
+(``block``) and one on every arm of a decision: both arms of an ``if``
+(``if``, ``else``, and ``elsif`` for an arm that is itself an ``if``), every
+case item (``case``) and both arms of the conditional operator (``cond_then``,
+``cond_else``). The arms of a plain ``if`` have the point type ``branch``, the
+others the type ``line``. Each point carries the lines that its statements
+span. A continuous assignment without a conditional operator has no point, so
+a purely structural module (``lt_l2``, ``lt_data_enc``) has no records.
+
+``verilator_coverage --write-info`` turns the points into two lcov records.
+``DA`` is written for every source line that some point spans, with the
+largest count among those points. ``BRDA`` is written for every point that
+shares its line with another point, and for no other point. ``BRDA`` therefore
+counts lines that hold several points, not decisions: it leaves out an arm
+that is alone on its line, and counts block points that share a line with an
+arm. The figures are defined as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Figure
+     - Definition
+   * - Lines
+     - the ``DA`` records of the RTL files in ``merged.info``. A line is hit
+       when its count is above zero
+   * - Branches
+     - the points of ``merged.dat`` that are one arm of a decision (type
+       ``branch``, or type ``line`` with the comment ``if``, ``else``,
+       ``elsif`` or ``case``). Points of different instances and
+       configurations are merged by file, line, column and arm, and an arm is
+       hit when the sum of its counts is above zero
+
+The ``BRF`` and ``BRH`` totals of ``merged.info`` are not used. The targets
+are 90% of lines and 90% of branches over the whole RTL. Each figure is also
+printed per unit, where a unit is a group of files:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Unit
+     - Files
+   * - ``lt_tagpipe``
+     - ``lt_tagpipe.v`` and ``lt_tp_*.v``
+   * - ``lt_dir``, ``lt_mshr``, ``lt_data``, ``lt_bank``, ``lt_part``,
+       ``lt_ras``, ``lt_maint``, ``lt_csr``
+     - the files whose names begin with the unit name
+   * - ``common``
+     - ``rtl/common/`` and ``rtl/include/``
+   * - other units
+     - the file of the same name
+
+Exclusions
+----------
+
+Every exclusion is one line of ``dv/coverage/exclusions.list``, with the file
+and line range, a piece of text that must still be found on the first line of
+the range, and the reason. An entry removes every line and branch point of its
+range from both figures. The check fails on an entry whose text is no longer
+on its line or whose range holds no coverage record, so an entry cannot
+drift to other code when the file changes.
+
+Cover points
+------------
+
+The test plan lists the covergroup bins that must be hit in
+``dv/coverage/cover_points.list``, one per line as
+``<covergroup type>::<coverpoint or cross>::<bin>`` followed by a short
+description. Verilator records every bin of a covergroup as a point of type
+``covergroup``, whatever the instance:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Key
+     - Value
+   * - ``page``
+     - ``v_covergroup/`` and the covergroup type
+   * - ``h``
+     - ``<covergroup type>.<coverpoint or cross>.<bin>``
+   * - ``bin``
+     - the bin name. A bin array ``b[]`` gives ``b[0]``, ``b[1]`` and so on,
+       an automatic bin is ``auto_<n>``, and a cross bin is the names of its
+       coverpoint bins joined by ``_x_`` (``hit_x_core0``)
+
+A listed bin ``group::point::bin`` is the point with the page
+``v_covergroup/group`` and the hierarchy ``group.point.bin``. Its counts are
+summed over every run, and the check fails when the bin is not in the data or
+its sum is zero.
+
+Results
+-------
+
+The figures below come from the merged data of the four unit testbenches and
+the 28 tests of ``dv/coverage/coverage.list``, all built by the coverage flow
+with the options that ``make coverage`` sets. The unit testbenches ran in
+``make coverage``. The top-level tests ran through ``dv/run_tests.sh`` or, for
+the tests of the maintenance, partitioning and error groups that the
+top-level list holds only in the default configuration, as the same binary
+with the plusargs that the runner gives, every one of them passing. The merge
+and ``coverage_report.py`` were then run on those 32 data files. ``make
+coverage`` itself has not completed end to end in this form, because the
+translation and C++ build of the whole testbench took over an hour on the
+shared machine.
+
+.. list-table:: Coverage per unit (``make coverage``)
+   :header-rows: 1
+   :widths: 28 24 24
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``lt_ingress``
+     - 130/130 (100%)
+     - 47/47 (100%)
+   * - ``lt_egress``
+     - 188/189 (99.5%)
+     - 81/83 (97.6%)
+   * - ``lt_tagpipe``
+     - 1177/1184 (99.4%)
+     - 362/370 (97.8%)
+   * - ``lt_dir``
+     - 90/90 (100%)
+     - 31/31 (100%)
+   * - ``lt_mshr``
+     - 325/325 (100%)
+     - 127/127 (100%)
+   * - ``lt_replay``
+     - 129/129 (100%)
+     - 55/55 (100%)
+   * - ``lt_data``
+     - 142/142 (100%)
+     - 97/97 (100%)
+   * - ``lt_evict``
+     - 37/37 (100%)
+     - 14/14 (100%)
+   * - ``lt_plru``
+     - 52/52 (100%)
+     - 24/24 (100%)
+   * - ``lt_wbb``
+     - 129/129 (100%)
+     - 64/66 (97.0%)
+   * - ``lt_bank``
+     - 187/187 (100%)
+     - 75/75 (100%)
+   * - ``lt_fabric``
+     - 187/188 (99.5%)
+     - 81/83 (97.6%)
+   * - ``lt_snoop_tracker``
+     - 206/207 (99.5%)
+     - 80/81 (98.8%)
+   * - ``lt_umon``
+     - 84/84 (100%)
+     - 32/32 (100%)
+   * - ``lt_part``
+     - 250/250 (100%)
+     - 90/92 (97.8%)
+   * - ``lt_ras``
+     - 135/135 (100%)
+     - 67/70 (95.7%)
+   * - ``lt_maint``
+     - 168/168 (100%)
+     - 70/70 (100%)
+   * - ``lt_csr``
+     - 245/245 (100%)
+     - 141/141 (100%)
+   * - common
+     - 56/57 (98.2%)
+     - 34/36 (94.4%)
+   * - ``lt_l2``
+     - no points
+     - no points
+   * - Total (target 90% and 90%)
+     - 3917/3928 (99.7%)
+     - 1572/1594 (98.6%)
+
+The nine entries of the exclusions file remove 45 lines and 12 branch points:
+the constant functions of the SECDED encoder and decoder and of the parameter
+include file, the saturation of the 32-bit event counters, and the saturation
+of ``MAINT_STATUS.WRITEBACKS``. Of the 285 listed cover points, 203 were hit
+and 82 were not, so the cover point check fails. The behaviour that was not
+reached is described in ``dv/coverage/holes.rst``.
+
+The one-bank branches of the bank hash are not reached, because the list has
+no one-bank configuration. Verilator translated the whole testbench with
+coverage in 650 s and compiled its C++ in 3,048 s on three threads while the
+machine ran at a load of 25 to 46, and the 28 tests took about 2,300 s of wall
+time in all under the same load. On an idle machine with eight threads both
+are expected to be far shorter, but that has not been measured.
