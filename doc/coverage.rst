@@ -249,11 +249,11 @@ the constant functions of the SECDED encoder and decoder and of the parameter
 include file, the saturation of the 32-bit event counters, and the saturation
 of ``MAINT_STATUS.WRITEBACKS``. Of the 285 listed cover points, 203 were hit
 and 82 were not, so the cover point check fails. The behaviour that was not
-reached is described in ``dv/coverage/holes.rst``.
+reached is described in the document Coverage holes, beside the list files.
 
 The one-bank branches of the bank hash are not reached, because the list has
 no one-bank configuration. Verilator translated the whole testbench with
 coverage in 650 s and compiled its C++ in 3,048 s on three threads while the
-machine ran at a load of 25 to 46, and the 28 tests took about 2,300 s of wall
-time in all under the same load. On an idle machine with eight threads both
+machine ran at a load of 25 to 46, and the run times of the 28 tests add up
+to about 2,300 s under the same load. On an idle machine with eight threads both
 are expected to be far shorter, but that has not been measured.
