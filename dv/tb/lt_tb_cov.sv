@@ -191,6 +191,12 @@ module lt_tb_cov_bank
     end
   endfunction
 
+  // Tell whether the first way flagged holds an M line
+  function automatic logic [1:0] line_kind(input logic [NUM_WAYS*TAG_ENTRY_W-1:0] row,
+                                           input logic [NUM_WAYS-1:0] ways);
+    return (way_state(row, first_way(ways)) == ST_M) ? LINE_DIRTY : LINE_CLEAN;
+  endfunction
+
   // Derive the values of the lookup at T4
   logic [1:0] lookup_state;
   logic [2:0] req_holders;
@@ -201,8 +207,15 @@ module lt_tb_cov_bank
   logic [1:0] mnt_state;
   logic [2:0] mnt_holders;
   logic [NUM_CORES:0] mnt_dir;
+  logic [2:0] lookup_finder_t4;
+  logic [1:0] data_line;
 
   always @(*) begin
+    lookup_finder_t4 = lookup_finder(kind_t4, mnt_sub_t4);
+
+    // A snoop reads the data array only for an M line, and its read carries no dirty flag.
+    data_line = (data_dirty || data_kind == DOP_RD_SNOOP) ? LINE_DIRTY : LINE_CLEAN;
+
     lookup_state = hit_t4 ? hit_tag[TAG_STATE_LSB+:STATE_W] : ST_I;
     req_holders = holder_class(hit_t4, hit_pres, hit_excl, core_t4, 1'b1);
     snp_holders = holder_class(hit_t4, hit_pres, hit_excl, core_t4, 1'b0);
@@ -217,8 +230,10 @@ module lt_tb_cov_bank
   end
 
   // Request at lookup
-  covergroup cg_req_lookup;
-    cp_opcode: coverpoint opcode_t4 {
+  covergroup cg_req_lookup with function sample (
+      logic [REQ_OP_W-1:0] sample_opcode, logic [1:0] sample_state, logic [2:0] sample_holders
+  );
+    cp_opcode: coverpoint sample_opcode {
       bins rd_shared = {OP_RD_SHARED};
       bins rd_unique = {OP_RD_UNIQUE};
       bins upgrade = {OP_UPGRADE};
@@ -226,13 +241,13 @@ module lt_tb_cov_bank
       bins evict = {OP_EVICT};
       bins write_partial = {OP_WRITE_PARTIAL};
     }
-    cp_state: coverpoint lookup_state {
+    cp_state: coverpoint sample_state {
       bins i = {ST_I};
       bins s = {ST_S};
       bins e = {ST_E};
       bins m = {ST_M};
     }
-    cp_holders: coverpoint req_holders {
+    cp_holders: coverpoint sample_holders {
       bins none = {HOLD_NONE};
       bins one = {HOLD_ONE};
       bins several = {HOLD_SEVERAL};
@@ -243,12 +258,14 @@ module lt_tb_cov_bank
   endgroup
 
   // Snoop at lookup
-  covergroup cg_snoop_lookup;
-    cp_type: coverpoint snp_type_t4 {
+  covergroup cg_snoop_lookup with function sample (
+      logic sample_type, logic [2:0] sample_where, logic [1:0] sample_state
+  );
+    cp_type: coverpoint sample_type {
       bins snp_shared = {SNP_SHARED};
       bins snp_inv = {SNP_INV};
     }
-    cp_where: coverpoint snp_where {
+    cp_where: coverpoint sample_where {
       bins wbb_victim = {WHERE_WBB_VICTIM};
       bins wbb_clean = {WHERE_WBB_CLEAN};
       bins mshr_s_copy = {WHERE_MSHR_S_COPY};
@@ -257,7 +274,7 @@ module lt_tb_cov_bank
       bins tag = {WHERE_TAG};
       bins nowhere = {WHERE_NOWHERE};
     }
-    cp_state: coverpoint lookup_state {
+    cp_state: coverpoint sample_state {
       bins i = {ST_I};
       bins s = {ST_S};
       bins e = {ST_E};
@@ -267,17 +284,19 @@ module lt_tb_cov_bank
   endgroup
 
   // Snoop that finds the line in the tag array alone
-  covergroup cg_snoop_tag;
-    cp_type: coverpoint snp_type_t4 {
+  covergroup cg_snoop_tag with function sample (
+      logic sample_type, logic [1:0] sample_state, logic [2:0] sample_holders
+  );
+    cp_type: coverpoint sample_type {
       bins snp_shared = {SNP_SHARED};
       bins snp_inv = {SNP_INV};
     }
-    cp_state: coverpoint lookup_state {
+    cp_state: coverpoint sample_state {
       bins s = {ST_S};
       bins e = {ST_E};
       bins m = {ST_M};
     }
-    cp_holders: coverpoint snp_holders {
+    cp_holders: coverpoint sample_holders {
       bins none = {HOLD_NONE};
       bins one = {HOLD_ONE};
       bins several = {HOLD_SEVERAL};
@@ -287,12 +306,12 @@ module lt_tb_cov_bank
   endgroup
 
   // Snoop that finds a WBB entry
-  covergroup cg_snoop_wbb;
-    cp_type: coverpoint snp_type_t4 {
+  covergroup cg_snoop_wbb with function sample (logic sample_type, logic [2:0] sample_entry);
+    cp_type: coverpoint sample_type {
       bins snp_shared = {SNP_SHARED};
       bins snp_inv = {SNP_INV};
     }
-    cp_entry: coverpoint snp_entry {
+    cp_entry: coverpoint sample_entry {
       bins victim_probing = {ENTRY_VICTIM_PROBING};
       bins victim_dirty = {ENTRY_VICTIM_DIRTY};
       bins victim_writeback_open = {ENTRY_VICTIM_WRITEBACK_OPEN};
@@ -305,28 +324,25 @@ module lt_tb_cov_bank
   endgroup
 
   // Error found by an access
-  logic err_double;
-  logic [1:0] err_array;
-  logic [1:0] err_line;
-  logic [2:0] err_finder;
-
-  covergroup cg_ecc_error;
-    cp_kind: coverpoint err_double {
+  covergroup cg_ecc_error with function sample (
+      logic sample_double, logic [1:0] sample_array, logic [1:0] sample_line, logic [2:0] sample_finder
+  );
+    cp_kind: coverpoint sample_double {
       bins single = {1'b0};
       bins double = {1'b1};
     }
-    cp_array: coverpoint err_array {
+    cp_array: coverpoint sample_array {
       bins tag = {ARRAY_TAG};
       bins directory = {ARRAY_DIR};
       bins plru = {ARRAY_PLRU};
       bins data = {ARRAY_DATA};
     }
-    cp_line: coverpoint err_line {
+    cp_line: coverpoint sample_line {
       bins clean = {LINE_CLEAN};
       bins dirty = {LINE_DIRTY};
       bins none = {LINE_NONE};
     }
-    cp_finder: coverpoint err_finder {
+    cp_finder: coverpoint sample_finder {
       bins request = {FIND_REQUEST};
       bins completion = {FIND_COMPLETION};
       bins snoop = {FIND_SNOOP};
@@ -340,8 +356,10 @@ module lt_tb_cov_bank
   endgroup
 
   // Maintenance pass
-  covergroup cg_maint_pass;
-    cp_op: coverpoint mnt_kind {
+  covergroup cg_maint_pass with function sample (
+      logic [2:0] sample_op, logic [1:0] sample_state, logic [2:0] sample_holders
+  );
+    cp_op: coverpoint sample_op {
       bins clean_addr = {MOP_CLEAN_ADDR};
       bins clean_inv_addr = {MOP_CLEAN_INV_ADDR};
       bins clean_set_way = {MOP_CLEAN_SET_WAY};
@@ -349,13 +367,13 @@ module lt_tb_cov_bank
       bins flush_partition = {MOP_FLUSH_PARTITION};
       bins way_disable = {MOP_WAY_DISABLE};
     }
-    cp_state: coverpoint mnt_state {
+    cp_state: coverpoint sample_state {
       bins i = {ST_I};
       bins s = {ST_S};
       bins e = {ST_E};
       bins m = {ST_M};
     }
-    cp_holders: coverpoint mnt_holders {
+    cp_holders: coverpoint sample_holders {
       bins none = {HOLD_NONE};
       bins shared = {HOLD_ONE, HOLD_SEVERAL};
       bins exclusive = {HOLD_EXCLUSIVE};
@@ -374,66 +392,35 @@ module lt_tb_cov_bank
   // Sample the lookups at T4
   always @(posedge clk) begin
     if (rst_n && valid_t4) begin
-      if (kind_t4 == OPK_REQ) req_lookup.sample();
+      if (kind_t4 == OPK_REQ) req_lookup.sample(opcode_t4, lookup_state, req_holders);
       if (kind_t4 == OPK_SNP_LOOKUP) begin
-        snoop_lookup.sample();
-        if (snp_where == WHERE_TAG) snoop_tag.sample();
-        if (wbb_hit) snoop_wbb.sample();
+        snoop_lookup.sample(snp_type_t4, snp_where, lookup_state);
+        if (snp_where == WHERE_TAG) snoop_tag.sample(snp_type_t4, lookup_state, snp_holders);
+        if (wbb_hit) snoop_wbb.sample(snp_type_t4, snp_entry);
       end
-      if (kind_t4 == OPK_MAINT && mnt_kind != MOP_OTHER) maint_pass.sample();
+      if (kind_t4 == OPK_MAINT && mnt_kind != MOP_OTHER)
+        maint_pass.sample(mnt_kind, mnt_state, mnt_holders);
     end
   end
 
-  // Sample every error found, one sample per array and kind
+  // Sample every error found, once per array and kind in each access
   always @(posedge clk) begin
-    if (rst_n) begin
-      if (valid_t4) begin
-        err_finder = lookup_finder(kind_t4, mnt_sub_t4);
-        err_array = ARRAY_TAG;
-        if (tag_sbe_t4 != '0) begin
-          err_double = 1'b0;
-          err_line = (way_state(tag_row_t4, first_way(tag_sbe_t4)) == ST_M) ? LINE_DIRTY : LINE_CLEAN;
-          ecc_error.sample();
-        end
-        if (tag_dbe_t4 != '0) begin
-          err_double = 1'b1;
-          err_line = (way_state(tag_row_t4, first_way(tag_dbe_t4)) == ST_M) ? LINE_DIRTY : LINE_CLEAN;
-          ecc_error.sample();
-        end
-        err_array = ARRAY_DIR;
-        if (dir_sbe_t4 != '0) begin
-          err_double = 1'b0;
-          err_line = (way_state(tag_row_t4, first_way(dir_sbe_t4)) == ST_M) ? LINE_DIRTY : LINE_CLEAN;
-          ecc_error.sample();
-        end
-        if (dir_dbe_t4 != '0) begin
-          err_double = 1'b1;
-          err_line = (way_state(tag_row_t4, first_way(dir_dbe_t4)) == ST_M) ? LINE_DIRTY : LINE_CLEAN;
-          ecc_error.sample();
-        end
-      end
-      if (plru_err_valid) begin
-        err_finder = lookup_finder(kind_t4, mnt_sub_t4);
-        err_array = ARRAY_PLRU;
-        err_line = LINE_NONE;
-        err_double = (plru_err_class != ERR_CORRECTABLE);
-        ecc_error.sample();
-      end
-      if (data_check) begin
-        err_finder = data_finder(data_kind, data_scrub);
-        err_array = ARRAY_DATA;
-        // A snoop reads the data array only for an M line, and its read carries no dirty flag.
-        err_line = (data_dirty || data_kind == DOP_RD_SNOOP) ? LINE_DIRTY : LINE_CLEAN;
-        if (data_sbe != '0) begin
-          err_double = 1'b0;
-          ecc_error.sample();
-        end
-        if (data_dbe != '0) begin
-          err_double = 1'b1;
-          ecc_error.sample();
-        end
-      end
+    if (rst_n && valid_t4) begin
+      if (tag_sbe_t4 != '0)
+        ecc_error.sample(1'b0, ARRAY_TAG, line_kind(tag_row_t4, tag_sbe_t4), lookup_finder_t4);
+      if (tag_dbe_t4 != '0)
+        ecc_error.sample(1'b1, ARRAY_TAG, line_kind(tag_row_t4, tag_dbe_t4), lookup_finder_t4);
+      if (dir_sbe_t4 != '0)
+        ecc_error.sample(1'b0, ARRAY_DIR, line_kind(tag_row_t4, dir_sbe_t4), lookup_finder_t4);
+      if (dir_dbe_t4 != '0)
+        ecc_error.sample(1'b1, ARRAY_DIR, line_kind(tag_row_t4, dir_dbe_t4), lookup_finder_t4);
     end
+    if (rst_n && plru_err_valid)
+      ecc_error.sample(plru_err_class != ERR_CORRECTABLE, ARRAY_PLRU, LINE_NONE, lookup_finder_t4);
+    if (rst_n && data_check && data_sbe != '0)
+      ecc_error.sample(1'b0, ARRAY_DATA, data_line, data_finder(data_kind, data_scrub));
+    if (rst_n && data_check && data_dbe != '0)
+      ecc_error.sample(1'b1, ARRAY_DATA, data_line, data_finder(data_kind, data_scrub));
   end
 
 endmodule
@@ -450,10 +437,12 @@ module lt_tb_cov
   localparam int PRB_QUEUE_DEPTH = 4;
 
   // Count nothing before the first reset has ended
-  // The testbench starts with random register values, so the first reset would find misses
-  // that never happened.
+  // The testbench starts with random register values and raises rst_n at time zero before its
+  // first reset, so only a release that follows an assertion counts.
+  logic asserted = 1'b0;
   logic released = 1'b0;
-  always @(posedge rst_n) released <= 1'b1;
+  always @(negedge rst_n) asserted <= 1'b1;
+  always @(posedge rst_n) released <= asserted;
 
   logic port_live;
   logic block_open;
@@ -596,84 +585,100 @@ module lt_tb_cov
     assign prb_queue_full[c] = dut.u_egress.g_core[c].eg_prb_count_q == PRB_QUEUE_DEPTH;
   end
 
+  // Conditions sampled by the covergroups
+  logic cond_ingress_queue;
+  logic cond_ingress_credit;
+  logic cond_request_buffer;
+  logic cond_mshr;
+  logic cond_wbb;
+  logic cond_replay;
+  logic cond_response_queue;
+  logic cond_ack_queue;
+  logic cond_probe_queue;
+  logic cond_snoop_tracker;
+  logic cond_req;
+  logic cond_rsp;
+  logic cond_prb;
+  logic cond_pack;
+  logic cond_freq;
+  logic cond_fsnp;
+  logic cond_fsrsp;
+  logic cond_fdat_dn;
+  logic cond_fdat_up;
+  logic cond_fcoh;
+  logic cond_apb;
+  logic cond_epoch_end;
+  logic cond_mask_change;
+  logic cond_override_applied;
+  logic cond_override_fallback;
+  logic cond_inter_partition_eviction;
+  logic cond_request_queued;
+  logic cond_mshr_waiting;
+  logic cond_fill_beats;
+  logic cond_completion;
+  logic cond_writeback_open;
+
   // Queues and buffers full while the block is open for traffic
   assign block_open = released && dut.u_ingress.ig_open;
 
-  covergroup cg_queue_full @(posedge clk);
-    cp_ingress_queue: coverpoint (block_open && |ingress_full) {bins full = {1'b1};}
-    cp_ingress_credit: coverpoint (block_open && |credit_stall) {bins stalled = {1'b1};}
-    cp_request_buffer: coverpoint (block_open && |rbuf_core_full) {bins full = {1'b1};}
-    cp_mshr: coverpoint (block_open && |mshr_full) {bins full = {1'b1};}
-    cp_wbb: coverpoint (block_open && |wbb_full) {bins full = {1'b1};}
-    cp_replay: coverpoint (block_open && |replay_full) {bins full = {1'b1};}
-    cp_response_queue: coverpoint (block_open && |rsp_queue_full) {bins full = {1'b1};}
-    cp_ack_queue: coverpoint (block_open && |ack_queue_full) {bins full = {1'b1};}
-    cp_probe_queue: coverpoint (block_open && |prb_queue_full) {bins full = {1'b1};}
-    cp_snoop_tracker: coverpoint (block_open && &dut.u_fabric.u_snoop_tracker.fb_valid_q) {
-      bins full = {1'b1};
-    }
+  covergroup cg_queue_full with function sample (
+      logic seen_ingress_queue, logic seen_ingress_credit, logic seen_request_buffer,
+      logic seen_mshr, logic seen_wbb, logic seen_replay, logic seen_response_queue,
+      logic seen_ack_queue, logic seen_probe_queue, logic seen_snoop_tracker
+  );
+    cp_ingress_queue: coverpoint seen_ingress_queue {bins full = {1'b1};}
+    cp_ingress_credit: coverpoint seen_ingress_credit {bins stalled = {1'b1};}
+    cp_request_buffer: coverpoint seen_request_buffer {bins full = {1'b1};}
+    cp_mshr: coverpoint seen_mshr {bins full = {1'b1};}
+    cp_wbb: coverpoint seen_wbb {bins full = {1'b1};}
+    cp_replay: coverpoint seen_replay {bins full = {1'b1};}
+    cp_response_queue: coverpoint seen_response_queue {bins full = {1'b1};}
+    cp_ack_queue: coverpoint seen_ack_queue {bins full = {1'b1};}
+    cp_probe_queue: coverpoint seen_probe_queue {bins full = {1'b1};}
+    cp_snoop_tracker: coverpoint seen_snoop_tracker {bins full = {1'b1};}
   endgroup
 
   // Ready low while valid, on every channel of the ports
-  covergroup cg_backpressure @(posedge clk);
-    cp_req: coverpoint (port_live && |(dut.core_req_valid & ~dut.core_req_ready)) {
-      bins stalled = {1'b1};
-    }
-    cp_rsp: coverpoint (port_live && |(dut.core_rsp_valid & ~dut.core_rsp_ready)) {
-      bins stalled = {1'b1};
-    }
-    cp_prb: coverpoint (port_live && |(dut.core_prb_valid & ~dut.core_prb_ready)) {
-      bins stalled = {1'b1};
-    }
-    cp_pack: coverpoint (port_live && |(dut.core_pack_valid & ~dut.core_pack_ready)) {
-      bins stalled = {1'b1};
-    }
-    cp_freq: coverpoint (port_live && dut.fab_req_valid && !dut.fab_req_ready) {
-      bins stalled = {1'b1};
-    }
-    cp_fsnp: coverpoint (port_live && dut.fab_snp_valid && !dut.fab_snp_ready) {
-      bins stalled = {1'b1};
-    }
-    cp_fsrsp: coverpoint (port_live && dut.fab_srsp_valid && !dut.fab_srsp_ready) {
-      bins stalled = {1'b1};
-    }
-    cp_fdat_dn: coverpoint (port_live && dut.fab_dn_valid && !dut.fab_dn_ready) {
-      bins stalled = {1'b1};
-    }
-    cp_fdat_up: coverpoint (port_live && dut.fab_up_valid && !dut.fab_up_ready) {
-      bins stalled = {1'b1};
-    }
-    cp_fcoh: coverpoint (port_live && dut.fab_coh_req && !dut.fab_coh_ack) {
-      bins waiting = {1'b1};
-    }
-    cp_apb: coverpoint (port_live && dut.apb_psel && dut.apb_penable && !dut.apb_pready) {
-      bins waiting = {1'b1};
-    }
+  covergroup cg_backpressure with function sample (
+      logic seen_req, logic seen_rsp, logic seen_prb, logic seen_pack, logic seen_freq,
+      logic seen_fsnp, logic seen_fsrsp, logic seen_fdat_dn, logic seen_fdat_up, logic seen_fcoh,
+      logic seen_apb
+  );
+    cp_req: coverpoint seen_req {bins stalled = {1'b1};}
+    cp_rsp: coverpoint seen_rsp {bins stalled = {1'b1};}
+    cp_prb: coverpoint seen_prb {bins stalled = {1'b1};}
+    cp_pack: coverpoint seen_pack {bins stalled = {1'b1};}
+    cp_freq: coverpoint seen_freq {bins stalled = {1'b1};}
+    cp_fsnp: coverpoint seen_fsnp {bins stalled = {1'b1};}
+    cp_fsrsp: coverpoint seen_fsrsp {bins stalled = {1'b1};}
+    cp_fdat_dn: coverpoint seen_fdat_dn {bins stalled = {1'b1};}
+    cp_fdat_up: coverpoint seen_fdat_up {bins stalled = {1'b1};}
+    cp_fcoh: coverpoint seen_fcoh {bins waiting = {1'b1};}
+    cp_apb: coverpoint seen_apb {bins waiting = {1'b1};}
   endgroup
 
   // Partition events
-  covergroup cg_part_events @(posedge clk);
-    cp_epoch_end: coverpoint (port_live && dut.u_part.part_epoch_end) {bins seen = {1'b1};}
-    cp_mask_change: coverpoint (port_live && dut.u_part.part_eff_next != dut.u_part.part_eff_mask_q) {
-      bins seen = {1'b1};
-    }
-    cp_override_applied: coverpoint (port_live && dut.u_part.csr_part_en &&
-                                     |(dut.u_part.csr_override_en & ~dut.u_part.part_fallback_next)) {
-      bins seen = {1'b1};
-    }
-    cp_override_fallback: coverpoint (port_live && |dut.u_part.part_fallback_q) {bins seen = {1'b1};}
-    cp_inter_partition_eviction: coverpoint (port_live && |inter_eviction) {bins seen = {1'b1};}
+  covergroup cg_part_events with function sample (
+      logic seen_epoch_end, logic seen_mask_change, logic seen_override_applied,
+      logic seen_override_fallback, logic seen_inter_partition_eviction
+  );
+    cp_epoch_end: coverpoint seen_epoch_end {bins seen = {1'b1};}
+    cp_mask_change: coverpoint seen_mask_change {bins seen = {1'b1};}
+    cp_override_applied: coverpoint seen_override_applied {bins seen = {1'b1};}
+    cp_override_fallback: coverpoint seen_override_fallback {bins seen = {1'b1};}
+    cp_inter_partition_eviction: coverpoint seen_inter_partition_eviction {bins seen = {1'b1};}
   endgroup
 
   // Phase of the misses in flight when reset is asserted
-  covergroup cg_reset_phase;
-    cp_request_queued: coverpoint (|bank_queued || |ingress_queued) {
-      bins at_reset = {1'b1};
-    }
-    cp_mshr_waiting: coverpoint (|bank_mshr_waiting) {bins at_reset = {1'b1};}
-    cp_fill_beats: coverpoint (|bank_fill_open) {bins at_reset = {1'b1};}
-    cp_completion: coverpoint (|bank_completing) {bins at_reset = {1'b1};}
-    cp_writeback_open: coverpoint (|bank_writeback_open) {bins at_reset = {1'b1};}
+  covergroup cg_reset_phase with function sample (
+      logic seen_request_queued, logic seen_mshr_waiting, logic seen_fill_beats,
+      logic seen_completion, logic seen_writeback_open
+  );
+    cp_request_queued: coverpoint seen_request_queued {bins at_reset = {1'b1};}
+    cp_mshr_waiting: coverpoint seen_mshr_waiting {bins at_reset = {1'b1};}
+    cp_fill_beats: coverpoint seen_fill_beats {bins at_reset = {1'b1};}
+    cp_completion: coverpoint seen_completion {bins at_reset = {1'b1};}
+    cp_writeback_open: coverpoint seen_writeback_open {bins at_reset = {1'b1};}
   endgroup
 
   cg_queue_full queue_full = new();
@@ -681,9 +686,59 @@ module lt_tb_cov
   cg_part_events part_events = new();
   cg_reset_phase reset_phase = new();
 
+  // Derive the conditions from the block's state
+  always @(*) begin
+    cond_ingress_queue = block_open && |ingress_full;
+    cond_ingress_credit = block_open && |credit_stall;
+    cond_request_buffer = block_open && |rbuf_core_full;
+    cond_mshr = block_open && |mshr_full;
+    cond_wbb = block_open && |wbb_full;
+    cond_replay = block_open && |replay_full;
+    cond_response_queue = block_open && |rsp_queue_full;
+    cond_ack_queue = block_open && |ack_queue_full;
+    cond_probe_queue = block_open && |prb_queue_full;
+    cond_snoop_tracker = block_open && &dut.u_fabric.u_snoop_tracker.fb_valid_q;
+    cond_req = port_live && |(dut.core_req_valid & ~dut.core_req_ready);
+    cond_rsp = port_live && |(dut.core_rsp_valid & ~dut.core_rsp_ready);
+    cond_prb = port_live && |(dut.core_prb_valid & ~dut.core_prb_ready);
+    cond_pack = port_live && |(dut.core_pack_valid & ~dut.core_pack_ready);
+    cond_freq = port_live && dut.fab_req_valid && !dut.fab_req_ready;
+    cond_fsnp = port_live && dut.fab_snp_valid && !dut.fab_snp_ready;
+    cond_fsrsp = port_live && dut.fab_srsp_valid && !dut.fab_srsp_ready;
+    cond_fdat_dn = port_live && dut.fab_dn_valid && !dut.fab_dn_ready;
+    cond_fdat_up = port_live && dut.fab_up_valid && !dut.fab_up_ready;
+    cond_fcoh = port_live && dut.fab_coh_req && !dut.fab_coh_ack;
+    cond_apb = port_live && dut.apb_psel && dut.apb_penable && !dut.apb_pready;
+    cond_epoch_end = port_live && dut.u_part.part_epoch_end;
+    cond_mask_change = port_live && dut.u_part.part_eff_next != dut.u_part.part_eff_mask_q;
+    cond_override_applied = port_live && dut.u_part.csr_part_en &&
+        |(dut.u_part.csr_override_en & ~dut.u_part.part_fallback_next);
+    cond_override_fallback = port_live && |dut.u_part.part_fallback_q;
+    cond_inter_partition_eviction = port_live && |inter_eviction;
+    cond_request_queued = |bank_queued || |ingress_queued;
+    cond_mshr_waiting = |bank_mshr_waiting;
+    cond_fill_beats = |bank_fill_open;
+    cond_completion = |bank_completing;
+    cond_writeback_open = |bank_writeback_open;
+  end
+
+  // Sample the queues, the ports and the partition events every cycle
+  always @(posedge clk) begin
+    queue_full.sample(cond_ingress_queue, cond_ingress_credit, cond_request_buffer, cond_mshr,
+        cond_wbb, cond_replay, cond_response_queue, cond_ack_queue, cond_probe_queue,
+        cond_snoop_tracker);
+    backpressure.sample(cond_req, cond_rsp, cond_prb, cond_pack, cond_freq, cond_fsnp, cond_fsrsp,
+        cond_fdat_dn, cond_fdat_up, cond_fcoh, cond_apb);
+    part_events.sample(cond_epoch_end, cond_mask_change, cond_override_applied,
+        cond_override_fallback, cond_inter_partition_eviction);
+  end
+
   // Sample the state of the misses as reset is asserted
   always @(negedge rst_n) begin
-    if (released) reset_phase.sample();
+    if (released) begin
+      reset_phase.sample(cond_request_queued, cond_mshr_waiting, cond_fill_beats, cond_completion,
+          cond_writeback_open);
+    end
   end
 
 endmodule
