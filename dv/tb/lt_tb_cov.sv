@@ -390,6 +390,8 @@ module lt_tb_cov_bank
   cg_maint_pass maint_pass = new();
 
   // Sample the lookups at T4
+  // Every value reaches a covergroup as an argument of sample. Verilator does not see what a
+  // covergroup reads, and was seen to move sample calls ahead of the assignments before them.
   always @(posedge clk) begin
     if (rst_n && valid_t4) begin
       if (kind_t4 == OPK_REQ) req_lookup.sample(opcode_t4, lookup_state, req_holders);
