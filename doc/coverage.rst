@@ -171,7 +171,10 @@ with the plusargs that the runner gives, every one of them passing. The merge
 and ``coverage_report.py`` were then run on those 32 data files. ``make
 coverage`` itself has not completed end to end in this form, because the
 translation and C++ build of the whole testbench took over an hour on the
-shared machine.
+shared machine. The data was taken before the testbench's timed steps became
+class methods and before the covergroups took their values as arguments of
+``sample``, and has not been taken again since. Every bin of the current list
+of cover points is found in it by name.
 
 .. list-table:: Coverage per unit (``make coverage``)
    :header-rows: 1
