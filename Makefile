@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 
-.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top test-top-verilator elab model formal mutants clean
+.PHONY: all lint lint-verilator lint-slang lint-format test test-unit test-top test-top-verilator elab model formal formal-ci mutants clean
 
 all: lint test elab
 
@@ -73,6 +73,10 @@ model:
 # Proofs at the proof configuration, outside CI for now
 formal:
 	bash dv/formal/run_formal.sh
+
+# Every proof task and cover at the shorter depths of CI
+formal-ci:
+	bash dv/formal/run_formal.sh --ci
 
 # Deliberate test bugs of the units in CI, each applied to a copy
 mutants:

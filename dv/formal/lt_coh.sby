@@ -9,6 +9,12 @@ cover
 stray_cover
 stray_evict_cover
 alloc_cover
+state_a state start_a bmc_state
+state_b state start_b bmc_state
+state_c state start_c bmc_state
+state_a_cover state start_a cover_state
+state_b_cover state start_b cover_state
+state_c_cover state start_c cover_state
 
 [options]
 bmc: mode bmc
@@ -21,6 +27,8 @@ cover: mode cover
 stray_cover: mode cover
 stray_evict_cover: mode cover
 alloc_cover: mode cover
+bmc_state: mode bmc
+cover_state: mode cover
 bmc: depth 28
 progress: depth 59
 r3_copy: depth 58
@@ -31,6 +39,8 @@ cover: depth 28
 stray_cover: depth 28
 stray_evict_cover: depth 62
 alloc_cover: depth 31
+bmc_state: depth 20
+cover_state: depth 20
 multiclock off
 
 [engines]
@@ -44,6 +54,8 @@ stray: smtbmc --keep-going bitwuzla
 stray_evict: smtbmc --keep-going yices
 alloc: smtbmc --keep-going bitwuzla
 alloc_cover: smtbmc bitwuzla
+bmc_state: smtbmc --keep-going yices
+cover_state: smtbmc yices
 
 [script]
 bmc: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top
@@ -56,17 +68,23 @@ stray_evict: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/f
 stray_evict_cover: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G STRAY=1 -G STRAY_FROM=40 -G DIRECTED=1 -G DIRTY_EVICT=1
 alloc: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G FREE_PART=1
 alloc_cover: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G FREE_PART=1
-prep -top lt_fv_top
+start_a: read_rtlil start_a.il
+start_b: read_rtlil start_b.il
+start_c: read_rtlil start_c.il
+~state: prep -top lt_fv_top
 alloc: cutpoint lt_fv_top/w:u_l2.u_csr.csr_core_part_q %ci1 lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 %u lt_fv_top/t:* %i
 alloc_cover: cutpoint lt_fv_top/w:u_l2.u_csr.csr_core_part_q %ci1 lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 %u lt_fv_top/t:* %i
-memory_map
-opt -fast
-setundef -undriven -zero
-setundef -zero -init
-opt_clean
+~state: memory_map
+~state: opt -fast
+~state: setundef -undriven -zero
+~state: setundef -zero -init
+~state: opt_clean
 
 [files]
 rtl ../../rtl
 dv/formal/lt_fv_l1.sv lt_fv_l1.sv
 dv/formal/lt_fv_home.sv lt_fv_home.sv
 dv/formal/lt_fv_top.sv lt_fv_top.sv
+state: start_a.il
+state: start_b.il
+state: start_c.il

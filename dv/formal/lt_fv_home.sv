@@ -364,8 +364,11 @@ module lt_fv_home #(
       sn_beats_n[snp_line_q] = 2'd0;
     end
 
-    // Start a snoop for a peer agent, never on a line the L2 is asking for
-    head_busy = fab_req_valid && fab_req_addr == LINE_ADDR[pick_snoop_line*LA_W+:LA_W];
+    // Start a snoop for a peer agent, never on a line the L2 is reading
+    // A WRITE_BACK waiting on FREQ can still meet a snoop, because the snoop leaves the L2 as
+    // no holder of the line and no further snoop can follow it.
+    head_busy = fab_req_valid && req_is_read &&
+        fab_req_addr == LINE_ADDR[pick_snoop_line*LA_W+:LA_W];
     if (!snp_valid_q && connected && pick_snoop && pick_snoop_line < NUM_LINES &&
         view_q[pick_snoop_line] != HOME_I && !rd_busy_n[pick_snoop_line] &&
         !wr_busy_n[pick_snoop_line] && sn_st_n[pick_snoop_line] == SNOOP_IDLE && !head_busy) begin

@@ -5,6 +5,8 @@ module lt_fv_top #(
     parameter int TXN_BOUND = 96,
     parameter int SNOOP_BOUND = 24,
     parameter int MASK_SETTLE = 64,
+    // Stall count that the progress cover must reach
+    parameter int PROGRESS_WAIT = 36,
     // Core 0 reads alone against a prompt environment, for the deep runs
     parameter bit DIRECTED = 1'b0,
     // Let the prover replace PACK and FDAT_UP transfers with transfers of its own
@@ -697,6 +699,118 @@ module lt_fv_top #(
   c_free_masked_alloc :
   cover property (@(posedge clk) rst_n && FREE_PART && alloc_miss_t4 && alloc_part == 3'd1 &&
                   alloc_mask != {NUM_WAYS{1'b1}} && eff_mask_t3[NUM_WAYS-1:0] != alloc_mask);
+
+  // Find the races and evictions that the properties guard
+  wire [WBB_ENTRIES-1:0] wbb_valid = u_l2.g_bank[0].u_bank.u_evict.u_wbb.valid_q;
+  wire [WBB_ENTRIES-1:0] wbb_probing = u_l2.g_bank[0].u_bank.u_evict.u_wbb.probing_q;
+  wire [WBB_ENTRIES-1:0] wbb_sent = u_l2.g_bank[0].u_bank.u_evict.u_wbb.sent_q;
+  wire [WBB_ENTRIES*LA_W-1:0] wbb_addr;
+  for (genvar entry = 0; entry < WBB_ENTRIES; entry++) begin : g_wbb_addr
+    assign wbb_addr[entry*LA_W+:LA_W] = u_l2.g_bank[0].u_bank.u_evict.u_wbb.addr_q[entry];
+  end
+
+  logic owned_read_by_other;
+  logic owned_written_by_other;
+  logic upgrade_of_shared;
+  logic snoop_on_victim;
+  logic snoop_on_write_back;
+  logic back_invalidate;
+  logic [1:0] other_state;
+  logic [1:0] own_state;
+  logic [2:0] req_op;
+
+  always_comb begin
+    owned_read_by_other = 1'b0;
+    owned_written_by_other = 1'b0;
+    upgrade_of_shared = 1'b0;
+    snoop_on_victim = 1'b0;
+    snoop_on_write_back = 1'b0;
+    back_invalidate = 1'b0;
+    other_state = ST_I;
+    own_state = ST_I;
+    req_op = '0;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        own_state = l1_state[core*2*NUM_LINES+2*line+:2];
+        other_state = l1_state[(1-core)*2*NUM_LINES+2*line+:2];
+        req_op = core_req_opcode[core*3+:3];
+
+        // Requests that meet a line the other L1 owns or shares
+        if (core_req_valid[core] && core_req_ready[core] &&
+            core_req_addr[core*LA_W+:LA_W] == LINE_ADDR[line*LA_W+:LA_W]) begin
+          if ((other_state == ST_E || other_state == ST_M) && req_op == OP_RD_SHARED)
+            owned_read_by_other = 1'b1;
+          if ((other_state == ST_E || other_state == ST_M) &&
+              (req_op == OP_RD_UNIQUE || req_op == OP_WRITE_PARTIAL))
+            owned_written_by_other = 1'b1;
+          if (own_state == ST_S && other_state == ST_S && req_op == OP_UPGRADE)
+            upgrade_of_shared = 1'b1;
+        end
+
+        // Invalidate probes of a victim that an L1 still holds
+        for (int entry = 0; entry < WBB_ENTRIES; entry++) begin
+          if (core_prb_valid[core] && core_prb_ready[core] && core_prb_type[core] == PRB_INVALIDATE &&
+              core_prb_addr[core*LA_W+:LA_W] == LINE_ADDR[line*LA_W+:LA_W] &&
+              wbb_valid[entry] && wbb_probing[entry] &&
+              wbb_addr[entry*LA_W+:LA_W] == LINE_ADDR[line*LA_W+:LA_W] && own_state != ST_I)
+            back_invalidate = 1'b1;
+        end
+      end
+    end
+
+    // Snoops that meet a victim in the WBB, or its WRITE_BACK on its way
+    for (int entry = 0; entry < WBB_ENTRIES; entry++) begin
+      if (fab_snp_valid && fab_snp_ready && wbb_valid[entry] &&
+          wbb_addr[entry*LA_W+:LA_W] == fab_snp_addr) begin
+        snoop_on_victim = 1'b1;
+        if (wbb_sent[entry]) snoop_on_write_back = 1'b1;
+      end
+    end
+    if (fab_snp_valid && fab_snp_ready && fab_req_valid && fab_req_opcode == FOP_WRITE_BACK &&
+        fab_req_addr == fab_snp_addr)
+      snoop_on_write_back = 1'b1;
+  end
+
+  // Find the longest waits that the progress properties count
+  logic [AGE_W-1:0] oldest_txn;
+  logic [AGE_W-1:0] oldest_snoop;
+
+  always_comb begin
+    oldest_txn = '0;
+    for (int index = 0; index < NUM_CORES * NUM_IDS; index++) begin
+      if (l1_open[index] && l1_age[index*AGE_W+:AGE_W] > oldest_txn)
+        oldest_txn = l1_age[index*AGE_W+:AGE_W];
+    end
+    oldest_snoop = '0;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      if (snoop_open[line] && snoop_age[line*AGE_W+:AGE_W] > oldest_snoop)
+        oldest_snoop = snoop_age[line*AGE_W+:AGE_W];
+    end
+  end
+
+  c_owned_read_by_other :
+  cover property (@(posedge clk) rst_n && owned_read_by_other);
+  c_owned_written_by_other :
+  cover property (@(posedge clk) rst_n && owned_written_by_other);
+  c_upgrade_of_shared :
+  cover property (@(posedge clk) rst_n && upgrade_of_shared);
+  c_snoop_on_victim :
+  cover property (@(posedge clk) rst_n && snoop_on_victim);
+  c_snoop_on_write_back :
+  cover property (@(posedge clk) rst_n && snoop_on_write_back);
+  c_back_invalidate :
+  cover property (@(posedge clk) rst_n && back_invalidate);
+  c_victim_masked_alloc :
+  cover property (@(posedge clk) rst_n && CHECK_ALL && cfg_done && settle_q == '0 &&
+                  u_l2.g_bank[0].u_bank.bk_evt_evict_valid && expected_mask(
+      alloc_core_t4
+  ) != {NUM_WAYS{1'b1}});
+  c_txn_wait :
+  cover property (@(posedge clk) rst_n && oldest_txn >= AGE_W'(TXN_BOUND - 1));
+  c_progress_wait :
+  cover property (@(posedge clk) rst_n && stall_q >= AGE_W'(PROGRESS_WAIT));
+  c_snoop_wait :
+  cover property (@(posedge clk) rst_n && oldest_snoop >= AGE_W'(SNOOP_BOUND - 1));
 
   // Reachability of stray transfers that the cluster units pass on to the bank
   if (STRAY) begin : g_stray_cover

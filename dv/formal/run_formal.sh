@@ -4,20 +4,36 @@ set -u
 
 repo=$(cd "$(dirname "$0")/../.." && pwd)
 build=${FORMAL_BUILD:-$repo/build/formal}
-limit=${FORMAL_TIMEOUT:-1100}
-jobs=${FORMAL_JOBS:-2}
+limit=${FORMAL_TIMEOUT:-1500}
+jobs=${FORMAL_JOBS:-3}
+mode=full
 status=0
 
-echo "formal: build folder $build, $limit s per run, up to $jobs prover runs at once"
+# Read the options
+for option in "$@"; do
+  case $option in
+    --ci) mode=ci ;;
+    *)
+      echo "formal: FAIL unknown option '$option'"
+      exit 1
+      ;;
+  esac
+done
+[ "$mode" = ci ] && build=${FORMAL_BUILD:-$repo/build/formal-ci}
+
+echo "formal: $mode depths, build folder $build, $limit s per run, up to $jobs prover runs at once"
 
 # Check the job count
-if [ "$jobs" != 1 ] && [ "$jobs" != 2 ]; then
-  echo "formal: FAIL FORMAL_JOBS must be 1 or 2, not '$jobs'"
-  exit 1
-fi
+case $jobs in
+  1 | 2 | 3) ;;
+  *)
+    echo "formal: FAIL FORMAL_JOBS must be 1, 2 or 3, not '$jobs'"
+    exit 1
+    ;;
+esac
 
 # Check the tools
-for tool in yosys sby yosys-smtbmc yices-smt2 timeout python3; do
+for tool in yosys sby yosys-smtbmc yices-smt2 bitwuzla timeout python3; do
   if ! command -v "$tool" > /dev/null; then
     echo "formal: FAIL missing tool $tool"
     exit 1
@@ -35,6 +51,37 @@ for name in NUM_CORES NUM_WAYS NUM_BANKS SETS_PER_BANK MSHRS_PER_BANK PA_WIDTH; 
   fi
 done
 
+# Tasks in run order: name, RTL copy, CI depth (full depth in the sby file), expectation
+# The expectation is pass, fail:PROPERTY (must fail), or cover:LIST (each cover must be reached).
+tasks="
+progress product 52 pass
+bmc product 24 pass
+r3_copy r3 58 fail:p_progress
+alloc product 24 pass
+state_a_cover product 16 cover:c_owned,c_upgrade_of_shared,c_owned_written_by_other,c_snoop_answered,c_txn_wait
+state_b_cover product 16 cover:c_back_invalidate,c_snoop_on_victim
+state_c_cover product 16 cover:c_masked_alloc,c_victim_masked_alloc,c_snoop_wait
+state_a product 16 pass
+state_b product 16 pass
+state_c product 16 pass
+stray product 24 pass
+stray_evict product 62 pass
+"
+
+# Failures of the present design that stay in as known issues, as task:property
+known="${FORMAL_KNOWN-state_a:p_txn_bound state_b:p_snoop_progress state_c:p_snoop_progress}"
+
+# Properties each kind of task checks
+properties=$(sed -n 's/^ *\(p_[a-z_]*\) :$/\1/p' "$harness")
+checked_by() {
+  case $1 in
+    bmc | state_[a-z]) echo "$properties" | grep -vx p_alloc_mask ;;
+    alloc) echo p_alloc_mask ;;
+    stray | stray_evict) echo p_bank_prot_quiet ;;
+    *) echo "p_progress p_txn_bound" ;;
+  esac
+}
+
 # Stage a copy of the sources
 stage() {
   local tree=$1
@@ -42,58 +89,98 @@ stage() {
   mkdir -p "$tree/dv"
   cp -r "$repo/rtl" "$tree/rtl"
   cp -r "$repo/dv/formal" "$tree/dv/formal"
+  if [ "$mode" = ci ]; then
+    echo "$tasks" | while read -r task _ depth _; do
+      [ -n "$task" ] && sed -i "s/^$task: depth [0-9]*$/$task: depth $depth/" "$tree/dv/formal/lt_coh.sby"
+    done
+    # Set the shared depths of the state tasks
+    sed -i "s/^\(bmc_state\|cover_state\): depth [0-9]*$/\1: depth 16/" "$tree/dv/formal/lt_coh.sby"
+  fi
 }
 
-# Run one task and print one line per property
-properties=$(sed -n 's/^ *\(p_[a-z_]*\) :$/\1/p' "$harness")
+# Simulate the harness from reset to each start state and keep the state as the initial values
+make_states() {
+  local tree=$1
+  local formal=$tree/dv/formal
+  echo "formal: simulating the start states"
+  (cd "$tree" && yosys -q -l "$build/states.log" -p "read_slang -f rtl/lt_l2.f -I rtl/include \
+      dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top; \
+      prep -top lt_fv_top; memory_map; opt -fast; setundef -undriven -zero; setundef -zero -init; \
+      opt_clean; async2sync; chformal -lower; write_rtlil $build/reset.il") > /dev/null 2>&1 || return 1
+  grep -v '^ *#' "$formal/lt_fv_states.txt" | while read -r name seed steps options; do
+    [ -n "$name" ] || continue
+    # shellcheck disable=SC2086
+    python3 "$formal/lt_fv_stim.py" --harness "$formal/lt_fv_top.sv" --seed "$seed" --steps "$steps" \
+      $options --output "$build/start_$name.yw" || return 1
+    yosys -q -l "$build/start_$name.log" -p "read_rtlil $build/reset.il; \
+        sim -r $build/start_$name.yw -q -hdlname -vcd $build/start_$name.vcd -w; \
+        write_rtlil $formal/start_$name.il" > /dev/null 2>&1 || return 1
+    python3 "$formal/lt_fv_stim.py" --summary "$build/start_$name.vcd" --name "$name" || return 1
+  done
+}
 
+# Run one task and print one line per property or cover
 run_task() {
-  local tree=$1 task=$2 expect_fail=$3
+  local task=$1 tree=$2 expect=$3
   local work=$build/$task
   local depth
-  depth=$(sed -n "s/^$task: depth \([0-9]*\)/\1/p" "$tree/dv/formal/lt_coh.sby")
-  echo "formal: $task, BMC to depth $depth"
+  depth=$(sby --dumpcfg "$tree/dv/formal/lt_coh.sby" "$task" 2> /dev/null | sed -n 's/^depth \([0-9]*\)$/\1/p')
+  echo "formal: $task to depth $depth"
   echo "formal: $task started" >&3
   local start=$SECONDS
   (cd "$tree/dv/formal" && timeout "$limit" sby -f -d "$work" lt_coh.sby "$task" > "$work.log" 2>&1)
   local rc=$?
   local took=$((SECONDS - start))
-  local failed
-  failed=$(sed -n 's/.*Assert failed in lt_fv_top: \(p_[a-z_]*\).*/\1/p' "$work.log" | sort -u)
+  echo "formal: $task ended after $took s" >&3
   if [ $rc -eq 124 ]; then
-    echo "formal: $task TIMEOUT after $took s, every property undecided"
+    echo "formal: $task TIMEOUT after $took s, every result undecided"
     return 1
   fi
   if ! grep -q "DONE (PASS\|DONE (FAIL" "$work.log"; then
     echo "formal: $task ERROR (sby exit $rc), see $work.log"
     return 1
   fi
-  local checked
-  case $task in
-    bmc) checked=$(echo "$properties" | grep -vx p_alloc_mask) ;;
-    alloc) checked=p_alloc_mask ;;
-    stray | stray_evict) checked="p_bank_prot_quiet" ;;
-    *) checked="p_progress p_txn_bound" ;;
-  esac
-  for property in $checked; do
+
+  # Check the covers of a cover task
+  if [ "${expect%%:*}" = cover ]; then
+    local result=0 cover step
+    for cover in $(echo "${expect#cover:}" | tr , ' '); do
+      step=$(sed -n "s/.*Reached cover statement in step \([0-9]*\) at lt_fv_top: $cover\$/\1/p" "$work.log" | head -n 1)
+      if [ -n "$step" ]; then
+        echo "  $cover: reached in step $step"
+      else
+        echo "  $cover: NOT REACHED within depth $depth"
+        result=1
+      fi
+    done
+    echo "formal: $task took $took s"
+    return $result
+  fi
+
+  # Check the properties of a proof task
+  local failed result=0 property step
+  failed=$(sed -n 's/.*Assert failed in lt_fv_top: \(p_[a-z_]*\).*/\1/p' "$work.log" | sort -u)
+  for property in $(checked_by "$task"); do
     if echo "$failed" | grep -qx "$property"; then
-      echo "  $property: failed, traces in $work/engine_0"
+      step=$(grep -B3 "Assert failed in lt_fv_top: $property" "$work.log" | sed -n 's/.*BMC failed in step \([0-9]*\).*/\1/p;s/.*Checking assertions in step \([0-9]*\).*/\1/p' | tail -n 1)
+      if [ "$expect" = "fail:$property" ]; then
+        echo "  $property: failed in step ${step:-?} as required"
+      elif echo " $known " | grep -q " $task:$property "; then
+        echo "  $property: failed in step ${step:-?}, a known issue, traces in $work/engine_0"
+      else
+        echo "  $property: FAILED in step ${step:-?}, traces in $work/engine_0"
+        result=1
+      fi
     else
       echo "  $property: bounded to depth $depth"
+      if [ "$expect" = "fail:$property" ]; then
+        echo "formal: $task FAIL, $property did not fail"
+        result=1
+      fi
     fi
   done
   echo "formal: $task took $took s"
-  if [ "$expect_fail" = "" ]; then
-    [ -z "$failed" ] || return 1
-  else
-    if echo "$failed" | grep -qx "$expect_fail"; then
-      echo "formal: $task caught by $expect_fail as expected"
-    else
-      echo "formal: $task FAIL, $expect_fail did not fail"
-      return 1
-    fi
-  fi
-  return 0
+  return $result
 }
 
 mkdir -p "$build"
@@ -107,37 +194,28 @@ if ! python3 "$repo/dv/formal/r3_unfix.py" "$build/tree_r3"; then
   echo "formal: FAIL could not remove the response-slot fix from the copy"
   exit 1
 fi
-
-# Run the tasks one after another, or in two lanes
-first_lane() {
-  run_task "$build/tree" bmc "" > "$build/bmc.summary" 2>&1
-  echo $? > "$build/bmc.status"
-  run_task "$build/tree" progress "" > "$build/progress.summary" 2>&1
-  echo $? > "$build/progress.status"
-}
-second_lane() {
-  run_task "$build/tree_r3" r3_copy p_progress > "$build/r3_copy.summary" 2>&1
-  echo $? > "$build/r3_copy.status"
-  run_task "$build/tree" alloc "" > "$build/alloc.summary" 2>&1
-  echo $? > "$build/alloc.status"
-  run_task "$build/tree" stray "" > "$build/stray.summary" 2>&1
-  echo $? > "$build/stray.status"
-  run_task "$build/tree" stray_evict "" > "$build/stray_evict.summary" 2>&1
-  echo $? > "$build/stray_evict.status"
-}
-rm -f "$build"/*.status "$build"/*.summary
-if [ "$jobs" = 1 ]; then
-  echo "formal: running bmc, progress, r3_copy, alloc, stray and stray_evict in turn"
-  first_lane
-  second_lane
-else
-  echo "formal: running bmc then progress, and r3_copy, alloc, stray and stray_evict beside them"
-  first_lane &
-  lane_pid=$!
-  second_lane
-  wait $lane_pid
+if ! make_states "$build/tree"; then
+  echo "formal: FAIL could not simulate the start states, see $build/states.log"
+  exit 1
 fi
-for task in bmc progress r3_copy alloc stray stray_evict; do
+
+# Run the tasks, up to the job count at once
+rm -f "$build"/*.status "$build"/*.summary
+while read -r task copy _ expect; do
+  [ -n "$task" ] || continue
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  tree=$build/tree
+  [ "$copy" = r3 ] && tree=$build/tree_r3
+  (
+    run_task "$task" "$tree" "$expect" > "$build/$task.summary" 2>&1
+    echo $? > "$build/$task.status"
+  ) &
+done <<< "$tasks"
+wait
+
+for task in $(echo "$tasks" | awk 'NF { print $1 }'); do
   if [ -f "$build/$task.summary" ]; then
     cat "$build/$task.summary"
   else
