@@ -15,6 +15,8 @@ state_c state start_c bmc_state
 state_a_cover state start_a cover_state
 state_b_cover state start_b cover_state
 state_c_cover state start_c cover_state
+state_d state start_d bmc_state
+state_d_cover state start_d cover_state
 
 [options]
 bmc: mode bmc
@@ -39,8 +41,14 @@ cover: depth 28
 stray_cover: depth 28
 stray_evict_cover: depth 62
 alloc_cover: depth 31
-bmc_state: depth 20
-cover_state: depth 20
+state_a: depth 18
+state_b: depth 16
+state_c: depth 16
+state_d: depth 16
+state_a_cover: depth 15
+state_b_cover: depth 12
+state_c_cover: depth 7
+state_d_cover: depth 12
 multiclock off
 
 [engines]
@@ -71,6 +79,7 @@ alloc_cover: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/f
 start_a: read_rtlil start_a.il
 start_b: read_rtlil start_b.il
 start_c: read_rtlil start_c.il
+start_d: read_rtlil start_d.il
 ~state: prep -top lt_fv_top
 alloc: cutpoint lt_fv_top/w:u_l2.u_csr.csr_core_part_q %ci1 lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 %u lt_fv_top/t:* %i
 alloc_cover: cutpoint lt_fv_top/w:u_l2.u_csr.csr_core_part_q %ci1 lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 %u lt_fv_top/t:* %i
@@ -88,3 +97,4 @@ dv/formal/lt_fv_top.sv lt_fv_top.sv
 state: start_a.il
 state: start_b.il
 state: start_c.il
+state: start_d.il

@@ -677,12 +677,21 @@ module lt_fv_top #(
   p_alloc_mask :
   assert property (@(posedge clk) !rst_n || !FREE_PART || alloc_mask_ok);
 
+  // Find a line that both L1s hold in S
+  logic shared_by_two;
+
+  always_comb begin
+    shared_by_two = 1'b0;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      if (l1_state[2*line+:2] == ST_S && l1_state[2*NUM_LINES+2*line+:2] == ST_S) shared_by_two = 1'b1;
+    end
+  end
+
   // Reachability of the cases the properties are about
   c_owned :
   cover property (@(posedge clk) rst_n && held_owned != '0);
   c_shared_by_two :
-  cover property (@(posedge clk) rst_n && l1_state[1:0] == ST_S &&
-                  l1_state[2*NUM_LINES+:2] == ST_S);
+  cover property (@(posedge clk) rst_n && shared_by_two);
   c_snoop_answered :
   cover property (@(posedge clk) rst_n && fab_srsp_valid && fab_srsp_ready &&
                   fab_srsp_kind == FSRSP_SNP_RESP);

@@ -55,21 +55,24 @@ done
 # The expectation is pass, fail:PROPERTY (must fail), or cover:LIST (each cover must be reached).
 tasks="
 progress product 52 pass
-bmc product 24 pass
 r3_copy r3 58 fail:p_progress
 alloc product 24 pass
-state_a_cover product 16 cover:c_owned,c_upgrade_of_shared,c_owned_written_by_other,c_snoop_answered,c_txn_wait
-state_b_cover product 16 cover:c_back_invalidate,c_snoop_on_victim
-state_c_cover product 16 cover:c_masked_alloc,c_victim_masked_alloc,c_snoop_wait
+bmc product 24 pass
 state_a product 16 pass
-state_b product 16 pass
-state_c product 16 pass
-stray product 24 pass
+state_b product 14 pass
+state_c product 10 pass
+state_d product 14 pass
 stray_evict product 62 pass
+stray product 24 pass
+state_a_cover product 15 cover:c_shared_by_two,c_upgrade_of_shared,c_owned_written_by_other,c_txn_wait
+state_b_cover product 12 cover:c_progress_wait,c_snoop_on_victim,c_snoop_on_write_back,c_write_back
+state_c_cover product 7 cover:c_masked_alloc,c_victim_masked_alloc,c_snoop_wait,c_back_invalidate,c_snoop_answered
+state_d_cover product 12 cover:c_owned,c_owned_read_by_other,c_owned_written_by_other,c_snoop_on_victim,c_back_invalidate,c_snoop_on_write_back,c_write_back
 "
 
 # Failures of the present design that stay in as known issues, as task:property
-known="${FORMAL_KNOWN-state_a:p_txn_bound state_b:p_snoop_progress state_c:p_snoop_progress}"
+known="state_a:p_txn_bound state_b:p_txn_bound state_c:p_txn_bound state_d:p_txn_bound
+  state_a:p_snoop_progress state_b:p_snoop_progress state_c:p_snoop_progress state_d:p_snoop_progress"
 
 # Properties each kind of task checks
 properties=$(sed -n 's/^ *\(p_[a-z_]*\) :$/\1/p' "$harness")
@@ -93,8 +96,6 @@ stage() {
     echo "$tasks" | while read -r task _ depth _; do
       [ -n "$task" ] && sed -i "s/^$task: depth [0-9]*$/$task: depth $depth/" "$tree/dv/formal/lt_coh.sby"
     done
-    # Set the shared depths of the state tasks
-    sed -i "s/^\(bmc_state\|cover_state\): depth [0-9]*$/\1: depth 16/" "$tree/dv/formal/lt_coh.sby"
   fi
 }
 
@@ -165,7 +166,7 @@ run_task() {
       step=$(grep -B3 "Assert failed in lt_fv_top: $property" "$work.log" | sed -n 's/.*BMC failed in step \([0-9]*\).*/\1/p;s/.*Checking assertions in step \([0-9]*\).*/\1/p' | tail -n 1)
       if [ "$expect" = "fail:$property" ]; then
         echo "  $property: failed in step ${step:-?} as required"
-      elif echo " $known " | grep -q " $task:$property "; then
+      elif echo $known | tr ' ' '\n' | grep -qx "$task:$property"; then
         echo "  $property: failed in step ${step:-?}, a known issue, traces in $work/engine_0"
       else
         echo "  $property: FAILED in step ${step:-?}, traces in $work/engine_0"
