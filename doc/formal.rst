@@ -10,13 +10,18 @@ concurrent SVA in the top-level testbench, from the checker ``lt_coh_chk``.
 Running the proofs
 ------------------
 
-``make formal`` runs ``bash dv/formal/run_formal.sh``. The script checks that
-the tools are on the path and that the harness uses the parameters of
-``rtl/lt_l2_proof.f``, stages a copy of the sources in the build folder, runs
-every task of ``dv/formal/lt_coh.sby`` but the cover tasks, and prints one line
-per property. It
-exits non-zero when a property fails, when a run errors or times out, or when
-a tool is missing. A run that times out counts as a failure, never as a pass.
+``make formal`` runs ``bash dv/formal/run_formal.sh`` at the full depths of
+``dv/formal/lt_coh.sby``. ``make formal-ci`` runs the same tasks and covers
+at the shorter depths that CI can afford, and is the formal step of CI. The
+script checks that the tools are on the path and that the harness uses the
+parameters of ``rtl/lt_l2_proof.f``, stages a copy of the sources in the
+build folder, simulates the harness from reset to each start state (see
+`Start states`_), runs the tasks of the table in `Runs`_, and prints one line
+per property and per cover as each task ends. It exits non-zero when a
+property fails that is not a known issue (see `Known failures`_), when a
+cover task does not reach one of its covers within its depth, when the
+``r3_copy`` task does not fail, when a run errors or times out, or when a
+tool is missing. A time-out or an unreached cover is never a pass.
 
 .. list-table::
    :header-rows: 1
@@ -25,14 +30,16 @@ a tool is missing. A run that times out counts as a failure, never as a pass.
    * - Variable
      - Meaning
    * - ``FORMAL_BUILD``
-     - build folder, ``build/formal`` in the repository by default. The sby
-       work folders, logs and failing traces (``engine_0/trace*.vcd``) are
-       placed there
+     - build folder, ``build/formal`` (``build/formal-ci`` for
+       ``make formal-ci``) in the repository by default. The sby work
+       folders, logs and failing traces (``engine_0/trace*.vcd``) are placed
+       there, and so are the start states as witnesses (``start_*.yw``) and
+       VCD files of their simulation (``start_*.vcd``)
    * - ``FORMAL_TIMEOUT``
-     - wall-clock limit of each run in seconds, 1100 by default
+     - wall-clock limit of each run in seconds, 1500 by default
    * - ``FORMAL_JOBS``
-     - 2 (default) runs ``bmc`` then ``progress`` beside ``r3_copy`` then
-       ``alloc``. 1 runs the four tasks one after another
+     - number of prover runs at once, 1 to 3, 3 by default. Each run uses one
+       core
 
 Every function of the RTL is declared ``automatic``, because Yosys refuses a
 static function that is called from two always blocks.
@@ -124,8 +131,11 @@ each line. It follows the duties of the home node, with these choices:
 * It holds ``fab_srsp_ready`` and ``fab_dn_ready`` low for at most 2 cycles.
 * It snoops a line, with SNP_SHARED or SNP_INV, whenever it lists this L2 as
   a holder, no transaction of the line is open, and the line is not the
-  address of the waiting FREQ request. This last rule keeps the home node from
-  starving the L2.
+  address of a read waiting on FREQ. This last rule keeps the home node from
+  starving the L2. A WRITE_BACK waiting on FREQ can meet a snoop of its line,
+  as it can when the snoop crosses it on the fabric. The home node then
+  takes the WRITE_BACK only after the snoop answer, and drops its data when
+  the answer has left the L2 as no holder (home-node duty 4).
 * It raises ``fab_coh_ack`` within 3 cycles of ``fab_coh_req``.
 
 Its view of the L2 becomes the fill's state on the first fill beat, the
@@ -176,6 +186,72 @@ every protocol error of the error table in the interface specification
 stray transfers that match an open transaction. Only ``p_bank_prot_quiet`` is
 checked in this environment.
 
+Start states
+~~~~~~~~~~~~
+
+A check from reset is slow past about 30 cycles, and in the harness the first
+L1 line in E or M appears at step 35, after the connect sequence, the
+partition set-up and a first miss. A bounded check from reset to depth 28
+therefore sees no owned line, no eviction of a valid line and no wait long
+enough for a progress bound. The ``state_*`` tasks start instead from states
+in which the L1s hold lines, a victim sits in the WBB, a snoop is open or
+requests have waited long.
+
+Each start state is made by simulating the harness itself. The script
+``dv/formal/lt_fv_stim.py`` draws every free input of ``lt_fv_top`` for each
+cycle from a seeded random generator, with a chance per input bit that the
+options of the state set, and writes the inputs as a Yosys witness. Yosys
+elaborates the harness as the proofs do, replays the witness from reset with
+``sim -r``, and writes the final state back as the initial value of every
+register and memory bit (``sim -w``). The task reads that design and starts
+the check from the state. The L1 and home node models apply the same rules to
+the drawn inputs as to the prover's choices, so every start state is
+reachable in the harness. A check of depth *D* from a start state covers
+every trace that passes through that state, for *D* cycles after it. It
+covers no other trace that reaches the same total depth from reset, so the
+results are bounded checks from these states and not from reset.
+
+The states are listed in ``dv/formal/lt_fv_states.txt``, and the script
+prints the content of each before the tasks start. The override is written at
+reset, with ``PART_EN`` set, for the partition given. A mask window above
+zero means that ``p_way_mask`` checks no allocation for that many more
+cycles.
+
+.. list-table:: Start states
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - State
+     - Stimulus
+     - Content
+   * - ``a``
+     - seed 13, 96 cycles, override mask 0011
+     - L1 0 holds line 1 in E and line 3 in S, with two requests open (ages 43
+       and 3). L1 1 holds line 3 in S, with three requests open (ages 14, 41
+       and 82). The home node lists the L2 as E on all four lines. No snoop is
+       open and the WBB is empty. 6 cycles without a finished request, mask
+       window 0, override on partition 1
+   * - ``b``
+     - seed 33, 44 cycles, override mask 0001, snoops and stores more often
+     - Both L1s hold nothing and have seven requests open (ages 7 to 33). The
+       home node lists the L2 as E on lines 1 and 3. No snoop is open and the
+       WBB is empty. 32 cycles without a finished request, mask window 30,
+       override on partition 1
+   * - ``c``
+     - seed 25, 84 cycles, as ``b`` with snoops less often
+     - L1 0 holds nothing and has two requests open (ages 65 and 20). L1 1
+       holds line 0 in M and has three requests open (ages 46, 59 and 57).
+       The home node lists the L2 as E on lines 0 and 3. Snoops are open on
+       line 0 (age 4) and line 3 (age 21). The WBB is empty. 7 cycles
+       without a finished request, mask window 0, override on partition 1
+   * - ``d``
+     - seed 32, 44 cycles, as ``b``
+     - L1 0 holds nothing and has three requests open (ages 29, 24 and 19).
+       L1 1 holds line 0 in E and has one request open (age 28). The home
+       node lists the L2 as E on lines 0 and 3. No snoop is open. WBB entry 0
+       holds line 0 as a victim whose L1 copy is being invalidated. 2 cycles
+       without a finished request, mask window 30, override on partition 1
+
 Properties
 ----------
 
@@ -194,44 +270,54 @@ observes only the ports.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 20 56 24
 
    * - Property
      - Meaning
+     - SVA twin
    * - ``p_single_writer``
      - for every line, at most one L1 holds it in E or M, and then no other
        L1 holds it
+     - ``a_single_writer``
    * - ``p_home_view``
      - an L1 holds a line in E or M only while the home node lists this L2
        as E, and in S only while it lists this L2 at all. A snoop answered
        without probing a holder, or a WRITE_BACK that leaves an L1 copy,
        fails here
+     - ``a_home_view``
    * - ``p_inclusion``
      - the L2 never reads a line from the fabric (READ_SHARED) that an L1
        still holds, nor READ_UNIQUE a line that an L1 holds in E or M. This
        is the observable form of "every L1 line is present in the L2"
+     - ``a_inclusion``
    * - ``p_one_response``
      - every data beat and ack answers an outstanding request that has been
        accepted, of a kind that takes that answer, with beats in order and
        no other data beat between them. A second response finds the ID idle
+     - ``a_one_response``
    * - ``p_upgrade_ack``
      - an UPGRADE is acked without data only while the L1 still holds S
+     - ``a_upgrade_ack``
    * - ``p_probe_legal``
      - a probe names a line of the harness, and at most one probe per core
        and line is outstanding
+     - ``a_probe_legal``
    * - ``p_progress``
      - while any accepted request is open, some request gets its last
        response transfer at least every 48 cycles. A deadlock fails it 48
        cycles after the last response. With a prompt home node the first
        miss after reset takes 32 cycles, so the bound has room for one miss
        behind another
+     - ``a_progress``, at the bound of the specification
    * - ``p_txn_bound``
      - every accepted request gets its last response transfer within 96
        cycles. The bound covers a request queued behind the other seven
        requests of the two cores on two MSHRs
+     - ``a_progress``, at the bound of the specification
    * - ``p_snoop_progress``
      - every snoop is answered, data included, within 24 cycles of its
        valid
+     - ``a_snoop_progress``, at the bound of the specification
    * - ``p_way_mask``
      - every miss allocates a way of the requester's effective way mask, as
        computed from the registers written (the override, or all four ways
@@ -239,6 +325,7 @@ observes only the ports.
        change take 64 cycles, during which the old mask (all four ways) is
        allowed too, so allocations within 64 cycles of a register write are
        not checked
+     - ``a_way_mask``
    * - ``p_alloc_mask``
      - ``alloc`` task only. A miss allocation of way *w* by core *c* with
        transaction ID *t* must find bit *w* set in the cut ``part_eff_mask``
@@ -249,22 +336,29 @@ observes only the ports.
        core and ID and not taken from the bank. A bank that used a later or
        earlier mask, the mask of another partition, or a partition ID other
        than the one captured at acceptance can fail it
+     - ``a_alloc_mask``
    * - ``p_fabric_legal``
      - COMP_ACK, snoop answers and FDAT_DN beats match an open transaction,
        and the L2 reads only lines of the harness
+     - in part, ``a_snoop_answer_open``, ``a_write_data_after_req`` and ``a_dn_beats`` of ``lt_fabric_chk``
    * - ``p_snoop_answer``
      - SNP_INV is never answered S
+     - ``a_snoop_answer``
    * - ``p_connect``
      - FREQ, FSRSP and FDAT_DN are valid only while the port is connected
+     - ``a_connect``
    * - ``p_fill_ready``
      - ``fab_up_ready`` is high whenever the port is connected
+     - ``a_fill_ready``
    * - ``p_config_write``
      - the register writes of the harness get no PSLVERR
+     - none
    * - ``p_bank_prot_quiet``
      - no bank reports a protocol error. The fabric unit and the ingress
        must drop every stray fill beat, COMP and probe ack before it reaches
        a bank, and pass on only what the bank also expects. While this
        holds, the register block's OR of the bank reports is always zero
+     - ``a_bank_prot_quiet`` of ``lt_l2_chk``
 
 Runs
 ----
@@ -306,19 +400,92 @@ Runs
      - as ``bmc``, with no register writes, and the partition IDs and
        effective masks cut to free values (``FREE_PART``)
      - ``p_alloc_mask`` only
+   * - ``state_a`` to ``state_d``
+     - as ``bmc``, from the start states ``a`` to ``d``
+     - every property but ``p_alloc_mask``, over owned and shared lines,
+       evictions, snoop races and long waits
+   * - ``state_a_cover`` to ``state_d_cover``
+     - as ``state_a`` to ``state_d``
+     - the covers of the table below, each of which must be reached
 
+Covers
+------
 
-The task ``cover`` looks for traces of an L1 line in E or M, a line shared by
-both cores, a snoop answer, a WRITE_BACK and an allocation under a
-restricting override. The tasks ``stray_cover`` and ``stray_evict_cover``
+Each cover shows that a case a property exists to catch is reached within
+the depth of the check. The cover tasks start from the same states as the
+proof tasks, and every proof task goes deeper than the last cover step of
+its state, so the property is checked over the case and past it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Cover
+     - Case
+     - Properties it concerns
+   * - ``c_owned``
+     - an L1 holds a line in E or M
+     - ``p_single_writer``, ``p_home_view``, ``p_inclusion``
+   * - ``c_owned_read_by_other``
+     - a RD_SHARED is accepted for a line that the other L1 holds in E or M
+     - ``p_single_writer``, ``p_home_view``, ``p_inclusion``
+   * - ``c_owned_written_by_other``
+     - a RD_UNIQUE or WRITE_PARTIAL is accepted for a line that the other L1
+       holds in E or M
+     - ``p_single_writer``, ``p_home_view``, ``p_inclusion``
+   * - ``c_shared_by_two``
+     - both L1s hold one line in S
+     - ``p_single_writer``, ``p_upgrade_ack``
+   * - ``c_upgrade_of_shared``
+     - an UPGRADE is accepted while both L1s hold the line in S
+     - ``p_upgrade_ack``, ``p_single_writer``
+   * - ``c_snoop_on_victim``
+     - a snoop is accepted for a line whose victim is in the WBB
+     - ``p_snoop_answer``, ``p_home_view``, ``p_snoop_progress``
+   * - ``c_snoop_on_write_back``
+     - a snoop is accepted for a line whose WRITE_BACK has left the WBB and
+       waits on FREQ or in the fabric unit
+     - ``p_snoop_answer``, ``p_fabric_legal``, ``p_snoop_progress``
+   * - ``c_write_back``
+     - the home node accepts a WRITE_BACK
+     - ``p_fabric_legal``, ``p_home_view``
+   * - ``c_back_invalidate``
+     - an invalidate probe of a WBB victim reaches an L1 that holds the line
+     - ``p_inclusion``, ``p_probe_legal``, ``p_home_view``
+   * - ``c_masked_alloc``
+     - a miss allocates while the override restricts its partition
+     - ``p_way_mask``
+   * - ``c_victim_masked_alloc``
+     - a miss evicts a valid line while the override restricts its
+       partition, after the mask window has closed
+     - ``p_way_mask``
+   * - ``c_snoop_answered``
+     - a snoop is answered
+     - ``p_snoop_answer``, ``p_snoop_progress``
+   * - ``c_txn_wait``
+     - an open request reaches age ``TXN_BOUND`` - 1 (95)
+     - ``p_txn_bound``
+   * - ``c_progress_wait``
+     - ``PROGRESS_WAIT`` (36) cycles pass without a finished request while
+       requests are open. State ``b`` starts at 32 such cycles, so the count
+       can reach the bound of 48 at step 16, within the depth of ``state_b``
+     - ``p_progress``
+   * - ``c_snoop_wait``
+     - an open snoop reaches age ``SNOOP_BOUND`` - 1 (23)
+     - ``p_snoop_progress``
+
+``c_free_victim_alloc`` and ``c_free_masked_alloc`` belong to the
+environment of ``alloc`` and are not run by ``make formal`` (see `What is
+left out`_). The tasks ``stray_cover`` and ``stray_evict_cover``
 look, in the ``stray`` and ``stray_evict`` environments, for a stray fill
 beat, COMP and PACK that the cluster units pass on to the bank
 (``c_stray_fill_passed``, ``c_stray_comp_passed`` and
 ``c_stray_pack_passed``). ``alloc_cover`` runs the covers in the environment
 of ``alloc``, where ``c_free_masked_alloc`` shows that a miss of partition 1
 can allocate while its mask restricts the ways and differs from partition
-0's mask. No cover task is part of ``make formal``. You run one with
-``sby -f -d`` and a work folder in the build folder, from ``dv/formal``.
+0's mask. Of the cover tasks only ``state_a_cover`` to ``state_d_cover``
+are part of ``make formal``. You run another with ``sby -f -d`` and a work
+folder in the build folder, from ``dv/formal``.
 
 The ``r3_copy`` task edits three lines of the staged copy
 (``dv/formal/r3_unfix.py``): a parked request keeps its response slot, and a

@@ -42,7 +42,7 @@ stray_cover: depth 28
 stray_evict_cover: depth 62
 alloc_cover: depth 31
 state_a: depth 18
-state_b: depth 16
+state_b: depth 18
 state_c: depth 16
 state_d: depth 16
 state_a_cover: depth 15

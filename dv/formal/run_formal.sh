@@ -59,7 +59,7 @@ r3_copy r3 58 fail:p_progress
 alloc product 24 pass
 bmc product 24 pass
 state_a product 16 pass
-state_b product 14 pass
+state_b product 17 pass
 state_c product 10 pass
 state_d product 14 pass
 stray_evict product 62 pass
