@@ -17,6 +17,8 @@ state_b_cover state start_b cover_state
 state_c_cover state start_c cover_state
 state_d state start_d bmc_state
 state_d_cover state start_d cover_state
+state_alloc state start_f bmc_state
+state_alloc_cover state start_f cover_state
 
 [options]
 bmc: mode bmc
@@ -49,6 +51,8 @@ state_a_cover: depth 15
 state_b_cover: depth 12
 state_c_cover: depth 7
 state_d_cover: depth 12
+state_alloc: depth 20
+state_alloc_cover: depth 20
 multiclock off
 
 [engines]
@@ -80,6 +84,8 @@ start_a: read_rtlil start_a.il
 start_b: read_rtlil start_b.il
 start_c: read_rtlil start_c.il
 start_d: read_rtlil start_d.il
+start_f: read_rtlil start_f.il
+start_f: cutpoint lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1
 ~state: prep -top lt_fv_top
 alloc: cutpoint lt_fv_top/w:u_l2.u_csr.csr_core_part_q %ci1 lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 %u lt_fv_top/t:* %i
 alloc_cover: cutpoint lt_fv_top/w:u_l2.u_csr.csr_core_part_q %ci1 lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 %u lt_fv_top/t:* %i
@@ -98,3 +104,4 @@ state: start_a.il
 state: start_b.il
 state: start_c.il
 state: start_d.il
+state: start_f.il

@@ -43,7 +43,7 @@ BIAS = {
 
 
 # Read the last value of named harness signals from a VCD of the simulator
-def last_values(path, names):
+def last_values(path, names, optional=()):
     scope = []
     codes = {}
     values = {}
@@ -66,7 +66,7 @@ def last_values(path, names):
             elif line and line[0] in "01xz" and not line.startswith("0x"):
                 for name in codes.get(line[1:], []):
                     values[name] = line[0]
-    missing = [name for name in names if name not in values]
+    missing = [name for name in names if name not in values and name not in optional]
     if missing:
         sys.exit("lt_fv_stim: no value of " + ", ".join(missing) + " in " + path)
     return values
@@ -84,7 +84,11 @@ def summary(path, name):
     names = ["l1_state", "l1_open", "l1_age", "home_view", "snoop_open", "snoop_age", "stall_q",
              "settle_q", "cfg_on", "cfg_part", "cfg_mask", wbb + "valid_q", wbb + "sent_q",
              wbb + "probing_q", "wbb_addr"]
-    values = last_values(path, names)
+    # The allocation harness writes no register, so its set-up state is folded away
+    optional = ("settle_q", "cfg_on", "cfg_part", "cfg_mask")
+    values = last_values(path, names, optional)
+    for signal in optional:
+        values.setdefault(signal, "0")
     if any("x" in value or "z" in value for value in values.values()):
         sys.exit("lt_fv_stim: unknown values in the start state of " + path)
     letters = "ISEM"

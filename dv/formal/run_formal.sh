@@ -62,11 +62,13 @@ state_a product 16 pass
 state_b product 17 pass
 state_c product 10 pass
 state_d product 14 pass
+state_alloc product 20 pass
 stray_evict product 62 pass
 stray product 24 pass
 state_a_cover product 15 cover:c_shared_by_two,c_upgrade_of_shared,c_owned_written_by_other,c_txn_wait
 state_b_cover product 12 cover:c_progress_wait,c_snoop_on_victim,c_snoop_on_write_back,c_write_back
 state_c_cover product 7 cover:c_masked_alloc,c_victim_masked_alloc,c_snoop_wait,c_back_invalidate,c_snoop_answered
+state_alloc_cover product 20 cover:c_free_victim_alloc,c_free_masked_alloc
 state_d_cover product 12 cover:c_owned,c_owned_read_by_other,c_owned_written_by_other,c_snoop_on_victim,c_back_invalidate,c_snoop_on_write_back,c_write_back
 "
 
@@ -78,8 +80,8 @@ known="state_a:p_txn_bound state_b:p_txn_bound state_c:p_txn_bound state_d:p_txn
 properties=$(sed -n 's/^ *\(p_[a-z_]*\) :$/\1/p' "$harness")
 checked_by() {
   case $1 in
-    bmc | state_[a-z]) echo "$properties" | grep -vx p_alloc_mask ;;
-    alloc) echo p_alloc_mask ;;
+    bmc | state_[a-d]) echo "$properties" | grep -vx p_alloc_mask ;;
+    alloc | state_alloc) echo p_alloc_mask ;;
     stray | stray_evict) echo p_bank_prot_quiet ;;
     *) echo "p_progress p_txn_bound" ;;
   esac
@@ -103,17 +105,22 @@ stage() {
 make_states() {
   local tree=$1
   local formal=$tree/dv/formal
+  local harness parameter
   echo "formal: simulating the start states"
-  (cd "$tree" && yosys -q -l "$build/states.log" -p "read_slang -f rtl/lt_l2.f -I rtl/include \
-      dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top; \
-      prep -top lt_fv_top; memory_map; opt -fast; setundef -undriven -zero; setundef -zero -init; \
-      opt_clean; async2sync; chformal -lower; write_rtlil $build/reset.il") > /dev/null 2>&1 || return 1
-  grep -v '^ *#' "$formal/lt_fv_states.txt" | while read -r name seed steps options; do
+  for harness in plain free_part; do
+    parameter=""
+    [ "$harness" = free_part ] && parameter="-G FREE_PART=1"
+    (cd "$tree" && yosys -q -l "$build/reset_$harness.log" -p "read_slang -f rtl/lt_l2.f -I rtl/include \
+        dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top $parameter; \
+        prep -top lt_fv_top; memory_map; opt -fast; setundef -undriven -zero; setundef -zero -init; \
+        opt_clean; async2sync; chformal -lower; write_rtlil $build/reset_$harness.il") > /dev/null 2>&1 || return 1
+  done
+  grep -v '^ *#' "$formal/lt_fv_states.txt" | while read -r name harness seed steps options; do
     [ -n "$name" ] || continue
     # shellcheck disable=SC2086
     python3 "$formal/lt_fv_stim.py" --harness "$formal/lt_fv_top.sv" --seed "$seed" --steps "$steps" \
       $options --output "$build/start_$name.yw" || return 1
-    yosys -q -l "$build/start_$name.log" -p "read_rtlil $build/reset.il; \
+    yosys -q -l "$build/start_$name.log" -p "read_rtlil $build/reset_$harness.il; \
         sim -r $build/start_$name.yw -q -hdlname -vcd $build/start_$name.vcd -w; \
         write_rtlil $formal/start_$name.il" > /dev/null 2>&1 || return 1
     python3 "$formal/lt_fv_stim.py" --summary "$build/start_$name.vcd" --name "$name" || return 1
