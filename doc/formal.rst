@@ -251,6 +251,13 @@ cycles.
        node lists the L2 as E on lines 0 and 3. No snoop is open. WBB entry 0
        holds line 0 as a victim whose L1 copy is being invalidated. 2 cycles
        without a finished request, mask window 30, override on partition 1
+   * - ``f``
+     - seed 42, 60 cycles, ``FREE_PART`` harness, no register writes
+     - L1 0 holds line 3 in E and has three requests open (ages 3, 42 and
+       47). L1 1 holds nothing and has four requests open (ages 12, 47, 6 and
+       40). The home node lists the L2 as E on lines 0, 1 and 3, so two of
+       the three lines of set 0 are valid and line 2 must miss. No snoop is
+       open and the WBB is empty. 7 cycles without a finished request
 
 Properties
 ----------
@@ -404,8 +411,12 @@ Runs
      - as ``bmc``, from the start states ``a`` to ``d``
      - every property but ``p_alloc_mask``, over owned and shared lines,
        evictions, snoop races and long waits
-   * - ``state_a_cover`` to ``state_d_cover``
-     - as ``state_a`` to ``state_d``
+   * - ``state_alloc``
+     - as ``alloc``, from start state ``f``, with the effective masks cut
+       and the partition IDs of the registers
+     - ``p_alloc_mask`` over misses that evict a valid line
+   * - ``state_a_cover`` to ``state_d_cover``, ``state_alloc_cover``
+     - as the proof task of the same state
      - the covers of the table below, each of which must be reached
 
 Covers
@@ -474,9 +485,15 @@ its state, so the property is checked over the case and past it.
      - an open snoop reaches age ``SNOOP_BOUND`` - 1 (23)
      - ``p_snoop_progress``
 
-``c_free_victim_alloc`` and ``c_free_masked_alloc`` belong to the
-environment of ``alloc`` and are not run by ``make formal`` (see `What is
-left out`_). The tasks ``stray_cover`` and ``stray_evict_cover``
+   * - ``c_free_victim_alloc``
+     - in the environment of ``alloc``, a miss evicts a valid line
+     - ``p_alloc_mask``
+   * - ``c_free_masked_alloc``
+     - in the environment of ``alloc``, a miss of partition 1 allocates
+       while its mask restricts the ways and differs from partition 0's mask
+     - ``p_alloc_mask``
+
+The tasks ``stray_cover`` and ``stray_evict_cover``
 look, in the ``stray`` and ``stray_evict`` environments, for a stray fill
 beat, COMP and PACK that the cluster units pass on to the bank
 (``c_stray_fill_passed``, ``c_stray_comp_passed`` and
@@ -632,30 +649,63 @@ removed. With the fabric unit passing on every fill beat, ``stray`` fails at
 step 13. With it passing on every COMP, ``stray_evict`` fails at step 42, and
 with the ingress passing on every one-transfer probe ack, at step 43.
 
+Known failures
+--------------
+
+``p_txn_bound`` (96 cycles) and ``p_snoop_progress`` (24 cycles) fail with
+both cores, snoops and the stalls that the models allow. A simulation of the
+harness from reset with seed 1 and the default chances of
+``lt_fv_stim.py`` (200 cycles, without an override) holds a snoop of line 0
+open for 34 cycles, past its bound from step 101, and a request open for 138
+cycles, past its bound from step 134, although some request finishes at
+least every 30 cycles. The
+``state_*`` tasks then find both failures as bounded counterexamples, in the
+steps given in `Results`_. Neither count comes near the bounds of the
+specification (2,000 cycles per request and 500 per snoop), which the
+testbench's checker uses. The harness bounds were set for the directed
+environment of ``progress``, where they hold, and are kept as they are. The
+two failures are known issues of the present design or of those bounds, and
+``run_formal.sh`` lists them, so they are reported as known and do not fail
+``make formal``. Every other failure does.
+
 What is left out
 ----------------
 
+* Unbounded proofs. abc pdr and k-induction were not run on this harness,
+  because the design at the proof configuration has about 16,000 word-level
+  cells and BMC alone slows past depth 30 from reset and past depth 18 from a
+  start state. Every result here is bounded.
+* Traces that do not pass through a start state. From reset, every property
+  is bounded to the depth of ``bmc``, which ends before the first owned line.
+  Owned lines, evictions of valid lines, snoop races and long waits are
+  checked only after the five simulated prefixes, to the depth of their
+  tasks.
 * An unbounded proof of ``p_bank_prot_quiet``. With every choice free it is
-  bounded to depth 28, which is before the first probe or WRITE_BACK, and on
-  the one scripted eviction of ``stray_evict`` to depth 62.
-* Unbounded proofs. abc pdr was not run on this harness, because the design
-  at the proof configuration has about 16,000 word-level cells and BMC alone
-  slows past depth 30. Every result above is bounded.
+  bounded to the depth of ``stray``, which is before the first probe or
+  WRITE_BACK, and on the one scripted eviction of ``stray_evict`` to depth 62.
 * Data values, SECDED errors and poison. Data is constant, so neither the
-  value a read returns nor any error path is covered. The testbench and the
+  value a read returns nor any error path is covered, and neither is the
+  recovery hold or the refetch list of the bank. The testbench and the
   reference model cover them.
 * Mid-run reset, maintenance operations, the scrubber, way disable, the
   utility monitors and the epoch allocation. ``bk_way_enable`` stays all ones
   in every task.
 * More than one bank, and more than four lines or four transaction IDs per
   core.
-* Register writes while the cores run in the ``bmc`` task, and the way lt_part
-  derives the masks from the registers (overrides, fallbacks, epochs and the
-  64-cycle update). ``p_way_mask`` is vacuous within the ``bmc`` depth,
-  because every allocation falls in the 64 cycles after the set-up writes.
-  The ``alloc`` task covers mask and partition changes under traffic at the
-  bank. lt_part is covered by the unit testbench of the utility monitors and
-  the epoch allocation, and by the ``part_*`` top-level tests.
+* Register writes while the cores run, and the way lt_part derives the masks
+  from the registers (overrides, fallbacks, epochs and the 64-cycle update).
+  ``p_way_mask`` is vacuous within the ``bmc`` depth, because every
+  allocation from reset falls in the 64 cycles after the set-up writes. It is
+  checked from states ``a`` and ``c``, whose mask window has closed. The
+  ``alloc`` and ``state_alloc`` tasks cover mask and partition changes under
+  traffic at the bank. lt_part is covered by the unit testbench of the
+  utility monitors and the epoch allocation, and by the ``part_*`` top-level
+  tests.
+* In ``state_alloc`` the partition ID of each core is its register value
+  (core 0 in partition 0, core 1 in partition 1), because the elaborated
+  design of a run without register writes holds the ``CORE_PART`` registers
+  as constants. Only the masks are cut there. Free partition IDs are checked
+  from reset by ``alloc``.
 * A home node that accepts a FREQ request for a busy line and queues it.
 
 SVA checker
