@@ -53,6 +53,7 @@ done
 
 # Tasks in run order: name, RTL copy, CI depth (full depth in the sby file), expectation
 # The expectation is pass, fail:PROPERTY (must fail), or cover:LIST (each cover must be reached).
+# A task without a CI depth (-) runs only at the full depths.
 tasks="
 progress product 52 pass
 r3_copy r3 58 fail:p_progress
@@ -62,13 +63,13 @@ state_a product 16 pass
 state_b product 17 pass
 state_c product 10 pass
 state_d product 14 pass
-state_alloc product 20 pass
+state_alloc product - pass
 stray_evict product 62 pass
 stray product 24 pass
 state_a_cover product 15 cover:c_shared_by_two,c_upgrade_of_shared,c_owned_written_by_other,c_txn_wait
 state_b_cover product 12 cover:c_progress_wait,c_snoop_on_victim,c_snoop_on_write_back,c_write_back
 state_c_cover product 7 cover:c_masked_alloc,c_victim_masked_alloc,c_snoop_wait,c_back_invalidate,c_snoop_answered
-state_alloc_cover product 20 cover:c_free_victim_alloc,c_free_masked_alloc
+state_alloc_cover product - cover:c_free_victim_alloc,c_free_masked_alloc
 state_d_cover product 12 cover:c_owned,c_owned_read_by_other,c_owned_written_by_other,c_snoop_on_victim,c_back_invalidate,c_snoop_on_write_back,c_write_back
 "
 
@@ -96,7 +97,8 @@ stage() {
   cp -r "$repo/dv/formal" "$tree/dv/formal"
   if [ "$mode" = ci ]; then
     echo "$tasks" | while read -r task _ depth _; do
-      [ -n "$task" ] && sed -i "s/^$task: depth [0-9]*$/$task: depth $depth/" "$tree/dv/formal/lt_coh.sby"
+      [ -n "$task" ] && [ "$depth" != - ] &&
+        sed -i "s/^$task: depth [0-9]*$/$task: depth $depth/" "$tree/dv/formal/lt_coh.sby"
     done
   fi
 }
@@ -105,26 +107,43 @@ stage() {
 make_states() {
   local tree=$1
   local formal=$tree/dv/formal
-  local harness parameter
+  local harness parameter name seed steps options failed=0
   echo "formal: simulating the start states"
+
+  # Elaborate both harnesses at once
   for harness in plain free_part; do
     parameter=""
     [ "$harness" = free_part ] && parameter="-G FREE_PART=1"
     (cd "$tree" && yosys -q -l "$build/reset_$harness.log" -p "read_slang -f rtl/lt_l2.f -I rtl/include \
         dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top $parameter; \
         prep -top lt_fv_top; memory_map; opt -fast; setundef -undriven -zero; setundef -zero -init; \
-        opt_clean; async2sync; chformal -lower; write_rtlil $build/reset_$harness.il") > /dev/null 2>&1 || return 1
+        opt_clean; async2sync; chformal -lower; write_rtlil $build/reset_$harness.il") > /dev/null 2>&1 &
   done
-  grep -v '^ *#' "$formal/lt_fv_states.txt" | while read -r name harness seed steps options; do
+  wait || failed=1
+  for harness in plain free_part; do
+    [ -s "$build/reset_$harness.il" ] || failed=1
+  done
+  [ $failed -eq 0 ] || return 1
+
+  # Simulate every prefix at once
+  rm -f "$formal"/start_*.il
+  while read -r name harness seed steps options; do
     [ -n "$name" ] || continue
     # shellcheck disable=SC2086
     python3 "$formal/lt_fv_stim.py" --harness "$formal/lt_fv_top.sv" --seed "$seed" --steps "$steps" \
       $options --output "$build/start_$name.yw" || return 1
     yosys -q -l "$build/start_$name.log" -p "read_rtlil $build/reset_$harness.il; \
         sim -r $build/start_$name.yw -q -hdlname -vcd $build/start_$name.vcd -w; \
-        write_rtlil $formal/start_$name.il" > /dev/null 2>&1 || return 1
+        write_rtlil $formal/start_$name.il" > /dev/null 2>&1 &
+  done < <(grep -v '^ *#' "$formal/lt_fv_states.txt")
+  wait
+
+  # Print the content of each state
+  while read -r name _; do
+    [ -n "$name" ] || continue
+    [ -s "$formal/start_$name.il" ] || return 1
     python3 "$formal/lt_fv_stim.py" --summary "$build/start_$name.vcd" --name "$name" || return 1
-  done
+  done < <(grep -v '^ *#' "$formal/lt_fv_states.txt")
 }
 
 # Run one task and print one line per property or cover
@@ -209,8 +228,13 @@ fi
 
 # Run the tasks, up to the job count at once
 rm -f "$build"/*.status "$build"/*.summary
-while read -r task copy _ expect; do
+while read -r task copy depth expect; do
   [ -n "$task" ] || continue
+  if [ "$mode" = ci ] && [ "$depth" = - ]; then
+    echo "formal: $task runs only at the full depths" > "$build/$task.summary"
+    echo 0 > "$build/$task.status"
+    continue
+  fi
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
