@@ -85,7 +85,7 @@ start_b: read_rtlil start_b.il
 start_c: read_rtlil start_c.il
 start_d: read_rtlil start_d.il
 start_f: read_rtlil start_f.il
-start_f: cutpoint lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1
+start_f: cutpoint lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 lt_fv_top/t:* %i
 ~state: prep -top lt_fv_top
 alloc: cutpoint lt_fv_top/w:u_l2.u_csr.csr_core_part_q %ci1 lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 %u lt_fv_top/t:* %i
 alloc_cover: cutpoint lt_fv_top/w:u_l2.u_csr.csr_core_part_q %ci1 lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 %u lt_fv_top/t:* %i
