@@ -4,8 +4,11 @@ Formal verification
 The proofs run ``lt_l2`` at the proof configuration against an abstract L1
 per core and an abstract home node, and check coherence, inclusion, exactly
 one response per request, progress and allocation inside the way mask. They
-are bounded model checks (BMC) with SymbiYosys. The same properties run as
-concurrent SVA in the top-level testbench, from the checker ``lt_coh_chk``.
+are bounded model checks (BMC) with SymbiYosys, some from reset and some
+from states that a simulation of the harness reached, where the L1s hold
+lines, victims wait in the WBB and snoops meet them. The same properties run
+as concurrent SVA in the top-level testbench, mostly from the checker
+``lt_coh_chk``.
 
 Running the proofs
 ------------------
@@ -512,142 +515,179 @@ of review R3, which the task must catch.
 Results
 -------
 
-The table gives the results of one run of ``make formal`` with
-``FORMAL_JOBS=1`` and ``FORMAL_TIMEOUT=1500``, so the four tasks ran one after
-another on one thread each, with a limit of 1,500 seconds per task. The run
-took 39 min 40 s and ended in PASS. Every result is a bounded model check, with
-no unbounded proof. That run had no ``stray`` or ``stray_evict`` task, because they
-came from another branch afterwards. Their results are given further down,
-from runs without the ``alloc`` task.
+Every result below is a bounded model check on the RTL of commit 431115e,
+with no unbounded proof. The machine ran other jobs at the same time (a load
+of about 25 on 8 cores), so the run times are longer than on an idle
+machine and vary between runs.
 
-.. list-table::
+The run of ``make formal`` with ``FORMAL_TIMEOUT=2400`` was stopped after
+34 minutes, when ``bmc`` and ``r3_copy`` had ended and ``progress`` and
+``alloc`` were in their last steps. Its ``state_*``, ``stray`` and cover
+tasks were not run in it. A run of ``make formal-ci`` was then stopped
+while it simulated the start states and prepared its first three tasks
+(12 minutes for the start states at that load), so ``make formal-ci`` has
+not been seen to end. The tasks from the start states were run on their
+own with sby, from the start states and task files that script had staged,
+and earlier while the states were chosen. The second table gives those
+runs.
+
+.. list-table:: ``make formal``, full depths
    :header-rows: 1
-   :widths: 24 16 60
+   :widths: 30 28 42
 
    * - Property
      - Result
-     - Task, depth, solver and run time
-   * - ``p_single_writer``, ``p_home_view``, ``p_inclusion``,
-       ``p_one_response``, ``p_upgrade_ack``, ``p_probe_legal``,
-       ``p_fabric_legal``, ``p_snoop_answer``, ``p_connect``,
-       ``p_fill_ready``, ``p_config_write``
-     - bounded to depth 28
-     - ``bmc``, Bitwuzla, 6 min 12 s for every property together
-   * - ``p_way_mask``
-     - bounded to depth 28, vacuously
-     - ``bmc``. Every allocation within 28 cycles falls in the 64 cycles
-       after the set-up writes, where the old mask (every way) is allowed
-   * - ``p_progress``, ``p_txn_bound``, ``p_snoop_progress``
-     - bounded to depth 28, vacuously
-     - ``bmc``. None of the three counters can reach its bound within 28
-       cycles
-   * - ``p_progress``
-     - bounded to depth 59
-     - ``progress``, Yices, 14 min 33 s. The depth covers a deadlock that
-       starts by step 10
-   * - ``p_txn_bound``
-     - bounded to depth 59, vacuously
-     - ``progress``. The 96-cycle bound is out of reach at this depth
+     - Task, solver and run time
+   * - every property of the ``bmc`` task, ``p_bank_prot_quiet`` included
+     - bounded to depth 28 from reset
+     - ``bmc``, Bitwuzla, 20 min 9 s. ``p_way_mask``, ``p_progress``,
+       ``p_txn_bound`` and ``p_snoop_progress`` are vacuous at this depth
+       (see `Depths`_)
    * - ``p_progress`` on the copy without the R3 fix
-     - failed at step 57, as required
-     - ``r3_copy`` at depth 58, Yices, 6 min 11 s. In the trace core 0
-       sends four reads to four lines, two of them go to the fabric and
-       their fills arrive, and no response is sent. The two parked reads
-       hold both response slots, which is the fault of review R3
+     - failed in step 57, as required
+     - ``r3_copy`` at depth 58, Yices, 16 min 20 s
+   * - ``p_progress``, ``p_txn_bound``
+     - bounded to depth 58 from reset (steps 0 to 57)
+     - ``progress`` to depth 59, Yices, stopped in step 58 after 34 min
    * - ``p_alloc_mask``
-     - bounded to depth 31
-     - ``alloc`` at depth 31, Bitwuzla, 12 min 43 s. The depth was chosen
-       before this run, as the deepest that finished within 20 minutes in an
-       earlier run to depth 40, which checked steps 0 to 30 in 17 min 32 s
-       and was stopped in step 31 at 20 minutes. Because this run was
-       faster, depth 32 or 33 may also finish within 20 minutes, which was
-       not tried
+     - bounded to depth 29 from reset (steps 0 to 28)
+     - ``alloc`` to depth 31, Bitwuzla, stopped in step 29 after 34 min
 
-In the ``alloc`` environment the first miss allocates at step 16, so depth 31
-checks the allocations of steps 16 to 30, with partition IDs and masks
-changing in every cycle. A run of the ``alloc_cover`` task by hand to depth
-31 (Bitwuzla, 8 min 35 s) reached ``c_free_masked_alloc`` at step 16, so an
-allocation under a restricting mask that differs between the partitions is
-checked. It did not reach ``c_free_victim_alloc`` (a miss whose victim holds
-a valid line), nor ``c_owned``, ``c_shared_by_two``, ``c_snoop_answered``
-and ``c_write_back``. Within depth 31 no line is installed yet, so the
-property covers the masked choice among invalid and MSHR-locked ways, and
-not the tree-PLRU choice among valid lines. A second run of ``alloc_cover``
-by hand, to depth 44 with a 40-minute limit, reached ``c_owned`` at step 35
-(the first L1 line in E) and found no miss that evicts a valid line up to
-step 34. It was stopped at the limit in step 35. The top-level tests check
-the tree-PLRU choice with ``a_alloc_mask``.
-
-The ``make formal`` run above staged the RTL before a later change to the
-data unit, the WBB and the fabric unit (the list of logged clean lines with
-a double-bit error, and the COMP that waits for the write's last data beat).
-On the RTL with that change, the ``alloc`` task was run again by hand and
-``p_alloc_mask`` held to depth 31 (Bitwuzla, 10 min 24 s). So was ``bmc``, whose properties held to depth 28 (Bitwuzla, 5 min 3 s). ``r3_unfix.py``
-still edits its three places in that RTL. After the merge of the stray tasks into the harness, a
-last run of ``alloc`` by hand was stopped at a 14-minute limit in step 30,
-with steps 0 to 29 checked and no failure. ``progress`` and ``r3_copy`` were
-not run again on it.
-
-The run staged the harness before it took the partition of a WRITE_PARTIAL
-to the upper half. The abstract L1 sends every WRITE_PARTIAL as beat 0, so
-the change does not alter what the ``alloc`` task checks.
-
-Earlier runs found one fault, since fixed: ``fab_up_ready`` followed the
-port's connection two cycles late, which failed ``p_fill_ready`` at step 11.
-A separate run of the ``cover`` task, before the pipeline timing changes,
-reached ``c_masked_alloc`` at step 19. The other covers of that task were
-not run to their end.
-
-A later run of ``run_formal.sh`` on two threads, with the stray tasks added,
-on the design just before the COMP change below, took about 20 minutes and ended in PASS: every
-property of ``bmc`` held to depth 28 (5 min 47 s), ``p_progress`` and
-``p_txn_bound`` held to depth 59 in ``progress`` (13 min 44 s, Yices), the
-copy without the R3 fix failed ``p_progress`` at step 57 as required, and
-``p_bank_prot_quiet`` held to depth 28 in ``stray`` (5 min 42 s) and to depth
-62 in ``stray_evict`` (4 min 57 s). These are still bounded results.
-
-The two stray tasks came after the first run. They were first run on their
-own, each with sby on one thread, and the ``bmc`` task was rerun beside them
-with the stray wiring in place and ``STRAY`` off, where every property,
-``p_bank_prot_quiet`` included, held to depth 28 (Bitwuzla, 4 min 44 s).
-After the change that opens a write's COMP match only once its data beat 1
-has left, the two stray tasks were run again on the present design, and the
-last row of each pair below is that run.
-
-.. list-table::
+.. list-table:: Checks from the start states
    :header-rows: 1
-   :widths: 24 16 60
+   :widths: 30 28 42
 
    * - Property
      - Result
-     - Task, depth, solver and run time
-   * - ``p_bank_prot_quiet``
-     - bounded to depth 28
-     - ``stray``, Bitwuzla, 8 min 25 s, before the COMP change
-   * - ``p_bank_prot_quiet``
-     - bounded to depth 28
-     - ``stray``, Bitwuzla, 3 min 10 s
-   * - ``p_bank_prot_quiet``
-     - bounded to depth 62
-     - ``stray_evict``, Yices, 9 min 50 s, before the COMP change
-   * - ``p_bank_prot_quiet``
-     - bounded to depth 62
-     - ``stray_evict``, Yices, 3 min 51 s
+     - Task, solver and run time
+   * - every property of ``state_b``
+     - bounded to depth 17 from state ``b``
+     - ``state_b`` at its CI depth, Yices, 6 min 6 s. State ``b`` starts
+       at 32 cycles without a finished request, so ``p_progress`` would fail
+       in step 16 if no request finished by then. ``p_snoop_progress`` and
+       ``p_txn_bound`` held in this run
+   * - every property of ``state_d``
+     - bounded to depth 14 from state ``d``
+     - ``state_d`` at its CI depth, Yices, 4 min 48 s
+   * - every property of ``state_c`` but ``p_snoop_progress``
+     - bounded to depth 16 from state ``c``
+     - ``state_c`` at its full depth, Yices, 2 min 6 s, and at its CI depth
+       of 10, 3 min 19 s
+   * - ``p_snoop_progress``
+     - failed in step 4 from state ``c``, a known failure
+     - ``state_c``, in both runs. The snoop of line 3, open for 21 cycles in
+       the start state, reaches 24 cycles
+   * - every property of ``state_a`` but ``p_txn_bound``
+     - bounded to depth 19 from state ``a``
+     - a run of ``state_a`` to depth 20 while the states were chosen, Yices,
+       stopped in step 19 after 10 min 45 s
+   * - ``p_txn_bound``
+     - failed in step 15 from state ``a``, a known failure
+     - the same run. The request of L1 1 that is 82 cycles old in the start
+       state reaches 96 cycles
+   * - ``p_alloc_mask``
+     - bounded to depth 20 from state ``f``, vacuously for valid victims
+     - ``state_alloc``, Yices, 4 min 24 s. Its cover run did not reach
+       ``c_free_victim_alloc`` or ``c_free_masked_alloc`` within depth 20,
+       so no miss that evicts a valid line was checked, and
+       ``state_alloc_cover`` fails ``make formal`` (see `Known failures`_)
+Each cover of the table in `Covers`_ was reached by a cover run from its
+state, in the step given: from ``a``, ``c_owned`` (0),
+``c_upgrade_of_shared`` and ``c_owned_written_by_other`` (2),
+``c_snoop_answered`` (11) and ``c_txn_wait`` (14); from ``b``,
+``c_masked_alloc`` (4), ``c_progress_wait`` and ``c_snoop_on_victim`` (5),
+``c_snoop_on_write_back`` and ``c_write_back`` (11); from ``c``, ``c_owned``
+(0), ``c_masked_alloc``, ``c_victim_masked_alloc`` and ``c_snoop_wait`` (3),
+``c_snoop_answered`` (5) and ``c_back_invalidate`` (6); from ``d``,
+``c_masked_alloc`` and ``c_owned`` (0), ``c_snoop_on_victim``,
+``c_owned_read_by_other`` and ``c_owned_written_by_other`` (2),
+``c_back_invalidate`` (3), ``c_snoop_on_write_back`` and ``c_write_back``
+(11), and from ``f``, ``c_owned`` (0) and ``c_owned_read_by_other``
+and ``c_owned_written_by_other`` (17), but neither allocation cover. These were runs to depth 20 with Yices while the states were
+chosen, on the same design and start states. The state ``a`` run had the
+earlier form of ``c_shared_by_two``, which looked at line 0 only and was
+not reached. The present form is true in the start state ``a`` itself,
+where both L1s hold line 3 in S, but no cover task has been run with it.
+Every cover step is below the depth of the proof task of its state, at the
+full and at the CI depths.
 
-A run of ``stray_evict_cover`` on the present design reached a stray fill
-beat and a stray probe ack that the cluster units pass on to the bank at
-step 48, and a stray COMP that the fabric unit passes on at step 58, the
-cycle after the WRITE_BACK's data beat 1, all within the depth of
-``stray_evict``. It was stopped after that, because its remaining covers
-(a line shared by both cores, a snoop answer) cannot be reached with core 0
-alone and no snoops. A run of ``stray_cover`` reached a passed stray fill
-beat at step 20 and was stopped before its other covers.
 
-To show that the property sees a bank report on each path, three copies of
-the design before the COMP change were edited for this check only, each with one cluster filter
-removed. With the fabric unit passing on every fill beat, ``stray`` fails at
-step 13. With it passing on every COMP, ``stray_evict`` fails at step 42, and
-with the ingress passing on every one-transfer probe ack, at step 43.
+Depths
+~~~~~~
+
+A task that starts from a state checks the cycles after that state, so its
+depth from reset is the length of the simulated prefix plus its own depth,
+along that one prefix. The table gives both, and the depth after the first
+line that an L1 installed in the prefix, for the full depths of
+``lt_coh.sby`` and the depths of CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Task
+     - Prefix (cycles)
+     - First L1 line in the prefix
+     - Last cover step
+     - Depth, full and CI
+     - From reset, full and CI
+     - From the first L1 line, full and CI
+   * - ``bmc``, ``stray``
+     - none
+     - none
+     - none
+     - 28 and 24
+     - 28 and 24
+     - none
+   * - ``progress``
+     - none
+     - none
+     - none
+     - 59 and 52
+     - 59 and 52
+     - none
+   * - ``alloc``
+     - none
+     - none
+     - none
+     - 31 and 24
+     - 31 and 24
+     - none
+   * - ``state_a``
+     - 96
+     - 59
+     - 14
+     - 18 and 16
+     - 114 and 112
+     - 55 and 53
+   * - ``state_b``
+     - 44
+     - none (the L2 holds lines from step 27)
+     - 11
+     - 18 and 17
+     - 62 and 61
+     - none
+   * - ``state_c``
+     - 84
+     - 51
+     - 6
+     - 16 and 10
+     - 100 and 94
+     - 49 and 43
+   * - ``state_d``
+     - 44
+     - 41
+     - 11
+     - 16 and 14
+     - 60 and 58
+     - 19 and 17
+   * - ``state_alloc``
+     - 60
+     - 52
+     - none reached
+     - 20 and 20
+     - 80 and 80
+     - 28 and 28
 
 Known failures
 --------------
@@ -667,6 +707,14 @@ environment of ``progress``, where they hold, and are kept as they are. The
 two failures are known issues of the present design or of those bounds, and
 ``run_formal.sh`` lists them, so they are reported as known and do not fail
 ``make formal``. Every other failure does.
+
+``state_alloc_cover`` reaches neither ``c_free_victim_alloc`` nor
+``c_free_masked_alloc`` within depth 20 from state ``f``, so it fails
+``make formal``, and ``p_alloc_mask`` is checked over valid victims nowhere
+yet. No miss of line 2, the line whose allocation would evict a valid line
+of set 0, reached its allocation within the depth, and the trace was not
+examined further. A start state nearer such a miss is needed. The task runs
+only at the full depths, so ``make formal-ci`` does not include it.
 
 What is left out
 ----------------
