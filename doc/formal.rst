@@ -591,8 +591,9 @@ runs.
        ``c_free_victim_alloc`` or ``c_free_masked_alloc`` within depth 20,
        so no miss that evicts a valid line was checked, and
        ``state_alloc_cover`` fails ``make formal`` (see `Known failures`_)
-Each cover of the table in `Covers`_ was reached by a cover run from its
-state, in the step given: from ``a``, ``c_owned`` (0),
+
+The covers were reached by cover runs from their states, in the steps
+given: from ``a``, ``c_owned`` (0),
 ``c_upgrade_of_shared`` and ``c_owned_written_by_other`` (2),
 ``c_snoop_answered`` (11) and ``c_txn_wait`` (14); from ``b``,
 ``c_masked_alloc`` (4), ``c_progress_wait`` and ``c_snoop_on_victim`` (5),
