@@ -526,10 +526,12 @@ The run of ``make formal`` with ``FORMAL_TIMEOUT=2400`` was stopped after
 tasks were not run in it. A run of ``make formal-ci`` was then stopped
 while it simulated the start states and prepared its first three tasks
 (12 minutes for the start states at that load), so ``make formal-ci`` has
-not been seen to end. The tasks from the start states were run on their
-own with sby, from the start states and task files that script had staged,
-and earlier while the states were chosen. The second table gives those
-runs.
+not been seen to end. The tasks from the start states were then run on
+their own with sby, three at a time, from the start states and task file
+that the stopped run had staged (with the full depths set where the table
+says so), and earlier while the states were chosen. The second table gives
+those runs. ``stray`` and ``stray_evict`` were not run again on this
+design.
 
 .. list-table:: ``make formal``, full depths
    :header-rows: 1
@@ -567,8 +569,9 @@ runs.
        in step 16 if no request finished by then. ``p_snoop_progress`` and
        ``p_txn_bound`` held in this run
    * - every property of ``state_d``
-     - bounded to depth 14 from state ``d``
-     - ``state_d`` at its CI depth, Yices, 4 min 48 s
+     - bounded to depth 16 from state ``d``
+     - ``state_d`` at its full depth, Yices, 3 min 15 s, and at its CI depth
+       of 14, 4 min 48 s
    * - every property of ``state_c`` but ``p_snoop_progress``
      - bounded to depth 16 from state ``c``
      - ``state_c`` at its full depth, Yices, 2 min 6 s, and at its CI depth
@@ -578,13 +581,14 @@ runs.
      - ``state_c``, in both runs. The snoop of line 3, open for 21 cycles in
        the start state, reaches 24 cycles
    * - every property of ``state_a`` but ``p_txn_bound``
-     - bounded to depth 19 from state ``a``
-     - a run of ``state_a`` to depth 20 while the states were chosen, Yices,
-       stopped in step 19 after 10 min 45 s
+     - bounded to depth 18 from state ``a``
+     - ``state_a`` at its full depth, Yices, 8 min 11 s. A run to depth 20
+       while the states were chosen was stopped in step 19 after 10 min
+       45 s, with steps 0 to 18 checked
    * - ``p_txn_bound``
      - failed in step 15 from state ``a``, a known failure
-     - the same run. The request of L1 1 that is 82 cycles old in the start
-       state reaches 96 cycles
+     - ``state_a``, in both runs. The request of L1 1 that is 82 cycles old
+       in the start state reaches 96 cycles
    * - ``p_alloc_mask``
      - bounded to depth 20 from state ``f``, vacuously for valid victims
      - ``state_alloc``, Yices, 4 min 24 s. Its cover run did not reach
