@@ -563,8 +563,9 @@ design.
      - Result
      - Task, solver and run time
    * - every property of ``state_b``
-     - bounded to depth 17 from state ``b``
-     - ``state_b`` at its CI depth, Yices, 6 min 6 s. State ``b`` starts
+     - bounded to depth 18 from state ``b``
+     - ``state_b`` at its full depth, Yices, 4 min 2 s, and at its CI depth
+       of 17, 6 min 6 s. State ``b`` starts
        at 32 cycles without a finished request, so ``p_progress`` would fail
        in step 16 if no request finished by then. ``p_snoop_progress`` and
        ``p_txn_bound`` held in this run
