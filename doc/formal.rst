@@ -530,8 +530,8 @@ not been seen to end. The tasks from the start states were then run on
 their own with sby, three at a time, from the start states and task file
 that the stopped run had staged (with the full depths set where the table
 says so), and earlier while the states were chosen. The second table gives
-those runs. ``stray`` and ``stray_evict`` were not run again on this
-design.
+those runs, and also ``stray`` and ``stray_evict``, run the same way at
+their full depths.
 
 .. list-table:: ``make formal``, full depths
    :header-rows: 1
@@ -596,6 +596,12 @@ design.
        ``c_free_victim_alloc`` or ``c_free_masked_alloc`` within depth 20,
        so no miss that evicts a valid line was checked, and
        ``state_alloc_cover`` fails ``make formal`` (see `Known failures`_)
+
+   * - ``p_bank_prot_quiet`` with stray transfers
+     - bounded to depth 28 from reset, and to depth 62 on the scripted
+       eviction
+     - ``stray``, Bitwuzla, 10 min 9 s, and ``stray_evict``, Yices,
+       10 min 34 s
 
 The covers were reached by cover runs from their states, in the steps
 given: from ``a``, ``c_owned`` (0),
