@@ -662,7 +662,8 @@ module lt_tagpipe (
       .rb_txn(rb_txn),
       .rb_part(rb_part),
       .rb_older(rb_older),
-      .rb_rd_slot_t4(slot_t4),
+      .rb_rd_en_t3(valid_t3),
+      .rb_rd_slot_t3(slot_t3),
       .rb_rd_data_t4(req_data_t4),
       .rb_rd_mask_t4(req_mask_t4),
       .rb_rd_poison_t4(req_poison_t4)

@@ -28,7 +28,8 @@ module lt_tp_rbuf (
     rb_txn,
     rb_part,
     rb_older,
-    rb_rd_slot_t4,
+    rb_rd_en_t3,
+    rb_rd_slot_t3,
     rb_rd_data_t4,
     rb_rd_mask_t4,
     rb_rd_poison_t4
@@ -48,6 +49,7 @@ module lt_tp_rbuf (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam RB_SLOT_BITS = $clog2(RB_SLOTS);
+  localparam PAYLOAD_W = LINE_W + LINE_W / 8 + LINE_WORDS;
 
   input wire clk;
   input wire rst_n;
@@ -80,7 +82,8 @@ module lt_tp_rbuf (
   output wire [NUM_SLOTS*PART_W-1:0] rb_part;
   output wire [NUM_SLOTS*RB_SLOTS-1:0] rb_older;
 
-  input wire [SLOT_W-1:0] rb_rd_slot_t4;
+  input wire rb_rd_en_t3;
+  input wire [SLOT_W-1:0] rb_rd_slot_t3;
   output wire [LINE_W-1:0] rb_rd_data_t4;
   output wire [LINE_W/8-1:0] rb_rd_mask_t4;
   output wire [LINE_WORDS-1:0] rb_rd_poison_t4;
@@ -91,9 +94,7 @@ module lt_tp_rbuf (
   reg [TXN_W-1:0] txn_q[0:NUM_SLOTS-1];
   reg [PART_W-1:0] part_q[0:NUM_SLOTS-1];
   reg [RB_SLOTS-1:0] older_q[0:NUM_SLOTS-1];
-  reg [LINE_W-1:0] data_q[0:NUM_SLOTS-1];
-  reg [LINE_W/8-1:0] mask_q[0:NUM_SLOTS-1];
-  reg [LINE_WORDS-1:0] poison_q[0:NUM_SLOTS-1];
+  wire [PAYLOAD_W-1:0] payload_t4;
 
   reg [RB_SLOTS-1:0] core_free;
   reg [RB_SLOTS-1:0] core_used;
@@ -174,11 +175,30 @@ module lt_tp_rbuf (
       opcode_q[alloc_slot] <= bk_req_opcode;
       txn_q[alloc_slot] <= bk_req_txn;
       part_q[alloc_slot] <= bk_req_part;
-      data_q[alloc_slot] <= bk_req_data;
-      mask_q[alloc_slot] <= bk_req_mask;
-      poison_q[alloc_slot] <= bk_req_poison;
     end
   end
+
+  // Keep the data, byte mask and poison in RAM and read them at T3 for T4.
+  // A slot in the pipe is never free, so the write of a new request never meets
+  // the read of the same slot.
+  lt_ram_1r1w #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH),
+      .DEPTH(NUM_SLOTS),
+      .WIDTH(PAYLOAD_W)
+  ) u_payload_ram (
+      .clk(clk),
+      .rd_en(rb_rd_en_t3),
+      .rd_addr(rb_rd_slot_t3),
+      .rd_data(payload_t4),
+      .wr_en(bk_req_valid && alloc_found),
+      .wr_addr(alloc_slot),
+      .wr_data({bk_req_poison, bk_req_mask, bk_req_data})
+  );
 
   // Flatten the slot tables
   genvar flat;
@@ -193,8 +213,8 @@ module lt_tp_rbuf (
     end
   endgenerate
 
-  assign rb_rd_data_t4   = data_q[rb_rd_slot_t4];
-  assign rb_rd_mask_t4   = mask_q[rb_rd_slot_t4];
-  assign rb_rd_poison_t4 = poison_q[rb_rd_slot_t4];
+  assign rb_rd_data_t4   = payload_t4[LINE_W-1:0];
+  assign rb_rd_mask_t4   = payload_t4[LINE_W+:LINE_W/8];
+  assign rb_rd_poison_t4 = payload_t4[LINE_W+LINE_W/8+:LINE_WORDS];
 
 endmodule
