@@ -302,8 +302,8 @@ module lt_tp_req (
       end
 
       // Hit with other holders or without ownership goes to an MSHR
-      if (go_hit && (is_read || is_write_partial)) begin
-        if ((is_shared && hit_excl_t4 && others != 0) ||
+      if (go_hit && (is_read || is_write_partial || wb_probe_all)) begin
+        if (wb_probe_all || (is_shared && hit_excl_t4 && others != 0) ||
             (!is_shared && (!hit_owned || others != 0))) begin
           if (!mshr_free_any) begin
             req_park = 1'b1;
@@ -316,6 +316,7 @@ module lt_tp_req (
             req_alloc_fetch = (!is_shared && !hit_owned);
             req_alloc_probe_cores = probe_set;
             req_alloc_pre_state = hit_state;
+            req_alloc_writeback = wb_probe_all;
             if (is_shared) req_alloc_grant = hit_owned ? GRANT_E : GRANT_S;
             if (is_shared || hit_owned) begin
               req_dop = 1'b1;
@@ -366,28 +367,7 @@ module lt_tp_req (
       end
 
       // Write-back and eviction on a hit
-      if (go_hit && wb_probe_all) begin
-        if (!mshr_free_any) begin
-          req_park = 1'b1;
-          req_park_wake = WAKE_ANY_MSHR;
-          req_park_idx = {IDX_W{1'b0}};
-        end else begin
-          req_alloc = 1'b1;
-          req_alloc_kind = MSHR_HIT_PROBE;
-          req_alloc_way = hit_way_t4;
-          req_alloc_probe_cores = hit_pres_t4;
-          req_alloc_probe_type = PRB_INVALIDATE;
-          req_alloc_pre_state = hit_state;
-          req_alloc_writeback = 1'b1;
-          req_dop = 1'b1;
-          req_dop_kind = DOP_RD_MSHR;
-          req_dop_idx = mshr_free_wake;
-          req_dop_dirty = hit_dirty;
-          req_probe = 1'b1;
-          req_probe_cores = hit_pres_t4;
-          req_probe_type = PRB_INVALIDATE;
-        end
-      end else if (go_hit && !is_read && !is_write_partial) begin
+      if (go_hit && !is_read && !is_write_partial && !wb_probe_all) begin
         if (opcode_t4 == OP_WRITE_BACK && hit_excl_t4 && hit_pres_t4 == core_bit) begin
           req_dop = 1'b1;
           req_dop_kind = DOP_WR_LINE;
