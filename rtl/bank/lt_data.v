@@ -101,6 +101,7 @@ module lt_data (
   localparam FIFO_DEPTH = DQ_DEPTH - 1;
   localparam SEEN_DEPTH = 4;
   localparam SEEN_PTR_W = lt_index_bits(SEEN_DEPTH);
+  localparam RAM_WE_COPIES = 16;
 
   // Operation record fields
   localparam OPF_KIND = 0;
@@ -348,11 +349,13 @@ module lt_data (
   wire [DATA_ENTRY_W-1:0] head_code;
   wire [DATA_ENTRY_W-1:0] wr_code = port_taken ? d3_code : head_code;
   wire ram_en = port_taken || (issue && uses_port(head_kind));
-  wire ram_we = port_taken || (head_kind == DOP_WR_LINE);
   wire [DATA_ADDR_W-1:0] ram_addr = port_taken ?
       {ctrl_d3[OPF_SET+:SET_W], ctrl_d3[OPF_WAY+:WAY_W]} :
       {head_op[OPF_SET+:SET_W], head_op[OPF_WAY+:WAY_W]};
   wire [DATA_ENTRY_W-1:0] ram_rdata;
+
+  // Keep every copy, because synthesis would otherwise merge equal registers into one.
+  (* keep *) reg [RAM_WE_COPIES-1:0] ram_we_q;
 
   lt_data_enc #(
       .NUM_CORES(NUM_CORES),
@@ -388,11 +391,12 @@ module lt_data (
       .MSHRS_PER_BANK(MSHRS_PER_BANK),
       .PA_WIDTH(PA_WIDTH),
       .DEPTH(RAM_DEPTH),
-      .WIDTH(DATA_ENTRY_W)
+      .WIDTH(DATA_ENTRY_W),
+      .WE_COPIES(RAM_WE_COPIES)
   ) u_data_ram (
       .clk(clk),
       .en(ram_en),
-      .we(ram_we),
+      .we(ram_we_q),
       .addr(ram_addr),
       .wdata(wr_code),
       .rdata(ram_rdata)
@@ -468,6 +472,24 @@ module lt_data (
   wire write_d2 = ((kind_d2 == DOP_RMW) || (read_d2 && any_err_d2)) && !discard_d2;
   wire rsp_d2 = (op_d2[OPF_RESPOND] || op_d2[OPF_UPGRADE]) && !recover_d2;
   wire slot_d2 = holds_slot(kind_d2, op_d2[OPF_ACK]) && !scrub_d2;
+
+  // Register the array write enable, one copy per group of macros
+  // One enable net to every macro of the array was the longest path of the bank, so the
+  // enable is set a cycle ahead from what D3 and the head register will hold.
+  wire port_taken_next = hold ? port_taken : (d2_valid && write_d2);
+  wire head_wr_line = (head_kind == DOP_WR_LINE);
+  reg head_wr_line_next;
+
+  always @(*) begin
+    head_wr_line_next = head_wr_line;
+    if (fifo_pop) head_wr_line_next = (queue_op[queue_rd_ptr][OPF_KIND+:DOP_W] == DOP_WR_LINE);
+    else if (head_load && push) head_wr_line_next = (kind_t4 == DOP_WR_LINE);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ram_we_q <= {RAM_WE_COPIES{1'b0}};
+    else ram_we_q <= {RAM_WE_COPIES{port_taken_next || head_wr_line_next}};
+  end
 
   // Remember the words of lines left unreadable
   // A clean line with a double-bit error keeps its bad code words until the line is written

@@ -9,7 +9,8 @@ module lt_data_chk #(
     parameter int DAT_BUSY_N = 11,
     parameter int FREE_W = 4,
     parameter int READS_W = 4,
-    parameter int RSP_W = 8
+    parameter int RSP_W = 8,
+    parameter int WE_COPIES = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,6 +23,7 @@ module lt_data_chk #(
     input logic port_taken,
     input logic ram_en,
     input logic ram_we,
+    input logic [WE_COPIES-1:0] ram_we_q,
     input logic hold,
     input logic d1_valid,
     input logic d2_valid,
@@ -74,6 +76,11 @@ module lt_data_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) port_taken |-> ram_en && ram_we)
   else $error("lt_data_chk: correction or store write did not get the port");
 
+  // Set every registered copy of the write enable as the port needs it
+  a_we_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_en |-> ram_we_q == {WE_COPIES{ram_we}})
+  else $error("lt_data_chk: registered write enable differs from the port's use");
+
   a_no_issue_while_hold :
   assert property (@(posedge clk) disable iff (!rst_n) hold |-> !issue)
   else $error("lt_data_chk: issue while D3 holds");
@@ -119,7 +126,8 @@ bind lt_data lt_data_chk #(
     .DAT_BUSY_N(DAT_BUSY_N),
     .FREE_W(DAT_FREE_W),
     .READS_W(READS_W),
-    .RSP_W(CORE_W + TXN_W + 2 + LA_W)
+    .RSP_W(CORE_W + TXN_W + 2 + LA_W),
+    .WE_COPIES(RAM_WE_COPIES)
 ) u_lt_data_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -131,7 +139,8 @@ bind lt_data lt_data_chk #(
     .queue_count(queue_count),
     .port_taken(port_taken),
     .ram_en(ram_en),
-    .ram_we(ram_we),
+    .ram_we(port_taken || head_wr_line),
+    .ram_we_q(ram_we_q),
     .hold(hold),
     .d1_valid(d1_valid),
     .d2_valid(d2_valid),

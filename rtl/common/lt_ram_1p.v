@@ -16,6 +16,7 @@ module lt_ram_1p (
   parameter PA_WIDTH = 44;
   parameter DEPTH = 64;
   parameter WIDTH = 32;
+  parameter WE_COPIES = 1;
 
   /* verilator lint_off UNUSEDPARAM */
   // The shared include files define more than a common module uses.
@@ -27,7 +28,10 @@ module lt_ram_1p (
 
   input wire clk;
   input wire en;
-  input wire we;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Every copy of the write enable carries the same value, and the flop model reads the first.
+  input wire [WE_COPIES-1:0] we;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [ADDR_W-1:0] addr;
   input wire [WIDTH-1:0] wdata;
   output wire [WIDTH-1:0] rdata;
@@ -43,7 +47,8 @@ module lt_ram_1p (
           .MSHRS_PER_BANK(MSHRS_PER_BANK),
           .PA_WIDTH(PA_WIDTH),
           .DEPTH(DEPTH),
-          .WIDTH(WIDTH)
+          .WIDTH(WIDTH),
+          .WE_COPIES(WE_COPIES)
       ) u_macro (
           .clk(clk),
           .en(en),
@@ -58,8 +63,8 @@ module lt_ram_1p (
 
       // Write, or read into the output register
       always @(posedge clk) begin
-        if (en && we) mem[addr] <= wdata;
-        if (en && !we) rdata_q <= mem[addr];
+        if (en && we[0]) mem[addr] <= wdata;
+        if (en && !we[0]) rdata_q <= mem[addr];
       end
 
       assign rdata = rdata_q;
@@ -71,8 +76,8 @@ module lt_ram_1p (
 
   // Write, or read into the output register
   always @(posedge clk) begin
-    if (en && we) mem[addr] <= wdata;
-    if (en && !we) rdata_q <= mem[addr];
+    if (en && we[0]) mem[addr] <= wdata;
+    if (en && !we[0]) rdata_q <= mem[addr];
   end
 
   assign rdata = rdata_q;

@@ -16,6 +16,7 @@ module lt_ram_1p_macro (
   parameter PA_WIDTH = 44;
   parameter DEPTH = 8192;
   parameter WIDTH = 584;
+  parameter WE_COPIES = 1;
 
   /* verilator lint_off UNUSEDPARAM */
   // The shared include files define more than a common module uses.
@@ -85,7 +86,7 @@ module lt_ram_1p_macro (
 
   input wire clk;
   input wire en;
-  input wire we;
+  input wire [WE_COPIES-1:0] we;
   input wire [ADDR_W-1:0] addr;
   input wire [WIDTH-1:0] wdata;
   output wire [WIDTH-1:0] rdata;
@@ -127,11 +128,12 @@ module lt_ram_1p_macro (
       wire row_ce = en && (row == row_index);
       for (col_index = 0; col_index < COLS; col_index = col_index + 1) begin : g_col
         localparam integer LSB = row_index * PAD_W + col_index * MACRO_WIDTH;
+        localparam integer WE_COPY = col_index % WE_COPIES;
         if (SELECT == 0) begin : g_256x256
           fakeram7_256x256 u_ram (
               .clk(clk),
               .ce_in(row_ce),
-              .we_in(we),
+              .we_in(we[WE_COPY]),
               .addr_in(macro_addr),
               .wd_in(wdata_pad[col_index*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out(row_rdata[LSB+:MACRO_WIDTH])
@@ -140,7 +142,7 @@ module lt_ram_1p_macro (
           fakeram7_2048x39 u_ram (
               .clk(clk),
               .ce_in(row_ce),
-              .we_in(we),
+              .we_in(we[WE_COPY]),
               .addr_in(macro_addr),
               .wd_in(wdata_pad[col_index*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out(row_rdata[LSB+:MACRO_WIDTH])
@@ -149,7 +151,7 @@ module lt_ram_1p_macro (
           fakeram7_64x256 u_ram (
               .clk(clk),
               .ce_in(row_ce),
-              .we_in(we),
+              .we_in(we[WE_COPY]),
               .addr_in(macro_addr),
               .wd_in(wdata_pad[col_index*MACRO_WIDTH+:MACRO_WIDTH]),
               .rd_out(row_rdata[LSB+:MACRO_WIDTH])
@@ -159,9 +161,9 @@ module lt_ram_1p_macro (
     end
   endgenerate
 
-  // Remember which row was read last
+  // Remember which row was read last, on the last copy of the write enable
   always @(posedge clk) begin
-    if (en && !we) row_q <= row;
+    if (en && !we[WE_COPIES-1]) row_q <= row;
   end
 
   assign rdata = row_rdata[row_q*PAD_W+:WIDTH];
