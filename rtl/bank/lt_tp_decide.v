@@ -412,9 +412,12 @@ module lt_tp_decide (
   reg wbb_probing;
   reg wbb_dirty;
   reg wbb_clean;
+  reg req_wbb_hit;
+  reg [WBB_IDX_W-1:0] req_wbb_idx;
+  reg req_wbb_release;
   integer index;
 
-  // Drop the WBB match of an entry that leaves in this cycle
+  // Drop the WBB match of an entry released in this cycle
   wire [WBB_ENTRIES-1:0] cam_wbb_live_t4 = cam_wbb_t4 & ~ev_release_pulse;
 
   always @(*) begin
@@ -442,6 +445,23 @@ module lt_tp_decide (
         wbb_probing = ev_probing[index];
         wbb_dirty = ev_dirty[index];
         wbb_clean = ev_clean[index];
+      end
+    end
+  end
+
+  // Match requests against the registered WBB CAM
+  // The release pulse arrives late (snoop data leaving D3, a COMP), so it is kept out of the
+  // request row's hit and miss choice. A request that meets an entry being released parks with
+  // an immediate wake and replays instead.
+  always @(*) begin
+    req_wbb_hit = 1'b0;
+    req_wbb_idx = {WBB_IDX_W{1'b0}};
+    req_wbb_release = 1'b0;
+    for (index = 0; index < WBB_ENTRIES; index = index + 1) begin
+      if (cam_wbb_t4[index]) begin
+        req_wbb_hit = 1'b1;
+        req_wbb_idx = index[WBB_IDX_W-1:0];
+        req_wbb_release = ev_release_pulse[index];
       end
     end
   end
@@ -525,8 +545,9 @@ module lt_tp_decide (
       .mshr_hit_t4(mshr_hit),
       .mshr_idx_t4(mshr_idx),
       .mshr_merge_ok_t4(mshr_hit_merge_ok),
-      .wbb_hit_t4(wbb_hit),
-      .wbb_idx_t4(wbb_idx),
+      .wbb_hit_t4(req_wbb_hit),
+      .wbb_idx_t4(req_wbb_idx),
+      .wbb_release_t4(req_wbb_release),
       .mshr_free_any(mshr_free_any),
       .mshr_free_idx(mshr_free_idx),
       .ev_free_any(ev_free_any),

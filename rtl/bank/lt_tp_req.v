@@ -23,6 +23,7 @@ module lt_tp_req (
     mshr_merge_ok_t4,
     wbb_hit_t4,
     wbb_idx_t4,
+    wbb_release_t4,
     mshr_free_any,
     mshr_free_idx,
     ev_free_any,
@@ -116,6 +117,7 @@ module lt_tp_req (
   input wire mshr_merge_ok_t4;
   input wire wbb_hit_t4;
   input wire [WBB_IDX_W-1:0] wbb_idx_t4;
+  input wire wbb_release_t4;
   input wire mshr_free_any;
   input wire [MSHR_W-1:0] mshr_free_idx;
   input wire ev_free_any;
@@ -215,9 +217,11 @@ module lt_tp_req (
     go_hit    = 1'b0;
     go_miss   = 1'b0;
     if (wbb_hit_t4) begin
-      go_park   = 1'b1;
-      park_wake = WAKE_WBB;
-      park_idx  = {{(IDX_W - WBB_IDX_W) {1'b0}}, wbb_idx_t4};
+      go_park = 1'b1;
+      if (!wbb_release_t4) begin
+        park_wake = WAKE_WBB;
+        park_idx  = {{(IDX_W - WBB_IDX_W) {1'b0}}, wbb_idx_t4};
+      end
     end else if (mshr_hit_t4) begin
       if (is_write_partial && mshr_merge_ok_t4) begin
         go_merge = 1'b1;

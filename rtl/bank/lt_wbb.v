@@ -172,7 +172,6 @@ module lt_wbb (
   reg [WBB_ENTRIES-1:0] merge_q;
   reg [WBB_ENTRIES-1:0] finish_q;
   reg [WBB_ENTRIES-1:0] pass_q;
-  reg [WBB_ENTRIES-1:0] leaving_q;
   reg [WAY_W-1:0] way_q[0:WBB_ENTRIES-1];
   reg [SNP_ENTRY_W-1:0] snoop_entry_q[0:WBB_ENTRIES-1];
   reg [LA_W-1:0] addr_q[0:WBB_ENTRIES-1];
@@ -355,17 +354,13 @@ module lt_wbb (
 
       // Free the entry once nothing is owed for it
       // A clean line leaves when its L1 copies are gone. A sent line leaves at COMP, and a
-      // cancelled one once its snoop data has gone. A clean keeps its line locked after COMP
-      // until its finish pass has turned M into E.
-      // The entry stays one more cycle as leaving and is freed at the end of it, so that the
-      // release the tag pipeline sees at T4 comes from a flop and not from the COMP or the
-      // snoop data of this cycle. A snoop that meets the entry at T4 before it is leaving
-      // keeps it, and is answered from its data.
+      // cancelled one once its snoop data has gone. The tag pipeline drops its WBB match for
+      // an entry released in the same cycle, so a snoop never meets a release. A clean keeps
+      // its line locked after COMP until its finish pass has turned M into E.
       wire owes_snoop = snoop_q[entry] && !(snp_done && (snp_idx_q == entry));
-      wire leave = valid_q[entry] && !leaving_q[entry] && !owes_snoop && !snoop &&
+      assign release_now[entry] = valid_q[entry] && !owes_snoop &&
           ((collected[entry] && !dirty_q[entry]) || cancel_q[entry] || finished ||
            (!clean_op_q[entry] && (comp_q[entry] || comp)));
-      assign release_now[entry] = leaving_q[entry];
       assign pass_req[entry] = valid_q[entry] && !pass_q[entry] &&
           ((merge_q[entry] && collected[entry]) || finish_q[entry]);
 
@@ -390,7 +385,6 @@ module lt_wbb (
           merge_q[entry] <= 1'b0;
           finish_q[entry] <= 1'b0;
           pass_q[entry] <= 1'b0;
-          leaving_q[entry] <= 1'b0;
         end else if (alloc) begin
           valid_q[entry] <= 1'b1;
           dirty_q[entry] <= tp_wbb_alloc_dirty_t4 && !tp_wbb_alloc_drop_t4;
@@ -407,9 +401,7 @@ module lt_wbb (
           merge_q[entry] <= 1'b0;
           finish_q[entry] <= 1'b0;
           pass_q[entry] <= 1'b0;
-          leaving_q[entry] <= 1'b0;
         end else if (release_now[entry]) begin
-          leaving_q[entry] <= 1'b0;
           valid_q[entry]   <= 1'b0;
           probing_q[entry] <= 1'b0;
           l2_wait_q[entry] <= 1'b0;
@@ -419,7 +411,6 @@ module lt_wbb (
           finish_q[entry]  <= 1'b0;
           pass_q[entry]    <= 1'b0;
         end else begin
-          if (leave) leaving_q[entry] <= 1'b1;
           if (victim) l2_wait_q[entry] <= 1'b0;
           if (l1_take) begin
             l1_data_q[entry] <= 1'b1;

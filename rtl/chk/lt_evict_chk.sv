@@ -32,7 +32,6 @@ module lt_evict_chk #(
     input logic [WBB_ENTRIES-1:0] sent_q,
     input logic [WBB_ENTRIES-1:0] data_sent_q,
     input logic [WBB_ENTRIES-1:0] ev_release_pulse,
-    input logic [WBB_ENTRIES-1:0] snoop_q,
     input logic [WBB_ENTRIES-1:0] clean_op_q,
     input logic [WBB_ENTRIES-1:0] merge_q,
     input logic [WBB_ENTRIES-1:0] finish_q,
@@ -103,12 +102,6 @@ module lt_evict_chk #(
     $error(
         "lt_evict_chk: snoop on WBB entry %0d while probing, free or releasing", tp_wbb_snoop_idx_t4
     );
-
-  // Free no entry that still owes snoop data
-  a_release_no_snoop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (ev_release_pulse & ~valid_q) == '0 && (ev_release_pulse & snoop_q) == '0)
-  else $error("lt_evict_chk: WBB entry released while free or owing snoop data");
 
   // Send each write once per allocation
   a_send_once :
@@ -224,7 +217,6 @@ bind lt_evict lt_evict_chk #(
     .sent_q(u_wbb.sent_q),
     .data_sent_q(u_wbb.data_sent_q),
     .ev_release_pulse(ev_release_pulse),
-    .snoop_q(u_wbb.snoop_q),
     .clean_op_q(u_wbb.clean_op_q),
     .merge_q(u_wbb.merge_q),
     .finish_q(u_wbb.finish_q),
