@@ -49,7 +49,12 @@ set_design_rules -same_polarity
 set_memory_limit 65536
 set_thread_count [expr {[info exists ::env(LT_JOBS)] ? $::env(LT_JOBS) : 4}]
 read_sdc $sdc_file
-synthesize -effort medium
+# Keep the intermediate stages for the equivalence check when a folder is named
+if {[info exists ::env(LT_SYN_STAGES)] && $::env(LT_SYN_STAGES) ne ""} {
+  synthesize -effort medium -stages $::env(LT_SYN_STAGES)
+} else {
+  synthesize -effort medium
+}
 
 # Reports, each under a marker line that tools/synth_report.py looks for
 write_verilog $out_dir/$top.v
