@@ -10,10 +10,9 @@ set out_max [expr {0.35 * $clk_period}]
 set in_min 20.0
 set out_min 20.0
 
-set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_n]]
-set_input_delay -clock clk -max $in_max $data_inputs
-set_input_delay -clock clk -min $in_min $data_inputs
+set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+set_input_delay -clock clk -max $in_max $inputs
+set_input_delay -clock clk -min $in_min $inputs
 set_output_delay -clock clk -max $out_max [all_outputs]
 set_output_delay -clock clk -min $out_min [all_outputs]
 
@@ -23,3 +22,9 @@ set_load 2.0 [all_outputs]
 # The external reset only feeds the reset synchronizer, which takes it asynchronously and
 # releases it two clock edges later, so the port has no path to time.
 set_false_path -from [get_ports rst_n]
+
+# Time the synchronized reset on data pins only until the design is placed. Its net reaches the
+# asynchronous pin of nearly every flop and is buffered only when the placed design is repaired,
+# so recovery and removal checks before then are meaningless. The layout flow removes this
+# exception before that repair, and every later stage times those pins.
+set_false_path -to [all_registers -async_pins]
