@@ -26,3 +26,5 @@ synth:
 	  LT_ASAP7_MACROS=1 > $(BUILD)/syn/synth.log 2>&1 || { tail -n 20 $(BUILD)/syn/synth.log; exit 1; }
 	@python3 tools/synth_report.py $(BUILD)/syn/synth.log > $(BUILD)/syn/summary.txt; status=$$?; \
 	  cat $(BUILD)/syn/summary.txt; exit $$status
+
+include tools/pnr.mk
