@@ -10,11 +10,19 @@ set out_max [expr {0.35 * $clk_period}]
 set in_min 20.0
 set out_min 20.0
 
+# Count the port delays from the clock at the reset synchronizer, not at the clock port. The
+# neighbours' registers get their clock through the same tree depth as ours, so after the clock
+# tree is built a port delay taken from the ideal edge would ask for some 600 ps of hold padding
+# on every input at the slow corner. Before the tree exists the pin has the ideal clock.
+set reference_pin [lindex [get_pins u_rst_sync*sync_q*/CLK] 0]
+if {[llength $reference_pin] == 0} {
+  error "no clock pin of the reset synchronizer to count the port delays from"
+}
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -max $in_max $inputs
-set_input_delay -clock clk -min $in_min $inputs
-set_output_delay -clock clk -max $out_max [all_outputs]
-set_output_delay -clock clk -min $out_min [all_outputs]
+set_input_delay -clock clk -reference_pin $reference_pin -max $in_max $inputs
+set_input_delay -clock clk -reference_pin $reference_pin -min $in_min $inputs
+set_output_delay -clock clk -reference_pin $reference_pin -max $out_max [all_outputs]
+set_output_delay -clock clk -reference_pin $reference_pin -min $out_min [all_outputs]
 
 set_input_transition 20.0 [all_inputs]
 set_load 2.0 [all_outputs]
