@@ -196,11 +196,18 @@ are upper bounds. Synthesis gave 341,726 cells, of which 40 are RAM macros and
    * - hold after the clock tree, both corners
      - 5,833 failing endpoints, worst -3.0 ps at BC
      - ``make pnr`` (``pnr-flow``, CTS report)
+   * - hold repair after global routing
+     - 16,333 endpoints found failing, 24,564 buffers inserted
+     - ``make pnr`` (``pnr-flow``, global routing log)
+   * - slack after global routing, both corners, on parasitics estimated from
+       the global routes
+     - setup +501.8 ps, no setup and no hold violation
+     - ``make pnr`` (``pnr-flow``, global routing report)
    * - design area and utilization after the clock tree
      - 102,068 um2, 45%
      - ``make pnr`` (``pnr-flow``)
    * - routed nets, router DRC violations, slack at WC and BC after routing
-     - ROUTED
+     - not measured, the run had not finished
      - ``make pnr`` (``pnr-report``)
 
 .. list-table:: Run time of each stage
@@ -211,9 +218,60 @@ are upper bounds. Synthesis gave 341,726 cells, of which 40 are RAM macros and
      - Time
      - Peak memory
      - Make target
-STAGES
+   * - netlist read-in (``1_synth``)
+     - 6 s
+     - 0.7 GB
+     - ``make pnr`` (``pnr-flow``)
+   * - floorplan (``2_1_floorplan``)
+     - 74 s
+     - 1.9 GB
+     - ``make pnr`` (``pnr-flow``)
+   * - macro placement (``2_2_floorplan_macro``)
+     - 56 s
+     - 1.4 GB
+     - ``make pnr`` (``pnr-flow``)
+   * - tap cells (``2_3_floorplan_tapcell``)
+     - 3 s
+     - 0.5 GB
+     - ``make pnr`` (``pnr-flow``)
+   * - power grid (``2_4_floorplan_pdn``)
+     - 6 s
+     - 0.6 GB
+     - ``make pnr`` (``pnr-flow``)
+   * - global placement without pins (``3_1_place_gp_skip_io``)
+     - 31 s
+     - 0.7 GB
+     - ``make pnr`` (``pnr-flow``)
+   * - pin placement (``3_2_place_iop``)
+     - 4 s
+     - 0.6 GB
+     - ``make pnr`` (``pnr-flow``)
+   * - global placement (``3_3_place_gp``)
+     - 595 s
+     - 3.2 GB
+     - ``make pnr`` (``pnr-flow``)
+   * - repair of the placed design (``3_4_place_resized``)
+     - 117 s
+     - 2.3 GB
+     - ``make pnr`` (``pnr-flow``)
+   * - detailed placement (``3_5_place_dp``)
+     - 168 s
+     - 2.4 GB
+     - ``make pnr`` (``pnr-flow``)
+   * - clock tree and timing repair (``4_1_cts``)
+     - 1,432 s
+     - 4.3 GB
+     - ``make pnr`` (``pnr-flow``)
+   * - global routing and timing repair (``5_1_grt``)
+     - 731 s
+     - 4.7 GB
+     - ``make pnr`` (``pnr-flow``)
 
-The run missed the check at the clock tree on hold. Before repair, 61,879
+Detailed routing, fill, the final report and the GDS merge had not finished
+when these figures were taken, so the routed figures are not given.
+
+The clock tree stage ended with hold failures, which the repair after global
+routing removed. Before repair, 61,879
 endpoints failed hold, worst -61 ps at an ingress queue flop
 (``ig_entry0_q``). Hold repair inserted 82,526 buffers, the limit of one
 repair pass, and left 5,833 endpoints that still fail, worst -3.0 ps at BC on
