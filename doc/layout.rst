@@ -104,8 +104,7 @@ repair stopped at its buffer limit with 31,741 endpoints still failing.
        figures
 
 The slow corner (WC) is the SS library at 0.63 V and 100 C, and the fast
-corner (BC) the FF library at 0.77 V and 25 C. The fake macros come with one
-timing view, which is read at both corners.
+corner (BC) the FF library at 0.77 V and 25 C.
 
 Running the layout
 ------------------
@@ -271,9 +270,8 @@ Detailed routing, fill, the final report and the GDS merge had not finished
 when these figures were taken, so the routed figures are not given.
 
 The clock tree stage ended with hold failures, which the repair after global
-routing removed. Before repair, 61,879
-endpoints failed hold, worst -61 ps at an ingress queue flop
-(``ig_entry0_q``). Hold repair inserted 82,526 buffers, the limit of one
+routing removed. Before repair, 61,879 endpoints failed hold, worst -61 ps at
+an ingress queue flop (``ig_entry0_q``). Hold repair inserted 82,526 buffers, the limit of one
 repair pass, and left 5,833 endpoints that still fail, worst -3.0 ps at BC on
 a request buffer flop that holds its own value (``u_rbuf.data_q``). On that
 path the 50 ps clock uncertainty is most of what the path has to cover. An
@@ -284,10 +282,12 @@ failing endpoints after 82,740 buffers, worst -303 ps at WC from
 Known limits
 ------------
 
-- The clock uncertainty of 50 ps applies to hold as to setup. Hold compares two
-  registers on one clock edge, where jitter does not count and the propagated
-  clock already gives the skew, so a smaller hold uncertainty with its reason
-  is the next step to try. It has not been run.
+- The clock uncertainty of 50 ps applies to hold as to setup, which costs
+  about 107,000 hold buffers (82,526 at the clock tree and 24,564 after global
+  routing). Hold compares two registers on one clock edge, where jitter does
+  not count and the propagated clock already gives the skew, so a smaller hold
+  uncertainty, with its reason, would save most of them. It has not been
+  tried.
 - The fake macros have one timing view. The flow reads it at both corners and
   warns that the library was read before, so the macro pins are timed with the
   same arcs at WC and BC.
