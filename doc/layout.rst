@@ -167,9 +167,11 @@ there.
 Results
 -------
 
-The figures below come from one run of ``make pnr`` on the design of this
-revision, with three threads on a machine that other jobs shared, so the times
-are upper bounds. Synthesis gave 341,726 cells, of which 40 are RAM macros and
+The layout block does not pass the release check yet: the router leaves 806
+DRC violations, so ``make pnr`` stops in ``pnr-flow`` and the routed timing,
+the report script's figures and the GDS are missing. The figures below come
+from one run of ``make pnr`` on the design of this revision, with three
+threads on a machine that other jobs shared, so the times are upper bounds. Synthesis gave 341,726 cells, of which 40 are RAM macros and
 73,181 are flip-flops, in 90,020 um2. The floorplan is a die of 480 um by
 480 um at 40% utilization of the core.
 
@@ -205,9 +207,13 @@ are upper bounds. Synthesis gave 341,726 cells, of which 40 are RAM macros and
    * - design area and utilization after the clock tree
      - 102,068 um2, 45%
      - ``make pnr`` (``pnr-flow``)
-   * - routed nets, router DRC violations, slack at WC and BC after routing
-     - not measured, the run had not finished
-     - ``make pnr`` (``pnr-report``)
+   * - router DRC violations after detailed routing
+     - 806: 352 metal spacing, 153 end-of-line spacing, 138 end-of-line
+       keep-out, 101 shorts, 59 corner spacing, 3 cut spacing
+     - ``make pnr`` (``pnr-flow``, router DRC report)
+   * - slack at WC and BC after routing, unrouted nets, GDS
+     - not measured, because extraction refused the shorted layout
+     - ``make pnr`` (``pnr-flow``)
 
 .. list-table:: Run time of each stage
    :header-rows: 1
@@ -265,9 +271,30 @@ are upper bounds. Synthesis gave 341,726 cells, of which 40 are RAM macros and
      - 731 s
      - 4.7 GB
      - ``make pnr`` (``pnr-flow``)
+   * - detailed routing (``5_2_route``)
+     - 719 s
+     - 6.0 GB
+     - ``make pnr`` (``pnr-flow``)
+   * - fill cells (``5_3_fillcell``)
+     - 19 s
+     - 2.5 GB
+     - ``make pnr`` (``pnr-flow``)
+   * - fill check (``6_1_fill``)
+     - 8 s
+     - 2.7 GB
+     - ``make pnr`` (``pnr-flow``)
+   * - final report, stopped at extraction (``6_report``)
+     - 145 s
+     - 3.0 GB
+     - ``make pnr`` (``pnr-flow``)
 
-Detailed routing, fill, the final report and the GDS merge had not finished
-when these figures were taken, so the routed figures are not given.
+Synthesis (``pnr-syn``) took 252 s, and the flow 4,193 s in all.
+
+Of the 806 DRC violations, 772 are on M4 and 797 lie in one area of about
+40 um by 80 um (x 240 to 280 um, y 280 to 360 um). The four shadow-tag macros
+of the utility monitors (``fakeregfile_128x64``) stand there with gaps of about
+2 um, the halo that the configuration sets, so the router has no room to reach
+their pins. The extraction of the final report then stopped on the 101 shorts.
 
 The clock tree stage ended with hold failures, which the repair after global
 routing removed. Before repair, 61,879 endpoints failed hold, worst -61 ps at
@@ -281,6 +308,11 @@ failing endpoints after 82,740 buffers, worst -303 ps at WC from
 
 Known limits
 ------------
+
+- The router leaves 806 DRC violations around the monitor's macros, and the
+  routed timing and the GDS are not produced. A wider macro halo (the
+  platform's own default is 10 um) or a placement that keeps those four macros
+  apart is the next step. It has not been tried.
 
 - The clock uncertainty of 50 ps applies to hold as to setup, which costs
   about 107,000 hold buffers (82,526 at the clock tree and 24,564 after global
