@@ -1,4 +1,5 @@
 +incdir+rtl/include
+-GNUM_BANKS=1
 -GSETS_PER_BANK=64
 rtl/common/lt_rst_sync.v
 rtl/common/lt_fifo.v
