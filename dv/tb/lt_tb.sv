@@ -87,6 +87,10 @@ module lt_tb;
   logic apb_pslverr;
   logic irq_err;
 
+  // A synthesized netlist has its configuration built in and takes no parameters.
+`ifdef LT_TB_GATE
+  lt_l2 dut (
+`else
   lt_l2 #(
     .NUM_CORES(NUM_CORES),
     .NUM_WAYS(NUM_WAYS),
@@ -95,6 +99,7 @@ module lt_tb;
     .MSHRS_PER_BANK(MSHRS_PER_BANK),
     .PA_WIDTH(PA_WIDTH)
   ) dut (
+`endif
     .clk(clk),
     .rst_n(rst_n),
     .core_req_valid(core_req_valid),
@@ -305,6 +310,15 @@ module lt_tb;
   );
 
   // Flip RAM bits between clock edges, through the RAM wrappers' storage
+  // A netlist has no such storage, so its build refuses every flip.
+`ifdef LT_TB_GATE
+  always @(negedge clk) begin
+    if (flip_pending) begin
+      fail("bit flips need the RAM models of the RTL build");
+      flip_pending = 0;
+    end
+  end
+`else
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_inject
     always @(negedge clk) begin
       if (flip_pending && flip_bank == b) begin
@@ -328,6 +342,7 @@ module lt_tb;
       end
     end
   end
+`endif
 
   // Clock and cycle count
   initial clk = 1'b0;
@@ -349,6 +364,53 @@ module lt_tb;
       if (core_rsp_valid != '0 || core_prb_valid != '0 || fab_req_valid || fab_srsp_valid || fab_dn_valid || fab_coh_req)
         fail("a valid output or fab_coh_req is high during reset");
     end
+  end
+
+  // Check every control output for unknown bits from the second reset edge on
+  // A design that starts from X must leave reset with these known. The flags beside a response beat count
+  // only while its valid is high, like the data.
+  bit known_armed;
+  longint known_cycles;
+  int known_failures;
+
+  function automatic void expect_known(string name, logic value);
+    if ($isunknown(value)) begin
+      known_failures++;
+      fail($sformatf("control output %s is unknown", name));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n && reset_edges > 1) known_armed = 1;
+    if (known_armed && known_failures < 10) begin
+      known_cycles++;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        expect_known($sformatf("core_req_ready[%0d]", c), core_req_ready[c]);
+        expect_known($sformatf("core_rsp_valid[%0d]", c), core_rsp_valid[c]);
+        if (core_rsp_valid[c] === 1'b1) begin
+          expect_known($sformatf("core_rsp_data_valid[%0d]", c), core_rsp_data_valid[c]);
+          expect_known($sformatf("core_rsp_ack_valid[%0d]", c), core_rsp_ack_valid[c]);
+        end
+        expect_known($sformatf("core_prb_valid[%0d]", c), core_prb_valid[c]);
+        expect_known($sformatf("core_pack_ready[%0d]", c), core_pack_ready[c]);
+      end
+      expect_known("fab_req_valid", fab_req_valid);
+      expect_known("fab_snp_ready", fab_snp_ready);
+      expect_known("fab_srsp_valid", fab_srsp_valid);
+      expect_known("fab_dn_valid", fab_dn_valid);
+      expect_known("fab_up_ready", fab_up_ready);
+      expect_known("fab_coh_req", fab_coh_req);
+      expect_known("apb_pready", apb_pready);
+      expect_known("apb_pslverr", apb_pslverr);
+      expect_known("irq_err", irq_err);
+    end
+  end
+
+  final begin
+    if (known_armed)
+      $display("control outputs checked for unknown bits on %0d cycles, %0d unknown", known_cycles, known_failures);
+    else
+      $display("ERROR control outputs never checked for unknown bits, reset was not seen");
   end
 
   // Watchdog

@@ -9,6 +9,15 @@
   int peek_entry;
   logic [1023:0] peek_value;
 
+  // A netlist has no RAM model storage, so its build refuses every read of it.
+`ifdef LT_TB_GATE
+  always @(negedge clk) begin
+    if (peek_pending) begin
+      fail("RAM reads need the RAM models of the RTL build");
+      peek_pending = 0;
+    end
+  end
+`else
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_peek
     always @(negedge clk) begin
       if (peek_pending && peek_bank == b) begin
@@ -23,6 +32,7 @@
       end
     end
   end
+`endif
 
   task automatic peek(int array, int bank, int entry, output logic [1023:0] value);
     peek_array = array;
@@ -43,6 +53,14 @@
   int pair_count;
   logic [1023:0] pair_after;
 
+`ifdef LT_TB_GATE
+  always @(negedge clk) begin
+    if (pair_pending) begin
+      fail("bit flips need the RAM models of the RTL build");
+      pair_pending = 0;
+    end
+  end
+`else
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_inject_pair
     always @(negedge clk) begin
       if (pair_pending && pair_bank == b) begin
@@ -72,6 +90,7 @@
       end
     end
   end
+`endif
 
   // Code width and position of one protected entry in its RAM word
   function automatic int code_width(int array);
