@@ -6,6 +6,8 @@ ELAB_BUILDS ?= lt_l2 lt_l2_layout lt_l2_proof
 # Simulator wrapper that dv/run_tests.sh calls for the top-level list
 TB_SIM := tools/tb_sim.sh
 
+include tools/gate.mk
+
 .PHONY: elab synth
 
 # Read each build into gatesyn and refuse latches, loops, undriven and multiply driven nets
