@@ -120,7 +120,7 @@ except (OSError, ValueError, KeyError, IndexError, TypeError) as error:
     sys.exit(1)
 
 print(f"pnr-eq: verdict {verdict}, {compared} of {comparable} compare points compared "
-      f"({counted['outputs_compared']} outputs, {counted['box_pins_compared']} macro pins), "
+      f"(counted: {counted['outputs_compared']} outputs, {counted['box_pins_compared']} macro pins), "
       f"{open_points} open, {differences} differences, {seconds} s")
 for key in ("claim", "hints"):
     if report.get(key):
