@@ -32,7 +32,6 @@ rm -rf "$out" && mkdir -p "$out"
   echo "+define+LT_MSHRS_PER_BANK=$5"
   echo "+define+LT_PA_WIDTH=$6"
   echo "+define+LT_TB_GATE"
-  echo "+define+LT_TB_BASE_TESTS"
   printf '%s\n' "${models[@]}" "$cells/empty.v"
   ls rtl/macros/models/*.v
   echo "$netlist"
