@@ -136,7 +136,8 @@ on FREQ, FSRSP and FDAT_DN.
    * - PACK: prior state, M data on two beats, always accepted
      - ``tb_bank/test_shared_modified``, ``model_wb_cross_downgrade``,
        ``prot_edge_pack``
-     - none (PACK is never held off, see `Bins left out`_)
+     - ``cg_backpressure::cp_pack``, which only an input held valid during
+       the init sweep can hit
 
 Fabric port
 -----------
@@ -158,7 +159,7 @@ Fabric port
        ``cg_queue_full::cp_snoop_tracker``
    * - FDAT_UP: fill beats, COMP beside data, always accepted
      - ``perf_all_miss``, ``perf_all_miss_dirty``, ``prot_edge_fabric``
-     - none (FDAT_UP is never held off)
+     - ``cg_backpressure::cp_fdat_up``, as for PACK
    * - FCOH connect sequence
      - ``reset_first_cycle``, ``reset_mid_traffic``,
        ``review_r6_reset_outstanding``
@@ -453,6 +454,3 @@ not in the list.
      - a recovery pass follows the access that found the error within a few
        cycles, and the testbench flips bits only between accesses that it
        controls
-   * - ``cg_backpressure::cp_pack`` and ``cp_fdat_up``
-     - PACK and FDAT_UP are always accepted once the block is out of reset
-       and its init sweep, and no probe or fill is outstanding before then
