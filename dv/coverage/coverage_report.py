@@ -166,6 +166,24 @@ def read_cover_points(path):
     return wanted
 
 
+# Read the known misses: "<covergroup type>::<coverpoint or cross>::<bin> <reason>"
+def read_known_misses(path):
+    if not os.path.isfile(path):
+        raise CoverageError(f"known-miss list {path} is missing")
+    known = {}
+    with open(path, encoding="utf-8") as listing:
+        for number, text in enumerate(listing, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = text.split(None, 1)
+            parts = fields[0].split("::")
+            if len(parts) != 3 or not all(parts) or len(fields) < 2:
+                raise CoverageError(f"{path}:{number}: needs a bin and a reason: {text}")
+            known[tuple(parts)] = number
+    return known
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -176,6 +194,7 @@ def main():
     parser.add_argument("--info", required=True, help="lcov file written from the merged data")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-points", required=True)
+    parser.add_argument("--known-misses", required=True, help="listed bins not hit yet, each with its reason")
     parser.add_argument("--report", required=True, help="file for the uncovered lines and branches")
     parser.add_argument("--root", default=".")
     args = parser.parse_args()
@@ -313,17 +332,32 @@ def main():
         bins[key] = bins.get(key, 0) + count
     try:
         wanted = read_cover_points(args.cover_points)
+        known = read_known_misses(args.known_misses)
     except CoverageError as error:
         failures.append(str(error))
         wanted = []
+        known = {}
+    listed = {key for key, _ in wanted}
     missing = [(key, number) for key, number in wanted if key not in bins]
     unhit = [(key, number) for key, number in wanted if key in bins and bins[key] == 0]
-    print(f"coverage: {len(wanted) - len(missing) - len(unhit)} of {len(wanted)} listed cover points hit, "
-          f"{len(bins)} covergroup bins in the data")
+    hit = len(wanted) - len(missing) - len(unhit)
+    print(f"coverage: {hit} of {len(wanted)} listed cover points hit, {len(bins)} covergroup bins in the data")
     for key, number in missing:
         failures.append(f"cover point {'::'.join(key)} (line {number}) is not in the coverage data")
+    known_unhit = 0
     for key, number in unhit:
-        failures.append(f"cover point {'::'.join(key)} (line {number}) has no hit")
+        if key in known:
+            known_unhit += 1
+            print(f"coverage: known miss, not counted: {'::'.join(key)}")
+        else:
+            failures.append(f"cover point {'::'.join(key)} (line {number}) has no hit")
+    for key, number in sorted(known.items()):
+        if key not in listed:
+            failures.append(f"known miss {'::'.join(key)} (line {number} of {args.known_misses}) is not a listed cover point")
+        elif bins.get(key, 0) > 0:
+            print(f"coverage: listed as a known miss but hit now: {'::'.join(key)}")
+    if known_unhit:
+        print(f"coverage: {known_unhit} listed cover points not hit and listed as known misses")
 
     for failure in failures:
         print(f"coverage: FAIL, {failure}")

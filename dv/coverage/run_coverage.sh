@@ -38,7 +38,7 @@ units=$!
 
 # Run the top-level list, one configuration built at a time
 echo "coverage: top-level list $list"
-LT_BUILD_DIR=$build LT_TEST_LIST=$list LT_MAKEFLAGS="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+LT_BUILD_DIR=$build LT_TEST_LIST=$list LT_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   bash dv/run_tests.sh 2>&1 | tee "$build/top.log"
 count "$build/top.log"
 
@@ -62,6 +62,7 @@ fi
 # Compute the figures and check the targets and the cover points
 if python3 dv/coverage/coverage_report.py --data "$build/merged.dat" --info "$build/merged.info" \
     --exclusions dv/coverage/exclusions.list --cover-points dv/coverage/cover_points.list \
+    --known-misses dv/coverage/cover_points_known.list \
     --report "$build/uncovered.txt"; then
   passed=$((passed + 1))
 else
