@@ -224,7 +224,7 @@ class lt_home_core;
       end
       K_WRITE_BACK, K_WRITE_CLEAN: begin
         if (!write_buf.exists(ops[seq].txn) || write_buf[ops[seq].txn].beats < 2) return;
-        if (cycle < ops[seq].arrived + 8 || comp_hold.exists(a)) return;
+        if (cycle < ops[seq].arrived + home_comp_delay || comp_hold.exists(a)) return;
         if (home == 2) begin
           mem[a] = write_buf[ops[seq].txn].data;
           mem_poison[a] = write_buf[ops[seq].txn].poison;
@@ -241,7 +241,7 @@ class lt_home_core;
       default: begin
         if (ops[seq].phase == PH_HEAD) begin
           if (cycle < ops[seq].arrived + 4 + peer_snoop_delay) return;
-          if (ops[seq].kind == K_PEER_READ && (home == 2 || (home == 1 && chance(20)))) send_snoop(seq, SNP_SHARED);
+          if (ops[seq].kind == K_PEER_READ && (home == 2 || (home == 1 && chance(peer_read_snoop_pct)))) send_snoop(seq, SNP_SHARED);
           else if (ops[seq].kind != K_PEER_READ && (home != 0 || chance(10))) send_snoop(seq, SNP_INV);
           else peer_finish(seq);
         end else if (ops[seq].phase == PH_SNOOP && ops[seq].snoop_answered) begin

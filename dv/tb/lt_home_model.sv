@@ -120,9 +120,9 @@ module lt_home_model
     model.step();
 
     // Drive the next cycle
-    fab_req_ready <= model.connected && chance(freq_ready_pct);
-    fab_srsp_ready <= chance(srsp_ready_pct);
-    fab_dn_ready <= chance(dn_ready_pct);
+    fab_req_ready <= !stalled(STALL_FREQ) && model.connected && chance(freq_ready_pct);
+    fab_srsp_ready <= !stalled(STALL_SRSP) && chance(srsp_ready_pct);
+    fab_dn_ready <= !stalled(STALL_DN) && chance(dn_ready_pct);
     if (model.snoop_q.size() > 0 && model.connected) begin
       fab_snp_valid <= 1'b1;
       fab_snp_type <= model.snoop_q[0].snoop_type;

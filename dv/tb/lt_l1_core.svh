@@ -17,6 +17,7 @@ typedef struct {
   logic beat;
   logic [BEAT_W-1:0] data;
   logic [BEAT_WORDS-1:0] poison;
+  longint due;
 } pack_xfer_t;
 
 typedef struct {
@@ -473,6 +474,7 @@ class lt_l1_core;
     end
     note($sformatf("core %0d probe %s id %h line %h: prior %s", core, prb_type ? "INV" : "DOWN", prb_id, a, sname(prior)));
     x.id = prb_id;
+    x.due = cycle + pack_delay[core];
     x.state = prior[1:0];
     x.beat = 0;
     x.data = (prior == ST_M) ? data[255:0] : '0;

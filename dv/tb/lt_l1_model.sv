@@ -90,7 +90,8 @@ module lt_l1_model
       end else begin
         req_valid <= 1'b0;
       end
-      if (model.pack_q.size() > 0 && !(pack_hold[CORE] && !(pack_valid && !pack_ready))) begin
+      if (model.pack_q.size() > 0 && !(pack_hold[CORE] && !(pack_valid && !pack_ready))
+          && (model.pack_q[0].due <= cycle || (pack_valid && !pack_ready))) begin
         pack_valid <= 1'b1;
         pack_id <= model.pack_q[0].id;
         pack_state <= model.pack_q[0].state;
@@ -100,8 +101,8 @@ module lt_l1_model
       end else begin
         pack_valid <= 1'b0;
       end
-      rsp_ready <= !rsp_hold[CORE] && chance(rsp_ready_pct);
-      prb_ready <= chance(prb_core_pct[CORE] >= 0 ? prb_core_pct[CORE] : prb_ready_pct);
+      rsp_ready <= !stalled(STALL_RSP + CORE) && !rsp_hold[CORE] && chance(rsp_ready_pct);
+      prb_ready <= !stalled(STALL_PRB + CORE) && chance(prb_core_pct[CORE] >= 0 ? prb_core_pct[CORE] : prb_ready_pct);
     end
   end
 

@@ -381,7 +381,7 @@ module lt_tb;
 `include "lt_tb_tasks.svh"
 `include "lt_tb_err.svh"
 
-  // Leave out the error, partitioning, maintenance and protocol-error test groups when LT_TB_BASE_TESTS is
+  // Leave out the error, partitioning, maintenance, protocol-error and race test groups when LT_TB_BASE_TESTS is
   // defined. The Verilator short list names none of their tests, and without them its C++ model builds in a
   // fraction of the time.
 `ifndef LT_TB_BASE_TESTS
@@ -389,6 +389,7 @@ module lt_tb;
 `include "lt_tests_part.svh"
 `include "lt_tests_maint.svh"
 `include "lt_tests_prot.svh"
+`include "lt_tests_cov.svh"
 `endif
 
 `include "lt_tests.svh"

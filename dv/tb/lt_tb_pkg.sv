@@ -158,6 +158,8 @@ package lt_tb_pkg;
   int peer_write_pct = 50;
   int peer_max = 4;
   int peer_snoop_delay = 0;
+  int peer_read_snoop_pct = 20;
+  int home_comp_delay = 8;
   int check_hits = 1;
 
   // Holds that directed tests use to order events
@@ -166,9 +168,48 @@ package lt_tb_pkg;
   bit pack_hold[MAX_CORES];
   bit pack_split[MAX_CORES];
   int prb_core_pct[MAX_CORES] = '{default: -1};
+  int pack_delay[MAX_CORES] = '{default: 0};
   int snoop_first[addr_t];
   bit fill_hold[addr_t];
   bit comp_hold[addr_t];
+
+  // Long stretches of ready low, one channel each for RSP and PRB of every core and for FREQ, FSRSP and FDAT_DN
+  // A channel starts a stretch with a chance in a thousand per cycle, and rests at least stall_min cycles after
+  // it. Nothing is drawn from the random stream while stall_permille is zero.
+  localparam int STALL_RSP = 0;
+  localparam int STALL_PRB = MAX_CORES;
+  localparam int STALL_FREQ = 2 * MAX_CORES;
+  localparam int STALL_SRSP = 2 * MAX_CORES + 1;
+  localparam int STALL_DN = 2 * MAX_CORES + 2;
+  localparam int STALL_CHANNELS = 2 * MAX_CORES + 3;
+
+  int stall_permille[STALL_CHANNELS] = '{default: 0};
+  int stall_min = 40;
+  int stall_max = 200;
+  int stall_left[STALL_CHANNELS] = '{default: 0};
+  longint stall_cycles[STALL_CHANNELS] = '{default: 0};
+  int stall_longest[STALL_CHANNELS] = '{default: 0};
+  int stall_streak[STALL_CHANNELS] = '{default: 0};
+
+  // Advance one channel by a cycle and tell whether its ready is held low in it
+  function automatic bit stalled(int channel);
+    if (stall_left[channel] > 0) begin
+      stall_left[channel]--;
+      stall_cycles[channel]++;
+      stall_streak[channel]++;
+      if (stall_streak[channel] > stall_longest[channel]) stall_longest[channel] = stall_streak[channel];
+      if (stall_left[channel] == 0) stall_left[channel] = -stall_min;
+      return 1'b1;
+    end
+    stall_streak[channel] = 0;
+    if (stall_left[channel] < 0) begin
+      stall_left[channel]++;
+      return 1'b0;
+    end
+    if (stall_permille[channel] > 0 && ($urandom % 1000) < stall_permille[channel])
+      stall_left[channel] = stall_min + int'($urandom % (stall_max - stall_min + 1));
+    return 1'b0;
+  endfunction
 
   // Bit-flip request to the RAM models
   bit flip_pending;

@@ -1063,6 +1063,7 @@
         if (!found) run_test_part(name, found);
         if (!found) run_test_maint(name, found);
         if (!found) run_test_prot(name, found);
+        if (!found) run_test_cov(name, found);
 `endif
         if (!found) fail($sformatf("unknown test %s", name));
       end
