@@ -613,11 +613,13 @@
     home_rt = 24;
     home_comp_delay = 16;
     home_grant_e = 50;
+    // Step the offset by 3 where the init sweep is long, starting each kind one cycle later than the last, so the
+    // one-cycle phases are still met by some kind
     step = (SETS_PER_BANK > 64) ? 3 : 1;
     index = 0;
     for (int kind = RESET_LOAD; kind <= RESET_EVICT; kind++) begin
       last = home_rt + ((kind == RESET_EVICT) ? 40 : 24);
-      for (int offset = 0; offset <= last; offset += step) begin
+      for (int offset = kind % step; offset <= last; offset += step) begin
         reset_phase_case(index, kind, offset);
         index++;
       end
