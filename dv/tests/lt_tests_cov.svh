@@ -728,6 +728,130 @@
       fail("fdat_dn: neither a request nor a snoop was refused");
   endtask
 
+  // Errors found by snoops and maintenance passes
+
+  localparam int FINDER_SNP_INV = 0;
+  localparam int FINDER_SNP_SHARED = 1;
+  localparam int FINDER_CLEAN_ADDR = 2;
+  localparam int FINDER_CLEAN_SETWAY = 3;
+
+  function automatic string finder_name(int finder);
+    case (finder)
+      FINDER_SNP_INV: return "SNP_INV";
+      FINDER_SNP_SHARED: return "SNP_SHARED";
+      FINDER_CLEAN_ADDR: return "clean by address";
+      default: return "clean by set/way";
+    endcase
+  endfunction
+
+  // Put a single-bit or double-bit error in one array entry of a line held in the L2 alone, and make a snoop or a
+  // maintenance clean the first access to the line's set. A later read of the line settles an error that the first
+  // access did not read, so every case expects exactly one log entry of the class the error table gives.
+  task automatic finder_case(int index, int finder, int array, int bits, bit dirty);
+    addr_t x;
+    int bank;
+    int set;
+    int way;
+    int word;
+    int cls;
+    int writebacks;
+    int first;
+    int second;
+    longint start;
+    string what;
+    bank = index % NUM_BANKS;
+    set = (120 + 3 * index) % SETS_PER_BANK;
+    x = make_addr(bank, set, 700 + index);
+    word = (array == ARR_DATA) ? 5 : 0;
+    what = $sformatf("%0d-bit error in array %0d of a %s line found by %s", bits, array, dirty ? "dirty" : "clean",
+                     finder_name(finder));
+
+    // Leave the line in the L2 alone, E from the home node and M after a WRITE_BACK
+    home_grant_e = 100;
+    evict_mode = 1;
+    if (dirty) store(0, x);
+    else load(0, x);
+    wait_idle();
+    flush(0, x);
+    wait_idle();
+    must_find_way(x, way);
+
+    // Flip the bits
+    case (array)
+      ARR_TAG: begin
+        first = 1;
+        second = 4;
+      end
+      ARR_DIR: begin
+        first = 3;
+        second = 9;
+      end
+      ARR_PLRU: begin
+        first = 0;
+        second = 2;
+      end
+      default: begin
+        first = 3;
+        second = 60;
+      end
+    endcase
+    if (bits == 2) flip_code_pair(array, bank, set, way, word, first, second);
+    else flip_code(array, bank, set, way, word, first);
+    if (array == ARR_DATA && bits == 2) ref_model.poison_words(x, lpoison_t'(1) << word, cycle);
+
+    // Send the snoop or run the clean
+    start = cycle;
+    case (finder)
+      FINDER_SNP_INV: peer(PEER_WRITE, x);
+      FINDER_SNP_SHARED: peer(PEER_READ, x);
+      FINDER_CLEAN_ADDR: begin
+        mnt_set_addr(x);
+        mnt_start(MAINT_CLEAN_ADDR);
+        mnt_wait_done(writebacks, what);
+        expect_int(writebacks, dirty ? 1 : 0, {what, ": MAINT_STATUS.WRITEBACKS"});
+      end
+      default: begin
+        mnt_set_setway(bank, set, way);
+        mnt_start(MAINT_CLEAN_SETWAY);
+        mnt_wait_done(writebacks, what);
+        expect_int(writebacks, dirty ? 1 : 0, {what, ": MAINT_STATUS.WRITEBACKS"});
+      end
+    endcase
+    wait_idle();
+    if (finder == FINDER_SNP_INV || finder == FINDER_SNP_SHARED)
+      expect_int(event_value_since("SNP_RESP", x, -1, start), (dirty ? 2 : 0) | (finder == FINDER_SNP_SHARED),
+                 {what, ": snoop answer"});
+
+    // Read the line back and check the log
+    load(3 % NUM_CORES, x);
+    wait_idle();
+    if (bits == 1) cls = ERR_CORRECTABLE;
+    else if (array == ARR_DATA) cls = ERR_UE_POISONED;
+    else cls = ERR_UE_RECOVERED;
+    errlog_collect(1);
+    wait_cycles(200);
+    errlog_poll();
+    expect_log(cls, array, bank, set, (array == ARR_PLRU) ? 0 : way, word);
+    expect_log_empty();
+  endtask
+
+  task automatic test_err_snoop_maint_finders();
+    int index;
+    reset_dut();
+    mnt_check_writes = 1;
+    index = 0;
+    for (int finder = FINDER_SNP_INV; finder <= FINDER_CLEAN_SETWAY; finder++) begin
+      for (int array = ARR_TAG; array <= ARR_DATA; array++)
+        for (int bits = 1; bits <= 2; bits++)
+          for (int dirty = 0; dirty < 2; dirty++)
+            if (array != ARR_DATA || dirty) begin
+              finder_case(index, finder, array, bits, dirty);
+              index++;
+            end
+      $display("[%0d] errors found by %s done", cycle, finder_name(finder));
+    end
+  endtask
+
   // Run a test of this group, or return 0 when the name is not one of them
   task automatic run_test_cov(string name, output bit found);
     found = 1;
@@ -738,6 +862,7 @@
       "maint_snoop_probe": test_maint_snoop_probe();
       "maint_snoop_bound": test_maint_snoop_bound();
       "reset_miss_phases": test_reset_miss_phases();
+      "err_snoop_maint_finders": test_err_snoop_maint_finders();
       "stall_rsp": stall_test("rsp", 250);
       "stall_prb": stall_test("prb", 250);
       "stall_freq": stall_test("freq", 250);
