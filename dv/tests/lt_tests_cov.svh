@@ -226,12 +226,12 @@
     snoop_first[x] = snoop_inv ? 1 : 2;
     peer_read_snoop_pct = 100;
     peer_snoop_delay = at_snoop ? 40 : 0;
-    if (!at_snoop) flip_double(ARR_DIR, bank, set, way, 0, DIR_PRES_LSB, DIR_PRES_LSB + 1);
+    if (!at_snoop) flip_code_pair(ARR_DIR, bank, set, way, 0, DIR_PRES_LSB, DIR_PRES_LSB + 1);
     start = cycle;
     fill_hold[x] = 1;
     cov_issue(requester, kind, x);
     wait_event("READ_UNIQUE", x, -1, start);
-    if (at_snoop) flip_double(ARR_DIR, bank, set, way, 0, DIR_PRES_LSB, DIR_PRES_LSB + 1);
+    if (at_snoop) flip_code_pair(ARR_DIR, bank, set, way, 0, DIR_PRES_LSB, DIR_PRES_LSB + 1);
 
     // Read the log between the snoop answer and the fill
     wait_event("SNP_RESP", x, -1, start);
@@ -728,6 +728,95 @@
       fail("fdat_dn: neither a request nor a snoop was refused");
   endtask
 
+  // Directory double-bit error found by an EVICT
+
+  // Share a line, or hold it in E in one core, give its directory entry a double-bit error, and let an EVICT of
+  // one holder be the first request to find it. The error table asks for every core to be probed, with a downgrade
+  // because an EVICT needs nothing more. With strict set the case checks that those probes come while the block is
+  // otherwise idle after the EVICT. Without it a later request of another core follows, and the case checks that
+  // every core but the evicting one has been probed by the time it completes, with its grant, the data and one log
+  // entry. The EVICT clears its own core's presence bit, so an entry still listing every core lists all the others.
+  task automatic dir_dbe_evict_case(int index, bit shared, int follow, bit strict);
+    addr_t x;
+    int bank;
+    int set;
+    int way;
+    int evicting;
+    int other;
+    int outsider;
+    longint start;
+    string what;
+    bank = index % NUM_BANKS;
+    set = (150 + 3 * index) % SETS_PER_BANK;
+    x = make_addr(bank, set, 800 + index);
+    evicting = index % NUM_CORES;
+    other = (evicting + 1) % NUM_CORES;
+    outsider = (evicting + 3) % NUM_CORES;
+    what = $sformatf("EVICT of core %0d from a%s line, then %s", evicting, shared ? "n S" : "n E",
+                     strict ? "nothing" : (follow == COV_UPGRADE) ? $sformatf("UPGRADE of core %0d", other)
+                                          : $sformatf("%s of core %0d", cov_kind_name(follow), outsider));
+
+    // Hold the line in S in three cores, or in E in one
+    evict_mode = 0;
+    home_grant_e = shared ? 0 : 100;
+    load(evicting, x);
+    if (shared) begin
+      load(other, x);
+      load((evicting + 2) % NUM_CORES, x);
+    end
+    wait_idle();
+    home_grant_e = 50;
+    must_find_way(x, way);
+    flip_code_pair(ARR_DIR, bank, set, way, 0, DIR_PRES_LSB, DIR_PRES_LSB + 1);
+
+    // Send the EVICT
+    start = cycle;
+    evict_mode = 1;
+    flush(evicting, x);
+    wait_idle();
+    wait_cycles(200);
+    expect_int(count_since("RSP_ACK", x, evicting, start), 1, {what, ": acks of the EVICT"});
+    if (strict) begin
+      for (int c = 0; c < NUM_CORES; c++)
+        expect_true(count_since("PRB", x, c, start) >= 1, $sformatf("%s: core %0d probed after the EVICT", what, c));
+    end else begin
+      cov_issue((follow == COV_UPGRADE) ? other : outsider, follow, x);
+      wait_idle();
+      for (int c = 0; c < NUM_CORES; c++)
+        if (c != evicting)
+          expect_true(count_since("PRB", x, c, start) >= 1, $sformatf("%s: core %0d probed by the end", what, c));
+      expect_int(cov_responses(x, (follow == COV_UPGRADE) ? other : outsider, start), 1, {what, ": responses"});
+    end
+
+    // Read the line everywhere and check the log entry
+    for (int c = 0; c < NUM_CORES; c++) load(c, x);
+    wait_idle();
+    errlog_collect(1);
+    wait_cycles(200);
+    errlog_poll();
+    expect_log(ERR_UE_RECOVERED, ARR_DIR, bank, set, way, 0);
+    expect_log_empty();
+    $display("[%0d] %s: %0d probes", cycle, what, count_since("PRB", x, -1, start));
+  endtask
+
+  task automatic test_dir_dbe_evict(bit strict);
+    int index;
+    reset_dut();
+    index = strict ? 20 : 0;
+    for (int shared = 1; shared >= 0; shared--)
+      if (strict) begin
+        dir_dbe_evict_case(index, shared, COV_LOAD, 1);
+        index++;
+      end else begin
+        for (int follow = COV_LOAD; follow <= COV_UPGRADE; follow++)
+          if (follow != COV_PARTIAL && (shared || follow != COV_UPGRADE)) begin
+            dir_dbe_evict_case(index, shared, follow, 0);
+            index++;
+          end
+      end
+  endtask
+
+
   // Errors found by snoops and maintenance passes
 
   localparam int FINDER_SNP_INV = 0;
@@ -863,6 +952,8 @@
       "maint_snoop_bound": test_maint_snoop_bound();
       "reset_miss_phases": test_reset_miss_phases();
       "err_snoop_maint_finders": test_err_snoop_maint_finders();
+      "dir_dbe_evict_then_access": test_dir_dbe_evict(0);
+      "dir_dbe_evict_probes": test_dir_dbe_evict(1);
       "stall_rsp": stall_test("rsp", 250);
       "stall_prb": stall_test("prb", 250);
       "stall_freq": stall_test("freq", 250);
