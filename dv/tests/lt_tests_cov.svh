@@ -37,279 +37,7 @@
   localparam int COV_PARTIAL = 2;
   localparam int COV_UPGRADE = 3;
 
-  function automatic string cov_kind_name(int kind);
-    case (kind)
-      COV_LOAD: return "RD_SHARED";
-      COV_STORE: return "RD_UNIQUE";
-      COV_PARTIAL: return "WRITE_PARTIAL";
-      default: return "UPGRADE";
-    endcase
-  endfunction
-
-  function automatic void cov_issue(int core, int kind, addr_t a);
-    case (kind)
-      COV_LOAD: load(core, a);
-      COV_STORE: store(core, a);
-      COV_PARTIAL: partial(core, a, 64'h0000_0000_00ff_ff00);
-      default: upgrade(core, a);
-    endcase
-  endfunction
-
-  // Count the responses to one core's requests on a line since a cycle
-  function automatic int cov_responses(addr_t a, int core, longint after);
-    return count_since("RSP_DATA", a, core, after) + count_since("RSP_ACK", a, core, after);
-  endfunction
-
-  function automatic longint cov_first_read(addr_t a, longint after);
-    longint shared_at;
-    longint unique_at;
-    shared_at = event_cycle("READ_SHARED", a, -1, after);
-    unique_at = event_cycle("READ_UNIQUE", a, -1, after);
-    if (shared_at < 0) return unique_at;
-    if (unique_at < 0) return shared_at;
-    return (shared_at < unique_at) ? shared_at : unique_at;
-  endfunction
-
-
-  // WBB release in the cycle of a lookup
-
-  // Send a request to a line whose dirty victim waits in the WBB for its COMP, at a chosen distance from the COMP.
-  // The sweep aims at the cycle in which the COMP frees the entry while the request's lookup matches it. Which
-  // offset reaches that cycle is seen in coverage only, so every case checks the outcome the specification gives:
-  // the request waits for the entry, misses after the WRITE_BACK has completed, and gets one response.
-  // With hold set, offset is the cycle of the request's release minus the cycle of the COMP's release. Without it,
-  // the home node sends the COMP comp_delay cycles after the WRITE_BACK, and the request is issued offset cycles
-  // after the WRITE_BACK transfer.
-  task automatic wbb_release_case(int index, int kind, bit hold, int offset, int comp_delay, output longint seen);
-    addr_t x;
-    addr_t y;
-    int bank;
-    int set;
-    longint start;
-    longint comp_at;
-    longint read_at;
-    longint req_at;
-    bank = index % NUM_BANKS;
-    set = (3 + 7 * index) % SETS_PER_BANK;
-    x = make_addr(bank, set, 100 + 2 * index);
-    y = make_addr(bank, set, 101 + 2 * index);
-
-    // Leave the line dirty in the L2 alone
-    store(0, x);
-    flush(0, x);
-    wait_idle();
-
-    // Evict it through partition 0's single way
-    home_comp_delay = hold ? 8 : comp_delay;
-    start = cycle;
-    if (hold) comp_hold[x] = 1;
-    load(0, y);
-    wait_event("WRITE_BACK", x, -1, start);
-    if (hold) begin
-      wait_cycles(24);
-      req_hold[1] = 1;
-      cov_issue(1, kind, x);
-      wait_cycles(4);
-      if (offset >= 0) begin
-        comp_hold.delete(x);
-        wait_cycles(offset);
-        req_hold[1] = 0;
-      end else begin
-        req_hold[1] = 0;
-        wait_cycles(-offset);
-        comp_hold.delete(x);
-      end
-    end else begin
-      wait_cycles(offset);
-      cov_issue(1, kind, x);
-    end
-    wait_idle();
-    home_comp_delay = 8;
-
-    // Check the order at the home node and the response
-    comp_at = event_cycle("COMP", x, -1, start);
-    read_at = cov_first_read(x, start);
-    req_at = event_cycle("REQ", x, 1, start);
-    seen = req_at - comp_at;
-    expect_int(count_since("COMP", x, -1, start), 1, $sformatf("COMPs of the WRITE_BACK of line %h", x));
-    expect_int(count_since("READ_SHARED", x, -1, start) + count_since("READ_UNIQUE", x, -1, start), 1,
-               $sformatf("fabric reads of line %h after its eviction", x));
-    expect_true(read_at > comp_at, $sformatf("the read of line %h reaches the home node after the COMP of its WRITE_BACK", x));
-    expect_int(cov_responses(x, 1, start), 1, $sformatf("responses to the %s of core 1", cov_kind_name(kind)));
-    if (kind != COV_LOAD) begin
-      load(0, x);
-      wait_idle();
-    end
-  endtask
-
-  task automatic test_wbb_release_sweep();
-    longint seen;
-    longint low;
-    longint high;
-    int index;
-    reset_dut();
-    set_backpressure(100);
-    one_way(1);
-    index = 0;
-    low = OPEN;
-    high = -OPEN;
-
-    // Release the held COMP and the held request at every distance in the window
-    for (int offset = -14; offset <= 8; offset++) begin
-      for (int kind = COV_LOAD; kind <= COV_PARTIAL; kind++) begin
-        wbb_release_case(index, kind, 1, offset, 0, seen);
-        if (seen < low) low = seen;
-        if (seen > high) high = seen;
-        index++;
-      end
-      $display("[%0d] held release, offset %0d done", cycle, offset);
-    end
-    $display("[%0d] held releases: request transfer %0d to %0d cycles from the COMP", cycle, low, high);
-
-    // Sweep the home node's COMP delay against the issue cycle of the request
-    low = OPEN;
-    high = -OPEN;
-    for (int comp_delay = 0; comp_delay <= 12; comp_delay += 4) begin
-      for (int issue = 0; issue <= 12; issue++) begin
-        wbb_release_case(index, issue % 3, 0, issue, comp_delay, seen);
-        if (seen < low) low = seen;
-        if (seen > high) high = seen;
-        index++;
-      end
-      $display("[%0d] COMP delay %0d done", cycle, comp_delay);
-    end
-    $display("[%0d] COMP delay sweep: request transfer %0d to %0d cycles from the COMP, %0d cases in all", cycle,
-             low, high, index);
-  endtask
-
-
-  // Directory double-bit error and a snoop during an upgrading miss
-
-  // Hold a line in S in three cores, give its directory entry a double-bit error, and race a unique request of one
-  // holder against a fabric snoop that comes while the READ_UNIQUE waits at the home node. The error is there at
-  // the request's lookup, or with at_snoop set only from the snoop's lookup on. The fill is held until the log has
-  // been read, which tells whether a lookup found the error before the fill or the completion pass found it. In
-  // the first case every core must be probed, and in the second only the other holders, by the MSHR itself.
-  task automatic dir_dbe_race_case(int index, int kind, bit snoop_inv, bit at_snoop);
-    addr_t x;
-    int bank;
-    int set;
-    int way;
-    int requester;
-    int holders[3];
-    longint start;
-    longint answer_at;
-    bit early;
-    string what;
-    bank = index % NUM_BANKS;
-    set = (40 + 5 * index) % SETS_PER_BANK;
-    x = make_addr(bank, set, 200 + index);
-    requester = index % NUM_CORES;
-    for (int i = 0; i < 3; i++) holders[i] = (requester + i) % NUM_CORES;
-    what = $sformatf("%s of core %0d against %s, error found by the %s", cov_kind_name(kind), requester,
-                     snoop_inv ? "SNP_INV" : "SNP_SHARED", at_snoop ? "snoop" : "request");
-
-    // Share the line, with the home node granting S
-    home_grant_e = 0;
-    evict_mode = 0;
-    for (int i = 0; i < 3; i++) load(holders[i], x);
-    wait_idle();
-    must_find_way(x, way);
-
-    // Drop the requester's copy silently for the requests that start from I
-    if (kind != COV_UPGRADE) begin
-      flush(requester, x);
-      wait_idle();
-    end
-
-    // Put the snoop ahead of the READ_UNIQUE at the home node
-    snoop_first[x] = snoop_inv ? 1 : 2;
-    peer_read_snoop_pct = 100;
-    peer_snoop_delay = at_snoop ? 40 : 0;
-    if (!at_snoop) flip_code_pair(ARR_DIR, bank, set, way, 0, DIR_PRES_LSB, DIR_PRES_LSB + 1);
-    start = cycle;
-    fill_hold[x] = 1;
-    cov_issue(requester, kind, x);
-    wait_event("READ_UNIQUE", x, -1, start);
-    if (at_snoop) flip_code_pair(ARR_DIR, bank, set, way, 0, DIR_PRES_LSB, DIR_PRES_LSB + 1);
-
-    // Read the log between the snoop answer and the fill
-    wait_event("SNP_RESP", x, -1, start);
-    wait_cycles(60);
-    errlog_poll();
-    early = log_entries.size() > 0;
-    fill_hold.delete(x);
-    wait_idle();
-    peer_snoop_delay = 0;
-    peer_read_snoop_pct = 20;
-    home_grant_e = 50;
-
-    // Check the snoop answer and the probes it needed
-    answer_at = event_cycle("SNP_RESP", x, -1, start);
-    expect_int(count_since(snoop_inv ? "SNP_INV" : "SNP_SHARED", x, -1, start), 1, {what, ": snoops sent"});
-    expect_int(count_since("SNP_RESP", x, -1, start), 1, {what, ": snoop answers"});
-    expect_int(event_value_since("SNP_RESP", x, -1, start), snoop_inv ? 0 : 1,
-               {what, snoop_inv ? ": snoop answer (I without data)" : ": snoop answer (S without data)"});
-    expect_true(answer_at >= 0 && answer_at < event_cycle("FILL", x, -1, start), {what, ": snoop answered before the fill"});
-    if (!at_snoop || snoop_inv) expect_true(early, {what, ": error logged before the fill"});
-    for (int c = 0; c < NUM_CORES; c++) begin
-      if (early)
-        expect_true(count_since("PRB", x, c, start) >= 1, $sformatf("%s: core %0d probed for the line", what, c));
-      if (snoop_inv)
-        expect_true(event_cycle("PRB", x, c, start) >= 0 && event_cycle("PRB", x, c, start) < answer_at
-                    && event_value_since("PRB", x, c, start) == PRB_INVALIDATE,
-                    $sformatf("%s: core %0d invalidated before the snoop answer", what, c));
-    end
-
-    // Check the response and the final L1 states
-    expect_int(cov_responses(x, requester, start), 1, {what, ": responses to the requester"});
-    if (kind == COV_UPGRADE && snoop_inv) begin
-      expect_int(count_since("RSP_DATA", x, requester, start), 1, {what, ": data responses to the UPGRADE"});
-      expect_int(count_since("RSP_ACK", x, requester, start), 0, {what, ": acks to the UPGRADE"});
-    end
-    for (int c = 0; c < NUM_CORES; c++) begin
-      int want;
-      want = (c == requester && kind != COV_PARTIAL) ? ST_M : ST_I;
-      expect_int(ref_model.l1_of(x, c), want, $sformatf("%s: final L1 state of core %0d", what, c));
-    end
-
-    // Read the line everywhere and check the log entry
-    for (int c = 0; c < NUM_CORES; c++) load(c, x);
-    wait_idle();
-    errlog_collect(1);
-    wait_cycles(200);
-    errlog_poll();
-    expect_log(ERR_UE_RECOVERED, ARR_DIR, bank, set, way, 0);
-    expect_log_empty();
-    $display("[%0d] %s: answered at cycle %0d, error logged %s the fill", cycle, what, answer_at,
-             early ? "before" : "after");
-  endtask
-
-  function automatic int event_value_since(string kind, addr_t a, int core, longint after);
-    foreach (events[i])
-      if (events[i].kind == kind && events[i].addr == a && (core < 0 || events[i].core == core) && events[i].cycle >= after)
-        return events[i].value;
-    return -1;
-  endfunction
-
-  // Run the error found by the request against both snoops and by the SNP_INV lookup, or with shared_lookup set the
-  // error found by the SNP_SHARED lookup
-  task automatic test_dir_dbe_upgrade_snoop(bit shared_lookup);
-    int index;
-    reset_dut();
-    index = shared_lookup ? 9 : 0;
-    for (int at_snoop = 0; at_snoop < 2; at_snoop++)
-      for (int snoop_inv = 1; snoop_inv >= 0; snoop_inv--)
-        if ((at_snoop && !snoop_inv) == shared_lookup)
-          for (int kind = COV_STORE; kind <= COV_UPGRADE; kind++) begin
-            dir_dbe_race_case(index, kind, snoop_inv, at_snoop);
-            index++;
-          end
-  endtask
-
-
-  // Maintenance and scrub passes behind a snoop in its probe phase
-
+  // Passes held behind a snoop in its probe phase
   localparam int HOLD_CLEAN_ADDR = 0;
   localparam int HOLD_CLEAN_SETWAY = 1;
   localparam int HOLD_CLEAN_L1 = 2;
@@ -317,195 +45,7 @@
   localparam int HOLD_CLEAN_SNOOPED = 4;
   localparam int HOLD_SCRUB = 5;
 
-  function automatic string hold_name(int kind);
-    case (kind)
-      HOLD_CLEAN_ADDR: return "clean by address";
-      HOLD_CLEAN_SETWAY: return "clean by set/way";
-      HOLD_CLEAN_L1: return "clean by address of an L1 M line";
-      HOLD_CLEAN_INV: return "clean-invalidate by address";
-      HOLD_CLEAN_SNOOPED: return "clean by address of the snooped line";
-      default: return "patrol scrub";
-    endcase
-  endfunction
-
-  // Hold core 1's probe ack of an M line under a fabric snoop, and run a maintenance command or the scrubber on
-  // another line of the same set while the snoop waits
-  task automatic snoop_hold_case(int index, int kind, bit snoop_inv, int delay);
-    addr_t x;
-    addr_t z;
-    int bank;
-    int set;
-    int way;
-    int owner;
-    int writebacks;
-    int want_writebacks;
-    int reads_before;
-    longint start;
-    string what;
-    bank = index % NUM_BANKS;
-    set = (60 + 3 * index) % SETS_PER_BANK;
-    x = make_addr(bank, set, 300 + 2 * index);
-    z = make_addr(bank, set, 301 + 2 * index);
-    owner = 2 % NUM_CORES;
-    what = $sformatf("%s beside %s", hold_name(kind), snoop_inv ? "SNP_INV" : "SNP_SHARED");
-
-    // Make core 1 the M holder of the snooped line, and the other line M in an L1 or in the L2 alone
-    home_grant_e = 100;
-    evict_mode = 1;
-    store(1, x);
-    store(owner, z);
-    wait_idle();
-    if (kind != HOLD_CLEAN_L1) begin
-      flush(owner, z);
-      wait_idle();
-    end
-    must_find_way(z, way);
-    if (kind == HOLD_SCRUB) flip_code(ARR_DATA, bank, set, way, 2, 11);
-
-    // Start the snoop and wait until its probe reaches core 1
-    pack_delay[1] = delay;
-    start = cycle;
-    peer(snoop_inv ? PEER_WRITE : PEER_READ, x);
-    wait_event("PRB", x, 1, start);
-
-    // Start the maintenance or the scrubber while the ack is held
-    case (kind)
-      HOLD_CLEAN_SETWAY: begin
-        mnt_set_setway(bank, set, way);
-        mnt_start(MAINT_CLEAN_SETWAY);
-      end
-      HOLD_CLEAN_INV: begin
-        mnt_set_addr(z);
-        mnt_start(MAINT_CLEAN_INV_ADDR);
-      end
-      HOLD_CLEAN_SNOOPED: begin
-        mnt_set_addr(x);
-        mnt_start(MAINT_CLEAN_ADDR);
-      end
-      HOLD_SCRUB: reg_write(REG_SCRUB_CTRL, (1 << SCRUB_EN_BIT) | (1 << SCRUB_INTERVAL_LSB));
-      default: begin
-        mnt_set_addr(z);
-        mnt_start(MAINT_CLEAN_ADDR);
-      end
-    endcase
-    expect_int(count_since("SNP_RESP", x, -1, start), 0, {what, ": snoop answers before the held ack"});
-
-    // Wait for the command, or for the scrubber to log the error it corrects
-    if (kind == HOLD_SCRUB) begin
-      errlog_collect(1, 4 * SETS_PER_BANK * NUM_WAYS + 4000);
-      reg_write(REG_SCRUB_CTRL, 1 << SCRUB_INTERVAL_LSB);
-      wait_cycles(100);
-      errlog_poll();
-      expect_log(ERR_CORRECTABLE, ARR_DATA, bank, set, way, 2);
-      expect_log_empty();
-    end else begin
-      mnt_wait_done(writebacks, what, 4 * delay + 20000);
-      want_writebacks = (kind == HOLD_CLEAN_SNOOPED) ? 0 : 1;
-      expect_int(writebacks, want_writebacks, {what, ": MAINT_STATUS.WRITEBACKS"});
-    end
-    pack_delay[1] = 0;
-    wait_idle();
-
-    // Check the snoop answer and the data of both lines
-    expect_int(event_value_since("SNP_RESP", x, -1, start), snoop_inv ? 2 : 3,
-               {what, snoop_inv ? ": snoop answer (I with data)" : ": snoop answer (S with data)"});
-    case (kind)
-      HOLD_CLEAN_INV: begin
-        expect_int(count_since("WRITE_BACK", z, -1, start), 1, {what, ": WRITE_BACKs of the other line"});
-        mnt_check_removed(z, what);
-      end
-      HOLD_CLEAN_ADDR, HOLD_CLEAN_SETWAY, HOLD_CLEAN_L1: begin
-        expect_int(count_since("WRITE_CLEAN", z, -1, start), 1, {what, ": WRITE_CLEANs of the other line"});
-        expect_true(!mnt_dirty(z), {what, ": memory holds the cleaned line"});
-        line_way(z, way);
-        expect_true(way >= 0, {what, ": the cleaned line stays in the L2"});
-      end
-      default: ;
-    endcase
-    reads_before = count_since("READ_SHARED", z, -1, start) + count_since("READ_UNIQUE", z, -1, start);
-    load(3 % NUM_CORES, z);
-    load(0, x);
-    wait_idle();
-    if (kind == HOLD_CLEAN_INV)
-      expect_int(count_since("READ_SHARED", z, -1, start) - reads_before, 1, {what, ": the removed line misses"});
-    else if (kind != HOLD_CLEAN_SNOOPED && kind != HOLD_SCRUB)
-      expect_int(count_since("READ_SHARED", z, -1, start) - reads_before, 0, {what, ": the cleaned line hits"});
-    $display("[%0d] %s: snoop answered at cycle %0d, %0d cycles after the probe", cycle, what,
-             event_cycle("SNP_RESP", x, -1, start), event_cycle("SNP_RESP", x, -1, start) - event_cycle("PRB", x, 1, start));
-  endtask
-
-  task automatic test_maint_snoop_probe();
-    int index;
-    reset_dut();
-    mnt_check_writes = 1;
-    index = 0;
-    for (int kind = HOLD_CLEAN_ADDR; kind <= HOLD_SCRUB; kind++)
-      for (int snoop_inv = 1; snoop_inv >= 0; snoop_inv--) begin
-        snoop_hold_case(index, kind, snoop_inv, 300);
-        index++;
-      end
-  endtask
-
-  // Time a clean of a line from the start command to its WRITE_CLEAN, alone and beside a snoop whose probe ack is
-  // held for a while on another line of the set. The pass waits at T0 in both cases for at most the specification's
-  // 16 cycles, so the two times may differ by no more than that.
-  task automatic snoop_bound_case(int index, bit by_setway, bit race, output longint taken);
-    addr_t x;
-    addr_t z;
-    int bank;
-    int set;
-    int way;
-    int writebacks;
-    longint start;
-    longint command_at;
-    bank = index % NUM_BANKS;
-    set = (90 + 3 * index) % SETS_PER_BANK;
-    x = make_addr(bank, set, 400 + 2 * index);
-    z = make_addr(bank, set, 401 + 2 * index);
-    store(1, x);
-    store(0, z);
-    wait_idle();
-    flush(0, z);
-    wait_idle();
-    must_find_way(z, way);
-    if (by_setway) mnt_set_setway(bank, set, way);
-    else mnt_set_addr(z);
-    start = cycle;
-    if (race) begin
-      pack_delay[1] = 300;
-      peer(PEER_WRITE, x);
-      wait_event("PRB", x, 1, start);
-    end
-    command_at = cycle;
-    mnt_start(by_setway ? MAINT_CLEAN_SETWAY : MAINT_CLEAN_ADDR);
-    wait_event("WRITE_CLEAN", z, -1, start, 3000);
-    taken = event_cycle("WRITE_CLEAN", z, -1, start) - command_at;
-    mnt_wait_done(writebacks, "timed clean", 20000);
-    pack_delay[1] = 0;
-    wait_idle();
-  endtask
-
-  task automatic test_maint_snoop_bound();
-    longint alone;
-    longint beside;
-    reset_dut();
-    set_backpressure(100);
-    home_grant_e = 100;
-    evict_mode = 1;
-    for (int by_setway = 0; by_setway < 2; by_setway++) begin
-      snoop_bound_case(2 * by_setway, by_setway, 0, alone);
-      snoop_bound_case(2 * by_setway + 1, by_setway, 1, beside);
-      $display("[%0d] clean by %s: WRITE_CLEAN %0d cycles after the command alone, %0d beside a snoop in its probe phase",
-               cycle, by_setway ? "set/way" : "address", alone, beside);
-      if (beside > alone + 16)
-        fail($sformatf("clean by %s beside a snoop in its probe phase took %0d cycles, %0d alone: its pass waited at T0 longer than 16 cycles",
-                       by_setway ? "set/way" : "address", beside, alone));
-    end
-  endtask
-
-
-  // Reset in each phase of a miss
-
+  // Kinds of miss that a reset meets, and the resets counted by the phase they met
   localparam int RESET_LOAD = 0;
   localparam int RESET_STORE = 1;
   localparam int RESET_PARTIAL = 2;
@@ -513,454 +53,930 @@
 
   int reset_phase_hits[string];
 
-  // Name the phase of a miss from the events since it started
-  function automatic string reset_phase(addr_t a, addr_t victim, int kind, longint start);
-    longint fill_at;
-    if (kind == RESET_EVICT && count_since("WRITE_BACK", victim, -1, start) > 0 && count_since("COMP", victim, -1, start) == 0)
-      return "WRITE_BACK open";
-    if (count_since("REQ", a, 0, start) == 0) return "before acceptance";
-    if (cov_responses(a, 0, start) > 0) return "completed";
-    if (cov_first_read(a, start) < 0) return "queued";
-    fill_at = event_cycle("FILL", a, -1, start);
-    if (fill_at >= 0) return "fill taken, completion pending";
-    if (cov_fill_beat0 >= start) return "between fill beats";
-    return "waiting for the fabric";
-  endfunction
-
-  task automatic reset_phase_case(int index, int kind, int offset);
-    addr_t a;
-    addr_t victim;
-    addr_t lines[MAX_CORES];
-    int bank;
-    int set;
-    longint start;
-    longint reset_at;
-    string phase;
-    logic [31:0] value;
-    bank = index % NUM_BANKS;
-    set = (5 + 3 * index) % SETS_PER_BANK;
-    a = make_addr(bank, set, 500 + 2 * index);
-    victim = make_addr(bank, set, 501 + 2 * index);
-
-    // Make a dirty victim in partition 0's single way
-    if (kind == RESET_EVICT) begin
-      one_way(1);
-      store(0, victim);
-      flush(0, victim);
-      wait_idle();
-    end
-
-    // Start the miss and reset a number of cycles after its acceptance
-    start = cycle;
-    cov_issue(0, kind == RESET_EVICT ? COV_LOAD : kind, a);
-    wait_event("REQ", a, 0, start);
-    wait_cycles(offset);
-    phase = reset_phase(a, victim, kind, start);
-    if (!reset_phase_hits.exists(phase)) reset_phase_hits[phase] = 0;
-    reset_phase_hits[phase]++;
-    note($sformatf("reset %0d cycles after acceptance of the %s of line %h: %s", offset, cov_kind_name(kind), a, phase));
-    mnt_reset_assert();
-    reset_at = cycle;
-
-    // Queue an access on every core for the first cycle after reset
-    for (int c = 0; c < NUM_CORES; c++) begin
-      cmd_q[c].delete();
-      lines[c] = (c == 0) ? a : (c == 1) ? victim : make_addr(c % NUM_BANKS, set, 600 + c);
-      load(c, lines[c]);
-    end
-    while (fab_coh_ack) @(posedge clk);
-    mnt_reset_release(1 + index % 4);
-
-    // Check that the home node holds nothing of this L2 and that no L1 line survived
-    if (home.model.fill_q.size() != 0 || home.model.comp_q.size() != 0 || home.model.snoop_q.size() != 0)
-      fail($sformatf("home node still holds %0d fills, %0d COMPs and %0d snoops of this L2 after the disconnect",
-                     home.model.fill_q.size(), home.model.comp_q.size(), home.model.snoop_q.size()));
-    foreach (home.model.ops[seq])
-      if (home.model.ops[seq].kind < K_PEER_READ)
-        fail($sformatf("home node still holds a %s of line %h after the disconnect", home.model.kname(home.model.ops[seq].kind),
-                       home.model.ops[seq].addr));
-    for (int c = 0; c < NUM_CORES; c++)
-      if (ref_model.l1_of(lines[c], c) != ST_I) fail($sformatf("core %0d still lists line %h after reset", c, lines[c]));
-
-    // Take every access in the first cycle, then check that each line comes from memory again
-    while (mnt_first_req_xfer[NUM_CORES-1] < 0 && cycle < max_cycles) @(posedge clk);
-    mnt_check_first_cycle(0, -1);
-    mnt_wait_connect();
-    wait_idle();
-    for (int c = 0; c < NUM_CORES; c++)
-      expect_int(count_since("READ_SHARED", lines[c], -1, reset_at), 1,
-                 $sformatf("fabric reads of line %h by core %0d after the reset (%s)", lines[c], c, phase));
-    reg_expect(REG_PROT_ERR_STATUS, 0);
-    reg_expect(REG_IRQ_STATUS, 0);
-    reg_read(REG_ERRLOG_STATUS, value);
-    expect_int(value[3:0], 0, "error log entries after the reset");
-    reg_expect(REG_STATUS, (1 << STATUS_INIT_DONE) | (1 << STATUS_FCOH_REQ) | (1 << STATUS_FCOH_ACK),
-               (1 << STATUS_INIT_DONE) | (1 << STATUS_FCOH_REQ) | (1 << STATUS_FCOH_ACK));
-
-    // Read the lines again from other cores
-    for (int c = 0; c < NUM_CORES; c++) load((c + 1) % NUM_CORES, lines[c]);
-    wait_idle();
-  endtask
-
-  task automatic test_reset_miss_phases();
-    int index;
-    int step;
-    int last;
-    reset_dut();
-    mnt_reset_check = 1;
-    mnt_check_writes = 1;
-    set_backpressure(100);
-    home_rt = 24;
-    home_comp_delay = 16;
-    home_grant_e = 50;
-    // Step the offset by 3 where the init sweep is long, starting each kind one cycle later than the last, so the
-    // one-cycle phases are still met by some kind
-    step = (SETS_PER_BANK > 64) ? 3 : 1;
-    index = 0;
-    for (int kind = RESET_LOAD; kind <= RESET_EVICT; kind++) begin
-      last = home_rt + ((kind == RESET_EVICT) ? 40 : 24);
-      for (int offset = kind % step; offset <= last; offset += step) begin
-        reset_phase_case(index, kind, offset);
-        index++;
-      end
-      $display("[%0d] resets after the %s done, offsets 0 to %0d", cycle,
-               kind == RESET_EVICT ? "miss with a dirty victim" : cov_kind_name(kind), last);
-    end
-    foreach (reset_phase_hits[phase]) $display("[%0d] %0d resets %s", cycle, reset_phase_hits[phase], phase);
-    if (!reset_phase_hits.exists("queued")) fail("no reset while a miss was queued");
-    if (!reset_phase_hits.exists("waiting for the fabric")) fail("no reset while a miss waited for the fabric");
-    if (!reset_phase_hits.exists("between fill beats")) fail("no reset between the beats of a fill");
-    if (!reset_phase_hits.exists("fill taken, completion pending")) fail("no reset between a fill and its completion");
-    if (!reset_phase_hits.exists("WRITE_BACK open")) fail("no reset while a WRITE_BACK was open");
-    home_rt = 64;
-    home_comp_delay = 8;
-  endtask
-
-
-  // Long back-pressure on every channel
-
-  // Start snoops on many lines at once, so the snoop tracker fills
-  function automatic void snoop_burst(int count);
-    for (int i = 0; i < count; i++)
-      peer(chance(50) ? PEER_WRITE : (chance(30) ? PEER_READ_INV : PEER_READ), peer_pool[rnd(peer_pool.size())]);
-  endfunction
-
-  function automatic string stall_name(int channel);
-    if (channel < STALL_PRB) return $sformatf("RSP of core %0d", channel - STALL_RSP);
-    if (channel < STALL_FREQ) return $sformatf("PRB of core %0d", channel - STALL_PRB);
-    if (channel == STALL_FREQ) return "FREQ";
-    if (channel == STALL_SRSP) return "FSRSP";
-    return "FDAT_DN";
-  endfunction
-
-  // Run four-core random traffic while the named channels drop ready for long stretches, and check that the
-  // stretches backed traffic up to the request ports or the snoop port
-  task automatic stall_test(string which, int longest);
-    bit on[STALL_CHANNELS];
-    bit bursts;
-    bit snoop_full;
-    longint req_blocked;
-    int longest_wait;
-    int total_ops;
-    reset_dut();
-    log_events = 0;
-    longest_wait = 0;
-    set_backpressure(90);
-    stall_min = 30;
-    stall_max = longest;
-    bursts = (which == "fsrsp" || which == "fdat_dn" || which == "fsnp" || which == "all");
-    snoop_full = bursts;
-    for (int ch = 0; ch < STALL_CHANNELS; ch++) begin
-      on[ch] = 0;
-      if (ch < STALL_PRB && ch - STALL_RSP < NUM_CORES) on[ch] = (which == "rsp" || which == "all");
-      else if (ch >= STALL_PRB && ch < STALL_FREQ && ch - STALL_PRB < NUM_CORES) on[ch] = (which == "prb" || which == "all");
-      else if (ch == STALL_FREQ) on[ch] = (which == "freq" || which == "all");
-      else if (ch == STALL_SRSP) on[ch] = (which == "fsrsp" || which == "all");
-      else if (ch == STALL_DN) on[ch] = (which == "fdat_dn" || which == "all");
-      stall_permille[ch] = on[ch] ? 6 : 0;
-      cov_wait_longest[ch] = 0;
-    end
-    if (which == "fsnp")
-      for (int c = 0; c < NUM_CORES; c++) pack_delay[c] = 40;
-    for (int c = 0; c < NUM_CORES; c++) begin
-      cov_req_blocked[c] = 0;
-      make_pool(c, 48, 4, 6);
-      ops_left[c] = 2500;
-    end
-    cov_snp_blocked = 0;
-    peer_pool = pool[0];
-    for (int c = 1; c < NUM_CORES; c++) foreach (pool[c][i]) if (i < 8) peer_pool.push_back(pool[c][i]);
-    peer_pct = 5;
-    $display("[%0d] %s: stretches of %0d to %0d cycles%s", cycle, which, stall_min, stall_max,
-             bursts ? ", with snoop bursts" : "");
-
-    // Run until every core has used its operations, with a burst of snoops now and then
-    while (cycle < max_cycles) begin
-      wait_cycles(400);
-      if (bursts) snoop_burst(12);
-      total_ops = 0;
-      for (int c = 0; c < NUM_CORES; c++) total_ops += ops_left[c];
-      if (total_ops == 0) break;
-      if (cycle % 4000 < 400) $display("[%0d] %s: %0d operations left", cycle, which, total_ops);
-    end
-    for (int ch = 0; ch < STALL_CHANNELS; ch++) stall_permille[ch] = 0;
-    for (int c = 0; c < NUM_CORES; c++) pack_delay[c] = 0;
-    drain();
-
-    // Report and check how far each stalled channel backed up
-    req_blocked = 0;
-    for (int c = 0; c < NUM_CORES; c++) req_blocked += cov_req_blocked[c];
-    for (int ch = 0; ch < STALL_CHANNELS; ch++)
-      if (on[ch]) begin
-        $display("[%0d] %s: ready low for %0d cycles, longest %0d, longest wait of a transfer %0d", cycle,
-                 stall_name(ch), stall_cycles[ch], stall_longest[ch], cov_wait_longest[ch]);
-        if (longest_wait < cov_wait_longest[ch]) longest_wait = cov_wait_longest[ch];
-      end
-    $display("[%0d] %s: requests refused at REQ for %0d cycles, snoops refused at FSNP for %0d cycles", cycle, which,
-             req_blocked, cov_snp_blocked);
-    if (which != "fsnp" && longest_wait < 32) fail($sformatf("%s: no transfer waited 32 cycles for ready", which));
-    if (which == "fsnp" || which == "fsrsp") begin
-      if (cov_snp_blocked == 0) fail($sformatf("%s: the snoop tracker never filled", which));
-    end else if (which != "fdat_dn" && req_blocked == 0) begin
-      fail($sformatf("%s: no request was refused at REQ", which));
-    end
-    if (which == "fdat_dn" && req_blocked == 0 && cov_snp_blocked == 0)
-      fail("fdat_dn: neither a request nor a snoop was refused");
-  endtask
-
-  // Directory double-bit error found by an EVICT
-
-  // Share a line, or hold it in E in one core, give its directory entry a double-bit error, and let an EVICT of
-  // one holder be the first request to find it. The error table asks for every core to be probed, with a downgrade
-  // because an EVICT needs nothing more. With strict set the case checks that those probes come while the block is
-  // otherwise idle after the EVICT. Without it a later request of another core follows, and the case checks that
-  // every core but the evicting one has been probed by the time it completes, with its grant, the data and one log
-  // entry. The EVICT clears its own core's presence bit, so an entry still listing every core lists all the others.
-  task automatic dir_dbe_evict_case(int index, bit shared, int follow, bit strict);
-    addr_t x;
-    int bank;
-    int set;
-    int way;
-    int evicting;
-    int other;
-    int outsider;
-    longint start;
-    string what;
-    bank = index % NUM_BANKS;
-    set = (150 + 3 * index) % SETS_PER_BANK;
-    x = make_addr(bank, set, 800 + index);
-    evicting = index % NUM_CORES;
-    other = (evicting + 1) % NUM_CORES;
-    outsider = (evicting + 3) % NUM_CORES;
-    what = $sformatf("EVICT of core %0d from a%s line, then %s", evicting, shared ? "n S" : "n E",
-                     strict ? "nothing" : (follow == COV_UPGRADE) ? $sformatf("UPGRADE of core %0d", other)
-                                          : $sformatf("%s of core %0d", cov_kind_name(follow), outsider));
-
-    // Hold the line in S in three cores, or in E in one
-    evict_mode = 0;
-    home_grant_e = shared ? 0 : 100;
-    load(evicting, x);
-    if (shared) begin
-      load(other, x);
-      load((evicting + 2) % NUM_CORES, x);
-    end
-    wait_idle();
-    home_grant_e = 50;
-    must_find_way(x, way);
-    flip_code_pair(ARR_DIR, bank, set, way, 0, DIR_PRES_LSB, DIR_PRES_LSB + 1);
-
-    // Send the EVICT
-    start = cycle;
-    evict_mode = 1;
-    flush(evicting, x);
-    wait_idle();
-    wait_cycles(200);
-    expect_int(count_since("RSP_ACK", x, evicting, start), 1, {what, ": acks of the EVICT"});
-    if (strict) begin
-      for (int c = 0; c < NUM_CORES; c++)
-        expect_true(count_since("PRB", x, c, start) >= 1, $sformatf("%s: core %0d probed after the EVICT", what, c));
-    end else begin
-      cov_issue((follow == COV_UPGRADE) ? other : outsider, follow, x);
-      wait_idle();
-      for (int c = 0; c < NUM_CORES; c++)
-        if (c != evicting)
-          expect_true(count_since("PRB", x, c, start) >= 1, $sformatf("%s: core %0d probed by the end", what, c));
-      expect_int(cov_responses(x, (follow == COV_UPGRADE) ? other : outsider, start), 1, {what, ": responses"});
-    end
-
-    // Read the line everywhere and check the log entry
-    for (int c = 0; c < NUM_CORES; c++) load(c, x);
-    wait_idle();
-    errlog_collect(1);
-    wait_cycles(200);
-    errlog_poll();
-    expect_log(ERR_UE_RECOVERED, ARR_DIR, bank, set, way, 0);
-    expect_log_empty();
-    $display("[%0d] %s: %0d probes", cycle, what, count_since("PRB", x, -1, start));
-  endtask
-
-  task automatic test_dir_dbe_evict(bit strict);
-    int index;
-    reset_dut();
-    index = strict ? 20 : 0;
-    for (int shared = 1; shared >= 0; shared--)
-      if (strict) begin
-        dir_dbe_evict_case(index, shared, COV_LOAD, 1);
-        index++;
-      end else begin
-        for (int follow = COV_LOAD; follow <= COV_UPGRADE; follow++)
-          if (follow != COV_PARTIAL && (shared || follow != COV_UPGRADE)) begin
-            dir_dbe_evict_case(index, shared, follow, 0);
-            index++;
-          end
-      end
-  endtask
-
-
-  // Errors found by snoops and maintenance passes
-
+  // First accesses that find an error
   localparam int FINDER_SNP_INV = 0;
   localparam int FINDER_SNP_SHARED = 1;
   localparam int FINDER_CLEAN_ADDR = 2;
   localparam int FINDER_CLEAN_SETWAY = 3;
 
-  function automatic string finder_name(int finder);
-    case (finder)
-      FINDER_SNP_INV: return "SNP_INV";
-      FINDER_SNP_SHARED: return "SNP_SHARED";
-      FINDER_CLEAN_ADDR: return "clean by address";
-      default: return "clean by set/way";
-    endcase
-  endfunction
+  // Tests are static methods, so that Verilator builds each as a function of its own instead of
+  // inlining every test into the one process that calls run_test
+  class lt_tests_cov extends lt_tb_steps;
+    // Request helpers
+    static function string cov_kind_name(int kind);
+      case (kind)
+        COV_LOAD: return "RD_SHARED";
+        COV_STORE: return "RD_UNIQUE";
+        COV_PARTIAL: return "WRITE_PARTIAL";
+        default: return "UPGRADE";
+      endcase
+    endfunction
 
-  // Put a single-bit or double-bit error in one array entry of a line held in the L2 alone, and make a snoop or a
-  // maintenance clean the first access to the line's set. A later read of the line settles an error that the first
-  // access did not read, so every case expects exactly one log entry of the class the error table gives.
-  task automatic finder_case(int index, int finder, int array, int bits, bit dirty);
-    addr_t x;
-    int bank;
-    int set;
-    int way;
-    int word;
-    int cls;
-    int writebacks;
-    int first;
-    int second;
-    longint start;
-    string what;
-    bank = index % NUM_BANKS;
-    set = (120 + 3 * index) % SETS_PER_BANK;
-    x = make_addr(bank, set, 700 + index);
-    word = (array == ARR_DATA) ? 5 : 0;
-    what = $sformatf("%0d-bit error in array %0d of a %s line found by %s", bits, array, dirty ? "dirty" : "clean",
-                     finder_name(finder));
+    static function void cov_issue(int core, int kind, addr_t a);
+      case (kind)
+        COV_LOAD: load(core, a);
+        COV_STORE: store(core, a);
+        COV_PARTIAL: partial(core, a, 64'h0000_0000_00ff_ff00);
+        default: upgrade(core, a);
+      endcase
+    endfunction
 
-    // Leave the line in the L2 alone, E from the home node and M after a WRITE_BACK
-    home_grant_e = 100;
-    evict_mode = 1;
-    if (dirty) store(0, x);
-    else load(0, x);
-    wait_idle();
-    flush(0, x);
-    wait_idle();
-    must_find_way(x, way);
+    // Count the responses to one core's requests on a line since a cycle
+    static function int cov_responses(addr_t a, int core, longint after);
+      return count_since("RSP_DATA", a, core, after) + count_since("RSP_ACK", a, core, after);
+    endfunction
 
-    // Flip the bits
-    case (array)
-      ARR_TAG: begin
-        first = 1;
-        second = 4;
-      end
-      ARR_DIR: begin
-        first = 3;
-        second = 9;
-      end
-      ARR_PLRU: begin
-        first = 0;
-        second = 2;
-      end
-      default: begin
-        first = 3;
-        second = 60;
-      end
-    endcase
-    if (bits == 2) flip_code_pair(array, bank, set, way, word, first, second);
-    else flip_code(array, bank, set, way, word, first);
-    if (array == ARR_DATA && bits == 2) ref_model.poison_words(x, lpoison_t'(1) << word, cycle);
+    static function longint cov_first_read(addr_t a, longint after);
+      longint shared_at;
+      longint unique_at;
+      shared_at = event_cycle("READ_SHARED", a, -1, after);
+      unique_at = event_cycle("READ_UNIQUE", a, -1, after);
+      if (shared_at < 0) return unique_at;
+      if (unique_at < 0) return shared_at;
+      return (shared_at < unique_at) ? shared_at : unique_at;
+    endfunction
 
-    // Send the snoop or run the clean
-    start = cycle;
-    case (finder)
-      FINDER_SNP_INV: peer(PEER_WRITE, x);
-      FINDER_SNP_SHARED: peer(PEER_READ, x);
-      FINDER_CLEAN_ADDR: begin
-        mnt_set_addr(x);
-        mnt_start(MAINT_CLEAN_ADDR);
-        mnt_wait_done(writebacks, what);
-        expect_int(writebacks, dirty ? 1 : 0, {what, ": MAINT_STATUS.WRITEBACKS"});
-      end
-      default: begin
-        mnt_set_setway(bank, set, way);
-        mnt_start(MAINT_CLEAN_SETWAY);
-        mnt_wait_done(writebacks, what);
-        expect_int(writebacks, dirty ? 1 : 0, {what, ": MAINT_STATUS.WRITEBACKS"});
-      end
-    endcase
-    wait_idle();
-    if (finder == FINDER_SNP_INV || finder == FINDER_SNP_SHARED)
-      expect_int(event_value_since("SNP_RESP", x, -1, start), (dirty ? 2 : 0) | (finder == FINDER_SNP_SHARED),
-                 {what, ": snoop answer"});
 
-    // Read the line back and check the log
-    load(3 % NUM_CORES, x);
-    wait_idle();
-    if (bits == 1) cls = ERR_CORRECTABLE;
-    else if (array == ARR_DATA) cls = ERR_UE_POISONED;
-    else cls = ERR_UE_RECOVERED;
-    errlog_collect(1);
-    wait_cycles(200);
-    errlog_poll();
-    expect_log(cls, array, bank, set, (array == ARR_PLRU) ? 0 : way, word);
-    expect_log_empty();
-  endtask
+    // WBB release in the cycle of a lookup
 
-  task automatic test_err_snoop_maint_finders();
-    int index;
-    reset_dut();
-    mnt_check_writes = 1;
-    index = 0;
-    for (int finder = FINDER_SNP_INV; finder <= FINDER_CLEAN_SETWAY; finder++) begin
-      for (int array = ARR_TAG; array <= ARR_DATA; array++)
-        for (int bits = 1; bits <= 2; bits++)
-          for (int dirty = 0; dirty < 2; dirty++)
-            if (array != ARR_DATA || dirty) begin
-              finder_case(index, finder, array, bits, dirty);
+    // Send a request to a line whose dirty victim waits in the WBB for its COMP, at a chosen distance from the COMP.
+    // The sweep aims at the cycle in which the COMP frees the entry while the request's lookup matches it. Which
+    // offset reaches that cycle is seen in coverage only, so every case checks the outcome the specification gives:
+    // the request waits for the entry, misses after the WRITE_BACK has completed, and gets one response.
+    // With hold set, offset is the cycle of the request's release minus the cycle of the COMP's release. Without it,
+    // the home node sends the COMP comp_delay cycles after the WRITE_BACK, and the request is issued offset cycles
+    // after the WRITE_BACK transfer.
+    static task wbb_release_case(int index, int kind, bit hold, int offset, int comp_delay, output longint seen);
+      addr_t x;
+      addr_t y;
+      int bank;
+      int set;
+      longint start;
+      longint comp_at;
+      longint read_at;
+      longint req_at;
+      bank = index % NUM_BANKS;
+      set = (3 + 7 * index) % SETS_PER_BANK;
+      x = make_addr(bank, set, 100 + 2 * index);
+      y = make_addr(bank, set, 101 + 2 * index);
+
+      // Leave the line dirty in the L2 alone
+      store(0, x);
+      flush(0, x);
+      wait_idle();
+
+      // Evict it through partition 0's single way
+      home_comp_delay = hold ? 8 : comp_delay;
+      start = cycle;
+      if (hold) comp_hold[x] = 1;
+      load(0, y);
+      wait_event("WRITE_BACK", x, -1, start);
+      if (hold) begin
+        wait_cycles(24);
+        req_hold[1] = 1;
+        cov_issue(1, kind, x);
+        wait_cycles(4);
+        if (offset >= 0) begin
+          comp_hold.delete(x);
+          wait_cycles(offset);
+          req_hold[1] = 0;
+        end else begin
+          req_hold[1] = 0;
+          wait_cycles(-offset);
+          comp_hold.delete(x);
+        end
+      end else begin
+        wait_cycles(offset);
+        cov_issue(1, kind, x);
+      end
+      wait_idle();
+      home_comp_delay = 8;
+
+      // Check the order at the home node and the response
+      comp_at = event_cycle("COMP", x, -1, start);
+      read_at = cov_first_read(x, start);
+      req_at = event_cycle("REQ", x, 1, start);
+      seen = req_at - comp_at;
+      expect_int(count_since("COMP", x, -1, start), 1, $sformatf("COMPs of the WRITE_BACK of line %h", x));
+      expect_int(count_since("READ_SHARED", x, -1, start) + count_since("READ_UNIQUE", x, -1, start), 1,
+                 $sformatf("fabric reads of line %h after its eviction", x));
+      expect_true(read_at > comp_at, $sformatf("the read of line %h reaches the home node after the COMP of its WRITE_BACK", x));
+      expect_int(cov_responses(x, 1, start), 1, $sformatf("responses to the %s of core 1", cov_kind_name(kind)));
+      if (kind != COV_LOAD) begin
+        load(0, x);
+        wait_idle();
+      end
+    endtask
+
+    static task test_wbb_release_sweep();
+      longint seen;
+      longint low;
+      longint high;
+      int index;
+      reset_dut();
+      set_backpressure(100);
+      one_way(1);
+      index = 0;
+      low = OPEN;
+      high = -OPEN;
+
+      // Release the held COMP and the held request at every distance in the window
+      for (int offset = -14; offset <= 8; offset++) begin
+        for (int kind = COV_LOAD; kind <= COV_PARTIAL; kind++) begin
+          wbb_release_case(index, kind, 1, offset, 0, seen);
+          if (seen < low) low = seen;
+          if (seen > high) high = seen;
+          index++;
+        end
+        $display("[%0d] held release, offset %0d done", cycle, offset);
+      end
+      $display("[%0d] held releases: request transfer %0d to %0d cycles from the COMP", cycle, low, high);
+
+      // Sweep the home node's COMP delay against the issue cycle of the request
+      low = OPEN;
+      high = -OPEN;
+      for (int comp_delay = 0; comp_delay <= 12; comp_delay += 4) begin
+        for (int issue = 0; issue <= 12; issue++) begin
+          wbb_release_case(index, issue % 3, 0, issue, comp_delay, seen);
+          if (seen < low) low = seen;
+          if (seen > high) high = seen;
+          index++;
+        end
+        $display("[%0d] COMP delay %0d done", cycle, comp_delay);
+      end
+      $display("[%0d] COMP delay sweep: request transfer %0d to %0d cycles from the COMP, %0d cases in all", cycle,
+               low, high, index);
+    endtask
+
+
+    // Directory double-bit error and a snoop during an upgrading miss
+
+    // Hold a line in S in three cores, give its directory entry a double-bit error, and race a unique request of one
+    // holder against a fabric snoop that comes while the READ_UNIQUE waits at the home node. The error is there at
+    // the request's lookup, or with at_snoop set only from the snoop's lookup on. The fill is held until the log has
+    // been read, which tells whether a lookup found the error before the fill or the completion pass found it. In
+    // the first case every core must be probed, and in the second only the other holders, by the MSHR itself.
+    static task dir_dbe_race_case(int index, int kind, bit snoop_inv, bit at_snoop);
+      addr_t x;
+      int bank;
+      int set;
+      int way;
+      int requester;
+      int holders[3];
+      longint start;
+      longint answer_at;
+      bit early;
+      string what;
+      bank = index % NUM_BANKS;
+      set = (40 + 5 * index) % SETS_PER_BANK;
+      x = make_addr(bank, set, 200 + index);
+      requester = index % NUM_CORES;
+      for (int i = 0; i < 3; i++) holders[i] = (requester + i) % NUM_CORES;
+      what = $sformatf("%s of core %0d against %s, error found by the %s", cov_kind_name(kind), requester,
+                       snoop_inv ? "SNP_INV" : "SNP_SHARED", at_snoop ? "snoop" : "request");
+
+      // Share the line, with the home node granting S
+      home_grant_e = 0;
+      evict_mode = 0;
+      for (int i = 0; i < 3; i++) load(holders[i], x);
+      wait_idle();
+      must_find_way(x, way);
+
+      // Drop the requester's copy silently for the requests that start from I
+      if (kind != COV_UPGRADE) begin
+        flush(requester, x);
+        wait_idle();
+      end
+
+      // Put the snoop ahead of the READ_UNIQUE at the home node
+      snoop_first[x] = snoop_inv ? 1 : 2;
+      peer_read_snoop_pct = 100;
+      peer_snoop_delay = at_snoop ? 40 : 0;
+      if (!at_snoop) flip_code_pair(ARR_DIR, bank, set, way, 0, DIR_PRES_LSB, DIR_PRES_LSB + 1);
+      start = cycle;
+      fill_hold[x] = 1;
+      cov_issue(requester, kind, x);
+      wait_event("READ_UNIQUE", x, -1, start);
+      if (at_snoop) flip_code_pair(ARR_DIR, bank, set, way, 0, DIR_PRES_LSB, DIR_PRES_LSB + 1);
+
+      // Read the log between the snoop answer and the fill
+      wait_event("SNP_RESP", x, -1, start);
+      wait_cycles(60);
+      errlog_poll();
+      early = log_entries.size() > 0;
+      fill_hold.delete(x);
+      wait_idle();
+      peer_snoop_delay = 0;
+      peer_read_snoop_pct = 20;
+      home_grant_e = 50;
+
+      // Check the snoop answer and the probes it needed
+      answer_at = event_cycle("SNP_RESP", x, -1, start);
+      expect_int(count_since(snoop_inv ? "SNP_INV" : "SNP_SHARED", x, -1, start), 1, {what, ": snoops sent"});
+      expect_int(count_since("SNP_RESP", x, -1, start), 1, {what, ": snoop answers"});
+      expect_int(event_value_since("SNP_RESP", x, -1, start), snoop_inv ? 0 : 1,
+                 {what, snoop_inv ? ": snoop answer (I without data)" : ": snoop answer (S without data)"});
+      expect_true(answer_at >= 0 && answer_at < event_cycle("FILL", x, -1, start), {what, ": snoop answered before the fill"});
+      if (!at_snoop || snoop_inv) expect_true(early, {what, ": error logged before the fill"});
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (early)
+          expect_true(count_since("PRB", x, c, start) >= 1, $sformatf("%s: core %0d probed for the line", what, c));
+        if (snoop_inv)
+          expect_true(event_cycle("PRB", x, c, start) >= 0 && event_cycle("PRB", x, c, start) < answer_at
+                      && event_value_since("PRB", x, c, start) == PRB_INVALIDATE,
+                      $sformatf("%s: core %0d invalidated before the snoop answer", what, c));
+      end
+
+      // Check the response and the final L1 states
+      expect_int(cov_responses(x, requester, start), 1, {what, ": responses to the requester"});
+      if (kind == COV_UPGRADE && snoop_inv) begin
+        expect_int(count_since("RSP_DATA", x, requester, start), 1, {what, ": data responses to the UPGRADE"});
+        expect_int(count_since("RSP_ACK", x, requester, start), 0, {what, ": acks to the UPGRADE"});
+      end
+      for (int c = 0; c < NUM_CORES; c++) begin
+        int want;
+        want = (c == requester && kind != COV_PARTIAL) ? ST_M : ST_I;
+        expect_int(ref_model.l1_of(x, c), want, $sformatf("%s: final L1 state of core %0d", what, c));
+      end
+
+      // Read the line everywhere and check the log entry
+      for (int c = 0; c < NUM_CORES; c++) load(c, x);
+      wait_idle();
+      errlog_collect(1);
+      wait_cycles(200);
+      errlog_poll();
+      expect_log(ERR_UE_RECOVERED, ARR_DIR, bank, set, way, 0);
+      expect_log_empty();
+      $display("[%0d] %s: answered at cycle %0d, error logged %s the fill", cycle, what, answer_at,
+               early ? "before" : "after");
+    endtask
+
+    static function int event_value_since(string kind, addr_t a, int core, longint after);
+      foreach (events[i])
+        if (events[i].kind == kind && events[i].addr == a && (core < 0 || events[i].core == core) && events[i].cycle >= after)
+          return events[i].value;
+      return -1;
+    endfunction
+
+    // Run the error found by the request against both snoops and by the SNP_INV lookup, or with shared_lookup set the
+    // error found by the SNP_SHARED lookup
+    static task test_dir_dbe_upgrade_snoop(bit shared_lookup);
+      int index;
+      reset_dut();
+      index = shared_lookup ? 9 : 0;
+      for (int at_snoop = 0; at_snoop < 2; at_snoop++)
+        for (int snoop_inv = 1; snoop_inv >= 0; snoop_inv--)
+          if ((at_snoop && !snoop_inv) == shared_lookup)
+            for (int kind = COV_STORE; kind <= COV_UPGRADE; kind++) begin
+              dir_dbe_race_case(index, kind, snoop_inv, at_snoop);
               index++;
             end
-      $display("[%0d] errors found by %s done", cycle, finder_name(finder));
-    end
-  endtask
+    endtask
 
-  // Run a test of this group, or return 0 when the name is not one of them
+
+    // Maintenance and scrub passes behind a snoop in its probe phase
+
+
+    static function string hold_name(int kind);
+      case (kind)
+        HOLD_CLEAN_ADDR: return "clean by address";
+        HOLD_CLEAN_SETWAY: return "clean by set/way";
+        HOLD_CLEAN_L1: return "clean by address of an L1 M line";
+        HOLD_CLEAN_INV: return "clean-invalidate by address";
+        HOLD_CLEAN_SNOOPED: return "clean by address of the snooped line";
+        default: return "patrol scrub";
+      endcase
+    endfunction
+
+    // Hold core 1's probe ack of an M line under a fabric snoop, and run a maintenance command or the scrubber on
+    // another line of the same set while the snoop waits
+    static task snoop_hold_case(int index, int kind, bit snoop_inv, int delay);
+      addr_t x;
+      addr_t z;
+      int bank;
+      int set;
+      int way;
+      int owner;
+      int writebacks;
+      int want_writebacks;
+      int reads_before;
+      longint start;
+      string what;
+      bank = index % NUM_BANKS;
+      set = (60 + 3 * index) % SETS_PER_BANK;
+      x = make_addr(bank, set, 300 + 2 * index);
+      z = make_addr(bank, set, 301 + 2 * index);
+      owner = 2 % NUM_CORES;
+      what = $sformatf("%s beside %s", hold_name(kind), snoop_inv ? "SNP_INV" : "SNP_SHARED");
+
+      // Make core 1 the M holder of the snooped line, and the other line M in an L1 or in the L2 alone
+      home_grant_e = 100;
+      evict_mode = 1;
+      store(1, x);
+      store(owner, z);
+      wait_idle();
+      if (kind != HOLD_CLEAN_L1) begin
+        flush(owner, z);
+        wait_idle();
+      end
+      must_find_way(z, way);
+      if (kind == HOLD_SCRUB) flip_code(ARR_DATA, bank, set, way, 2, 11);
+
+      // Start the snoop and wait until its probe reaches core 1
+      pack_delay[1] = delay;
+      start = cycle;
+      peer(snoop_inv ? PEER_WRITE : PEER_READ, x);
+      wait_event("PRB", x, 1, start);
+
+      // Start the maintenance or the scrubber while the ack is held
+      case (kind)
+        HOLD_CLEAN_SETWAY: begin
+          lt_tests_maint::mnt_set_setway(bank, set, way);
+          lt_tests_maint::mnt_start(MAINT_CLEAN_SETWAY);
+        end
+        HOLD_CLEAN_INV: begin
+          lt_tests_maint::mnt_set_addr(z);
+          lt_tests_maint::mnt_start(MAINT_CLEAN_INV_ADDR);
+        end
+        HOLD_CLEAN_SNOOPED: begin
+          lt_tests_maint::mnt_set_addr(x);
+          lt_tests_maint::mnt_start(MAINT_CLEAN_ADDR);
+        end
+        HOLD_SCRUB: reg_write(REG_SCRUB_CTRL, (1 << SCRUB_EN_BIT) | (1 << SCRUB_INTERVAL_LSB));
+        default: begin
+          lt_tests_maint::mnt_set_addr(z);
+          lt_tests_maint::mnt_start(MAINT_CLEAN_ADDR);
+        end
+      endcase
+      expect_int(count_since("SNP_RESP", x, -1, start), 0, {what, ": snoop answers before the held ack"});
+
+      // Wait for the command, or for the scrubber to log the error it corrects
+      if (kind == HOLD_SCRUB) begin
+        errlog_collect(1, 4 * SETS_PER_BANK * NUM_WAYS + 4000);
+        reg_write(REG_SCRUB_CTRL, 1 << SCRUB_INTERVAL_LSB);
+        wait_cycles(100);
+        errlog_poll();
+        expect_log(ERR_CORRECTABLE, ARR_DATA, bank, set, way, 2);
+        expect_log_empty();
+      end else begin
+        lt_tests_maint::mnt_wait_done(writebacks, what, 4 * delay + 20000);
+        want_writebacks = (kind == HOLD_CLEAN_SNOOPED) ? 0 : 1;
+        expect_int(writebacks, want_writebacks, {what, ": MAINT_STATUS.WRITEBACKS"});
+      end
+      pack_delay[1] = 0;
+      wait_idle();
+
+      // Check the snoop answer and the data of both lines
+      expect_int(event_value_since("SNP_RESP", x, -1, start), snoop_inv ? 2 : 3,
+                 {what, snoop_inv ? ": snoop answer (I with data)" : ": snoop answer (S with data)"});
+      case (kind)
+        HOLD_CLEAN_INV: begin
+          expect_int(count_since("WRITE_BACK", z, -1, start), 1, {what, ": WRITE_BACKs of the other line"});
+          lt_tests_maint::mnt_check_removed(z, what);
+        end
+        HOLD_CLEAN_ADDR, HOLD_CLEAN_SETWAY, HOLD_CLEAN_L1: begin
+          expect_int(count_since("WRITE_CLEAN", z, -1, start), 1, {what, ": WRITE_CLEANs of the other line"});
+          expect_true(!lt_tests_maint::mnt_dirty(z), {what, ": memory holds the cleaned line"});
+          line_way(z, way);
+          expect_true(way >= 0, {what, ": the cleaned line stays in the L2"});
+        end
+        default: ;
+      endcase
+      reads_before = count_since("READ_SHARED", z, -1, start) + count_since("READ_UNIQUE", z, -1, start);
+      load(3 % NUM_CORES, z);
+      load(0, x);
+      wait_idle();
+      if (kind == HOLD_CLEAN_INV)
+        expect_int(count_since("READ_SHARED", z, -1, start) - reads_before, 1, {what, ": the removed line misses"});
+      else if (kind != HOLD_CLEAN_SNOOPED && kind != HOLD_SCRUB)
+        expect_int(count_since("READ_SHARED", z, -1, start) - reads_before, 0, {what, ": the cleaned line hits"});
+      $display("[%0d] %s: snoop answered at cycle %0d, %0d cycles after the probe", cycle, what,
+               event_cycle("SNP_RESP", x, -1, start), event_cycle("SNP_RESP", x, -1, start) - event_cycle("PRB", x, 1, start));
+    endtask
+
+    static task test_maint_snoop_probe();
+      int index;
+      reset_dut();
+      mnt_check_writes = 1;
+      index = 0;
+      for (int kind = HOLD_CLEAN_ADDR; kind <= HOLD_SCRUB; kind++)
+        for (int snoop_inv = 1; snoop_inv >= 0; snoop_inv--) begin
+          snoop_hold_case(index, kind, snoop_inv, 300);
+          index++;
+        end
+    endtask
+
+    // Time a clean of a line from the start command to its WRITE_CLEAN, alone and beside a snoop whose probe ack is
+    // held for a while on another line of the set. The pass waits at T0 in both cases for at most the specification's
+    // 16 cycles, so the two times may differ by no more than that.
+    static task snoop_bound_case(int index, bit by_setway, bit race, output longint taken);
+      addr_t x;
+      addr_t z;
+      int bank;
+      int set;
+      int way;
+      int writebacks;
+      longint start;
+      longint command_at;
+      bank = index % NUM_BANKS;
+      set = (90 + 3 * index) % SETS_PER_BANK;
+      x = make_addr(bank, set, 400 + 2 * index);
+      z = make_addr(bank, set, 401 + 2 * index);
+      store(1, x);
+      store(0, z);
+      wait_idle();
+      flush(0, z);
+      wait_idle();
+      must_find_way(z, way);
+      if (by_setway) lt_tests_maint::mnt_set_setway(bank, set, way);
+      else lt_tests_maint::mnt_set_addr(z);
+      start = cycle;
+      if (race) begin
+        pack_delay[1] = 300;
+        peer(PEER_WRITE, x);
+        wait_event("PRB", x, 1, start);
+      end
+      command_at = cycle;
+      lt_tests_maint::mnt_start(by_setway ? MAINT_CLEAN_SETWAY : MAINT_CLEAN_ADDR);
+      wait_event("WRITE_CLEAN", z, -1, start, 3000);
+      taken = event_cycle("WRITE_CLEAN", z, -1, start) - command_at;
+      lt_tests_maint::mnt_wait_done(writebacks, "timed clean", 20000);
+      pack_delay[1] = 0;
+      wait_idle();
+    endtask
+
+    static task test_maint_snoop_bound();
+      longint alone;
+      longint beside;
+      reset_dut();
+      set_backpressure(100);
+      home_grant_e = 100;
+      evict_mode = 1;
+      for (int by_setway = 0; by_setway < 2; by_setway++) begin
+        snoop_bound_case(2 * by_setway, by_setway, 0, alone);
+        snoop_bound_case(2 * by_setway + 1, by_setway, 1, beside);
+        $display("[%0d] clean by %s: WRITE_CLEAN %0d cycles after the command alone, %0d beside a snoop in its probe phase",
+                 cycle, by_setway ? "set/way" : "address", alone, beside);
+        if (beside > alone + 16)
+          fail($sformatf("clean by %s beside a snoop in its probe phase took %0d cycles, %0d alone: its pass waited at T0 longer than 16 cycles",
+                         by_setway ? "set/way" : "address", beside, alone));
+      end
+    endtask
+
+
+    // Reset in each phase of a miss
+
+
+    // Name the phase of a miss from the events since it started
+    static function string reset_phase(addr_t a, addr_t victim, int kind, longint start);
+      longint fill_at;
+      if (kind == RESET_EVICT && count_since("WRITE_BACK", victim, -1, start) > 0 && count_since("COMP", victim, -1, start) == 0)
+        return "WRITE_BACK open";
+      if (count_since("REQ", a, 0, start) == 0) return "before acceptance";
+      if (cov_responses(a, 0, start) > 0) return "completed";
+      if (cov_first_read(a, start) < 0) return "queued";
+      fill_at = event_cycle("FILL", a, -1, start);
+      if (fill_at >= 0) return "fill taken, completion pending";
+      if (cov_fill_beat0 >= start) return "between fill beats";
+      return "waiting for the fabric";
+    endfunction
+
+    static task reset_phase_case(int index, int kind, int offset);
+      addr_t a;
+      addr_t victim;
+      addr_t lines[MAX_CORES];
+      int bank;
+      int set;
+      longint start;
+      longint reset_at;
+      string phase;
+      logic [31:0] value;
+      bank = index % NUM_BANKS;
+      set = (5 + 3 * index) % SETS_PER_BANK;
+      a = make_addr(bank, set, 500 + 2 * index);
+      victim = make_addr(bank, set, 501 + 2 * index);
+
+      // Make a dirty victim in partition 0's single way
+      if (kind == RESET_EVICT) begin
+        one_way(1);
+        store(0, victim);
+        flush(0, victim);
+        wait_idle();
+      end
+
+      // Start the miss and reset a number of cycles after its acceptance
+      start = cycle;
+      cov_issue(0, kind == RESET_EVICT ? COV_LOAD : kind, a);
+      wait_event("REQ", a, 0, start);
+      wait_cycles(offset);
+      phase = reset_phase(a, victim, kind, start);
+      if (!reset_phase_hits.exists(phase)) reset_phase_hits[phase] = 0;
+      reset_phase_hits[phase]++;
+      note($sformatf("reset %0d cycles after acceptance of the %s of line %h: %s", offset, cov_kind_name(kind), a, phase));
+      lt_tests_maint::mnt_reset_assert();
+      reset_at = cycle;
+
+      // Queue an access on every core for the first cycle after reset
+      for (int c = 0; c < NUM_CORES; c++) begin
+        cmd_q[c].delete();
+        lines[c] = (c == 0) ? a : (c == 1) ? victim : make_addr(c % NUM_BANKS, set, 600 + c);
+        load(c, lines[c]);
+      end
+      while (fab_coh_ack) @(posedge clk);
+      lt_tests_maint::mnt_reset_release(1 + index % 4);
+
+      // Check that the home node holds nothing of this L2 and that no L1 line survived
+      if (home.model.fill_q.size() != 0 || home.model.comp_q.size() != 0 || home.model.snoop_q.size() != 0)
+        fail($sformatf("home node still holds %0d fills, %0d COMPs and %0d snoops of this L2 after the disconnect",
+                       home.model.fill_q.size(), home.model.comp_q.size(), home.model.snoop_q.size()));
+      foreach (home.model.ops[seq])
+        if (home.model.ops[seq].kind < K_PEER_READ)
+          fail($sformatf("home node still holds a %s of line %h after the disconnect", home.model.kname(home.model.ops[seq].kind),
+                         home.model.ops[seq].addr));
+      for (int c = 0; c < NUM_CORES; c++)
+        if (ref_model.l1_of(lines[c], c) != ST_I) fail($sformatf("core %0d still lists line %h after reset", c, lines[c]));
+
+      // Take every access in the first cycle, then check that each line comes from memory again
+      while (mnt_first_req_xfer[NUM_CORES-1] < 0 && cycle < max_cycles) @(posedge clk);
+      lt_tests_maint::mnt_check_first_cycle(0, -1);
+      lt_tests_maint::mnt_wait_connect();
+      wait_idle();
+      for (int c = 0; c < NUM_CORES; c++)
+        expect_int(count_since("READ_SHARED", lines[c], -1, reset_at), 1,
+                   $sformatf("fabric reads of line %h by core %0d after the reset (%s)", lines[c], c, phase));
+      reg_expect(REG_PROT_ERR_STATUS, 0);
+      reg_expect(REG_IRQ_STATUS, 0);
+      reg_read(REG_ERRLOG_STATUS, value);
+      expect_int(value[3:0], 0, "error log entries after the reset");
+      reg_expect(REG_STATUS, (1 << STATUS_INIT_DONE) | (1 << STATUS_FCOH_REQ) | (1 << STATUS_FCOH_ACK),
+                 (1 << STATUS_INIT_DONE) | (1 << STATUS_FCOH_REQ) | (1 << STATUS_FCOH_ACK));
+
+      // Read the lines again from other cores
+      for (int c = 0; c < NUM_CORES; c++) load((c + 1) % NUM_CORES, lines[c]);
+      wait_idle();
+    endtask
+
+    static task test_reset_miss_phases();
+      int index;
+      int step;
+      int last;
+      reset_dut();
+      mnt_reset_check = 1;
+      mnt_check_writes = 1;
+      set_backpressure(100);
+      home_rt = 24;
+      home_comp_delay = 16;
+      home_grant_e = 50;
+      // Step the offset by 3 where the init sweep is long, starting each kind one cycle later than the last, so the
+      // one-cycle phases are still met by some kind
+      step = (SETS_PER_BANK > 64) ? 3 : 1;
+      index = 0;
+      for (int kind = RESET_LOAD; kind <= RESET_EVICT; kind++) begin
+        last = home_rt + ((kind == RESET_EVICT) ? 40 : 24);
+        for (int offset = kind % step; offset <= last; offset += step) begin
+          reset_phase_case(index, kind, offset);
+          index++;
+        end
+        $display("[%0d] resets after the %s done, offsets 0 to %0d", cycle,
+                 kind == RESET_EVICT ? "miss with a dirty victim" : cov_kind_name(kind), last);
+      end
+      foreach (reset_phase_hits[phase]) $display("[%0d] %0d resets %s", cycle, reset_phase_hits[phase], phase);
+      if (!reset_phase_hits.exists("queued")) fail("no reset while a miss was queued");
+      if (!reset_phase_hits.exists("waiting for the fabric")) fail("no reset while a miss waited for the fabric");
+      if (!reset_phase_hits.exists("between fill beats")) fail("no reset between the beats of a fill");
+      if (!reset_phase_hits.exists("fill taken, completion pending")) fail("no reset between a fill and its completion");
+      if (!reset_phase_hits.exists("WRITE_BACK open")) fail("no reset while a WRITE_BACK was open");
+      home_rt = 64;
+      home_comp_delay = 8;
+    endtask
+
+
+    // Long back-pressure on every channel
+
+    // Start snoops on many lines at once, so the snoop tracker fills
+    static function void snoop_burst(int count);
+      for (int i = 0; i < count; i++)
+        peer(chance(50) ? PEER_WRITE : (chance(30) ? PEER_READ_INV : PEER_READ), peer_pool[rnd(peer_pool.size())]);
+    endfunction
+
+    static function string stall_name(int channel);
+      if (channel < STALL_PRB) return $sformatf("RSP of core %0d", channel - STALL_RSP);
+      if (channel < STALL_FREQ) return $sformatf("PRB of core %0d", channel - STALL_PRB);
+      if (channel == STALL_FREQ) return "FREQ";
+      if (channel == STALL_SRSP) return "FSRSP";
+      return "FDAT_DN";
+    endfunction
+
+    // Run four-core random traffic while the named channels drop ready for long stretches, and check that the
+    // stretches backed traffic up to the request ports or the snoop port
+    static task stall_test(string which, int longest);
+      bit on[STALL_CHANNELS];
+      bit bursts;
+      bit snoop_full;
+      longint req_blocked;
+      int longest_wait;
+      int total_ops;
+      reset_dut();
+      log_events = 0;
+      longest_wait = 0;
+      set_backpressure(90);
+      stall_min = 30;
+      stall_max = longest;
+      bursts = (which == "fsrsp" || which == "fdat_dn" || which == "fsnp" || which == "all");
+      snoop_full = bursts;
+      for (int ch = 0; ch < STALL_CHANNELS; ch++) begin
+        on[ch] = 0;
+        if (ch < STALL_PRB && ch - STALL_RSP < NUM_CORES) on[ch] = (which == "rsp" || which == "all");
+        else if (ch >= STALL_PRB && ch < STALL_FREQ && ch - STALL_PRB < NUM_CORES) on[ch] = (which == "prb" || which == "all");
+        else if (ch == STALL_FREQ) on[ch] = (which == "freq" || which == "all");
+        else if (ch == STALL_SRSP) on[ch] = (which == "fsrsp" || which == "all");
+        else if (ch == STALL_DN) on[ch] = (which == "fdat_dn" || which == "all");
+        stall_permille[ch] = on[ch] ? 6 : 0;
+        cov_wait_longest[ch] = 0;
+      end
+      if (which == "fsnp")
+        for (int c = 0; c < NUM_CORES; c++) pack_delay[c] = 40;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        cov_req_blocked[c] = 0;
+        make_pool(c, 48, 4, 6);
+        ops_left[c] = 2500;
+      end
+      cov_snp_blocked = 0;
+      peer_pool = pool[0];
+      for (int c = 1; c < NUM_CORES; c++) foreach (pool[c][i]) if (i < 8) peer_pool.push_back(pool[c][i]);
+      peer_pct = 5;
+      $display("[%0d] %s: stretches of %0d to %0d cycles%s", cycle, which, stall_min, stall_max,
+               bursts ? ", with snoop bursts" : "");
+
+      // Run until every core has used its operations, with a burst of snoops now and then
+      while (cycle < max_cycles) begin
+        wait_cycles(400);
+        if (bursts) snoop_burst(12);
+        total_ops = 0;
+        for (int c = 0; c < NUM_CORES; c++) total_ops += ops_left[c];
+        if (total_ops == 0) break;
+        if (cycle % 4000 < 400) $display("[%0d] %s: %0d operations left", cycle, which, total_ops);
+      end
+      for (int ch = 0; ch < STALL_CHANNELS; ch++) stall_permille[ch] = 0;
+      for (int c = 0; c < NUM_CORES; c++) pack_delay[c] = 0;
+      drain();
+
+      // Report and check how far each stalled channel backed up
+      req_blocked = 0;
+      for (int c = 0; c < NUM_CORES; c++) req_blocked += cov_req_blocked[c];
+      for (int ch = 0; ch < STALL_CHANNELS; ch++)
+        if (on[ch]) begin
+          $display("[%0d] %s: ready low for %0d cycles, longest %0d, longest wait of a transfer %0d", cycle,
+                   stall_name(ch), stall_cycles[ch], stall_longest[ch], cov_wait_longest[ch]);
+          if (longest_wait < cov_wait_longest[ch]) longest_wait = cov_wait_longest[ch];
+        end
+      $display("[%0d] %s: requests refused at REQ for %0d cycles, snoops refused at FSNP for %0d cycles", cycle, which,
+               req_blocked, cov_snp_blocked);
+      if (which != "fsnp" && longest_wait < 32) fail($sformatf("%s: no transfer waited 32 cycles for ready", which));
+      if (which == "fsnp" || which == "fsrsp") begin
+        if (cov_snp_blocked == 0) fail($sformatf("%s: the snoop tracker never filled", which));
+      end else if (which != "fdat_dn" && req_blocked == 0) begin
+        fail($sformatf("%s: no request was refused at REQ", which));
+      end
+      if (which == "fdat_dn" && req_blocked == 0 && cov_snp_blocked == 0)
+        fail("fdat_dn: neither a request nor a snoop was refused");
+    endtask
+
+    // Directory double-bit error found by an EVICT
+
+    // Share a line, or hold it in E in one core, give its directory entry a double-bit error, and let an EVICT of
+    // one holder be the first request to find it. The error table asks for every core to be probed, with a downgrade
+    // because an EVICT needs nothing more. With strict set the case checks that those probes come while the block is
+    // otherwise idle after the EVICT. Without it a later request of another core follows, and the case checks that
+    // every core but the evicting one has been probed by the time it completes, with its grant, the data and one log
+    // entry. The EVICT clears its own core's presence bit, so an entry still listing every core lists all the others.
+    static task dir_dbe_evict_case(int index, bit shared, int follow, bit strict);
+      addr_t x;
+      int bank;
+      int set;
+      int way;
+      int evicting;
+      int other;
+      int outsider;
+      longint start;
+      string what;
+      bank = index % NUM_BANKS;
+      set = (150 + 3 * index) % SETS_PER_BANK;
+      x = make_addr(bank, set, 800 + index);
+      evicting = index % NUM_CORES;
+      other = (evicting + 1) % NUM_CORES;
+      outsider = (evicting + 3) % NUM_CORES;
+      what = $sformatf("EVICT of core %0d from a%s line, then %s", evicting, shared ? "n S" : "n E",
+                       strict ? "nothing" : (follow == COV_UPGRADE) ? $sformatf("UPGRADE of core %0d", other)
+                                            : $sformatf("%s of core %0d", cov_kind_name(follow), outsider));
+
+      // Hold the line in S in three cores, or in E in one
+      evict_mode = 0;
+      home_grant_e = shared ? 0 : 100;
+      load(evicting, x);
+      if (shared) begin
+        load(other, x);
+        load((evicting + 2) % NUM_CORES, x);
+      end
+      wait_idle();
+      home_grant_e = 50;
+      must_find_way(x, way);
+      flip_code_pair(ARR_DIR, bank, set, way, 0, DIR_PRES_LSB, DIR_PRES_LSB + 1);
+
+      // Send the EVICT
+      start = cycle;
+      evict_mode = 1;
+      flush(evicting, x);
+      wait_idle();
+      wait_cycles(200);
+      expect_int(count_since("RSP_ACK", x, evicting, start), 1, {what, ": acks of the EVICT"});
+      if (strict) begin
+        for (int c = 0; c < NUM_CORES; c++)
+          expect_true(count_since("PRB", x, c, start) >= 1, $sformatf("%s: core %0d probed after the EVICT", what, c));
+      end else begin
+        cov_issue((follow == COV_UPGRADE) ? other : outsider, follow, x);
+        wait_idle();
+        for (int c = 0; c < NUM_CORES; c++)
+          if (c != evicting)
+            expect_true(count_since("PRB", x, c, start) >= 1, $sformatf("%s: core %0d probed by the end", what, c));
+        expect_int(cov_responses(x, (follow == COV_UPGRADE) ? other : outsider, start), 1, {what, ": responses"});
+      end
+
+      // Read the line everywhere and check the log entry
+      for (int c = 0; c < NUM_CORES; c++) load(c, x);
+      wait_idle();
+      errlog_collect(1);
+      wait_cycles(200);
+      errlog_poll();
+      expect_log(ERR_UE_RECOVERED, ARR_DIR, bank, set, way, 0);
+      expect_log_empty();
+      $display("[%0d] %s: %0d probes", cycle, what, count_since("PRB", x, -1, start));
+    endtask
+
+    static task test_dir_dbe_evict(bit strict);
+      int index;
+      reset_dut();
+      index = strict ? 20 : 0;
+      for (int shared = 1; shared >= 0; shared--)
+        if (strict) begin
+          dir_dbe_evict_case(index, shared, COV_LOAD, 1);
+          index++;
+        end else begin
+          for (int follow = COV_LOAD; follow <= COV_UPGRADE; follow++)
+            if (follow != COV_PARTIAL && (shared || follow != COV_UPGRADE)) begin
+              dir_dbe_evict_case(index, shared, follow, 0);
+              index++;
+            end
+        end
+    endtask
+
+
+    // Errors found by snoops and maintenance passes
+
+
+    static function string finder_name(int finder);
+      case (finder)
+        FINDER_SNP_INV: return "SNP_INV";
+        FINDER_SNP_SHARED: return "SNP_SHARED";
+        FINDER_CLEAN_ADDR: return "clean by address";
+        default: return "clean by set/way";
+      endcase
+    endfunction
+
+    // Put a single-bit or double-bit error in one array entry of a line held in the L2 alone, and make a snoop or a
+    // maintenance clean the first access to the line's set. A later read of the line settles an error that the first
+    // access did not read, so every case expects exactly one log entry of the class the error table gives.
+    static task finder_case(int index, int finder, int array, int bits, bit dirty);
+      addr_t x;
+      int bank;
+      int set;
+      int way;
+      int word;
+      int cls;
+      int writebacks;
+      int first;
+      int second;
+      longint start;
+      string what;
+      bank = index % NUM_BANKS;
+      set = (120 + 3 * index) % SETS_PER_BANK;
+      x = make_addr(bank, set, 700 + index);
+      word = (array == ARR_DATA) ? 5 : 0;
+      what = $sformatf("%0d-bit error in array %0d of a %s line found by %s", bits, array, dirty ? "dirty" : "clean",
+                       finder_name(finder));
+
+      // Leave the line in the L2 alone, E from the home node and M after a WRITE_BACK
+      home_grant_e = 100;
+      evict_mode = 1;
+      if (dirty) store(0, x);
+      else load(0, x);
+      wait_idle();
+      flush(0, x);
+      wait_idle();
+      must_find_way(x, way);
+
+      // Flip the bits
+      case (array)
+        ARR_TAG: begin
+          first = 1;
+          second = 4;
+        end
+        ARR_DIR: begin
+          first = 3;
+          second = 9;
+        end
+        ARR_PLRU: begin
+          first = 0;
+          second = 2;
+        end
+        default: begin
+          first = 3;
+          second = 60;
+        end
+      endcase
+      if (bits == 2) flip_code_pair(array, bank, set, way, word, first, second);
+      else flip_code(array, bank, set, way, word, first);
+      if (array == ARR_DATA && bits == 2) ref_model.poison_words(x, lpoison_t'(1) << word, cycle);
+
+      // Send the snoop or run the clean
+      start = cycle;
+      case (finder)
+        FINDER_SNP_INV: peer(PEER_WRITE, x);
+        FINDER_SNP_SHARED: peer(PEER_READ, x);
+        FINDER_CLEAN_ADDR: begin
+          lt_tests_maint::mnt_set_addr(x);
+          lt_tests_maint::mnt_start(MAINT_CLEAN_ADDR);
+          lt_tests_maint::mnt_wait_done(writebacks, what);
+          expect_int(writebacks, dirty ? 1 : 0, {what, ": MAINT_STATUS.WRITEBACKS"});
+        end
+        default: begin
+          lt_tests_maint::mnt_set_setway(bank, set, way);
+          lt_tests_maint::mnt_start(MAINT_CLEAN_SETWAY);
+          lt_tests_maint::mnt_wait_done(writebacks, what);
+          expect_int(writebacks, dirty ? 1 : 0, {what, ": MAINT_STATUS.WRITEBACKS"});
+        end
+      endcase
+      wait_idle();
+      if (finder == FINDER_SNP_INV || finder == FINDER_SNP_SHARED)
+        expect_int(event_value_since("SNP_RESP", x, -1, start), (dirty ? 2 : 0) | (finder == FINDER_SNP_SHARED),
+                   {what, ": snoop answer"});
+
+      // Read the line back and check the log
+      load(3 % NUM_CORES, x);
+      wait_idle();
+      if (bits == 1) cls = ERR_CORRECTABLE;
+      else if (array == ARR_DATA) cls = ERR_UE_POISONED;
+      else cls = ERR_UE_RECOVERED;
+      errlog_collect(1);
+      wait_cycles(200);
+      errlog_poll();
+      expect_log(cls, array, bank, set, (array == ARR_PLRU) ? 0 : way, word);
+      expect_log_empty();
+    endtask
+
+    static task test_err_snoop_maint_finders();
+      int index;
+      reset_dut();
+      mnt_check_writes = 1;
+      index = 0;
+      for (int finder = FINDER_SNP_INV; finder <= FINDER_CLEAN_SETWAY; finder++) begin
+        for (int array = ARR_TAG; array <= ARR_DATA; array++)
+          for (int bits = 1; bits <= 2; bits++)
+            for (int dirty = 0; dirty < 2; dirty++)
+              if (array != ARR_DATA || dirty) begin
+                finder_case(index, finder, array, bits, dirty);
+                index++;
+              end
+        $display("[%0d] errors found by %s done", cycle, finder_name(finder));
+      end
+    endtask
+
+    // Run a test of this group, or return 0 when the name is not one of them
+    static task run(string name, output bit found);
+      found = 1;
+      case (name)
+        "wbb_release_sweep": test_wbb_release_sweep();
+        "dir_dbe_upgrade_snoop": test_dir_dbe_upgrade_snoop(0);
+        "dir_dbe_snp_shared_lookup": test_dir_dbe_upgrade_snoop(1);
+        "maint_snoop_probe": test_maint_snoop_probe();
+        "maint_snoop_bound": test_maint_snoop_bound();
+        "reset_miss_phases": test_reset_miss_phases();
+        "err_snoop_maint_finders": test_err_snoop_maint_finders();
+        "dir_dbe_evict_then_access": test_dir_dbe_evict(0);
+        "dir_dbe_evict_probes": test_dir_dbe_evict(1);
+        "stall_rsp": stall_test("rsp", 250);
+        "stall_prb": stall_test("prb", 250);
+        "stall_freq": stall_test("freq", 250);
+        "stall_fsrsp": stall_test("fsrsp", 200);
+        "stall_fdat_dn": stall_test("fdat_dn", 200);
+        "stall_fsnp": stall_test("fsnp", 200);
+        "stall_all": stall_test("all", 120);
+        default: found = 0;
+      endcase
+    endtask
+  endclass
+
+  // Find the test in this group
   task automatic run_test_cov(string name, output bit found);
-    found = 1;
-    case (name)
-      "wbb_release_sweep": test_wbb_release_sweep();
-      "dir_dbe_upgrade_snoop": test_dir_dbe_upgrade_snoop(0);
-      "dir_dbe_snp_shared_lookup": test_dir_dbe_upgrade_snoop(1);
-      "maint_snoop_probe": test_maint_snoop_probe();
-      "maint_snoop_bound": test_maint_snoop_bound();
-      "reset_miss_phases": test_reset_miss_phases();
-      "err_snoop_maint_finders": test_err_snoop_maint_finders();
-      "dir_dbe_evict_then_access": test_dir_dbe_evict(0);
-      "dir_dbe_evict_probes": test_dir_dbe_evict(1);
-      "stall_rsp": stall_test("rsp", 250);
-      "stall_prb": stall_test("prb", 250);
-      "stall_freq": stall_test("freq", 250);
-      "stall_fsrsp": stall_test("fsrsp", 200);
-      "stall_fdat_dn": stall_test("fdat_dn", 200);
-      "stall_fsnp": stall_test("fsnp", 200);
-      "stall_all": stall_test("all", 120);
-      default: found = 0;
-    endcase
+    lt_tests_cov::run(name, found);
   endtask
