@@ -571,7 +571,7 @@ module lt_tb_cov
                                       dut.g_bank[b].u_bank.u_evict.u_wbb.sent_q &
                                       ~dut.g_bank[b].u_bank.u_evict.u_wbb.comp_q);
 
-    for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    for (genvar c = 0; c < NUM_CORES; c++) begin : g_bank_core
       assign rbuf_core_full[b*NUM_CORES+c] =
           slot_taken(dut.g_bank[b].u_bank.u_tagpipe.u_rbuf.rb_state, c * RB_SLOTS, RB_SLOTS);
       assign rsp_queue_full[b*NUM_CORES+c] = &dut.u_egress.g_core[c].g_bank[b].eg_busy_q;

@@ -326,9 +326,9 @@
       index = shared_lookup ? 9 : 0;
       for (int at_snoop = 0; at_snoop < 2; at_snoop++)
         for (int snoop_inv = 1; snoop_inv >= 0; snoop_inv--)
-          if ((at_snoop && !snoop_inv) == shared_lookup)
+          if (((at_snoop != 0) && (snoop_inv == 0)) == shared_lookup)
             for (int kind = COV_STORE; kind <= COV_UPGRADE; kind++) begin
-              dir_dbe_race_case(index, kind, snoop_inv, at_snoop);
+              dir_dbe_race_case(index, kind, snoop_inv != 0, at_snoop != 0);
               index++;
             end
     endtask
@@ -461,7 +461,7 @@
       index = 0;
       for (int kind = HOLD_CLEAN_ADDR; kind <= HOLD_SCRUB; kind++)
         for (int snoop_inv = 1; snoop_inv >= 0; snoop_inv--) begin
-          snoop_hold_case(index, kind, snoop_inv, 300);
+          snoop_hold_case(index, kind, snoop_inv != 0, 300);
           index++;
         end
     endtask
@@ -513,13 +513,13 @@
       home_grant_e = 100;
       evict_mode = 1;
       for (int by_setway = 0; by_setway < 2; by_setway++) begin
-        snoop_bound_case(2 * by_setway, by_setway, 0, alone);
-        snoop_bound_case(2 * by_setway + 1, by_setway, 1, beside);
+        snoop_bound_case(2 * by_setway, by_setway != 0, 0, alone);
+        snoop_bound_case(2 * by_setway + 1, by_setway != 0, 1, beside);
         $display("[%0d] clean by %s: WRITE_CLEAN %0d cycles after the command alone, %0d beside a snoop in its probe phase",
-                 cycle, by_setway ? "set/way" : "address", alone, beside);
+                 cycle, by_setway != 0 ? "set/way" : "address", alone, beside);
         if (beside > alone + 16)
           fail($sformatf("clean by %s beside a snoop in its probe phase took %0d cycles, %0d alone: its pass waited at T0 longer than 16 cycles",
-                         by_setway ? "set/way" : "address", beside, alone));
+                         by_setway != 0 ? "set/way" : "address", beside, alone));
       end
     endtask
 
@@ -819,12 +819,12 @@
       index = strict ? 20 : 0;
       for (int shared = 1; shared >= 0; shared--)
         if (strict) begin
-          dir_dbe_evict_case(index, shared, COV_LOAD, 1);
+          dir_dbe_evict_case(index, shared != 0, COV_LOAD, 1);
           index++;
         end else begin
           for (int follow = COV_LOAD; follow <= COV_UPGRADE; follow++)
-            if (follow != COV_PARTIAL && (shared || follow != COV_UPGRADE)) begin
-              dir_dbe_evict_case(index, shared, follow, 0);
+            if (follow != COV_PARTIAL && (shared != 0 || follow != COV_UPGRADE)) begin
+              dir_dbe_evict_case(index, shared != 0, follow, 0);
               index++;
             end
         end
@@ -943,8 +943,8 @@
         for (int array = ARR_TAG; array <= ARR_DATA; array++)
           for (int bits = 1; bits <= 2; bits++)
             for (int dirty = 0; dirty < 2; dirty++)
-              if (array != ARR_DATA || dirty) begin
-                finder_case(index, finder, array, bits, dirty);
+              if (array != ARR_DATA || dirty != 0) begin
+                finder_case(index, finder, array, bits, dirty != 0);
                 index++;
               end
         $display("[%0d] errors found by %s done", cycle, finder_name(finder));
