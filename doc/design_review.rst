@@ -32,7 +32,9 @@ First review
        answers I at once. Data or no data for the UPGRADE is decided at the
        completion pass.
      - ``review_r1_upgrade_snp_inv`` (UPGRADE, RD_UNIQUE and WRITE_PARTIAL
-       on an S line), message model
+       on an S line), ``dir_dbe_upgrade_snoop`` (the same races on a
+       directory entry with a double-bit error, at 4 and 8 cores), message
+       model
    * - R2
      - (a) COMP_ACK goes out with the fill while the completion pass waits
        for a victim's probe ack. A snoop then finds only the MSHR and answers
@@ -87,6 +89,8 @@ First review
        disconnect, and the L2 uses the port only after reconnecting.
      - ``review_r6_reset_outstanding`` (misses, writebacks and snoops
        outstanding, access in the first cycle after reset),
+       ``reset_miss_phases`` (reset in every phase of a miss and of a dirty
+       eviction),
        ``reset_first_cycle``, ``reset_wait_ready``, ``reset_mid_traffic``,
        ``maint_reset_cmd``
    * - R7
