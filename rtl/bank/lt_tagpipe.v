@@ -574,6 +574,7 @@ module lt_tagpipe (
   reg [MSHR_W-1:0] mshr_t1, mshr_t2, mshr_t3, mshr_t4;
   reg [LA_W-1:0] addr_t1, addr_t2, addr_t3, addr_t4, addr_t5;
   reg [CORE_W-1:0] core_t1, core_t2, core_t3, core_t4;
+  reg [PART_W-1:0] part_t3;
   reg rsp_t1, rsp_t2, rsp_t3, rsp_t4;
   reg replay_t1, replay_t2, replay_t3, replay_t4;
   reg [SNP_ENTRY_W-1:0] snp_entry_t1, snp_entry_t2, snp_entry_t3, snp_entry_t4;
@@ -795,6 +796,8 @@ module lt_tagpipe (
 
     kind_t3 <= kind_t2;
     slot_t3 <= slot_t2;
+    // Read the partition a stage early, because a slot in the pipe is never rewritten
+    part_t3 <= rb_part[slot_t2*PART_W+:PART_W];
     mshr_t3 <= mshr_t2;
     addr_t3 <= addr_t2;
     core_t3 <= core_t2;
@@ -1061,7 +1064,6 @@ module lt_tagpipe (
     end
   end
 
-  wire [PART_W-1:0] part_t3 = rb_part[slot_t3*PART_W+:PART_W];
   reg [NUM_WAYS-1:0] alloc_mask_t3;
   integer part;
 
