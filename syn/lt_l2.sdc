@@ -2,7 +2,11 @@
 
 set clk_period 3125.0
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50.0 [get_clocks clk]
+
+# Keep the hold uncertainty below the setup one. Hold compares launch and capture on the same
+# edge, where cycle jitter does not apply, and the propagated clock already gives the skew.
+set_clock_uncertainty -setup 50.0 [get_clocks clk]
+set_clock_uncertainty -hold 10.0 [get_clocks clk]
 
 # Port delays: the block sits between registered neighbours that keep 35% of the cycle each
 set in_max [expr {0.35 * $clk_period}]

@@ -30,7 +30,10 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
-export MACRO_PLACE_HALO = 2 2
+
+# Leave 10 um around every macro, as the platform does by default, so that the router can reach
+# the pins of the monitor's shadow-tag macros, which stood 2 um apart with a 2 um halo
+export MACRO_PLACE_HALO = 10 10
 
 # Timing repair
 export HOLD_SLACK_MARGIN = 10
