@@ -11,6 +11,13 @@ PNR_FLOW_RESULTS = $(PNR_FLOW_DIR)/results/asap7/lt_l2_layout/base
 PNR_ROUTED_NETLIST ?= $(PNR_FLOW_RESULTS)/6_final.v
 PNR_CONFIG = syn/layout/config.mk
 
+# Give every macro its full halo on every side. Without -use_full_halo the macro placer of laypnr
+# lets macros abut on the side of their pins, and the router then cannot reach those pins.
+PNR_HALO = $(shell sed -n 's/^export MACRO_PLACE_HALO *= *//p' $(PNR_CONFIG))
+PNR_DENSITY = $(shell sed -n 's/^export PLACE_DENSITY *= *//p' $(PNR_CONFIG))
+PNR_MACRO_ARGS = -halo_width $(word 1,$(PNR_HALO)) -halo_height $(word 2,$(PNR_HALO)) \
+                 -target_util $(PNR_DENSITY) -use_full_halo
+
 .PHONY: pnr pnr-syn pnr-flow pnr-report
 
 # Run every step of the release check in order and stop at the first that fails
@@ -45,7 +52,7 @@ pnr-flow:
 	@start=$$(date +%s); \
 	  cd $(PNR_FLOW_DIR) && timeout 10800 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=. \
-	    SYNTH_NETLIST_FILES=$(abspath $(PNR_SYN_NETLIST)) \
+	    SYNTH_NETLIST_FILES=$(abspath $(PNR_SYN_NETLIST)) RTLMP_ARGS="$(strip $(PNR_MACRO_ARGS))" \
 	    OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_JOBS) finish > flow.log 2>&1; \
 	  status=$$?; \
 	  echo "pnr-flow: $$(( $$(date +%s) - start )) s, exit $$status" | tee time.txt; \
