@@ -70,13 +70,20 @@ own simulation models of these macros in ``rtl/macros/models``.
      - ``fakeregfile_128x64``
      - 4
      - as the monitor needs
+   * - request buffer data, byte masks and poison
+     - ``fakeregfile_32x46``
+     - 13
+     - 584 bits a slot
 
 Constraints
 -----------
 
 The block has one SDC, ``syn/lt_l2.sdc``, which synthesis of the full design
 and of the layout block and every stage of the layout read. The clock is
-3,125 ps (320 MHz) with 50 ps of uncertainty. Every input and output has a
+3,125 ps (320 MHz) with 50 ps of uncertainty for setup and 10 ps for hold.
+Hold compares launch and capture on one clock edge, where cycle jitter does
+not apply, and the propagated clock carries the skew once the tree is built.
+Every input and output has a
 maximum delay of 35% of the period and a minimum delay of 20 ps. The port
 delays count from the clock's arrival at the reset synchronizer's flops
 (``-reference_pin``), which is the ideal clock edge until the clock tree is
@@ -167,159 +174,235 @@ there.
 Results
 -------
 
-The layout block does not pass the release check yet: the router leaves 806
-DRC violations, so ``make pnr`` stops in ``pnr-flow`` and the routed timing,
-the report script's figures and the GDS are missing. The figures below come
-from one run of ``make pnr`` on the design of this revision, with three
-threads on a machine that other jobs shared, so the times are upper bounds. Synthesis gave 341,726 cells, of which 40 are RAM macros and
-73,181 are flip-flops, in 90,020 um2. The floorplan is a die of 480 um by
-480 um at 40% utilization of the core.
+The layout block does not pass the release check yet. On the design of this
+revision the flow reaches a routed, filled layout and its GDS, with setup and
+hold met at both corners and every net routed, but the router leaves 3 DRC
+violations at one pin of a monitor macro, so ``make pnr-report`` fails. This
+is the second attempt at the layout. The first, on the previous revision of
+the bank RTL, stopped with 806 DRC violations and no routed timing. The
+second attempt differs from the first in three ways:
+
+- Every macro has a halo of 10 um on every side (``MACRO_PLACE_HALO``), where
+  the first had 2 um. With the halo variable alone, the macro placer still
+  put some macros of one array 0.27 um apart on the side of their pins, among
+  them two shadow-tag macros of the monitor, so the flow also asks it for the
+  full halo on every side (``tools/README.rst``). On the placement of this
+  run every two macros stand at least 20 um apart.
+- The hold uncertainty is 10 ps instead of 50 ps. The setup uncertainty and
+  the clock period are unchanged.
+- The bank keeps its request data in 13 ``fakeregfile_32x46`` macros instead
+  of flops, and drives the data array's write enable from registered copies,
+  one per group of macros.
+
+Each attempt is one run on a machine that other jobs shared, so the times are
+upper bounds. The first ran ``make pnr`` with three threads. The second ran
+``make pnr-syn pnr-flow pnr-report PNR_JOBS=4``.
 
 .. list-table:: Release check of the layout block
    :header-rows: 1
-   :widths: 40 25 35
+   :widths: 34 22 22 22
 
    * - Figure
-     - Measured
+     - Second attempt
+     - First attempt
      - Make target
    * - cells after synthesis, of them RAM macros
+     - 305,027, 53
      - 341,726, 40
-     - ``make pnr`` (``pnr-syn``)
+     - ``make pnr-syn``
    * - area after synthesis
+     - 85,787 um2
      - 90,020 um2
-     - ``make pnr`` (``pnr-syn``)
+     - ``make pnr-syn``
    * - worst setup slack at WC, synthesis estimate before placement
+     - +59 ps, no failing endpoint
      - -86 ps, one failing endpoint
-     - ``make pnr`` (``pnr-syn``)
-   * - setup slack after the clock tree, both corners
-     - +501 ps, no failing endpoint
-     - ``make pnr`` (``pnr-flow``, CTS report)
-   * - hold after the clock tree, both corners
-     - 5,833 failing endpoints, worst -3.0 ps at BC
-     - ``make pnr`` (``pnr-flow``, CTS report)
-   * - hold repair after global routing
-     - 16,333 endpoints found failing, 24,564 buffers inserted
-     - ``make pnr`` (``pnr-flow``, global routing log)
-   * - slack after global routing, both corners, on parasitics estimated from
-       the global routes
-     - setup +501.8 ps, no setup and no hold violation
-     - ``make pnr`` (``pnr-flow``, global routing report)
-   * - design area and utilization after the clock tree
-     - 102,068 um2, 45%
-     - ``make pnr`` (``pnr-flow``)
+     - ``make pnr-syn``
+   * - die
+     - 469.5 um by 469.5 um
+     - 480 um by 480 um
+     - ``make pnr-report``
+   * - standard cells, macros, fill, decap and tap cells
+     - 363,207, 53, 676,679
+     - not measured
+     - ``make pnr-report``
+   * - area of standard cells and of macros
+     - 49,259 um2 and 41,585 um2
+     - 102,068 um2 together, after the clock tree
+     - ``make pnr-report``
+   * - utilization of the core
+     - 42.0%
+     - 45%, after the clock tree
+     - ``make pnr-report``
+   * - hold buffers inserted after the clock tree and after global routing
+     - 1,260 and 6,910
+     - 82,526 and 24,564
+     - ``make pnr-flow`` (repair logs)
    * - router DRC violations after detailed routing
-     - 806: 352 metal spacing, 153 end-of-line spacing, 138 end-of-line
-       keep-out, 101 shorts, 59 corner spacing, 3 cut spacing
-     - ``make pnr`` (``pnr-flow``, router DRC report)
-   * - slack at WC and BC after routing, unrouted nets, GDS
-     - not measured, because extraction refused the shorted layout
-     - ``make pnr`` (``pnr-flow``)
+     - 3: 2 metal spacing, 1 end-of-line spacing, all on M4 at one pin
+     - 806
+     - ``make pnr-report``
+   * - signal nets, unrouted nets
+     - 370,915, none unrouted
+     - not measured
+     - ``make pnr-report``
+   * - worst setup slack at WC, total negative slack
+     - +491.1 ps, 0 ps
+     - +501 ps after global routing, on estimated parasitics
+     - ``make pnr-report``
+   * - worst hold slack at WC, total negative slack
+     - +22.9 ps, 0 ps
+     - not measured
+     - ``make pnr-report``
+   * - worst setup slack at BC, total negative slack
+     - +689.0 ps, 0 ps
+     - not measured
+     - ``make pnr-report``
+   * - worst hold slack at BC, total negative slack
+     - +12.1 ps, 0 ps
+     - not measured
+     - ``make pnr-report``
+   * - GDS
+     - written
+     - not written, because extraction refused the shorted layout
+     - ``make pnr-flow``
+
+The routed slack and the routing check are read on the extracted parasitics
+by the final report of the flow. In the first attempt they were not measured,
+and the figures there come from the clock tree and global routing reports.
 
 .. list-table:: Run time of each stage
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 36 16 16 16 16
 
    * - Stage
-     - Time
+     - Second attempt
      - Peak memory
-     - Make target
+     - First attempt
+     - Peak memory
    * - netlist read-in (``1_synth``)
-     - 6 s
-     - 0.7 GB
-     - ``make pnr`` (``pnr-flow``)
-   * - floorplan (``2_1_floorplan``)
-     - 74 s
-     - 1.9 GB
-     - ``make pnr`` (``pnr-flow``)
-   * - macro placement (``2_2_floorplan_macro``)
-     - 56 s
-     - 1.4 GB
-     - ``make pnr`` (``pnr-flow``)
-   * - tap cells (``2_3_floorplan_tapcell``)
-     - 3 s
-     - 0.5 GB
-     - ``make pnr`` (``pnr-flow``)
-   * - power grid (``2_4_floorplan_pdn``)
-     - 6 s
-     - 0.6 GB
-     - ``make pnr`` (``pnr-flow``)
-   * - global placement without pins (``3_1_place_gp_skip_io``)
-     - 31 s
-     - 0.7 GB
-     - ``make pnr`` (``pnr-flow``)
-   * - pin placement (``3_2_place_iop``)
      - 4 s
      - 0.6 GB
-     - ``make pnr`` (``pnr-flow``)
+     - 6 s
+     - 0.7 GB
+   * - floorplan (``2_1_floorplan``)
+     - 37 s
+     - 1.7 GB
+     - 74 s
+     - 1.9 GB
+   * - macro placement (``2_2_floorplan_macro``)
+     - 27 s
+     - 1.3 GB
+     - 56 s
+     - 1.4 GB
+   * - tap cells (``2_3_floorplan_tapcell``)
+     - 2 s
+     - 0.5 GB
+     - 3 s
+     - 0.5 GB
+   * - power grid (``2_4_floorplan_pdn``)
+     - 5 s
+     - 0.5 GB
+     - 6 s
+     - 0.6 GB
+   * - global placement without pins (``3_1_place_gp_skip_io``)
+     - 16 s
+     - 0.7 GB
+     - 31 s
+     - 0.7 GB
+   * - pin placement (``3_2_place_iop``)
+     - 3 s
+     - 0.6 GB
+     - 4 s
+     - 0.6 GB
    * - global placement (``3_3_place_gp``)
+     - 150 s
+     - 3.1 GB
      - 595 s
      - 3.2 GB
-     - ``make pnr`` (``pnr-flow``)
    * - repair of the placed design (``3_4_place_resized``)
+     - 41 s
+     - 2.1 GB
      - 117 s
      - 2.3 GB
-     - ``make pnr`` (``pnr-flow``)
    * - detailed placement (``3_5_place_dp``)
+     - 42 s
+     - 2.2 GB
      - 168 s
      - 2.4 GB
-     - ``make pnr`` (``pnr-flow``)
    * - clock tree and timing repair (``4_1_cts``)
+     - 105 s
+     - 3.5 GB
      - 1,432 s
      - 4.3 GB
-     - ``make pnr`` (``pnr-flow``)
    * - global routing and timing repair (``5_1_grt``)
+     - 85 s
+     - 4.0 GB
      - 731 s
      - 4.7 GB
-     - ``make pnr`` (``pnr-flow``)
    * - detailed routing (``5_2_route``)
+     - 142 s
+     - 5.7 GB
      - 719 s
      - 6.0 GB
-     - ``make pnr`` (``pnr-flow``)
    * - fill cells (``5_3_fillcell``)
+     - 7 s
+     - 2.1 GB
      - 19 s
      - 2.5 GB
-     - ``make pnr`` (``pnr-flow``)
    * - fill check (``6_1_fill``)
+     - 4 s
+     - 2.3 GB
      - 8 s
      - 2.7 GB
-     - ``make pnr`` (``pnr-flow``)
-   * - final report, stopped at extraction (``6_report``)
-     - 145 s
+   * - GDS merge (``6_1_merge``)
+     - 112 s
+     - 2.5 GB
+     - not reached
+     -
+   * - final report (``6_report``)
+     - 96 s
+     - 3.9 GB
+     - 145 s, stopped at extraction
      - 3.0 GB
-     - ``make pnr`` (``pnr-flow``)
 
-Synthesis (``pnr-syn``) took 252 s, and the flow 4,193 s in all.
+The stage times are printed by ``make pnr-report``. Synthesis (``make
+pnr-syn``) took 230 s in the second attempt and 252 s in the first. The flow
+(``make pnr-flow``) took 951 s in the second and 4,193 s in the first. The
+machine was less loaded during the second run, and the clock tree and global
+routing stages placed far fewer hold buffers, so the two totals cannot be
+compared directly.
 
-Of the 806 DRC violations, 772 are on M4 and 797 lie in one area of about
-40 um by 80 um (x 240 to 280 um, y 280 to 360 um). The four shadow-tag macros
-of the utility monitors (``fakeregfile_128x64``) stand there with gaps of about
-2 um, the halo that the configuration sets, so the router has no room to reach
-their pins. The extraction of the final report then stopped on the 101 shorts.
+The 3 violations of the second attempt lie in one spot of 0.05 um by 0.1 um
+at x 449.11 um, y 386.17 um, on M4. They all belong to one net at an input pin
+on the left edge of a shadow-tag macro of the utility monitor
+(``u_umon.u_shadow``, column 2), where the wire to the pin comes too close to
+a VSS supply wire and to the macro's own shapes. The router named the pin as
+hemmed in by obstructions or supply wires and ended after its sixth
+optimization pass with these 3 left. Every other macro pin was reached.
 
-The clock tree stage ended with hold failures, which the repair after global
-routing removed. Before repair, 61,879 endpoints failed hold, worst -61 ps at
-an ingress queue flop (``ig_entry0_q``). Hold repair inserted 82,526 buffers, the limit of one
-repair pass, and left 5,833 endpoints that still fail, worst -3.0 ps at BC on
-a request buffer flop that holds its own value (``u_rbuf.data_q``). On that
-path the 50 ps clock uncertainty is most of what the path has to cover. An
-earlier run that counted the port delays from the clock port left 31,741
-failing endpoints after 82,740 buffers, worst -303 ps at WC from
-``core_pack_id`` into the ingress.
+In the first attempt, 797 of the 806 violations lay in one area of about
+40 um by 80 um, where the four shadow-tag macros stood with gaps of about
+2 um. Hold repair there inserted about 107,000 buffers, because the 50 ps
+clock uncertainty applied to hold as to setup. Before repair at the clock
+tree, 61,879 endpoints failed hold, worst -61 ps at an ingress queue flop
+(``ig_entry0_q``). An earlier run that counted the port delays from the clock
+port left 31,741 failing endpoints after 82,740 buffers, worst -303 ps at WC
+from ``core_pack_id`` into the ingress.
 
 Known limits
 ------------
 
-- The router leaves 806 DRC violations around the monitor's macros, and the
-  routed timing and the GDS are not produced. A wider macro halo (the
-  platform's own default is 10 um) or a placement that keeps those four macros
-  apart is the next step. It has not been tried.
-
-- The clock uncertainty of 50 ps applies to hold as to setup, which costs
-  about 107,000 hold buffers (82,526 at the clock tree and 24,564 after global
-  routing). Hold compares two registers on one clock edge, where jitter does
-  not count and the propagated clock already gives the skew, so a smaller hold
-  uncertainty, with its reason, would save most of them. It has not been
-  tried.
+- The router leaves 3 DRC violations at one pin of a shadow-tag macro, so
+  ``make pnr-report`` fails. After two attempts at the layout, this is listed
+  as a miss with 3 violations as the best figure. Keeping the supply wires
+  off the pin edge of that macro, or a wider halo on its pin side, could
+  clear it. Neither has been tried.
+- The equivalence check (``pnr-eq``) and the gate-level test (``pnr-gate``)
+  of the routed netlist have not been run on this layout.
+- The only DRC check of the layout is the router's. The platform has no
+  sign-off DRC deck, and neither LVS nor an analysis of the power grid's
+  voltage drop has been run.
 - The fake macros have one timing view. The flow reads it at both corners and
   warns that the library was read before, so the macro pins are timed with the
   same arcs at WC and BC.
