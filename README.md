@@ -78,6 +78,7 @@ You need Verilator 5.052, slang, Verible, GNU make and a C++ compiler, and the t
 | `make synth` | synthesizes the default configuration at the slow corner against the 320 MHz clock, with the RAM macros, and prints area and the worst slack of each path group (outside CI) |
 | `make model` | checks the message model and two runs of the pipeline model with rumur (outside CI) |
 | `make formal` | the bounded proofs at the proof configuration (outside CI). `FORMAL_JOBS=1` runs one task at a time |
+| `make pnr-syn pnr-flow pnr-report` | synthesizes, places and routes the layout block (one bank of 64 sets with the shared units) on ASAP7 and prints its area, routing check and slack at both corners (outside CI) |
 
 The top-level tests are listed in `dv/tests/tests.list` with the configuration of each (`dv/tests/configs.list`). One test runs by hand with `LT_TEST_LIST=<file> bash dv/run_tests.sh`. The runner starts `LT_JOBS` tests at a time in list order, so the list begins with the tests that take 30 s or more, longest first.
 
@@ -145,12 +146,13 @@ Each line is a missed or unmeasured target, a waiver, a feature not yet built, o
 
 Not built yet:
 
-- `make pnr`, the equivalence check of the routed netlists and the gate-level test: not scripted, so the layout of one bank reduced to 64 sets with the shared units has not been run.
+- The equivalence check of the routed netlist and the gate-level test of the layout block (`pnr-eq`, `pnr-gate`): not scripted, so `make pnr` stops after `pnr-report`.
 - `make coverage`: not set up. The testbench without the error, partitioning, maintenance and protocol-error groups builds and runs in Verilator (`dv/tests/verilator.list`), which is the step coverage will use. Coverage of the whole list needs the whole testbench in Verilator, whose translation alone takes about six minutes.
 
 Targets and checks not met or not measured:
 
-- Timing is checked only by the synthesis estimate, with ideal clocks and wire loads estimated from area, and its margin is 119 ps. Hold, the fast corner and placed wires are checked only by `make pnr`, which is not scripted. The snoop and completion row at T4 still takes the WBB release of the same cycle. The path from the fabric unit's COMP through that release was the worst one (-35 ps) in the run before the rebuilt-entry rewrite left the request row, by a reading of the RTL and not traced gate by gate, so a change of either row should be followed by `make synth`.
+- The layout block fails `make pnr-report` on 3 router DRC violations at one input pin of a shadow-tag macro of the utility monitor, where the wire meets a supply wire. This is the best figure after two attempts (806 in the first). Every net is routed, timing is met at both corners and the GDS is written (Layout block, Results).
+- Timing is checked only by the synthesis estimate, with ideal clocks and wire loads estimated from area, and its margin is 119 ps. Hold, the fast corner and placed wires are checked only on the layout block of one bank, where `make pnr-report` gave a worst setup slack of +491.1 ps at WC and a worst hold slack of +12.1 ps at BC after routing. The snoop and completion row at T4 still takes the WBB release of the same cycle. The path from the fabric unit's COMP through that release was the worst one (-35 ps) in the run before the rebuilt-entry rewrite left the request row, by a reading of the RTL and not traced gate by gate, so a change of either row should be followed by `make synth`.
 - `make formal` proves nothing unbounded. In its last whole run (one task at a time, 1,500 s limit per task, 39 min 40 s, PASS) the safety properties held to depth 28, `p_progress` to depth 59, and the allocation property with free partition IDs and masks to depth 31. After the change of the data unit, the WBB and the fabric unit, only the `bmc` and `alloc` tasks were run again, with the same result, and the stray tasks (`p_bank_prot_quiet`, depths 28 and 62) were run on their own. The later bank changes (the recovery hold, the refetch listing, the WRITE_BACK on a rebuilt directory entry, the rebuilt entry kept while an MSHR waits, and the request row's registered WBB match) have not been through the proofs. At those depths `p_way_mask` of the `bmc` task, `p_txn_bound` and the progress counters of the `bmc` task are vacuous, and the allocation property sees only the allocations before any line is installed, so it does not reach a victim that holds a valid line (the tree-PLRU choice). The top-level tests check every allocation with `a_alloc_mask`. The proofs do not cover data, errors, maintenance, way disable, or the way lt_part derives the masks from the registers (see `doc/formal.rst`).
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
 - `perf_random_hits_evict` (0.610) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
