@@ -175,7 +175,9 @@ Results
 -------
 
 The layout block does not pass the release check yet. On the design of this
-revision the flow reaches a routed, filled layout and its GDS, with setup and
+revision, before the tag pipeline took the requester's partition one stage
+earlier (one register, which ``make synth`` has timed but the layout has
+not), the flow reaches a routed, filled layout and its GDS, with setup and
 hold met at both corners and every net routed, but the router leaves 3 DRC
 violations at one pin of a monitor macro, so ``make pnr-report`` fails. This
 is the second attempt at the layout. The first, on the previous revision of
