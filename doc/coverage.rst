@@ -156,25 +156,20 @@ description. Verilator records every bin of a covergroup as a point of type
 A listed bin ``group::point::bin`` is the point with the page
 ``v_covergroup/group`` and the hierarchy ``group.point.bin``. Its counts are
 summed over every run, and the check fails when the bin is not in the data or
-its sum is zero.
+its sum is zero, unless the bin is named in
+``dv/coverage/cover_points_known.list`` with what it needs. Such a known miss
+is reported and not counted, the way the test runner treats a known failure,
+and each one stands in the known issues of the README. The check also fails
+on a known miss that is not a listed bin, and reports one that is hit now so
+that it can be taken off.
 
 Results
 -------
 
-The figures below come from the merged data of the four unit testbenches and
-the 28 tests of ``dv/coverage/coverage.list``, all built by the coverage flow
-with the options that ``make coverage`` sets. The unit testbenches ran in
-``make coverage``. The top-level tests ran through ``dv/run_tests.sh`` or, for
-the tests of the maintenance, partitioning and error groups that the
-top-level list holds only in the default configuration, as the same binary
-with the plusargs that the runner gives, every one of them passing. The merge
-and ``coverage_report.py`` were then run on those 32 data files. ``make
-coverage`` itself has not completed end to end in this form, because the
-translation and C++ build of the whole testbench took over an hour on the
-shared machine. The data was taken before the testbench's timed steps became
-class methods and before the covergroups took their values as arguments of
-``sample``, and has not been taken again since. Every bin of the current list
-of cover points is found in it by name.
+The figures below come from ``make coverage`` in a clean-clone run of
+``bash .ci/run``: the four unit testbenches and the 34 tests of
+``dv/coverage/coverage.list`` in the small configuration, every one of them
+passing, merged from 38 data files.
 
 .. list-table:: Coverage per unit (``make coverage``)
    :header-rows: 1
@@ -187,11 +182,11 @@ of cover points is found in it by name.
      - 130/130 (100%)
      - 47/47 (100%)
    * - ``lt_egress``
-     - 188/189 (99.5%)
-     - 81/83 (97.6%)
+     - 189/189 (100%)
+     - 83/83 (100%)
    * - ``lt_tagpipe``
-     - 1177/1184 (99.4%)
-     - 362/370 (97.8%)
+     - 1157/1163 (99.5%)
+     - 359/367 (97.8%)
    * - ``lt_dir``
      - 90/90 (100%)
      - 31/31 (100%)
@@ -202,8 +197,8 @@ of cover points is found in it by name.
      - 129/129 (100%)
      - 55/55 (100%)
    * - ``lt_data``
-     - 142/142 (100%)
-     - 97/97 (100%)
+     - 150/150 (100%)
+     - 104/104 (100%)
    * - ``lt_evict``
      - 37/37 (100%)
      - 14/14 (100%)
@@ -212,7 +207,7 @@ of cover points is found in it by name.
      - 24/24 (100%)
    * - ``lt_wbb``
      - 129/129 (100%)
-     - 64/66 (97.0%)
+     - 65/66 (98.5%)
    * - ``lt_bank``
      - 187/187 (100%)
      - 75/75 (100%)
@@ -244,19 +239,19 @@ of cover points is found in it by name.
      - no points
      - no points
    * - Total (target 90% and 90%)
-     - 3917/3928 (99.7%)
-     - 1572/1594 (98.6%)
+     - 3906/3915 (99.8%)
+     - 1579/1598 (98.8%)
 
 The nine entries of the exclusions file remove 45 lines and 12 branch points:
 the constant functions of the SECDED encoder and decoder and of the parameter
 include file, the saturation of the 32-bit event counters, and the saturation
-of ``MAINT_STATUS.WRITEBACKS``. Of the 285 listed cover points, 203 were hit
-and 82 were not, so the cover point check fails. The behaviour that was not
-reached is described in the document Coverage holes, beside the list files.
+of ``MAINT_STATUS.WRITEBACKS``. Of the 287 listed cover points, 248 were hit.
+The other 39 are known misses, each with what it needs in
+``dv/coverage/cover_points_known.list``, so the check passes with them
+reported. The document Coverage holes, beside the list files, describes
+behaviour that an earlier, shorter list did not reach.
 
 The one-bank branches of the bank hash are not reached, because the list has
-no one-bank configuration. Verilator translated the whole testbench with
-coverage in 650 s and compiled its C++ in 3,048 s on three threads while the
-machine ran at a load of 25 to 46, and the run times of the 28 tests add up
-to about 2,300 s under the same load. On an idle machine with eight threads both
-are expected to be far shorter, but that has not been measured.
+no one-bank configuration. In that run, beside the rest of CI on eight cores,
+Verilator translated the whole testbench with coverage in 675 s and compiled
+its C++ at ``-O0`` in 301 s, and ``make coverage`` took 1,385 s in all.
