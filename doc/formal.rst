@@ -525,13 +525,22 @@ The run of ``make formal`` with ``FORMAL_TIMEOUT=2400`` was stopped after
 ``alloc`` were in their last steps. Its ``state_*``, ``stray`` and cover
 tasks were not run in it. A run of ``make formal-ci`` was then stopped
 while it simulated the start states and prepared its first three tasks
-(12 minutes for the start states at that load), so ``make formal-ci`` has
-not been seen to end. The tasks from the start states were then run on
+(12 minutes for the start states at that load). The tasks from the start states were then run on
 their own with sby, three at a time, from the start states and task file
 that the stopped run had staged (with the full depths set where the table
 says so), and earlier while the states were chosen. The second table gives
 those runs, and also ``stray`` and ``stray_evict``, run the same way at
 their full depths.
+
+``make formal-ci`` was later run to the end twice and passed with every cover
+reached and only the two known failures below: alone on the same RTL in 22 min
+54 s at a load of about 20, and in a clean-clone run of ``bash .ci/run`` on
+the RTL of this revision, beside the other steps, where it ended 1,658 s after
+the start of the run. That CI run is the only one on the present RTL, which
+since commit 431115e keeps the request data in a 1R1W RAM read at T3, decides
+the rebuilt-entry WRITE_BACK in the hit branch, drives the data array's write
+enable from registered copies and registers the requester's partition at T2.
+The full depths below were not run again on it.
 
 .. list-table:: ``make formal``, full depths
    :header-rows: 1
