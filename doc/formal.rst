@@ -532,15 +532,15 @@ says so), and earlier while the states were chosen. The second table gives
 those runs, and also ``stray`` and ``stray_evict``, run the same way at
 their full depths.
 
-``make formal-ci`` was later run to the end twice and passed with every cover
-reached and only the two known failures below: alone on the same RTL in 22 min
-54 s at a load of about 20, and in a clean-clone run of ``bash .ci/run`` on
-the RTL of this revision, beside the other steps, where it ended 1,658 s after
-the start of the run. That CI run is the only one on the present RTL, which
-since commit 431115e keeps the request data in a 1R1W RAM read at T3, decides
-the rebuilt-entry WRITE_BACK in the hit branch, drives the data array's write
-enable from registered copies and registers the requester's partition at T2.
-The full depths below were not run again on it.
+``make formal-ci`` was later run to the end three times and passed with every
+cover reached and only the two known failures below: alone on the same RTL in
+22 min 54 s at a load of about 20, and in two clean-clone runs of ``bash
+.ci/run`` on the RTL of this revision, beside the other steps, where it ended
+1,658 s and 1,501 s after the start of the run. Those two CI runs are the only
+ones on the present RTL, which since commit 431115e keeps the request data in
+a 1R1W RAM read at T3, decides the rebuilt-entry WRITE_BACK in the hit branch,
+drives the data array's write enable from registered copies and registers the
+requester's partition at T2. The full depths below were not run again on it.
 
 .. list-table:: ``make formal``, full depths
    :header-rows: 1

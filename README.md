@@ -46,9 +46,13 @@ active-low asynchronous reset.
 | `doc/units.rst` | the signals between the cluster units and the banks for errors, scrubbing, maintenance, partitioning and the registers |
 | `doc/design_review.rst` | the faults found in the plan, their fixes and the tests that cover them, and the top-level test of every row of the error table |
 | `doc/protocol_models.rst`, `doc/pipeline_model.rst` | the two Murphi models of the protocol and of one bank's pipeline |
-| `doc/formal.rst` | the proof harness and the proof results |
+| `doc/formal.rst` | the proof harness, its start states and covers, and the proof results |
+| `doc/test_plan.rst` | each feature of the specification, the tests that exercise it, and its cover points |
+| `doc/coverage.rst` | how line, branch and cover-point coverage is measured, the exclusions and the figures per unit |
+| `doc/layout.rst` | the layout block, its constraints, the release check and its results |
 | `dv/mutants/README.rst` | the table of deliberate test bugs and how they are run |
-| `syn/lt_l2.sdc` | the timing constraints of synthesis |
+| `syn/lt_l2.sdc` | the timing constraints of synthesis and of the layout |
+| `syn/layout/` | the flow configuration of the layout block, its hooks and the report script |
 | `sw/lt_l2_regs.h` | register offsets and fields for software |
 | `tools/README.rst` | the team tools, their versions and which step each runs |
 
@@ -67,43 +71,54 @@ active-low asynchronous reset.
 
 ## Build and test
 
-You need Verilator 5.052, slang, Verible, GNU make and a C++ compiler, and the team tools named in `tools/README.rst`. `bash .ci/run` runs what CI runs.
+You need Verilator 5.052, slang, Verible, GNU make, a C++ compiler, Python 3, SymbiYosys with Yosys, Yices and Bitwuzla, and the team tools named in `tools/README.rst`. `bash .ci/run` runs what CI runs.
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the default, layout (64 sets) and proof builds, and Verible's format check on every RTL file |
+| `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the default, layout and proof builds, slang `-Wextra -Werror` on the testbench in every configuration of `dv/tests/configs.list`, and Verible's format check on every RTL file |
 | `make elab` | reads each build into synthesis and refuses latches, combinational loops, undriven and multiply driven nets |
-| `make test` | the four unit testbenches and the top-level test list in the team's simulator, and a short top-level list in Verilator |
-| `make mutants` | runs the deliberate test bugs of every unit on the table's CI line, now all 30 rows |
+| `make test` | the four unit testbenches and the top-level test list in the team's simulator, and a list of tests of every group in Verilator |
+| `make coverage` | line and branch coverage of the shipped RTL in Verilator (the unit testbenches and `dv/coverage/coverage.list`), checked against 90% of lines and 90% of branches and against the test plan's cover points (`doc/coverage.rst`) |
+| `make formal-ci` | every proof task and cover of `make formal` at the shorter depths that CI runs |
+| `make mutants` | runs the deliberate test bugs of every unit on the table's CI line, all 30 rows |
 | `make synth` | synthesizes the default configuration at the slow corner against the 320 MHz clock, with the RAM macros, and prints area and the worst slack of each path group (outside CI) |
+| `make pnr` | the release check (outside CI): synthesis, placement and routing of the layout block on ASAP7 at the slow and fast corners, its sign-off figures, the equivalence of the routed netlist with its RTL (`make pnr-eq`) and top-level tests on the synthesized netlist from unknown start values (`make pnr-gate`), see `doc/layout.rst` |
 | `make model` | checks the message model and two runs of the pipeline model with rumur (outside CI) |
-| `make formal` | the bounded proofs at the proof configuration (outside CI). `FORMAL_JOBS=1` runs one task at a time |
+| `make formal` | the bounded proofs at the proof configuration at their full depths (outside CI) |
+
+The layout block is `lt_l2` with one bank reduced to 64 sets and the shared units at the default 4 cores, 16 ways and 12 MSHRs (`rtl/lt_l2_layout.f`), taken through the stock OpenROAD flow from one configuration (`syn/layout/config.mk`) and the SDC that synthesis also reads.
 
 The top-level tests are listed in `dv/tests/tests.list` with the configuration of each (`dv/tests/configs.list`). One test runs by hand with `LT_TEST_LIST=<file> bash dv/run_tests.sh`. The runner starts `LT_JOBS` tests at a time in list order, so the list begins with the tests that take 30 s or more, longest first.
 
-The Verilator short list (`dv/tests/verilator.list`) is built with `LT_TB_BASE_TESTS` defined, which leaves the error, partitioning, maintenance and protocol-error test groups out of the testbench. It can therefore name only tests of `dv/tests/lt_tests.svh`, and a test of another group fails as unknown. Before that build, Verilator parses and elaborates the whole testbench, so a construct it cannot read fails in any group. With every group in, Verilator's translation takes about six minutes and the testbench module becomes one 23 MB C++ file, most of it one coroutine that holds every test. Without them the translation takes under two minutes, the largest file is 4 MB, and the C++ is built at `-O0` on every core.
+Each test group of the testbench (`dv/tests/lt_tests_<group>.svh`) is a class of static test methods, and the steps that take time are static methods of a class that the test classes extend, so Verilator builds every test as a function of its own. The runner translates, then compiles the split C++ at `-O0` in four compile units per job. The Verilator list (`dv/tests/verilator.list`) runs tests of every group in the small and c2w8b1 configurations, and `make coverage` builds the small configuration once more with coverage and runs its own list there.
 
-CI runs `bash .ci/run` on a clean clone. It starts `make test-top-verilator` and `make lint` in the background, runs `make elab` and `make test-unit`, and then runs `make mutants` beside `make test-top`, so that the mutants fill the cores that the list's last long tests leave idle. Every log is printed. The last line, `ci: N passed, N failed`, adds up the unit testbenches, the top-level list, the mutants and the Verilator short list, and a step that stops without its count line (a missing tool, a failed build, a crash or a time-out) counts as one failure. CI aims at ten minutes. These are the times of each step run alone and in the last clean-clone run:
+CI runs `bash .ci/run` on a clean clone. It starts `make test-top-verilator`, `make coverage`, `make lint` and `make formal-ci` in the background, runs `make elab` and `make test-unit`, and then runs `make mutants` beside `make test-top`. Every log is printed. The last line, `ci: N passed, N failed`, adds up the unit testbenches, the top-level list, the mutants, the Verilator list and the coverage runs, and a step that stops without its count line (a missing tool, a failed build, a crash or a time-out) counts as one failure. Lint, elab and the proofs count through their exit status. CI aims at half an hour. These are the times of each step in the last clean-clone run, on an otherwise idle 8-core machine, each from the start of the run to the end of the step, because the steps overlap:
 
-| Step | Alone, two threads | Clean-clone run, 8 cores |
-| --- | --- | --- |
-| `make lint` | 141 s | 506 s |
-| `make elab` | 9 s | 9 s |
-| `make test-unit` | 10 s | 13 s |
-| `make test-top` (172 lines) | 1,775 s (`LT_JOBS=2`, the 140 lines of an earlier list) | 516 s |
-| `make mutants` (30 rows) | 772 s (28 rows, one at a time) | 442 s |
-| `make test-top-verilator` | 288 s (`LT_JOBS=2`): 73 s translation, 135 s C++, about 60 s for the five tests | 593 s |
-| `bash .ci/run` | | 593 s |
+| Step | Clean-clone run, 8 cores |
+| --- | --- |
+| `make elab` | 6 s |
+| `make test-unit` | 11 s |
+| `make lint` | 443 s |
+| `make mutants` (30 rows) | 511 s |
+| `make test-top` (218 lines) | 882 s |
+| `make test-top-verilator` (15 tests in two configurations) | 1,060 s |
+| `make coverage` (4 unit testbenches and 34 top-level tests) | 1,218 s |
+| `make formal-ci` | 1,501 s |
+| `bash .ci/run` | 1,501 s, 162 min of processor time |
 
-The times alone were taken on a machine that other jobs shared, so they are upper bounds. In the clean-clone run, on an otherwise idle 8-core machine, each figure is the time from the start of the run to the end of the step, because the steps overlap. That run ended with `ci: 210 passed, 0 failed`.
+The two Verilator builds of the small configuration dominate the Verilator steps: translation took 450 s for the Verilator list and 576 s with coverage, and the C++ 350 s and 308 s, because they run beside every other step.
 
 ## Verification
 
-The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test.
+The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. From the second reset edge on, the testbench checks every control output of the block for unknown bits.
+
+The race test group (`dv/tests/lt_tests_cov.svh`) sweeps a request against the COMP that frees its line's WBB entry, races UPGRADE, RD_UNIQUE and WRITE_PARTIAL against both snoops on a directory entry with a double-bit error at 4 and 8 cores, holds a probe ack while a clean, a set/way clean or the scrubber works on the same set, asserts reset in every phase of a miss and of a dirty eviction, puts an error in every array in front of a snoop or a clean, and holds each ready of the block's outputs low for long stretches under four-core traffic. Its models gained a probe-ack delay, a COMP delay, a chance that a peer read snoops an S holder and long ready stalls.
+
+The test plan (`doc/test_plan.rst`) maps every section of the specification to its tests and cover points. The cover points are covergroups bound into the testbench (`dv/tb/lt_tb_cov.sv`), and the bins that must be hit are listed in `dv/coverage/cover_points.list`.
 
 Beyond the seeds of the list, `err_accept_random` and `err_accept_multi` were run by hand, one list file per batch with `dv/run_tests.sh`, on about 450 seeds over the six configurations other than the default and on default seeds 2 to 12, while the design and the test changed during development. Every failure they found was traced. Three were faults of the block (an UPGRADE acked without data after a refetch, a stale WRITE_BACK accepted into a rebuilt directory entry, and one double-bit error logged twice), and one more (a snoop that missed an upgrading requester after a directory error) was found by c2w8b1 seed 17. The others were faults of the test's poison model. Each fault is fixed and each failing seed is in the list. The sweeps were not repeated on the final design.
 
-The protocol models (`make model`) were checked with rumur while the coherence RTL was being written, and brought up to the pipeline timing changes, the maintenance clean and the refetch after a clean-line double-bit error. They found the UPGRADE fault above and two hangs of a recovery that waits for a WBB entry, which are fixed, and they now pass. The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank. One of their tasks cuts the partition registers and the effective way masks to values that the prover changes in every cycle and checks each miss allocation against the mask of its partition. Their results are in `doc/formal.rst`.
+The protocol models (`make model`) were checked with rumur while the coherence RTL was being written, and brought up to the pipeline timing changes, the maintenance clean and the refetch after a clean-line double-bit error. They found the UPGRADE fault above and two hangs of a recovery that waits for a WBB entry, which are fixed, and they now pass. The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank, from reset and from four states recorded in simulations of the harness, in which both L1s hold lines, victims wait in the WBB for back-invalidation and snoops meet victims and waiting WRITE_BACKs. Covers show that each case a property guards is reached within the depth of its run. One task cuts the partition registers and the effective way masks to values that the prover changes in every cycle and checks each miss allocation against the mask of its partition. The results are in `doc/formal.rst`.
 
 ## Measured results
 
@@ -115,57 +130,72 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | all-miss loads, FDAT_UP cycles with a fill beat, 64-cycle home node | at least 0.80 | 0.991 | `make test` (`perf_all_miss`) |
 | the same with dirty victims | reported | 0.918 | `make test` (`perf_all_miss_dirty`) |
 | isolation, victim hit rate shared over alone (Equation 4.1 of Understanding Cache Interference, Section 4.7.2), streaming aggressor on core 3 | at least 0.98 | 1.0000 (default), 0.9823 (8 cores, 16 ways) | `make test` (`part_isolation`) |
-| clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | worst setup slack 119 ps, no failing endpoint | `make synth` |
+| line coverage of the shipped RTL | at least 90% | 99.8% (3,906 of 3,915 lines, 45 excluded with their reasons) | `make coverage` |
+| branch coverage of the shipped RTL | at least 90% | 98.8% (1,579 of 1,598 branch points, 12 excluded) | `make coverage` |
+| cover points of the test plan | every listed bin hit | 248 of the 287 listed bins hit. The other 39 are known misses (see Known issues) | `make coverage` |
+| clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | worst setup slack 79 ps, no failing endpoint | `make synth` |
+| layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | second attempt: 370,915 nets, none unrouted, worst setup slack 491 ps (WC) and 689 ps (BC), worst hold slack 22.9 ps (WC) and 12.1 ps (BC), no negative slack, and 3 router DRC violations, so the check fails. First attempt: 806 DRC violations | `make pnr` |
+| routed layout netlist equal to its RTL | a proof | no answer within the time budget (see Known issues) | `make pnr-eq` |
+| synthesized layout netlist from unknown start values | one top-level test passes, every control output known out of reset | `smoke_read_miss` and `rand_shared` (seed 1) pass, with no unknown control output over 26,425 cycles, on the netlist of the first layout attempt | `make pnr-gate` |
 | message model | no error, under 5 minutes | 2,044,756 states, 7,878,058 rules fired in 185 s, no error | `make model` |
 | pipeline model, clean run (2 ways) | no error, under 5 minutes | 1,381,194 states, 3,658,969 rules fired in 61 s, no error | `make model` |
 | pipeline model, snoop run (1 way) | no error, under 5 minutes | 1,046,886 states, 2,800,915 rules fired in 38 s, no error | `make model` |
-| proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank | bounded, with the depth stated | safety properties to depth 28, progress to depth 59, allocation with free partition IDs and masks to depth 31, all held; the copy without the response-slot fix fails progress as required. Run before the last bank changes (see Known issues) | `make formal` |
+| proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank | bounded, with the depth stated and every cover reached | from reset: every property to depth 28, `p_progress` and `p_txn_bound` to 58 with core 0 alone, `p_alloc_mask` with free partition IDs and masks to 29, and the copy without the response-slot fix fails at step 57 as required. From four simulated states 44 to 96 cycles after reset: every property to depths 18, 18, 16 and 16, with every cover of those states reached. `p_txn_bound` and `p_snoop_progress` fail at the harness's bounds, and the allocation covers from the fifth state are not reached (see Known issues) | `make formal` |
 | deliberate test bugs (mutants) | every row killed, at most two waived | 29 of 30 killed, M23 waived (see Known issues) | `make mutants` (all 30 rows) |
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with two checker threads. With two threads the count of states before an error changes from run to run.
 
-`make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output). The last run, on the design of the last CI run, gave 1,073,316 um2 in 1,191,724 cells, of which 596 are RAM macros, with 229,388 flip-flops, and this worst setup slack per path group:
+`make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output, counted from the clock at the reset synchronizer, and no timing of the asynchronous reset pins before placement). The last run, on the design of this revision, gave 1,059,252 um2 in 1,035,363 cells, of which 648 are RAM macros, with 195,935 flip-flops, and this worst setup slack per path group:
 
 | Path group | Worst slack | Make target |
 | --- | --- | --- |
-| input to register | 262 ps | `make synth` |
-| register to register | 119 ps | `make synth` |
-| register to output | 1,168 ps | `make synth` |
-| input to output | 766 ps | `make synth` |
+| input to register | 82 ps | `make synth` |
+| register to register | 79 ps | `make synth` |
+| register to output | 1,195 ps | `make synth` |
+| input to output | 765 ps | `make synth` |
 
-The worst register-to-register path is the write enable of a bank's data array, which synthesis leaves unbuffered on the 60 RAM macros of the bank and on the read-row register of the macro wrapper. Two later changes of the bank's decision at T4 missed the clock on the way: the WRITE_BACK on a rebuilt directory entry, which takes an MSHR, gave -73 ps (393 failing endpoints among the 2,000 listed), because the request row's hit or miss choice followed a WBB release caused by the data unit's snoop data at D3. The request row now matches against the registered WBB lookup, and a request that meets an entry released in that cycle parks with an immediate wake and replays, which gave -35 ps, with the worst path from the fabric unit's COMP through the release into the snoop and completion row. Keeping a rebuilt directory entry whole while an MSHR waits removed the rewrite of the entry from the request row, and the run above met the clock again.
+The worst register-to-register path runs from the T4 hit way into the merge flags of the WBB. The request data, byte masks and poison of each bank now sit in a 1R1W RAM read at T3, and the write enable of the data array comes from sixteen registered copies, one per column of macros, so neither is among the 2,000 worst endpoints. Before the tag pipeline took the requester's partition one stage early, the path from the T3 slot through the partition's mask to the victim choice missed by 20 ps. The slack of a path moves by tens of picoseconds between nearly identical runs, because the estimate leaves high-fanout nets unbuffered.
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
-In the last clean-clone run of `bash .ci/run` (`make test`), the four unit testbenches passed (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), the top-level list gave 172 passed and 0 failed with no known failures left in it, and the five tests of the Verilator short list passed. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. In that list `err_accept_random` runs 17 lines over four configurations (default, small, c2w8b1 and c8w8b4) and `err_accept_multi` 3, and each line reports the errors it injected and how each was accounted for (for example 217 injected, 192 logged, 31 of them poisoned, and 25 rewritten, with 0 log overflows, at c8w8b4 seed 4).
+The layout block and its two attempts are described in `doc/layout.rst`. The second attempt took 951 s with four threads: synthesis gave 305,027 cells, of which 53 are RAM macros, and the flow placed them on a die of 469.5 by 469.5 um at 42% utilization, with 1,260 hold buffers after the clock tree and 6,910 after global routing. All three DRC violations lie on M4 at one write-data pin on the edge of a shadow-tag macro of the utility monitors, where the wire comes too close to a supply wire and the macro's own shapes. The attempt ran on the RTL before the tag pipeline took the requester's partition one stage early.
+
+In the last clean-clone run of `bash .ci/run`, the four unit testbenches passed (lt_data, lt_mshr, the bank with all five bank units, and the utility monitors with the epoch allocation and the counters), the top-level list gave 211 passed and 0 failed with the 7 known failures not counted, the Verilator list passed its 15 tests, the coverage runs passed their 38 tests and met both figures with 39 known cover-point misses, 29 mutants were killed and M23 waived, and `make formal-ci` passed with its two known failures. The run ended with `ci: 298 passed, 0 failed`. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on. In that list `err_accept_random` runs 17 lines over four configurations (default, small, c2w8b1 and c8w8b4) and `err_accept_multi` 3, and each line reports the errors it injected and how each was accounted for.
 
 ## Known issues
 
-Each line is a missed or unmeasured target, a waiver, a feature not yet built, or a weakness found by a run or by reading, with its reason. No test of the list fails.
+Each line is a missed or unmeasured target, a waiver, a check that fails, or a weakness found by a run or by reading, with its reason. No test of the list fails except those listed as known.
 
-Not built yet:
+Checks that fail or are not met:
 
-- `make pnr`, the equivalence check of the routed netlists and the gate-level test: not scripted, so the layout of one bank reduced to 64 sets with the shared units has not been run.
-- `make coverage`: not set up. The testbench without the error, partitioning, maintenance and protocol-error groups builds and runs in Verilator (`dv/tests/verilator.list`), which is the step coverage will use. Coverage of the whole list needs the whole testbench in Verilator, whose translation alone takes about six minutes.
-
-Targets and checks not met or not measured:
-
-- Timing is checked only by the synthesis estimate, with ideal clocks and wire loads estimated from area, and its margin is 119 ps. Hold, the fast corner and placed wires are checked only by `make pnr`, which is not scripted. The snoop and completion row at T4 still takes the WBB release of the same cycle. The path from the fabric unit's COMP through that release was the worst one (-35 ps) in the run before the rebuilt-entry rewrite left the request row, by a reading of the RTL and not traced gate by gate, so a change of either row should be followed by `make synth`.
-- `make formal` proves nothing unbounded. In its last whole run (one task at a time, 1,500 s limit per task, 39 min 40 s, PASS) the safety properties held to depth 28, `p_progress` to depth 59, and the allocation property with free partition IDs and masks to depth 31. After the change of the data unit, the WBB and the fabric unit, only the `bmc` and `alloc` tasks were run again, with the same result, and the stray tasks (`p_bank_prot_quiet`, depths 28 and 62) were run on their own. The later bank changes (the recovery hold, the refetch listing, the WRITE_BACK on a rebuilt directory entry, the rebuilt entry kept while an MSHR waits, and the request row's registered WBB match) have not been through the proofs. At those depths `p_way_mask` of the `bmc` task, `p_txn_bound` and the progress counters of the `bmc` task are vacuous, and the allocation property sees only the allocations before any line is installed, so it does not reach a victim that holds a valid line (the tree-PLRU choice). The top-level tests check every allocation with `a_alloc_mask`. The proofs do not cover data, errors, maintenance, way disable, or the way lt_part derives the masks from the registers (see `doc/formal.rst`).
+- `make pnr` fails. After two attempts at the layout, the router leaves 3 DRC violations at one pin of a shadow-tag macro of the utility monitors (806 in the first attempt), although every net is routed and setup and hold are met at both corners. Keeping the supply wires off that macro's pin edge, or a wider halo on its pin side, has not been tried. The router's check is the only DRC check of the layout, and neither LVS nor an analysis of the power grid has been run. The fake macros have one timing view, which the flow reads at both corners. The layout covers one bank, so wires between four banks and the cluster units are measured nowhere. The hold uncertainty of the layout is 10 ps, against 50 ps for setup, because hold compares launch and capture on the same edge.
+- `make pnr-eq` has no proof. On the synthesized netlist of the layout block (341,726 cells) the equivalence check gave no answer within budgets of 2,400 s and 3,000 s and used up to 8.8 GB, and the same job proved `lt_maint` alone (125 of 125 points in 8 s). The routed netlist has not been checked. Going unit by unit needs a layout that keeps the unit hierarchy.
+- The gate-level test runs the synthesized netlist of the first layout attempt, zero-delay, and not the routed one with its clock tree.
+- 39 of the 287 cover points of the test plan are not hit by the coverage list (`make coverage`), so the test plan's rule that every listed bin is hit is not met. They are listed in `dv/coverage/cover_points_known.list`, each with what it needs, and `make coverage` reports them as known misses without failing, the way the runner treats a known failure. They are requests on a directory entry rebuilt after a double-bit error (5) or meeting an L1's WRITE_BACK in flight (2), snoops timed into a clean or into phases of a WBB entry (14, and one SNP_SHARED to an E line with one other holder), errors found by a completion pass, the scrubber or a probing hit in certain arrays (4), clean and clean-invalidate passes on S, M or I lines or with S holders (8), and a full replay queue, ack queue and snoop tracker, FSNP held off and FDAT_UP held off (5). The coverage list runs 34 tests of the small configuration only, because the whole list in Verilator does not fit beside the rest of CI.
+- The proofs are bounded and prove nothing unbounded. From reset they end before the first owned line (step 35), so owned lines, evictions of valid lines, snoop races and long waits are checked only from the four recorded states, which is sound as a bounded check of the traces through those states and says nothing of other traces. `p_txn_bound` (96 cycles) and `p_snoop_progress` (24 cycles) fail with both cores, snoops and stalls: a simulation of the harness holds a request open for 138 cycles and a snoop for 34, although some request finishes at least every 30 cycles and neither comes near the specification's bounds (2,000 and 500 cycles), so progress within a bound is shown only for the harness's 48-cycle `p_progress`. `state_alloc_cover` reaches no miss that evicts a valid line within depth 20, so `make formal` fails and `p_alloc_mask` is not checked over valid victims. The full depths ran on the RTL before the request data moved into RAM, the rebuilt-entry WRITE_BACK was folded, the data array took registered write-enable copies and the tag pipeline took the requester's partition a stage early. CI runs `make formal-ci` on the present RTL at the shorter depths, and abc pdr and k-induction were not tried.
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
 - `perf_random_hits_evict` (0.610) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
 - The isolation ratio at 8 cores and 16 ways is 0.9823, only just above the 0.98 target, after the pipeline timing changes (0.9947 before them).
 - Mutant M23 in lt_csr, which drops the banks' protocol error reports, survives and is waived, the first of the two waivers allowed. No sequence at the ports reaches a bank's detector alone, because the fabric unit and the ingress pass a fill beat, COMP or probe ack on to a bank only when it matches their own open transactions, which open no earlier and close no later than the bank's. The bank reports are therefore always zero at the top level, and the fault changes no port. The assertion `a_bank_prot_quiet` checks this in every top-level test, and the proof tasks `stray` and `stray_evict` bound it (to depth 28 with every choice free and to depth 62 around one scripted dirty eviction), with no unbounded proof. It also survives `prot_edge_fabric`, `prot_edge_pack`, `prot_same_cycle` and `prot_comp_before_data`. The bank detectors are kept as a second check.
-- The partition counters stop at 2^32 - 1 and the monitors' hit counters at 65,535, but no test reaches either limit: the first needs over four billion counted requests and the second 65,536 sampled hits at one stack position within about one epoch.
+- The partition counters stop at 2^32 - 1 and the monitors' hit counters at 65,535, but no test reaches either limit: the first needs over four billion counted requests and the second 65,536 sampled hits at one stack position within about one epoch. Their saturation lines are excluded from coverage with that reason.
+
+Known failures of the test list (each line is in `dv/tests/tests.list` as `known`):
+
+- `dir_dbe_snp_shared_lookup` (default and c8w16b4): a SNP_SHARED finds a directory double-bit error on a line whose RD_UNIQUE waits for its fill. The error table asks for every core to be probed, but at completion only the cores that held the line (2 and 3) are probed, and core 0, which never held it, is not. Data and final states are correct.
+- `dir_dbe_evict_probes` (default and c8w8b4): an EVICT that finds a directory double-bit error sends no probe, and the entry is rebuilt only by the next read or store of the line, which probes every core but the evicting one. The error table asks the EVICT to probe every core.
+- `maint_snoop_bound` (default and small): a clean of another line in the set of a snoop whose probe ack is held 300 cycles sends its WRITE_CLEAN 322 cycles after the command, against 16 alone, because a snoop in its probe phase holds its set at T0. The specification bounds the wait of a maintenance pass at T0 by 16 cycles.
+- `stall_rsp` (c8w16b4, seed 11): a SNP_INV that waits for an MSHR whose requester holds RSP ready low is answered after 582 cycles, past the coherence checker's 500-cycle snoop bound, which allows nothing for response back-pressure. Every value check of the test passes.
 
 Weaknesses found by reading or by runs:
 
-- A request whose T4 pass meets a WBB entry that is released in the same cycle parks with an immediate wake and replays, because the request row now matches against the registered WBB lookup to shorten the bank's worst path. No test is written to reach that case, so how often it happens is not measured.
-- A directory entry rebuilt after a double-bit error stays rebuilt, with every core listed, while an MSHR of a unique request waits for its fill, so that a snoop in that time probes the requester too. Such a snoop also probes cores that may hold nothing, which the specification allows. The bank testbench checks the race with two cores (`test_upgrade_dir_dbe_snoop`); the form with four or more cores was checked by reading, and no top-level directed test of it is written yet.
-- CI builds the C++ of the testbench in Verilator only without the error, partitioning, maintenance and protocol-error groups. For the whole testbench Verilator only parses and elaborates, so a construct that fails in its later passes or in the C++ compiler shows only when the whole testbench is built by hand, for example with `LT_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" LT_TEST_LIST=dv/tests/verilator.list bash dv/run_tests.sh`, which takes about ten minutes.
-- A snoop in its probe phase blocks its whole set at T0, which is safe but costs throughput under snoop load.
+- The snoop and completion row at T4 still takes the WBB release of the same cycle. Freeing an entry one cycle after its release removed that path, but let a way-disable sweep under traffic write one line back twice (`maint_reconfig_traffic`, default, seed 1), so it was taken back. A request whose T4 pass meets an entry released in that cycle parks with an immediate wake and replays. `wbb_release_sweep` sweeps a request against that COMP over 121 cases and checks data and completion, but the ports cannot show which case meets the release in the same cycle, and no cover point counts it.
+- The request buffer keeps request data, byte masks and poison in a 1R1W RAM without SECDED. The data unit's operation queue (4,837 bits per bank) is now the largest flop array that `make synth` lists, above the 4,096-bit size at which other arrays use RAM macros.
+- `make elab` warns that the read of the data unit's seven-place queue can pass the end of the array, and the equivalence job names a second such read in the 1R1W macro wrapper's row select. The read pointer of the queue wraps at seven, so that read never leaves the array. The equivalence job treats unknown values of the reference as free for both.
+- Verilator builds the testbench at `-O0`, so long tests run slower there than in the team's simulator (`err_sbe_random` took 129 s against 81 s).
+- A directory entry rebuilt after a double-bit error stays rebuilt, with every core listed, while an MSHR of a unique request waits for its fill, so that a snoop in that time probes the requester too. Such a snoop also probes cores that may hold nothing, which the specification allows. `dir_dbe_upgrade_snoop` checks the race at 4 and 8 cores.
+- A snoop in its probe phase blocks its whole set at T0, which is safe but costs throughput under snoop load, and holds a maintenance or scrub pass of that set past its 16-cycle bound (`maint_snoop_bound` above).
 - T5 is in the same-set busy list, which holds the next pass of the set one more cycle. The pipeline model finds no error without it, because the check one cycle ahead and the registered selection already keep every T1 read after the T5 write; whether another reader of the arrays needs it has not been checked.
-- A maintenance or scrub pass waiting at T0 goes ahead of every other pass after four cycles, and new requests are held back while its set is busy, so it is taken within the specification's 16 cycles only while its set is not held longer. A snoop in its probe phase or a run of completions to that set can delay it further.
+- A maintenance or scrub pass waiting at T0 goes ahead of every other pass after four cycles, and new requests are held back while its set is busy, so it is taken within the specification's 16 cycles only while its set is not held longer. A run of completions to that set can delay it further.
 - An EVICT, or a WRITE_BACK to a line that is S in the L2, that finds a directory entry rebuilt after a double-bit error does not probe the other cores (the WRITE_BACK's data is dropped, because no L1 can hold such a line in M), so the entry stays rebuilt until the next read or store of the line. A WRITE_BACK to an E or M line on a rebuilt entry takes an MSHR and invalidates every core, which also removes S copies that a downgrade would have kept, and leaves the line M even when its data did not change.
 - A clean-line double-bit error found by the data read of a hit that probes another holder is refetched by that hit's own MSHR in the same way, not through the WBB and a replay as a miss. The ports see the same invalidate probes, no write back, one fabric read and the grant a miss would give, but the line stays in its way and keeps its stored partition ID, where a miss would choose a victim and take the requester's partition. A SNP_SHARED during the refetch is answered S and leaves the L2 copy, which the refetch replaces, in E.
 - A scrub read that finds a clean-line double-bit error while another recovery waits in its bank is dropped, and so is a recovery whose line has become dirty, been locked or left; the next access to the line finds the error again. It is not logged again while the line is among the last four such lines of its bank, but a line found again after four newer ones is logged twice. The scrub interval timer is shared by the banks, and the scrub position is kept when `SCRUB_CTRL.EN` is cleared and set again.
@@ -184,5 +214,3 @@ Weaknesses found by reading or by runs:
 - The coherence checker takes the grant of a fill beat that the block drops as a protocol error, so `prot_err_causes` and `prot_edge_fabric` repeat the real grant in their injected beats, and inject beats only into reads whose grant they know, never into reads of the random traffic.
 - A beat 0 of an M probe ack followed by another beat 0 of the same core is dropped without a report, and a beat 1 is matched to the beat 0 before it without comparing IDs, as the specification states. A broken M ack is reported only when a beat 1 comes without its beat 0, and the probe it belonged to stays open.
 - The protocol-error edge tests run their random traffic in every bank but the one they inject into, so no other request shares that bank's MSHRs, WBB entries or probe IDs while the errors come. The round under traffic is left out on one-bank configurations, and `prot_same_cycle` runs with the block idle only.
-- The request buffer of each bank keeps 8,192 bits of request data in flops, above the 4,096-bit size at which other arrays use RAM macros (`make synth` lists it with the other flop arrays).
-- `make elab` warns that the read of the data unit's seven-place queue can pass the end of the array. The read pointer wraps at seven, so the read never leaves the array.
