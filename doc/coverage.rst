@@ -40,14 +40,17 @@ Its results are placed in ``build/coverage``:
    * - ``units.log``, ``top.log``
      - the logs of the two test runners
 
-The top-level list holds 28 tests of the small configuration. They were chosen with
+The first 28 tests of the list, all of the small configuration, were chosen with
 ``verilator_coverage --rank`` from every test of the top-level list that runs
 in the small configuration, together with the tests of the maintenance,
 partitioning and error groups that the top-level list runs only in the default
 configuration, which pass in the small configuration too. Each test of the
 list adds points that the unit testbenches and the tests ranked before it
 leave. One configuration keeps the time of the step down, because Verilator
-translates and compiles the whole testbench once per configuration.
+translates and compiles the whole testbench once per configuration. Six tests
+of the race group in the small configuration follow the ranked 28, because
+they reach snoop, directory-error, reset and maintenance bins of the cover
+points, so the list holds 34 tests.
 
 Both runners take the variables they take elsewhere. ``LT_JOBS`` sets the
 number of tests run at once and the build threads, and ``LT_COVERAGE_LIST``
@@ -254,4 +257,5 @@ behaviour that an earlier, shorter list did not reach.
 The one-bank branches of the bank hash are not reached, because the list has
 no one-bank configuration. In that run, beside the rest of CI on eight cores,
 Verilator translated the whole testbench with coverage in 675 s and compiled
-its C++ at ``-O0`` in 301 s, and ``make coverage`` took 1,385 s in all.
+its C++ at ``-O0`` in 301 s, and ``make coverage`` took 1,385 s in all. A
+second clean-clone run gave the same figures in 1,218 s.
