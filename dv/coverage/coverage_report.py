@@ -119,68 +119,65 @@ def read_lines(path, root):
     return lines
 
 
-# Read the exclusions: "<file>:<first>[-<last>] | <text on the first line> | <reason>"
-def read_exclusions(path, root):
+# Read the entries of a list file: every line that is neither empty nor a comment
+def read_listing(path, what):
     if not os.path.isfile(path):
-        raise CoverageError(f"exclusions file {path} is missing")
-    ranges = []
+        raise CoverageError(f"{what} {path} is missing")
     with open(path, encoding="utf-8") as listing:
         for number, text in enumerate(listing, 1):
             text = text.strip()
-            if not text or text.startswith("#"):
-                continue
-            fields = [field.strip() for field in text.split("|")]
-            match = re.match(r"^(\S+):(\d+)(?:-(\d+))?$", fields[0])
-            if len(fields) != 3 or not match or not fields[1] or not fields[2]:
-                raise CoverageError(f"{path}:{number}: cannot parse: {text}")
-            source, first = match.group(1), int(match.group(2))
-            last = int(match.group(3) or first)
-            try:
-                with open(os.path.join(root, source), encoding="utf-8") as rtl:
-                    body = rtl.read().split("\n")
-            except OSError:
-                raise CoverageError(f"{path}:{number}: no file {source}")
-            if last < first or last > len(body) or fields[1] not in body[first - 1]:
-                raise CoverageError(f"{path}:{number}: line {first} of {source} no longer reads '{fields[1]}'")
-            ranges.append((source, first, last, fields[2], number))
+            if text and not text.startswith("#"):
+                yield number, text
+
+
+# Read the exclusions: "<file>:<first>[-<last>] | <text on the first line> | <reason>"
+def read_exclusions(path, root):
+    ranges = []
+    for number, text in read_listing(path, "exclusions file"):
+        fields = [field.strip() for field in text.split("|")]
+        match = re.match(r"^(\S+):(\d+)(?:-(\d+))?$", fields[0])
+        if len(fields) != 3 or not match or not fields[1] or not fields[2]:
+            raise CoverageError(f"{path}:{number}: cannot parse: {text}")
+        source, first = match.group(1), int(match.group(2))
+        last = int(match.group(3) or first)
+        try:
+            with open(os.path.join(root, source), encoding="utf-8") as rtl:
+                body = rtl.read().split("\n")
+        except OSError:
+            raise CoverageError(f"{path}:{number}: no file {source}")
+        if last < first or last > len(body) or fields[1] not in body[first - 1]:
+            raise CoverageError(f"{path}:{number}: line {first} of {source} no longer reads '{fields[1]}'")
+        ranges.append((source, first, last, fields[2], number))
     return ranges
 
 
-# Read the cover points: "<covergroup type>::<coverpoint or cross>::<bin> <description>"
+# Read a list of bins: "<covergroup type>::<coverpoint or cross>::<bin> <text>"
+def read_bins(path, what):
+    entries = []
+    for number, text in read_listing(path, what):
+        fields = text.split(None, 1)
+        parts = fields[0].split("::")
+        if len(parts) != 3 or not all(parts):
+            raise CoverageError(f"{path}:{number}: cannot parse: {text}")
+        entries.append((tuple(parts), number, fields[1] if len(fields) > 1 else ""))
+    return entries
+
+
+# Read the cover points, each with its description
 def read_cover_points(path):
-    if not os.path.isfile(path):
-        raise CoverageError(f"cover point list {path} is missing")
-    wanted = []
-    with open(path, encoding="utf-8") as listing:
-        for number, text in enumerate(listing, 1):
-            text = text.strip()
-            if not text or text.startswith("#"):
-                continue
-            name = text.split()[0]
-            parts = name.split("::")
-            if len(parts) != 3 or not all(parts):
-                raise CoverageError(f"{path}:{number}: cannot parse: {text}")
-            wanted.append((tuple(parts), number))
+    wanted = [(key, number) for key, number, _ in read_bins(path, "cover point list")]
     if not wanted:
         raise CoverageError(f"cover point list {path} names no bin")
     return wanted
 
 
-# Read the known misses: "<covergroup type>::<coverpoint or cross>::<bin> <reason>"
+# Read the known misses, each with its reason
 def read_known_misses(path):
-    if not os.path.isfile(path):
-        raise CoverageError(f"known-miss list {path} is missing")
     known = {}
-    with open(path, encoding="utf-8") as listing:
-        for number, text in enumerate(listing, 1):
-            text = text.strip()
-            if not text or text.startswith("#"):
-                continue
-            fields = text.split(None, 1)
-            parts = fields[0].split("::")
-            if len(parts) != 3 or not all(parts) or len(fields) < 2:
-                raise CoverageError(f"{path}:{number}: needs a bin and a reason: {text}")
-            known[tuple(parts)] = number
+    for key, number, reason in read_bins(path, "known-miss list"):
+        if not reason:
+            raise CoverageError(f"{path}:{number}: needs a bin and a reason")
+        known[key] = number
     return known
 
 
