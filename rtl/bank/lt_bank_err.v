@@ -332,59 +332,57 @@ module lt_bank_err (
         (pass_plru && pass_event);
   end
 
-  // Find the next word in error of the head data record
+  // Return the first word in error of a record, its syndrome and the record without it
+  function automatic [2*LINE_WORDS+3+SYN_W-1:0] next_word;
+    input [LINE_WORDS-1:0] sbe;
+    input [LINE_WORDS-1:0] dbe;
+    input [LINE_WORDS*SYN_W-1:0] syndromes;
+    input integer ecc_width;
+    integer word;
+    integer bit_index;
+    reg [2:0] first;
+    reg [LINE_WORDS-1:0] sbe_left;
+    reg [LINE_WORDS-1:0] dbe_left;
+    reg [SYN_W-1:0] syndrome;
+    begin
+      first = 3'd0;
+      for (word = LINE_WORDS - 1; word >= 0; word = word - 1) begin
+        if (sbe[word] || dbe[word]) first = word[2:0];
+      end
+      sbe_left = sbe;
+      dbe_left = dbe;
+      sbe_left[first] = 1'b0;
+      dbe_left[first] = 1'b0;
+      syndrome = {SYN_W{1'b0}};
+      for (word = 0; word < LINE_WORDS; word = word + 1) begin
+        if (first == word[2:0]) begin
+          for (bit_index = 0; bit_index < ecc_width; bit_index = bit_index + 1) begin
+            syndrome[bit_index] = syndromes[word*ecc_width+bit_index];
+          end
+        end
+      end
+      next_word = {sbe_left, dbe_left, first, syndrome};
+    end
+  endfunction
+
+  // Find the next word in error of the head data and payload records
   reg [2:0] data_word;
   reg [LINE_WORDS-1:0] data_sbe_next;
   reg [LINE_WORDS-1:0] data_dbe_next;
   reg [ERR_CLASS_W-1:0] data_class;
   reg [SYN_W-1:0] data_word_syn;
-  integer word;
-
-  always @(*) begin
-    data_word = 3'd0;
-    for (word = LINE_WORDS - 1; word >= 0; word = word - 1) begin
-      if (data_sbe[word] || data_dbe[word]) data_word = word[2:0];
-    end
-    data_sbe_next = data_sbe;
-    data_dbe_next = data_dbe;
-    data_sbe_next[data_word] = 1'b0;
-    data_dbe_next[data_word] = 1'b0;
-    data_class = !data_dbe[data_word] ? ERR_CORRECTABLE :
-        data_recovered ? ERR_UE_RECOVERED : ERR_UE_POISONED;
-    data_word_syn = {SYN_W{1'b0}};
-    for (word = 0; word < LINE_WORDS; word = word + 1) begin
-      if (data_word == word[2:0]) begin
-        data_word_syn = {
-          {(SYN_W - DATA_WORD_ECC_W) {1'b0}}, data_syn[word*DATA_WORD_ECC_W+:DATA_WORD_ECC_W]
-        };
-      end
-    end
-  end
-
-  // Find the next word in error of the head payload record
   reg [2:0] pay_word;
   reg [LINE_WORDS-1:0] pay_sbe_next;
   reg [LINE_WORDS-1:0] pay_dbe_next;
   reg [SYN_W-1:0] pay_word_syn;
 
   always @(*) begin
-    pay_word = 3'd0;
-    for (word = LINE_WORDS - 1; word >= 0; word = word - 1) begin
-      if (pay_sbe[word] || pay_dbe[word]) pay_word = word[2:0];
-    end
-    pay_sbe_next = pay_sbe;
-    pay_dbe_next = pay_dbe;
-    pay_sbe_next[pay_word] = 1'b0;
-    pay_dbe_next[pay_word] = 1'b0;
-    pay_word_syn = {SYN_W{1'b0}};
-    for (word = 0; word < LINE_WORDS; word = word + 1) begin
-      if (pay_word == word[2:0]) begin
-        pay_word_syn = {
-          {(SYN_W - PAYLOAD_WORD_ECC_W) {1'b0}},
-          pay_syn[word*PAYLOAD_WORD_ECC_W+:PAYLOAD_WORD_ECC_W]
-        };
-      end
-    end
+    {data_sbe_next, data_dbe_next, data_word, data_word_syn} =
+        next_word(data_sbe, data_dbe, data_syn, DATA_WORD_ECC_W);
+    data_class = !data_dbe[data_word] ? ERR_CORRECTABLE :
+        data_recovered ? ERR_UE_RECOVERED : ERR_UE_POISONED;
+    {pay_sbe_next, pay_dbe_next, pay_word, pay_word_syn} =
+        next_word(pay_sbe, pay_dbe, pay_syn, PAYLOAD_WORD_ECC_W);
   end
 
   // Return the first source after the last one served that has an event
