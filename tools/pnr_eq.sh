@@ -9,6 +9,7 @@ threads=$4
 shift 4
 units=("$@")
 lib_dir=${FLOW_HOME:-}/platforms/asap7/lib/NLDM
+tools=$(cd "$(dirname "$0")" && pwd)
 
 # Check the tools and inputs
 for tool in gatesyn eqcheck python3; do
@@ -110,36 +111,13 @@ budget_wall_s: $budget
 EOF
 
   # Run the check in its own folder, with a hard stop a little past the budget
-  local start status
+  local start status seconds
   start=$(date +%s)
   (cd "$dir" && timeout $((budget + 300)) eqcheck --config job.yaml > eqcheck.out 2>&1)
   status=$?
-  echo "$status $(( $(date +%s) - start ))" > "$dir/exit"
-  python3 - "$dir" <<'EOF' > "$dir/result"
-import json
-import sys
-
-folder = sys.argv[1]
-status, seconds = (int(word) for word in open(f"{folder}/exit").read().split())
-try:
-    with open(f"{folder}/report.json") as handle:
-        report = json.load(handle)
-    comparison = report["comparison"]
-    points = report["designs"][1]["compare_points"]
-    verdict = report["verdict"]
-    compared = comparison["compare_points_compared"]
-    comparable = comparison["compare_points_comparable"]
-    open_points = points["open"] + points["agreed_open"] + points["broken"]
-    differences = comparison["differences_found"]
-except (OSError, ValueError, KeyError, IndexError, TypeError) as error:
-    print(f"unread exit {status}, {seconds} s, report not read ({error})")
-    sys.exit(0)
-proved = (status == 0 and verdict == "EQUIVALENT" and not open_points and not differences
-          and compared and compared == comparable)
-word = "proved" if proved else ("open" if status == 2 else "failed")
-print(f"{word} exit {status}, {seconds} s, verdict {verdict}, {compared} of {comparable} points, "
-      f"{open_points} open, {differences} differences")
-EOF
+  seconds=$(( $(date +%s) - start ))
+  echo "$status $seconds" > "$dir/exit"
+  python3 "$tools/eq_report.py" "$dir/report.json" "$status" "$seconds" > "$dir/result"
 }
 
 # Prove each unit, with a second attempt at twice the budget where the first gave no answer

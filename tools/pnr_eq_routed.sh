@@ -8,6 +8,7 @@ out=$3
 wall=$4
 threads=$5
 lib_dir=${FLOW_HOME:-}/platforms/asap7/lib/NLDM
+tools=$(cd "$(dirname "$0")" && pwd)
 
 # Check the tools and inputs
 for tool in eqcheck python3; do
@@ -72,35 +73,15 @@ echo "pnr-eq-routed: eqcheck exit $status after $seconds s"
 grep -v "search is at work" "$out/eqcheck.out" | tail -n 3
 
 # Pass only on exit 0 and a report that shows a full proof
-python3 - "$out/report.json" "$status" "$seconds" <<'EOF'
-import json
-import sys
-
-path, status, seconds = sys.argv[1], int(sys.argv[2]), int(sys.argv[3])
-try:
-    with open(path) as handle:
-        report = json.load(handle)
-    comparison = report["comparison"]
-    counted = report["counted"]
-    points = report["designs"][1]["compare_points"]
-    verdict = report["verdict"]
-    compared = comparison["compare_points_compared"]
-    comparable = comparison["compare_points_comparable"]
-    open_points = points["open"] + points["agreed_open"] + points["broken"]
-    differences = comparison["differences_found"]
-except (OSError, ValueError, KeyError, IndexError, TypeError) as error:
-    print(f"pnr-eq-routed: FAIL, the report cannot be read ({error})")
-    sys.exit(1)
-
-print(f"pnr-eq-routed: verdict {verdict}, {compared} of {comparable} compare points compared "
-      f"(counted: {counted['outputs_compared']} outputs, {counted['box_pins_compared']} macro pins, "
-      f"registers {counted['stores'][0]} and {counted['stores'][1]}), {open_points} open, "
-      f"{differences} differences, {seconds} s")
-if status != 0:
-    print(f"pnr-eq-routed: FAIL, eqcheck exited with {status}: {report.get('why', '')}")
-    sys.exit(1)
-if verdict != "EQUIVALENT" or open_points or differences or compared == 0 or compared != comparable:
-    print("pnr-eq-routed: FAIL, the report does not show a full proof")
-    sys.exit(1)
-print("pnr-eq-routed: PASS, the routed netlist is equivalent to the synthesized one")
-EOF
+result=$(python3 "$tools/eq_report.py" --counted "$out/report.json" "$status" "$seconds")
+proved=$?
+echo "pnr-eq-routed: $result"
+if [ $proved -ne 0 ]; then
+  if [ $status -ne 0 ]; then
+    echo "pnr-eq-routed: FAIL, eqcheck exited with $status"
+  else
+    echo "pnr-eq-routed: FAIL, the report does not show a full proof"
+  fi
+  exit 1
+fi
+echo "pnr-eq-routed: PASS, the routed netlist is equivalent to the synthesized one"
