@@ -159,9 +159,6 @@ module lt_tp_arb (
   reg aux_taken;
 
   reg cpl_found;
-  reg cpl_ahead;
-  reg aux_ahead;
-  reg new_ahead;
   reg [MSHR_W-1:0] cpl_idx;
   reg recover_found;
   reg [SLOT_W-1:0] recover_idx;
@@ -391,6 +388,37 @@ module lt_tp_arb (
     end
   end
 
+  // Return the first requester at or after the pointer, else the first one
+  localparam ROTATE_N = (M > NUM_CORES) ? ((M > AUX_N) ? M : AUX_N) :
+      ((NUM_CORES > AUX_N) ? NUM_CORES : AUX_N);
+  localparam ROTATE_W = lt_index_bits(ROTATE_N);
+
+  function automatic [ROTATE_W-1:0] rotate_pick;
+    input [ROTATE_N-1:0] request;
+    input [ROTATE_W-1:0] pointer;
+    integer candidate;
+    reg found_ahead;
+    begin
+      found_ahead = 1'b0;
+      rotate_pick = {ROTATE_W{1'b0}};
+      for (candidate = ROTATE_N - 1; candidate >= 0; candidate = candidate - 1) begin
+        if (request[candidate] && candidate >= {{(32 - ROTATE_W) {1'b0}}, pointer}) begin
+          found_ahead = 1'b1;
+          rotate_pick = candidate[ROTATE_W-1:0];
+        end
+      end
+      for (candidate = ROTATE_N - 1; candidate >= 0; candidate = candidate - 1) begin
+        if (request[candidate] && !found_ahead) rotate_pick = candidate[ROTATE_W-1:0];
+      end
+    end
+  endfunction
+
+  // Only the index bits of each requester group are read from the picks.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [ROTATE_W-1:0] turn_pick;
+  reg [ROTATE_W-1:0] rotate_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Find the oldest new request of each core and the core whose turn it is
   // The turn stays on the first core at or after the pointer with a request in RB_NEW until that
   // core's oldest one is taken, and other requests go only while that one is held. A turn thus
@@ -400,7 +428,6 @@ module lt_tp_arb (
   reg [NUM_SLOTS-1:0] new_oldest;
   reg [NUM_CORES-1:0] core_waiting;
   reg [NUM_CORES-1:0] core_oldest_elig;
-  reg turn_ahead;
   reg [CORE_W-1:0] turn_core;
   reg turn_oldest;
 
@@ -421,36 +448,17 @@ module lt_tp_arb (
                                  new_elig[core*RB_SLOTS+:RB_SLOTS]);
     end
 
-    turn_ahead = 1'b0;
-    turn_core  = {CORE_W{1'b0}};
-    for (step = NUM_CORES - 1; step >= 0; step = step - 1) begin
-      if (core_waiting[step] && step >= {{(32 - CORE_W) {1'b0}}, core_ptr_q}) begin
-        turn_ahead = 1'b1;
-        turn_core  = step[CORE_W-1:0];
-      end
-    end
-    for (step = NUM_CORES - 1; step >= 0; step = step - 1) begin
-      if (core_waiting[step] && !turn_ahead) turn_core = step[CORE_W-1:0];
-    end
+    turn_pick = rotate_pick({{(ROTATE_N - NUM_CORES) {1'b0}}, core_waiting},
+                            {{(ROTATE_W - CORE_W) {1'b0}}, core_ptr_q});
+    turn_core = turn_pick[CORE_W-1:0];
     turn_oldest = core_oldest_elig[turn_core];
   end
 
   // Rotate over completions, recoveries and cores
   always @(*) begin
-    // Take the first eligible entry at or after the pointer, else the first one
-    cpl_ahead = 1'b0;
-    cpl_idx   = {MSHR_W{1'b0}};
-    for (step = M - 1; step >= 0; step = step - 1) begin
-      if (cpl_elig[step] && step >= {{(32 - MSHR_W) {1'b0}}, cpl_ptr_q}) begin
-        cpl_ahead = 1'b1;
-        cpl_idx   = step[MSHR_W-1:0];
-      end
-    end
-    for (step = M - 1; step >= 0; step = step - 1) begin
-      if (cpl_elig[step] && !cpl_ahead) begin
-        cpl_idx = step[MSHR_W-1:0];
-      end
-    end
+    rotate_index =
+        rotate_pick({{(ROTATE_N - M) {1'b0}}, cpl_elig}, {{(ROTATE_W - MSHR_W) {1'b0}}, cpl_ptr_q});
+    cpl_idx = rotate_index[MSHR_W-1:0];
     cpl_found = (cpl_elig != {M{1'b0}});
 
     recover_found = 1'b0;
@@ -462,32 +470,16 @@ module lt_tp_arb (
       end
     end
 
-    aux_ahead = 1'b0;
-    aux_pick_idx = 2'd0;
-    for (step = AUX_N - 1; step >= 0; step = step - 1) begin
-      if (aux_elig[step] && step >= {30'd0, aux_ptr_q}) begin
-        aux_ahead = 1'b1;
-        aux_pick_idx = step[1:0];
-      end
-    end
-    for (step = AUX_N - 1; step >= 0; step = step - 1) begin
-      if (aux_elig[step] && !aux_ahead) aux_pick_idx = step[1:0];
-    end
-    aux_found  = (aux_elig != {AUX_N{1'b0}});
-    aux_pick   = aux_found ? ({{(AUX_N - 1) {1'b0}}, 1'b1} << aux_pick_idx) : {AUX_N{1'b0}};
+    rotate_index =
+        rotate_pick({{(ROTATE_N - AUX_N) {1'b0}}, aux_elig}, {{(ROTATE_W - 2) {1'b0}}, aux_ptr_q});
+    aux_pick_idx = rotate_index[1:0];
+    aux_found = (aux_elig != {AUX_N{1'b0}});
+    aux_pick = aux_found ? ({{(AUX_N - 1) {1'b0}}, 1'b1} << aux_pick_idx) : {AUX_N{1'b0}};
     aux_urgent = (aux_wait_q >= AUX_URGENT);
 
-    new_ahead  = 1'b0;
-    new_core   = {CORE_W{1'b0}};
-    for (step = NUM_CORES - 1; step >= 0; step = step - 1) begin
-      if (core_has[step] && step >= {{(32 - CORE_W) {1'b0}}, core_ptr_q}) begin
-        new_ahead = 1'b1;
-        new_core  = step[CORE_W-1:0];
-      end
-    end
-    for (step = NUM_CORES - 1; step >= 0; step = step - 1) begin
-      if (core_has[step] && !new_ahead) new_core = step[CORE_W-1:0];
-    end
+    rotate_index = rotate_pick({{(ROTATE_N - NUM_CORES) {1'b0}}, core_has},
+                               {{(ROTATE_W - CORE_W) {1'b0}}, core_ptr_q});
+    new_core = rotate_index[CORE_W-1:0];
     new_found = (core_has != {NUM_CORES{1'b0}});
   end
 
