@@ -366,16 +366,26 @@ module lt_tp_arb (
         (!slot_responds[mshr_wake_slot] || rsp_ok[mshr_wake_slot[SLOT_W-1:RB_SLOT_BITS]]);
   end
 
-  // Pick the oldest eligible new request of each core
-  always @(*) begin
-    new_pick = {NUM_SLOTS{1'b0}};
-    for (index = 0; index < NUM_SLOTS; index = index + 1) begin
-      new_pick[index] = new_elig[index];
-      for (other = 0; other < RB_SLOTS; other = other + 1) begin
-        if (rb_older[index*RB_SLOTS+other] && new_elig[(index/RB_SLOTS)*RB_SLOTS+other])
-          new_pick[index] = 1'b0;
+  // Return the flagged slots that no older flagged slot of the same core precedes
+  function automatic [NUM_SLOTS-1:0] oldest_flagged;
+    input [NUM_SLOTS-1:0] flagged;
+    input [NUM_SLOTS*RB_SLOTS-1:0] older;
+    integer slot;
+    integer peer;
+    begin
+      for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
+        oldest_flagged[slot] = flagged[slot];
+        for (peer = 0; peer < RB_SLOTS; peer = peer + 1) begin
+          if (older[slot*RB_SLOTS+peer] && flagged[(slot/RB_SLOTS)*RB_SLOTS+peer])
+            oldest_flagged[slot] = 1'b0;
+        end
       end
     end
+  endfunction
+
+  // Pick the oldest eligible new request of each core
+  always @(*) begin
+    new_pick = oldest_flagged(new_elig, rb_older);
     for (core = 0; core < NUM_CORES; core = core + 1) begin
       core_has[core]  = 1'b0;
       core_slot[core] = {SLOT_W{1'b0}};
@@ -435,13 +445,7 @@ module lt_tp_arb (
     for (index = 0; index < NUM_SLOTS; index = index + 1) begin
       new_waiting[index] = (rb_state[index*RB_ST_W+:RB_ST_W] == RB_NEW);
     end
-    for (index = 0; index < NUM_SLOTS; index = index + 1) begin
-      new_oldest[index] = new_waiting[index];
-      for (other = 0; other < RB_SLOTS; other = other + 1) begin
-        if (rb_older[index*RB_SLOTS+other] && new_waiting[(index/RB_SLOTS)*RB_SLOTS+other])
-          new_oldest[index] = 1'b0;
-      end
-    end
+    new_oldest = oldest_flagged(new_waiting, rb_older);
     for (core = 0; core < NUM_CORES; core = core + 1) begin
       core_waiting[core] = |new_waiting[core*RB_SLOTS+:RB_SLOTS];
       core_oldest_elig[core] = |(new_oldest[core*RB_SLOTS+:RB_SLOTS] &
