@@ -19,21 +19,13 @@ done
 [ -n "${FLOW_HOME:-}" ] && [ -d "$lib_dir" ] || { echo "pnr-eq: no ASAP7 Liberty files under FLOW_HOME"; exit 1; }
 [ ${#units[@]} -gt 0 ] || { echo "pnr-eq: no units named"; exit 1; }
 
-# List the slow-corner cells and the macros, as synthesis reads them
-libs=()
-for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
-  SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib; do
-  libs+=("$lib_dir/asap7sc7p5t_$group")
-done
-for macro in fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46; do
-  libs+=("$lib_dir/$macro.lib")
-done
+# List the slow-corner cells and the macros
+source "$tools/eq_libs.sh"
+eq_liberty_files pnr-eq || exit 1
 lib_args=()
 for lib in "${libs[@]}"; do
-  [ -f "$lib" ] || { echo "pnr-eq: missing Liberty file $lib"; exit 1; }
   lib_args+=(--lib "$lib")
 done
-lib_list=$(printf "'%s', " "${libs[@]}" | sed 's/, $//')
 
 rm -rf "$out" && mkdir -p "$out"
 
