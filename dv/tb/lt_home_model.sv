@@ -48,6 +48,7 @@ module lt_home_model
 );
 
   lt_home_core model;
+  int drop_wait;
 
   initial begin
     model = new();
@@ -103,8 +104,12 @@ module lt_home_model
     end
 
     // Follow the connect handshake
+    // A home node slow to drop its transactions keeps offering its FDAT_UP transfer for home_drop_delay cycles
     if (!fab_coh_req && fab_coh_ack) begin
-      if (model.ack_delay == 0) begin
+      if (model.ack_delay == 0 && drop_wait < home_drop_delay) begin
+        drop_wait++;
+      end else if (model.ack_delay == 0) begin
+        drop_wait = 0;
         model.disconnect();
         model.ack_delay = 1 + rnd(6);
       end else if (--model.ack_delay == 0) begin
@@ -131,7 +136,7 @@ module lt_home_model
     end else begin
       fab_snp_valid <= 1'b0;
     end
-    if (!fab_up_valid || fab_up_ready || !model.connected) begin
+    if (!fab_up_valid || fab_up_ready || (!model.connected && drop_wait == 0)) begin
       model.choose_up();
       fab_up_valid <= (model.up_fill >= 0) || model.up_has_comp;
       fab_up_data_valid <= (model.up_fill >= 0);

@@ -163,6 +163,7 @@ package lt_tb_pkg;
   int peer_snoop_delay = 0;
   int peer_read_snoop_pct = 20;
   int home_comp_delay = 8;
+  int home_drop_delay = 0;
   int check_hits = 1;
 
   // Holds that directed tests use to order events
