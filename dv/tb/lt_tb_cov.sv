@@ -488,6 +488,15 @@ module lt_tb_cov
     return 1'b1;
   endfunction
 
+  // Name the transaction whose ack is offered on RSP
+  // The ack at the head of the queue waits in the RSP output outside the queue's places, so a core with every
+  // transaction ID waiting for its ack is counted from both.
+  function automatic logic [NUM_TXN-1:0] offered_ack(input logic valid, input logic ack_valid,
+                                                     input logic [TXN_W-1:0] id);
+    offered_ack = '0;
+    if (valid && ack_valid) offered_ack[id] = 1'b1;
+  endfunction
+
   // Tell whether any request buffer slot is taken, or every slot of one core
   function automatic logic slot_taken(input logic [NUM_SLOTS*RB_ST_W-1:0] states,
                                       input int first, input int count);
@@ -583,7 +592,9 @@ module lt_tb_cov
     assign ingress_queued[c] = dut.u_ingress.g_core[c].ig_count_q != 2'd0;
     assign credit_stall[c] = dut.u_ingress.g_core[c].ig_count_q != 2'd0 &&
         dut.u_ingress.g_core[c].ig_head_complete && !dut.u_ingress.g_core[c].ig_head_credit;
-    assign ack_queue_full[c] = &dut.u_egress.g_core[c].eg_ack_pending_q;
+    assign ack_queue_full[c] = &(dut.u_egress.g_core[c].eg_ack_pending_q |
+                                 offered_ack(dut.core_rsp_valid[c], dut.core_rsp_ack_valid[c],
+                                             dut.core_rsp_ack_txn_id[c*TXN_W+:TXN_W]));
     assign prb_queue_full[c] = dut.u_egress.g_core[c].eg_prb_count_q == PRB_QUEUE_DEPTH;
   end
 
