@@ -449,6 +449,7 @@ module lt_tb;
 `include "lt_tests_maint.svh"
 `include "lt_tests_prot.svh"
 `include "lt_tests_cov.svh"
+`include "lt_tests_bins.svh"
 
   // Run the test named by +TEST from the group that holds it
   task automatic run_test(string name);
@@ -459,6 +460,7 @@ module lt_tb;
     if (!found) run_test_maint(name, found);
     if (!found) run_test_prot(name, found);
     if (!found) run_test_cov(name, found);
+    if (!found) run_test_bins(name, found);
     if (!found) fail($sformatf("unknown test %s", name));
   endtask
 

@@ -1,0 +1,622 @@
+// Top-level tests: timed cases for the plan's cover points
+
+  // Tests are static methods, so that Verilator builds each as a function of its own instead of
+  // inlining every test into the one process that calls run_test
+  class lt_tests_bins extends lt_tb_steps;
+    // Count the events of a line since a cycle that carry one value
+    static function int count_value(string kind, addr_t a, int core, longint after, int value);
+      int count;
+      count = 0;
+      foreach (events[i])
+        if (events[i].kind == kind && events[i].addr == a && (core < 0 || events[i].core == core)
+            && events[i].cycle >= after && events[i].value == value)
+          count++;
+      return count;
+    endfunction
+
+    // Check that a line is read back from the L2 or memory with its last value
+    static task read_back(addr_t lines[$], int core);
+      foreach (lines[i]) load(core, lines[i]);
+      wait_idle();
+    endtask
+
+    // Run one maintenance command on a set and way and return WRITEBACKS
+    static task setway_command(int op, addr_t a, int way, output int writebacks, input string what);
+      lt_tests_maint::mnt_set_setway(bank_of(a), set_of(a), way);
+      lt_tests_maint::mnt_start(op);
+      lt_tests_maint::mnt_wait_done(writebacks, what);
+    endtask
+
+    // Clean and clean-invalidate S lines with S holders, an empty way and an M line without holders
+    static task test_maint_shared_holders();
+      addr_t x;
+      addr_t y;
+      addr_t z;
+      int wb;
+      int way;
+      longint start;
+      reset_dut();
+      home_grant_e = 0;
+      evict_mode = 1;
+
+      // Clean-invalidate by address of an S line held S by two cores
+      x = make_addr(1 % NUM_BANKS, 21, 4);
+      load(0, x);
+      wait_idle();
+      load(1, x);
+      wait_idle();
+      expect_int(ref_model.l1_of(x, 1), ST_S, "core 1 state on the S line");
+      $display("[%0d] clean-invalidate by address of an S line held by cores 0 and 1", cycle);
+      start = cycle;
+      lt_tests_maint::mnt_set_addr(x);
+      lt_tests_maint::mnt_start(MAINT_CLEAN_INV_ADDR);
+      lt_tests_maint::mnt_wait_done(wb, "clean-invalidate of an S line");
+      wait_idle();
+      expect_int(wb, 0, "MAINT_STATUS.WRITEBACKS of an S line");
+      expect_int(count_value("PRB", x, 0, start, PRB_INVALIDATE), 1, "invalidate probes of core 0");
+      expect_int(count_value("PRB", x, 1, start, PRB_INVALIDATE), 1, "invalidate probes of core 1");
+      expect_int(count_since("WRITE_BACK", x, -1, start) + count_since("WRITE_CLEAN", x, -1, start), 0,
+                 "fabric writes of an S line");
+      lt_tests_maint::mnt_check_removed(x, "clean-invalidate of an S line");
+      load(2 % NUM_CORES, x);
+      wait_idle();
+      expect_int(count_since("READ_SHARED", x, -1, start), 1, "fabric reads after the clean-invalidate");
+
+      // Place the next lines in the last way through a one-way override of partition 0
+      way = NUM_WAYS - 1;
+      reg_write(REG_CTRL, 1 << CTRL_PART_EN);
+      reg_write(REG_PART_OVERRIDE_BASE, (1 << OVERRIDE_EN_BIT) | (1 << way));
+      wait_cycles(100);
+      y = make_addr(2 % NUM_BANKS, 23, 5);
+      load(0, y);
+      wait_idle();
+      load(1, y);
+      load(2 % NUM_CORES, y);
+      wait_idle();
+      expect_way(y, way);
+
+      // Clean by set and way of an empty way, then of the S line
+      $display("[%0d] clean by set and way of an empty way and of an S line with S holders", cycle);
+      start = cycle;
+      setway_command(MAINT_CLEAN_SETWAY, y, way - 1, wb, "clean of an empty way");
+      expect_int(wb, 0, "MAINT_STATUS.WRITEBACKS of an empty way");
+      setway_command(MAINT_CLEAN_SETWAY, y, way, wb, "clean of an S way");
+      wait_idle();
+      expect_int(wb, 0, "MAINT_STATUS.WRITEBACKS of an S way");
+      expect_int(count_since("PRB", y, -1, start), 0, "probes of S holders by a clean");
+      expect_int(count_since("WRITE_CLEAN", y, -1, start), 0, "WRITE_CLEANs of an S line");
+      for (int c = 0; c < 3 && c < NUM_CORES; c++)
+        expect_int(ref_model.l1_of(y, c), ST_S, $sformatf("core %0d state after the clean", c));
+
+      // Clean-invalidate by set and way of the S line
+      $display("[%0d] clean-invalidate by set and way of an S line with S holders", cycle);
+      start = cycle;
+      setway_command(MAINT_CLEAN_INV_SETWAY, y, way, wb, "clean-invalidate of an S way");
+      wait_idle();
+      expect_int(wb, 0, "MAINT_STATUS.WRITEBACKS of the S way");
+      for (int c = 0; c < 3 && c < NUM_CORES; c++)
+        expect_int(count_value("PRB", y, c, start, PRB_INVALIDATE), 1, $sformatf("invalidate probes of core %0d", c));
+      lt_tests_maint::mnt_check_removed(y, "clean-invalidate by set and way of an S line");
+
+      // Clean-invalidate by set and way of an M line that no L1 holds
+      z = make_addr(2 % NUM_BANKS, 23, 6);
+      store(0, z);
+      wait_idle();
+      flush(0, z);
+      wait_idle();
+      expect_way(z, way);
+      $display("[%0d] clean-invalidate by set and way of an M line", cycle);
+      start = cycle;
+      setway_command(MAINT_CLEAN_INV_SETWAY, z, way, wb, "clean-invalidate of an M way");
+      wait_idle();
+      expect_int(wb, 1, "MAINT_STATUS.WRITEBACKS of the M way");
+      expect_int(count_since("WRITE_BACK", z, -1, start), 1, "WRITE_BACKs of the M line");
+      expect_true(!lt_tests_maint::mnt_dirty(z), "memory holds the M line's store");
+      lt_tests_maint::mnt_check_removed(z, "clean-invalidate by set and way of an M line");
+      reg_write(REG_PART_OVERRIDE_BASE, 0);
+      reg_write(REG_CTRL, 0);
+      read_back('{x, y, z}, 3 % NUM_CORES);
+    endtask
+
+    // Check from the tag array that a line sits in the way its partition's override names
+    static task expect_way(addr_t a, int way);
+      int found;
+      line_way(a, found);
+      expect_int(found, way, $sformatf("way of line %h", a));
+    endtask
+
+    // Snoop a line in each phase of a clean and of a victim's WBB entry, once per snoop type
+    static task test_snoop_wbb_phases();
+      addr_t x;
+      addr_t y;
+      longint start;
+      int peer_kind;
+      int with_data;
+      reset_dut();
+      home_grant_e = 100;
+      for (int kind = 0; kind < 2; kind++) begin
+        peer_kind = (kind == 0) ? PEER_READ : PEER_WRITE;
+        with_data = (kind == 0) ? 3 : 2;
+
+        // Snoop a clean of an E line while its downgrade probe is unanswered
+        x = make_addr(kind % NUM_BANKS, 30 + kind, 3);
+        store(0, x);
+        wait_idle();
+        $display("[%0d] %s during the probe of a clean", cycle, kind == 0 ? "SNP_SHARED" : "SNP_INV");
+        start = cycle;
+        pack_hold[0] = 1;
+        maint_line(MAINT_CLEAN_ADDR, x, 0);
+        wait_event("PRB", x, 0, start);
+        peer(peer_kind_t'(peer_kind), x);
+        wait_cycles(120);
+        expect_int(count_since("SNP_RESP", x, -1, start), 0, "snoop answers before the clean's probe ack");
+        pack_hold[0] = 0;
+        maint_wait();
+        wait_idle();
+        expect_int(count_since(kind == 0 ? "SNP_SHARED" : "SNP_INV", x, -1, start), 1, "snoops of the cleaned line");
+        expect_int(event_value("SNP_RESP", x), with_data, "snoop answer after the clean's probe");
+        load(1, x);
+        wait_idle();
+
+        // Snoop a clean of an M line whose WRITE_CLEAN waits for FREQ
+        x = make_addr((kind + 1) % NUM_BANKS, 32 + kind, 3);
+        store(0, x);
+        wait_idle();
+        $display("[%0d] %s while a WRITE_CLEAN waits for FREQ", cycle, kind == 0 ? "SNP_SHARED" : "SNP_INV");
+        start = cycle;
+        freq_ready_pct = 0;
+
+        // Queue reads of other lines of the bank ahead of it on FREQ, so the WRITE_CLEAN stays in its WBB entry
+        for (int i = 0; i < 6; i++) load(2 % NUM_CORES, make_addr(bank_of(x), 36 + i, 5 + kind));
+        wait_cycles(40);
+        maint_line(MAINT_CLEAN_ADDR, x, 0);
+        wait_event("PACK_SENT", x, 0, start);
+        wait_cycles(30);
+        peer(peer_kind_t'(peer_kind), x);
+        wait_event("SNP_RESP", x, -1, start);
+        freq_ready_pct = 80;
+        maint_wait();
+        wait_idle();
+        expect_int(event_value("SNP_RESP", x), with_data, "snoop answer while the WRITE_CLEAN waits");
+        load(1, x);
+        wait_idle();
+
+        // Snoop a clean of an M line after its WRITE_CLEAN has reached the home node
+        x = make_addr((kind + 2) % NUM_BANKS, 34 + kind, 3);
+        store(0, x);
+        wait_idle();
+        $display("[%0d] %s after a WRITE_CLEAN is sent", cycle, kind == 0 ? "SNP_SHARED" : "SNP_INV");
+        start = cycle;
+        snoop_first[x] = (kind == 0) ? 2 : 1;
+        maint_line(MAINT_CLEAN_ADDR, x);
+        wait_idle();
+        expect_int(count_since("WRITE_CLEAN", x, -1, start), 1, "WRITE_CLEANs of the line");
+        expect_int(event_value("SNP_RESP", x), with_data, "snoop answer after the WRITE_CLEAN");
+        expect_int(event_value("COMP", x), 0, "WRITE_CLEAN data taken by the home node (dropped as a non-owner)");
+        load(1, x);
+        wait_idle();
+      end
+
+      // Snoop a victim while its invalidate probe is unanswered, in a one-way partition
+      one_way(3);
+      for (int kind = 0; kind < 2; kind++) begin
+        x = make_addr(3 % NUM_BANKS, 40 + kind, 1);
+        y = make_addr(3 % NUM_BANKS, 40 + kind, 2);
+        store(1, x);
+        wait_idle();
+        $display("[%0d] %s during a victim's probe", cycle, kind == 0 ? "SNP_SHARED" : "SNP_INV");
+        start = cycle;
+        pack_hold[1] = 1;
+        load(0, y);
+        wait_event("PRB", x, 1, start);
+        peer(kind == 0 ? PEER_READ : PEER_WRITE, x);
+        wait_cycles(150);
+        expect_int(count_since("SNP_RESP", x, -1, start), 0, "snoop answers before the victim's probe ack");
+        pack_hold[1] = 0;
+        wait_idle();
+        expect_int(count_since(kind == 0 ? "SNP_SHARED" : "SNP_INV", x, -1, start), 1, "snoops of the victim");
+        expect_int(event_value("SNP_RESP", x), 2, "snoop answer of the victim (I with data)");
+        expect_true(event_cycle("SNP_RESP", x, -1, start) > event_cycle("PACK_SENT", x, 1, start),
+                    "snoop answered after the victim's probe ack");
+        load(2 % NUM_CORES, x);
+        wait_idle();
+      end
+    endtask
+
+    // Cross a SNP_SHARED with this L2's read of a line that the home node still lists it as owning
+    static task test_snoop_shared_read_cross();
+      addr_t x;
+      longint start;
+      int wb;
+      reset_dut();
+      home_grant_e = 100;
+      evict_mode = 1;
+      x = make_addr(2 % NUM_BANKS, 27, 6);
+      load(0, x);
+      wait_idle();
+      expect_int(ref_model.home_of(x), 2, "home node view of the line (E)");
+      flush(0, x);
+      wait_idle();
+
+      // Drop the clean line silently, so the home node still lists this L2 as its owner
+      start = cycle;
+      lt_tests_maint::mnt_set_addr(x);
+      lt_tests_maint::mnt_start(MAINT_CLEAN_INV_ADDR);
+      lt_tests_maint::mnt_wait_done(wb, "clean-invalidate of a clean line");
+      expect_int(wb, 0, "MAINT_STATUS.WRITEBACKS of a clean line");
+      expect_int(count_since("WRITE_BACK", x, -1, start), 0, "WRITE_BACKs of a clean line");
+      expect_int(ref_model.home_of(x), 2, "home node view after the silent drop");
+
+      // The home node serves a peer read first, so its SNP_SHARED meets the read in flight
+      $display("[%0d] SNP_SHARED against the L2's own READ_SHARED of the line", cycle);
+      start = cycle;
+      snoop_first[x] = 2;
+      load(1, x);
+      wait_idle();
+      expect_int(count_since("SNP_SHARED", x, -1, start), 1, "SNP_SHAREDs of the line");
+      expect_int(event_value("SNP_RESP", x), 0, "snoop answer (I without data)");
+      expect_int(count_since("READ_SHARED", x, -1, start), 1, "fabric reads of the line");
+      expect_int(count_since("RSP_DATA", x, 1, start), 1, "responses to core 1");
+      load(3 % NUM_CORES, x);
+      wait_idle();
+    endtask
+
+    // Let a WRITE_BACK reach an E or S line that other cores read while it was held in the L1
+    static task test_wb_held_other_readers();
+      addr_t x;
+      longint start;
+      int wb;
+      int readers;
+      reset_dut();
+      home_grant_e = 100;
+      for (int variant = 0; variant < 3; variant++) begin
+        readers = (variant == 0) ? 1 : 2;
+        x = make_addr(variant % NUM_BANKS, 50 + variant, 7);
+        store(0, x);
+        wait_idle();
+        start = cycle;
+        req_hold[0] = 1;
+        flush(0, x);
+        wait_cycles(10);
+        expect_int(ref_model.l1_of(x, 0), ST_I, "core 0 state with its WRITE_BACK held");
+
+        // Take the data from core 0 through a read probe or a snoop
+        if (variant < 2) begin
+          $display("[%0d] WRITE_BACK held while %0d cores read, then a clean makes the line E", cycle, readers);
+          for (int r = 1; r <= readers; r++) load(r, x);
+          for (int r = 1; r <= readers; r++) wait_event("RSP_DATA", x, r, start);
+          lt_tests_maint::mnt_set_addr(x);
+          lt_tests_maint::mnt_start(MAINT_CLEAN_ADDR);
+          lt_tests_maint::mnt_wait_done(wb, "clean of the line read from the WRITE_BACK's data");
+          expect_int(wb, 1, "MAINT_STATUS.WRITEBACKS of the clean");
+        end else begin
+          $display("[%0d] WRITE_BACK held while a SNP_SHARED and two reads make the line S", cycle);
+          peer(PEER_READ, x);
+          wait_event("SNP_RESP", x, -1, start);
+          expect_int(event_value("SNP_RESP", x), 3, "snoop answer (S with data)");
+          for (int r = 1; r <= readers; r++) load(r, x);
+          for (int r = 1; r <= readers; r++) wait_event("RSP_DATA", x, r, start);
+        end
+        expect_int(count_value("PACK", x, 0, start, ST_M), 1, "M acks of core 0 from its WRITE_BACK's data");
+
+        // Release the WRITE_BACK, whose data is dropped
+        req_hold[0] = 0;
+        wait_idle();
+        expect_int(count_value("RSP_ACK", x, 0, start, OP_WRITE_BACK), 1, "acks of the WRITE_BACK");
+        expect_int(count_since("WRITE_BACK", x, -1, start), 0, "fabric WRITE_BACKs of the line");
+        load(3 % NUM_CORES, x);
+        wait_idle();
+      end
+    endtask
+
+    // Let the scrubber find single-bit errors in the tag and directory entries of M lines and in a PLRU word, and a
+    // double-bit error in the directory entry of an M line
+    static task test_err_scrub_first();
+      addr_t lines[4];
+      int ways[4];
+      int sets[4];
+      reset_dut();
+      home_grant_e = 100;
+      for (int i = 0; i < 4; i++) begin
+        sets[i] = 8 + i;
+        lines[i] = make_addr(i % NUM_BANKS, sets[i], 3);
+        lt_tests_err::dirty_line(lines[i], i % NUM_CORES);
+        must_find_way(lines[i], ways[i]);
+      end
+      flip_code(ARR_TAG, bank_of(lines[0]), sets[0], ways[0], 0, TAG_TAG_LSB + 1);
+      flip_code(ARR_DIR, bank_of(lines[1]), sets[1], ways[1], 0, DIR_PRES_LSB + 1);
+      flip_code(ARR_PLRU, bank_of(lines[2]), sets[2], 0, 0, 1);
+      flip_code_pair(ARR_DIR, bank_of(lines[3]), sets[3], ways[3], 0, DIR_PRES_LSB, DIR_PRES_LSB + 2);
+      $display("[%0d] scrubber on, errors in sets %0d to %0d", cycle, sets[0], sets[3]);
+      reg_write(REG_SCRUB_CTRL, (1 << SCRUB_EN_BIT) | (4 << SCRUB_INTERVAL_LSB));
+      errlog_collect(4, SETS_PER_BANK * 8 + 2000);
+      reg_write(REG_SCRUB_CTRL, 4 << SCRUB_INTERVAL_LSB);
+      wait_idle();
+      errlog_poll();
+      expect_log(ERR_CORRECTABLE, ARR_TAG, bank_of(lines[0]), sets[0], ways[0], 0);
+      expect_log(ERR_CORRECTABLE, ARR_DIR, bank_of(lines[1]), sets[1], ways[1], 0);
+      expect_log(ERR_CORRECTABLE, ARR_PLRU, bank_of(lines[2]), sets[2], 0, 0);
+      expect_log(ERR_UE_RECOVERED, ARR_DIR, bank_of(lines[3]), sets[3], ways[3], 0);
+      expect_log_empty();
+
+      // Every line still reads its last store, the one with the rebuilt entry through a probe of every core
+      read_back('{lines[0], lines[1], lines[2], lines[3]}, 1);
+      peer(PEER_READ_INV, lines[3]);
+      wait_idle();
+      read_back('{lines[3]}, 2 % NUM_CORES);
+    endtask
+
+    // Put a single-bit error in a clean line that leaves as a victim or through a clean while an L1 holds it in E.
+    // Whether the block reads the L2 copy of such a line is left open by the specification, so the test accepts
+    // one correctable entry for the word or none.
+    static task test_err_clean_victim_sbe();
+      addr_t x;
+      addr_t y;
+      int way;
+      int entries;
+      log_entry_t e;
+      reset_dut();
+      home_grant_e = 100;
+      evict_mode = 1;
+      for (int variant = 0; variant < 3; variant++) begin
+        x = make_addr(variant % NUM_BANKS, 44 + variant, 1);
+        y = make_addr(variant % NUM_BANKS, 44 + variant, 2);
+        if (variant == 0) one_way(3);
+        load(1, x);
+        wait_idle();
+        expect_int(ref_model.l1_of(x, 1), ST_E, "core 1 state of the clean line");
+        must_find_way(x, way);
+        flip_code(ARR_DATA, bank_of(x), set_of(x), way, 3, 9);
+        $display("[%0d] clean line with a data single-bit error leaves, variant %0d", cycle, variant);
+        case (variant)
+          0: load(0, y);
+          1: maint_line(MAINT_CLEAN_INV_ADDR, x);
+          default: maint_line(MAINT_CLEAN_ADDR, x);
+        endcase
+        wait_idle();
+        if (variant == 0) begin
+          reg_write(REG_PART_OVERRIDE_BASE, 0);
+          reg_write(REG_PART_OVERRIDE_BASE + 4, 0);
+          reg_write(REG_CTRL, 0);
+        end
+        wait_cycles(100);
+        errlog_poll();
+        entries = 0;
+        while (take_log(ERR_CORRECTABLE, ARR_DATA, bank_of(x), set_of(x), way, 3, e)) entries++;
+        if (entries > 1) fail($sformatf("%0d correctable entries for one single-bit error", entries));
+        note($sformatf("variant %0d: %0d correctable entries", variant, entries));
+        expect_log_empty();
+        read_back('{x}, 2 % NUM_CORES);
+        errlog_poll();
+        while (take_log(ERR_CORRECTABLE, ARR_DATA, bank_of(x), set_of(x), way, 3, e)) entries++;
+        if (entries > 1) fail($sformatf("%0d correctable entries for one single-bit error", entries));
+        if (variant == 2) expect_int(entries, 1, "correctable entries of a line kept by its clean");
+        expect_log_empty();
+      end
+    endtask
+
+    // Hold every ack of one core back while all 32 of its transaction IDs wait for one
+    static task test_flow_ack_queue_full();
+      addr_t lines[$];
+      longint start;
+      int acks;
+      reset_dut();
+      for (int i = 0; i < NUM_TXN; i++) lines.push_back(make_addr(i % NUM_BANKS, 16 + i / NUM_BANKS, 9));
+      start = cycle;
+      rsp_hold[0] = 1;
+      foreach (lines[i]) partial(0, lines[i], 64'hff << (8 * (i % 8)));
+      foreach (lines[i]) wait_event("COMP_ACK", lines[i], -1, start, 4000);
+      wait_cycles(50);
+      acks = 0;
+      foreach (lines[i]) acks += count_since("RSP_ACK", lines[i], 0, start);
+      expect_int(acks, 0, "acks taken by core 0 while it holds RSP ready low");
+      $display("[%0d] %0d stores complete in the L2, acks held by core 0", cycle, lines.size());
+      rsp_hold[0] = 0;
+      wait_idle();
+      acks = 0;
+      foreach (lines[i]) acks += count_since("RSP_ACK", lines[i], 0, start);
+      expect_int(acks, NUM_TXN, "acks of the stores");
+      while (lines.size() > 8) void'(lines.pop_back());
+      read_back(lines, 1);
+    endtask
+
+    // Fill the snoop tracker with snoops whose probes are unanswered, and offer one more
+    static task test_flow_snoop_tracker_full();
+      addr_t lines[$];
+      longint start;
+      int answers;
+      reset_dut();
+      home_grant_e = 100;
+      l1_sets = L1_MAX_SETS;
+      for (int i = 0; i < 10; i++) lines.push_back(make_addr(i % NUM_BANKS, 20 + i, 11));
+      foreach (lines[i]) store(0, lines[i]);
+      wait_idle();
+      foreach (lines[i]) expect_int(ref_model.l1_of(lines[i], 0), ST_M, $sformatf("core 0 state of line %0d", i));
+      start = cycle;
+      pack_hold[0] = 1;
+      foreach (lines[i]) peer(PEER_READ, lines[i]);
+      wait_cycles(160);
+      answers = 0;
+      foreach (lines[i]) answers += count_since("SNP_RESP", lines[i], -1, start);
+      expect_int(answers, 0, "snoop answers while core 0 holds its probe acks");
+      expect_true(fab_snp_valid && !fab_snp_ready, "a snoop waits on FSNP while eight are open");
+      $display("[%0d] eight snoops wait for probe acks, one more waits on FSNP", cycle);
+      pack_hold[0] = 0;
+      wait_idle();
+      foreach (lines[i]) begin
+        expect_int(count_since("SNP_SHARED", lines[i], -1, start), 1, $sformatf("SNP_SHAREDs of line %0d", i));
+        expect_int(event_value("SNP_RESP", lines[i]), 3, $sformatf("snoop answer of line %0d (S with data)", i));
+      end
+      read_back(lines, 1);
+    endtask
+
+    // Offer a fill beat while the block is in reset and in its init sweep, from a home node slow to drop it
+    static task test_reset_fill_offered();
+      addr_t x;
+      int waited;
+      int offered;
+      reset_dut();
+      x = make_addr(1 % NUM_BANKS, 19, 4);
+      home_drop_delay = 40;
+      load(0, x);
+      waited = 0;
+      while (!(fab_up_valid && fab_up_ready && fab_up_data_valid && !fab_up_beat) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      expect_true(waited < 2000, "beat 0 of the fill transferred");
+
+      // Assert reset before the edge at which beat 1 is offered
+      $display("[%0d] reset while beat 1 of a fill is offered", cycle);
+      lt_tests_maint::mnt_reset_assert();
+      lt_tests_maint::mnt_reset_release(4);
+      offered = 0;
+      for (int i = 0; i < 30; i++) begin
+        if (fab_up_valid && fab_up_ready) fail("FDAT_UP transfer during the init sweep");
+        if (fab_up_valid) offered++;
+        @(posedge clk);
+      end
+      expect_true(offered > 0, "the fill beat still offered in the init sweep");
+      waited = 0;
+      while (!(fab_coh_req && fab_coh_ack) && waited < SETS_PER_BANK + 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      expect_true(fab_coh_req && fab_coh_ack, "fabric port connected again");
+      home_drop_delay = 0;
+      load(0, x);
+      load(1, x);
+      wait_idle();
+    endtask
+
+    // Set up one line for a request that meets its rebuilt directory entry: the L2 state and the L1 holders that
+    // the request needs
+    static task rebuilt_setup(int index, addr_t x);
+      case (index)
+        0: begin
+          home_grant_e = 0;
+          load(0, x);
+        end
+        1, 3, 6: begin
+          home_grant_e = 100;
+          load(0, x);
+        end
+        4: begin
+          home_grant_e = 100;
+          load(0, x);
+          wait_idle();
+          load(1, x);
+        end
+        5: begin
+          lt_tests_err::dirty_line(x, 0);
+          load(1, x);
+          wait_idle();
+          load(2, x);
+        end
+        9: begin
+          home_grant_e = 100;
+          store(0, x);
+          wait_idle();
+          req_hold[0] = 1;
+          flush(0, x);
+          wait_cycles(10);
+          peer(PEER_READ, x);
+          wait_event("SNP_RESP", x);
+          wait_cycles(50);
+        end
+        default: begin
+          lt_tests_err::dirty_line(x, 0);
+          if (index == 8) load(1, x);
+        end
+      endcase
+
+      // The WRITE_BACK held in core 0 keeps the models busy
+      if (index != 9) wait_idle();
+    endtask
+
+    // Send the request of one case to its line
+    static task rebuilt_request(int index, addr_t x);
+      case (index)
+        0, 1, 2: load(1, x);
+        3: store(1, x);
+        4, 5: upgrade(1, x);
+        6, 7: partial(1, x, 64'hff00);
+        8: flush(1, x);
+        default: req_hold[0] = 0;
+      endcase
+    endtask
+
+    // Let a pass of another line of the set find a directory double-bit error, then send a request to the line:
+    // RD_SHARED on S, E and M, RD_UNIQUE on E, UPGRADE on E and M, WRITE_PARTIAL on E and M, EVICT on M and
+    // WRITE_BACK on S. Core 3's probe acks are held meanwhile, so a recovery of the entry cannot end first.
+    static task test_dir_dbe_rebuilt_requests();
+      addr_t x;
+      addr_t y;
+      int way;
+      int set;
+      int requester;
+      longint start;
+      string names[10] = '{"RD_SHARED on S", "RD_SHARED on E", "RD_SHARED on M", "RD_UNIQUE on E", "UPGRADE on E",
+                           "UPGRADE on M", "WRITE_PARTIAL on E", "WRITE_PARTIAL on M", "EVICT on M", "WRITE_BACK on S"};
+      reset_dut();
+      if (NUM_CORES < 4) begin
+        fail("dir_dbe_rebuilt_requests needs four cores");
+        return;
+      end
+      evict_mode = 1;
+      for (int index = 0; index < 10; index++) begin
+        set = 4 + 5 * index;
+        x = make_addr(index % NUM_BANKS, set, 21);
+        y = make_addr(index % NUM_BANKS, set, 22);
+        requester = (index == 9) ? 0 : 1;
+        rebuilt_setup(index, x);
+        must_find_way(x, way);
+
+        // Flip the entry and let core 3's miss on another line of the set find it
+        $display("[%0d] %s meets a rebuilt directory entry", cycle, names[index]);
+        start = cycle;
+        flip_code_pair(ARR_DIR, bank_of(x), set, way, 0, DIR_PRES_LSB, DIR_PRES_LSB + 1);
+        pack_hold[3] = 1;
+        load(3, y);
+        wait_event("RSP_DATA", y, 3, start);
+        rebuilt_request(index, x);
+        wait_cycles(150);
+        pack_hold[3] = 0;
+        wait_idle();
+
+        // Check the log, the probes and the data
+        errlog_poll();
+        expect_log(ERR_UE_RECOVERED, ARR_DIR, bank_of(x), set, way, 0);
+        expect_log_empty();
+        for (int c = 0; c < NUM_CORES; c++)
+          if (c != requester && count_since("PRB", x, c, start) == 0)
+            fail($sformatf("%s: core %0d not probed after the directory error", names[index], c));
+        read_back('{x}, 3);
+        flush(3, x);
+        wait_idle();
+      end
+    endtask
+
+    // Run a test of this group, or return 0 when the name is not one of them
+    static task run(string name, output bit found);
+      found = 1;
+      case (name)
+        "maint_shared_holders": test_maint_shared_holders();
+        "snoop_wbb_phases": test_snoop_wbb_phases();
+        "snoop_shared_read_cross": test_snoop_shared_read_cross();
+        "wb_held_other_readers": test_wb_held_other_readers();
+        "err_scrub_first": test_err_scrub_first();
+        "err_clean_victim_sbe": test_err_clean_victim_sbe();
+        "flow_ack_queue_full": test_flow_ack_queue_full();
+        "flow_snoop_tracker_full": test_flow_snoop_tracker_full();
+        "reset_fill_offered": test_reset_fill_offered();
+        "dir_dbe_rebuilt_requests": test_dir_dbe_rebuilt_requests();
+        default: found = 0;
+      endcase
+    endtask
+  endclass
+
+  // Find the test in this group
+  task automatic run_test_bins(string name, output bit found);
+    lt_tests_bins::run(name, found);
+  endtask
