@@ -93,8 +93,8 @@ so an error in an invalid way counts as clean. The finder of a data error is
 the data operation that read the word, and a maintenance clean reads its line
 as a victim read does.
 
-Which listed bins the current tests hit, and how to reach the others, is
-kept in ``dv/coverage/unhit.rst``.
+The bins that only the timed tests of ``dv/tests/lt_tests_bins.svh`` reach,
+and the window each test aims at, are listed in ``dv/coverage/unhit.rst``.
 
 Parameters and address map
 --------------------------
@@ -154,11 +154,13 @@ Fabric port
        ``perf_all_miss_dirty``
      - ``cg_backpressure::cp_freq``
    * - FSNP, FSRSP, FDAT_DN: snoop answers and snoop data
-     - ``rand_shared`` (peer agent), the tests under `Snoops`_
+     - ``rand_shared`` (peer agent), the tests under `Snoops`_,
+       ``flow_snoop_tracker_full``
      - ``cg_backpressure::cp_fsnp``, ``cp_fsrsp``, ``cp_fdat_dn``,
        ``cg_queue_full::cp_snoop_tracker``
    * - FDAT_UP: fill beats, COMP beside data, always accepted
-     - ``perf_all_miss``, ``perf_all_miss_dirty``, ``prot_edge_fabric``
+     - ``perf_all_miss``, ``perf_all_miss_dirty``, ``prot_edge_fabric``,
+       ``reset_fill_offered``
      - ``cg_backpressure::cp_fdat_up``, as for PACK
    * - FCOH connect sequence
      - ``reset_first_cycle``, ``reset_mid_traffic``,
@@ -219,7 +221,7 @@ Ordering and meeting requests
    * - WRITE_BACK racing a probe or snoop
      - ``model_wb_cross_downgrade``, ``model_wb_cross_snp_shared``,
        ``model_wb_cross_snp_inv``, ``model_wb_cross_rd_unique``,
-       ``review2_c3_wb_after_snp_shared``
+       ``review2_c3_wb_after_snp_shared``, ``wb_held_other_readers``
    * - EVICT racing a probe
      - ``evict_race_probe``
    * - UPGRADE racing an invalidate probe or SNP_INV
@@ -244,6 +246,14 @@ Ordering and meeting requests
    * - parked requests and response slots with every MSHR taken
      - ``review_r3_parked_slots``, ``tb_bank/test_parked_slots``
 
+``wb_held_other_readers`` keeps core 0's WRITE_BACK of an M line in its L1
+while the line changes under it. Reads of one or two other cores take the
+data through a downgrade probe, which core 0 answers M from the WRITE_BACK
+(L1 duty 7), and a clean then makes the L2 line E. In a third case a
+SNP_SHARED takes the data and two cores read the S line. The WRITE_BACK then
+reaches an E line with one or several S holders, or an S line with several,
+and must be acked with its data dropped and no fabric WRITE_BACK.
+
 Snoops
 ------
 
@@ -261,9 +271,11 @@ WRITE_BACK that is cancelled from one already handed to the fabric port.
      - Tests
    * - a WBB entry evicting the line
      - ``model_snp_victim_probe``, ``model_snp_wbb_sent``,
-       ``review_r2_snoop_slow_victim``, ``err_recover_wbb_snoops``
+       ``review_r2_snoop_slow_victim``, ``err_recover_wbb_snoops``,
+       ``snoop_wbb_phases``
    * - a clean in flight
-     - ``model_clean_snp_unsent``, ``model_clean_snp_sent``
+     - ``model_clean_snp_unsent``, ``model_clean_snp_sent``,
+       ``snoop_wbb_phases``
    * - the line in the tag array
      - ``rand_shared``, ``tb_bank/test_snoops``
    * - the S copy of an upgrading MSHR
@@ -271,7 +283,23 @@ WRITE_BACK that is cancelled from one already handed to the fabric port.
    * - an MSHR holding data
      - ``review_r2_snoop_dirty_collect``
    * - an MSHR with its read outstanding, or nothing
-     - ``rand_shared``, ``tb_bank/test_snoops``
+     - ``rand_shared``, ``tb_bank/test_snoops``, ``snoop_shared_read_cross``
+
+``snoop_wbb_phases`` sends each snoop type into three phases of a clean by
+address of a line that core 0 holds in M: while the downgrade probe of the
+clean is unanswered (the L2 line is still E), while the WRITE_CLEAN waits for
+FREQ behind reads of other lines of the bank, and after the WRITE_CLEAN has
+reached the home node, which serves the peer's transaction first. It then
+snoops a victim whose invalidate probe is held, in a one-way partition. The
+snoop must not be answered before the probe ack it waits for, and its answer
+must carry the L1's M data (S with data for SNP_SHARED, I with data for
+SNP_INV and for every victim). ``snoop_shared_read_cross`` drops a clean line
+silently through a clean-invalidate, so that the home node still lists this L2
+as its owner, and lets the home node serve a peer read before the L2's own
+READ_SHARED of the line. The SNP_SHARED then meets the MSHR with its read
+outstanding and must be answered I without data. Both tests send SNP_SHARED
+only for lines that the home node lists this L2 as owning, as home-node duty
+9 requires.
 
 Maintenance cleans
 ~~~~~~~~~~~~~~~~~~
@@ -280,8 +308,14 @@ Maintenance cleans
 flushes after traffic and under waiting misses, ``maint_way_disable`` removes
 ways with dirty and L1-held lines, and ``maint_reconfig_traffic`` runs all of
 them while every core runs, checking that no dirty line is lost or written
-back twice. The cover points are ``cg_maint_pass::x_op_state`` and
-``x_op_holders``, and the clean that meets a snoop is in ``cg_snoop_wbb``.
+back twice. ``maint_shared_holders`` runs a clean-invalidate by address on an
+S line held S by two cores, a clean by set and way on an empty way and on an S
+line with three S holders, and a clean-invalidate by set and way on the same
+S line and on an M line that no L1 holds. The S holders get no probe from a
+clean and exactly one invalidate probe from a clean-invalidate, no S line is
+written to the fabric, and the M line is written back once. The cover points
+are ``cg_maint_pass::x_op_state`` and ``x_op_holders``, and the clean that
+meets a snoop is in ``cg_snoop_wbb``.
 
 Errors and poison
 -----------------
@@ -299,7 +333,7 @@ set of bins of ``cg_ecc_error::x_kind_array_line_finder``.
      - Tests
    * - SBE in any array, written back
      - ``err_sbe_random``, ``err_sbe_writeback``, ``err_sbe_dir_plru``,
-       ``err_accept_random``
+       ``err_accept_random``, ``err_scrub_first``, ``err_clean_victim_sbe``
    * - DBE in a clean line found by a hit, a probing hit or a WRITE_PARTIAL
      - ``review_r4_clean_dbe_hit``, ``review_r4_clean_dbe_hit_probe``,
        ``review_r4_clean_dbe_upgrade``, ``review2_c4_partial_clean_dbe``,
@@ -313,9 +347,10 @@ set of bins of ``cg_ecc_error::x_kind_array_line_finder``.
      - ``err_dir_dbe_probe``, ``err_dir_dbe_writeback``,
        ``tb_bank/test_upgrade_dir_dbe_snoop``, ``dir_dbe_random``
    * - DBE in a directory entry found by a pass of another line or by the
-       scrubber, and an entry rebuilt after one met by a clean
+       scrubber, and an entry rebuilt after one met by a clean or a request
      - ``dir_dbe_other_line``, ``dir_dbe_scrub_probe``,
-       ``dir_dbe_clean_rebuilt``
+       ``dir_dbe_clean_rebuilt``, ``err_scrub_first``,
+       ``dir_dbe_rebuilt_requests``
    * - DBE in a tag entry, in a PLRU word, in both tag and directory
      - ``err_tag_dbe``, ``err_plru_dbe``, ``err_tag_dir_uncontained``
    * - SBE and DBE in a request payload word, on a store hit, a store miss and
@@ -355,6 +390,25 @@ sent for another operation in that window also excuses. EVICT and WRITE_BACK
 acks excuse nothing, because those requests take no MSHR and probe only for
 an error they find themselves. An error whose entry was rewritten without an
 event is counted and not checked.
+
+``err_scrub_first`` lets the scrubber, one pass every 4 cycles, find a
+single-bit error in the tag entry and in the directory entry of an M line, in
+a PLRU word and a double-bit error in the directory entry of an M line, with
+no other access to those sets. It expects exactly those four log entries and
+then reads every line back. ``err_clean_victim_sbe`` puts a single-bit error
+in a data word of a clean line that an L1 holds in E and lets the line leave
+as a victim, through a clean-invalidate, or stay through a clean. The
+specification leaves open whether the L2 copy of such a line is read, so the
+test accepts one correctable entry for the word or none, and exactly one when
+the line stays and is read again. ``dir_dbe_rebuilt_requests`` lets core 3's
+miss on another line of the set find a double-bit error in the entry of a
+line, then sends RD_SHARED on S, E and M lines, RD_UNIQUE on E, UPGRADE on E
+and M, WRITE_PARTIAL on E and M, EVICT on M and a WRITE_BACK held in the L1
+on an S line. Core 3 holds its probe acks for 150 cycles meanwhile, so a
+recovery of the entry cannot end before the request arrives. Each case
+expects one uncorrectable, recovered log entry of the directory, a probe of
+the line on every core but the requester, and the line's last value on a
+later read.
 
 Three directed tests cover the directory recovery that starts when a pass
 finds the error in the entry of a line it does not act on. Line A is held in
@@ -444,9 +498,13 @@ sweep, ``reset_wait_ready`` resets while transfers wait for ready,
 ``reset_mid_traffic`` and ``review_r6_reset_outstanding`` reset under
 traffic, and ``maint_reset_cmd`` resets during a maintenance command and
 starts one during reset. ``tb_bank/test_reset_in_traffic`` resets one bank.
-``cg_reset_phase`` shows in which phase of a miss a reset was asserted. The
-reference model accepts either value for a line whose WRITE_BACK was open at
-reset.
+``cg_reset_phase`` shows in which phase of a miss a reset was asserted.
+``reset_fill_offered`` asserts reset while beat 1 of a fill is offered, with
+a home node that keeps offering it for 40 cycles before it drops its
+transactions (step 2 of the connect sequence sets no time for the drop), and
+checks that FDAT_UP takes nothing in reset and in the init sweep and that the
+line is read again after the connect. The reference model accepts either
+value for a line whose WRITE_BACK was open at reset.
 
 Performance
 -----------
@@ -466,10 +524,15 @@ the ingress queue of a core (two beats), a core's head request waiting for
 its bank's credit, every request-buffer slot of one core in one bank, every
 MSHR of a bank, all eight WBB entries of a bank, every request-buffer slot of
 a bank parked in the replay queue, both response lines of one bank to one
-core, all 32 places of a core's ack queue, a core's probe queue in
-``lt_egress``, and all eight snoop tracker entries. ``review_r3_parked_slots``
-fills the MSHRs and the response queues, and ``tb_bank/test_mshr_pressure``
-the MSHRs of one bank.
+core, every transaction ID of a core waiting for its ack (in the ack queue or
+offered on RSP, because the oldest ack leaves the queue when it is offered), a
+core's probe queue in ``lt_egress``, and all eight snoop tracker entries.
+``review_r3_parked_slots`` fills the MSHRs and the response queues, and
+``tb_bank/test_mshr_pressure`` the MSHRs of one bank. ``flow_ack_queue_full``
+sends 32 WRITE_PARTIALs to missing lines from core 0 while it holds RSP ready
+low, and ``flow_snoop_tracker_full`` sends ten SNP_SHAREDs to lines that core
+0 holds in M while it holds its probe acks, so that eight wait in the tracker
+and one more waits on FSNP.
 
 Bins left out
 -------------
