@@ -169,12 +169,10 @@ that it can be taken off.
 Results
 -------
 
-The figures below come from ``make coverage`` in a clean-clone run of
-``bash .ci/run`` on the design of this revision: the four unit testbenches and
-the 34 tests of ``dv/coverage/coverage.list`` in the small configuration,
-every one of them passing, merged from 38 data files. The cover-point check of
-that run failed on ten bins that the list no longer hit, which were then added
-to the known misses, and the figures were read again from the same data.
+The figures below come from one ``make coverage`` run on the design of this
+revision: the four unit testbenches and the 44 tests of
+``dv/coverage/coverage.list`` in the small configuration, every one of them
+passing, merged from 48 data files.
 
 .. list-table:: Coverage per unit (``make coverage``)
    :header-rows: 1
@@ -188,10 +186,10 @@ to the known misses, and the figures were read again from the same data.
      - 47/47 (100%)
    * - ``lt_egress``
      - 189/189 (100%)
-     - 82/83 (98.8%)
+     - 83/83 (100%)
    * - ``lt_tagpipe``
-     - 1254/1260 (99.5%)
-     - 385/392 (98.2%)
+     - 1257/1260 (99.8%)
+     - 388/392 (99.0%)
    * - ``lt_dir``
      - 90/90 (100%)
      - 31/31 (100%)
@@ -244,20 +242,21 @@ to the known misses, and the figures were read again from the same data.
      - no points
      - no points
    * - Total (target 90% and 90%)
-     - 4131/4140 (99.8%)
-     - 1668/1690 (98.7%)
+     - 4134/4140 (99.9%)
+     - 1672/1690 (98.9%)
 
 The nine entries of the exclusions file remove 45 lines and 12 branch points:
 the constant functions of the SECDED encoder and decoder and of the parameter
 include file, the saturation of the 32-bit event counters, and the saturation
-of ``MAINT_STATUS.WRITEBACKS``. Of the 287 listed cover points, 244 were hit.
-The other 43 are known misses, each with what it needs in
-``dv/coverage/cover_points_known.list``, so the check passes with them
-reported. The document Coverage holes, beside the list files, describes
-behaviour that an earlier, shorter list did not reach.
+of ``MAINT_STATUS.WRITEBACKS``. All 287 listed cover points were hit, and
+``dv/coverage/cover_points_known.list`` holds no bin. The document Coverage
+holes, beside the list files, describes behaviour that an earlier, shorter
+list did not reach.
 
 The one-bank branches of the bank hash are not reached, because the list has
-no one-bank configuration. In that run, beside the rest of CI on eight cores,
-Verilator translated the whole testbench with coverage in 675 s and compiled
-its C++ at ``-O0`` in 301 s, and ``make coverage`` took 1,385 s in all. A
-second clean-clone run gave the same figures in 1,218 s.
+no one-bank configuration. In that run, on eight cores shared with other
+simulation runs (a load average of about 40), Verilator translated the whole
+testbench with coverage in 429 s and compiled its C++ at ``-O0`` in 485 s,
+and ``make coverage`` took 2,985 s in all. The ten timed cover-point tests
+took 6 to 51 s each, 166 s together on the list's two jobs. The last
+clean-clone run, before those tests were added, took 1,385 s.

@@ -106,7 +106,7 @@ CI runs `bash .ci/run` on a clean clone. It starts `make test-top-verilator`, `m
 | `make formal-ci` | 2,236 s |
 | `bash .ci/run` | 2,236 s |
 
-That run shared the machine with a layout run and a synthesis run, so its times are upper bounds. On an idle 8-core machine the run before this revision took 1,501 s.
+That run shared the machine with a layout run and a synthesis run, so its times are upper bounds. On an idle 8-core machine the run before this revision took 1,501 s. Since that run, `make coverage` runs ten more top-level tests, 44 in all. They took 166 s together on its two jobs in one `make coverage` run on a heavily loaded machine, in which the whole step took 2,985 s, and that is the only run of the longer list.
 
 ## Verification
 
@@ -115,6 +115,8 @@ The testbench in `dv/` has an L1 model per core, a home node with DRAM and a pee
 The race test group (`dv/tests/lt_tests_cov.svh`) sweeps a request against the COMP that frees its line's WBB entry, races UPGRADE, RD_UNIQUE and WRITE_PARTIAL against both snoops on a directory entry with a double-bit error at 4 and 8 cores, holds a probe ack while a clean, a set/way clean or the scrubber works on the same set, asserts reset in every phase of a miss and of a dirty eviction, puts an error in every array in front of a snoop or a clean, and holds each ready of the block's outputs low for long stretches under four-core traffic. Its models gained a probe-ack delay, a COMP delay, a chance that a peer read snoops an S holder and long ready stalls.
 
 `dir_dbe_random` injects presence-vector double-bit errors under random traffic of every core with EVICTs, WRITE_BACKs, WRITE_PARTIALs and peer snoops at 4 and 8 cores, and checks from the ports that every core is probed for the line before it is granted again. `snoop_hold_line` holds a probe ack for 300 cycles while the other cores hit and miss other lines of the snooped set, times them against their unloaded latencies, and checks that a miss whose mask allows only the snooped way waits for the snoop. The error group flips bits in the request payload RAM (timed by the request's own data) and in the shadow-tag RAM, single and double, and the random error tests draw those arrays too.
+
+The timed group (`dv/tests/lt_tests_bins.svh`) aims directed operations at windows that random traffic rarely meets. Both snoop types arrive during the probe of a clean, while its WRITE_CLEAN waits on FREQ, after the home node has taken it, and during a victim's probe, and a SNP_SHARED meets the L2's own read of a line that it dropped silently. A WRITE_BACK is held in the L1 while other cores read the line, cleans and clean-invalidates run on S lines with S holders, on an empty way and on an M line, and the scrubber or a victim read finds errors first. Requests meet a directory entry rebuilt after a double-bit error, a core holds back every ack, eight snoops wait on probe acks with one more on FSNP, and a home node that is slow to drop its transactions (`home_drop_delay`) keeps a fill beat offered through reset and the init sweep.
 
 The test plan (`doc/test_plan.rst`) maps every section of the specification to its tests and cover points. The cover points are covergroups bound into the testbench (`dv/tb/lt_tb_cov.sv`), and the bins that must be hit are listed in `dv/coverage/cover_points.list`.
 
@@ -132,9 +134,9 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | all-miss loads, FDAT_UP cycles with a fill beat, 64-cycle home node | at least 0.80 | 0.984 | `make test` (`perf_all_miss`) |
 | the same with dirty victims | reported | 0.921 | `make test` (`perf_all_miss_dirty`) |
 | isolation, victim hit rate shared over alone (Equation 4.1 of Understanding Cache Interference, Section 4.7.2), streaming aggressor on core 3 | at least 0.98 | 1.0000 (default), 0.9823 (8 cores, 16 ways) | `make test` (`part_isolation`) |
-| line coverage of the shipped RTL | at least 90% | 99.8% (4,131 of 4,140 lines, 45 excluded with their reasons) | `make coverage` |
-| branch coverage of the shipped RTL | at least 90% | 98.7% (1,668 of 1,690 branch points, 12 excluded) | `make coverage` |
-| cover points of the test plan | every listed bin hit | 244 of the 287 listed bins hit. The other 43 are known misses (see Known issues) | `make coverage` |
+| line coverage of the shipped RTL | at least 90% | 99.9% (4,134 of 4,140 lines, 45 excluded with their reasons) | `make coverage` |
+| branch coverage of the shipped RTL | at least 90% | 98.9% (1,672 of 1,690 branch points, 12 excluded) | `make coverage` |
+| cover points of the test plan | every listed bin hit | 287 of the 287 listed bins hit, no known miss | `make coverage` |
 | clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | missed: worst setup slack -91 ps, 26 failing endpoints, total -2,040 ps (see Known issues) | `make synth` |
 | layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | this revision: 34 router DRC violations on M5 and V4, so the check fails and no routed slack is measured. Third attempt, on an earlier state of this revision before the request payload took its check bits: every net routed, no DRC violation, worst setup slack 584.3 ps (WC) and 708.5 ps (BC), worst hold slack 18.2 ps (WC) and 5.8 ps (BC) | `make pnr` |
 | layout netlist equal to its RTL | a proof | third attempt: each of the 15 units of the synthesized netlist proved equal to its RTL (`make pnr-eq-units`, 3 to 59 s each), and the routed netlist proved equal to the synthesized one, 148,909 points and 69 macros at their pins (`make pnr-eq-routed`). Not run on this revision's layout, which did not route clean | `make pnr-eq-units`, `make pnr-eq-routed` |
@@ -171,7 +173,6 @@ Each line is a missed or unmeasured target, a waiver, a check that fails, or a w
 Checks that fail or are not met:
 
 - `make pnr` fails on this revision. With the request payload's check bits (two more macros) the router leaves 34 DRC violations on M5 and V4, and a power grid that kept the core's M5 stripes off the macros made it 418, so it was taken back. The third attempt, on an earlier state of this revision without those check bits, passed every step: no DRC violation, setup and hold met at both corners, every unit proved equal to its RTL, the routed netlist proved equal to the synthesized one, and the gate-level tests passed on the routed netlist. The router's check is the only DRC check of the layout, and neither LVS nor an analysis of the power grid has been run. The fake macros have one timing view, which the flow reads at both corners. The layout covers one bank, so wires between four banks and the cluster units are measured nowhere. The hold uncertainty of the layout is 10 ps, against 50 ps for setup, because hold compares launch and capture on the same edge.
-- 43 of the 287 cover points of the test plan are not hit by the coverage list (`make coverage`), so the test plan's rule that every listed bin is hit is not met. They are listed in `dv/coverage/cover_points_known.list`, each with what it needs, and `make coverage` reports them as known misses without failing, the way the runner treats a known failure. On this revision 10 bins that the list hit before are no longer hit and 6 known misses are now hit. Five of the ten are requests that meet a directory entry rebuilt after a double-bit error, which EVICTs, WRITE_BACKs and SNP_SHARED lookups now rebuild at once, four are single-bit errors found first by the scrubber or a victim read, whose draws in the random error tests moved when those tests began to draw the request payload and shadow-tag arrays, and one is a WRITE_BACK to an S line with several holders. The other known misses are requests on a rebuilt directory entry (5 more) or meeting an L1's WRITE_BACK in flight (2), snoops timed into a clean or into phases of a WBB entry, errors found by certain finders in certain arrays, clean and clean-invalidate passes on S, M or I lines or with S holders, and a full ack queue and snoop tracker, FSNP held off and FDAT_UP held off. The coverage list runs 34 tests of the small configuration only, because the whole list in Verilator does not fit beside the rest of CI.
 - The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`). pdr on the others and k-induction with Yices at depth 20 gave no answer within their 30-minute budgets. From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from the recorded states, which is sound as a bounded check of the traces through those states and says nothing of other traces. `p_txn_bound` (96 cycles) fails with both cores and snoops. The trace showed that the T0 core rotation let a request be overtaken without limit, which the arbiter now prevents (a core keeps its turn until its oldest new request is taken), but the harness bound has not been derived from the new rule and the property has not been rerun on it, so it stays a known failure of `make formal`. `p_snoop_progress` now holds at 180 cycles, the longest chain of waits that the design and the duties allow at the proof configuration, with the new home-node duties 9 and 10, but its cover reaches only 23 cycles, so it is vacuous from 24 to 179. `p_alloc_mask` is now checked over valid victims of two partitions from a sixth recorded state (f), whose allocation covers are reached in step 13 of 20. On this revision's RTL the start states, simulated from the same seeds, end elsewhere, and `make formal-ci` misses five covers (`c_owned_written_by_other` and `c_txn_wait` from state a, `c_masked_alloc`, `c_victim_masked_alloc` and `c_back_invalidate` from state c), so the properties of those states are vacuous for those cases until the seeds are chosen again. The proof script lists them as known misses. The full depths of `make formal` were not rerun on this revision: the results in `doc/formal.rst` are from the design before this revision's bank changes, and `make formal-ci` (shorter depths) is what ran on the present RTL, in CI.
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
 - `perf_random_hits_evict` (0.610) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
@@ -184,6 +185,11 @@ Known failures of the test list (each line is in `dv/tests/tests.list` as `known
 - `dir_dbe_random` (7 lines over default, small, c8w8b4 and c8w16b4), `dir_dbe_other_line` and `dir_dbe_scrub_probe` (default and c8w8b4): a directory double-bit error found by a pass of another line of the set, or by the scrubber, is logged and the entry written as rebuilt (every core listed, exclusive possible), but the directory recovery that the specification's error section asks for, downgrade probes to every core and a rebuild from the acks, is not built, so the entry stays rebuilt until the next request, snoop or clean of the line probes every core. No data is lost, because a rebuilt entry makes every later access probe every core. A first design of the recovery (a queue of found ways and an MSHR that probes without a fabric request) reached the pass of every one of these lines but one, and then hung `err_accept_multi` when new requests were held for it, so it was left out.
 
 Weaknesses found by reading or by runs:
+
+- The ten bins of requests that meet a directory entry rebuilt after a double-bit error are reached only by `dir_dbe_rebuilt_requests`, which sends each request after a miss on another line of the set has found the error and holds core 3's probe acks meanwhile, so that a directory recovery of the entry cannot end before the request arrives. On this revision the entry stays rebuilt until the request. The test has not been run against a design with that recovery, so these bins must be checked again when it lands.
+- The ack-queue bin of `cg_queue_full` counts a core as full when every transaction ID has an ack waiting in the ack queue or offered on RSP. `flow_ack_queue_full` found the oldest ack taken out of the queue's places while it waits on RSP, so with 32 IDs the queue itself held at most 31.
+- `err_clean_victim_sbe` accepts one correctable entry or none for a single-bit error in a clean line that leaves as a victim or through a clean-invalidate, because the specification does not say whether the L2 copy of such a line is read. The bin `single_x_data_x_clean_x_victim_read` shows that the victim case reads it on this revision.
+- `snoop_wbb_phases` keeps a WRITE_CLEAN out of the fabric port by holding FREQ with reads of other lines of its bank queued ahead of it. The ports cannot show the entry's phase, so the test checks the snoop's answer and the line's value, and only the cover point shows which phase was met.
 
 - The snoop and completion row at T4 still takes the WBB release of the same cycle. Freeing an entry one cycle after its release removed that path, but let a way-disable sweep under traffic write one line back twice (`maint_reconfig_traffic`, default, seed 1), so it was taken back. A request whose T4 pass meets an entry released in that cycle parks with an immediate wake and replays. `wbb_release_sweep` sweeps a request against that COMP over 121 cases and checks data and completion, but the ports cannot show which case meets the release in the same cycle, and no cover point counts it.
 - The data unit's operation queue sits in a 1R1W RAM of eight rows, of which seven are used, and a flop copy of the last pushed operation (691 bits per bank) lets the head load an operation written in the cycle before, which the RAM cannot return. Only the fields read beside the head stay in flops.
