@@ -77,7 +77,7 @@ You need Verilator 5.052, slang, Verible, GNU make, a C++ compiler, Python 3, Sy
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the default, layout and proof builds, slang `-Wextra -Werror` on the testbench in every configuration of `dv/tests/configs.list`, and Verible's format check on every RTL file |
 | `make elab` | reads each build into synthesis and refuses latches, combinational loops, undriven and multiply driven nets |
-| `make test` | the four unit testbenches and the top-level test list in the team's simulator, and a list of tests of every group in Verilator |
+| `make test` | the four unit testbenches and the top-level test list in the team's simulator, and a list of tests of every group but the timed one in Verilator |
 | `make coverage` | line and branch coverage of the shipped RTL in Verilator (the unit testbenches and `dv/coverage/coverage.list`), checked against 90% of lines and 90% of branches and against the test plan's cover points (`doc/coverage.rst`) |
 | `make formal-ci` | every proof task and cover of `make formal` at the shorter depths that CI runs |
 | `make mutants` | runs the deliberate test bugs of every unit on the table's CI line, all 34 rows |
@@ -90,7 +90,7 @@ The layout block is `lt_l2` with one bank reduced to 64 sets and the shared unit
 
 The top-level tests are listed in `dv/tests/tests.list` with the configuration of each (`dv/tests/configs.list`). One test runs by hand with `LT_TEST_LIST=<file> bash dv/run_tests.sh`. The runner starts `LT_JOBS` tests at a time in list order, so the list begins with the tests that take 30 s or more, longest first.
 
-Each test group of the testbench (`dv/tests/lt_tests_<group>.svh`) is a class of static test methods, and the steps that take time are static methods of a class that the test classes extend, so Verilator builds every test as a function of its own. The runner translates, then compiles the split C++ at `-O0` in four compile units per job. The Verilator list (`dv/tests/verilator.list`) runs tests of every group in the small and c2w8b1 configurations, and `make coverage` builds the small configuration once more with coverage and runs its own list there.
+Each test group of the testbench (`dv/tests/lt_tests_<group>.svh`) is a class of static test methods, and the steps that take time are static methods of a class that the test classes extend, so Verilator builds every test as a function of its own. The runner translates, then compiles the split C++ at `-O0` in four compile units per job. The Verilator list (`dv/tests/verilator.list`) runs tests of every group but the timed one in the small and c2w8b1 configurations, and `make coverage` builds the small configuration once more with coverage and runs its own list there, which holds every test of the timed group.
 
 CI runs `bash .ci/run` on a clean clone. It starts `make test-top-verilator`, `make coverage`, `make lint` and `make formal-ci` in the background, runs `make elab` and `make test-unit`, and then runs `make mutants` beside `make test-top`. Every log is printed. The last line, `ci: N passed, N failed`, adds up the unit testbenches, the top-level list, the mutants, the Verilator list and the coverage runs, and a step that stops without its count line (a missing tool, a failed build, a crash or a time-out) counts as one failure. Lint, elab and the proofs count through their exit status. CI aims at half an hour. These are the times of each step in the last clean-clone run, on an otherwise idle 8-core machine, each from the start of the run to the end of the step, because the steps overlap:
 
