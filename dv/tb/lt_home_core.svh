@@ -28,7 +28,6 @@ typedef struct {
   bit snoop_answered;
   bit snoop_with_data;
   bit snoop_state;
-  bit snoop_unlisted;
 } hop_t;
 
 typedef struct {
@@ -49,6 +48,8 @@ typedef struct {
 class lt_home_core;
 
   // Port values of the current cycle
+  logic fab_req_valid;
+  logic fab_req_ready;
   logic [FREQ_OP_W-1:0] fab_req_opcode;
   logic [FTXN_W-1:0] fab_req_txn_id;
   addr_t fab_req_addr;
@@ -84,6 +85,9 @@ class lt_home_core;
   longint reads_accepted;
   longint snoops_sent;
   longint writebacks_accepted;
+  int freq_wait;
+  int freq_wait_longest;
+  int snoops_since_fill[addr_t];
 
   function string kname(int kind);
     case (kind)
@@ -95,6 +99,58 @@ class lt_home_core;
       K_PEER_WRITE: return "peer write";
       default: return "peer read for ownership";
     endcase
+  endfunction
+
+  // Report a duty of the home node that the model itself is about to break
+  function void duty_error(int duty, string msg);
+    errors++;
+    $error("ERROR cycle %0d: home model breaks home-node duty %0d: %s", cycle, duty, msg);
+  endfunction
+
+  // Report an answer of the L2 that the model does not expect
+  function void answer_error(string msg);
+    errors++;
+    $error("ERROR cycle %0d: home model: %s", cycle, msg);
+  endfunction
+
+  // Tell whether a READ_SHARED or READ_UNIQUE of the line is offered on FREQ and not yet taken
+  function bit read_waits(addr_t a);
+    return connected && fab_req_valid === 1'b1 && fab_req_ready !== 1'b1 && fab_req_addr == a
+           && (fab_req_opcode == FOP_READ_SHARED || fab_req_opcode == FOP_READ_UNIQUE);
+  endfunction
+
+  // Check that a step of a transaction may go now, at the head of its line with nothing else on the line open, and
+  // that a new transaction does not start while a read of the line waits on FREQ
+  function void check_start(int seq, string what, bit starts);
+    addr_t a;
+    a = ops[seq].addr;
+    if (starts && read_waits(a)) duty_error(10, $sformatf("%s of line %h while a read of it waits on FREQ", what, a));
+    if (!line_q.exists(a) || line_q[a][0] != seq)
+      duty_error(1, $sformatf("%s of line %h starts behind another transaction of the line", what, a));
+    foreach (line_q[a][i])
+      if (line_q[a][i] != seq && ops[line_q[a][i]].phase != PH_HEAD)
+        duty_error(1, $sformatf("%s of line %h starts while a %s of the line is open", what, a,
+                                kname(ops[line_q[a][i]].kind)));
+  endfunction
+
+  // Check a snoop against the holder list, the open fills and FREQ before it is sent
+  function void check_snoop(int seq, bit snoop_type);
+    addr_t a;
+    int home;
+    string name;
+    a = ops[seq].addr;
+    home = ref_model.home_of(a);
+    name = snoop_type ? "SNP_INV" : "SNP_SHARED";
+    check_start(seq, name, 1);
+    if (home == 0) duty_error(1, $sformatf("%s of line %h, which this L2 is not listed as holding", name, a));
+    foreach (line_q[a][i])
+      if ((ops[line_q[a][i]].kind == K_READ_SHARED || ops[line_q[a][i]].kind == K_READ_UNIQUE)
+          && (ops[line_q[a][i]].phase == PH_FILL || ops[line_q[a][i]].phase == PH_COMP_ACK))
+        duty_error(2, $sformatf("%s of line %h between a fill and its COMP_ACK", name, a));
+    if (snoop_type == SNP_SHARED && home != 2)
+      duty_error(9, $sformatf("SNP_SHARED of line %h, which this L2 is listed as holding in S only", a));
+    if (snoops_since_fill.exists(a) && snoops_since_fill[a] >= 2)
+      duty_error(9, $sformatf("third snoop of line %h since its last fill to this L2", a));
   endfunction
 
   function line_t mem_read(addr_t a, output lpoison_t poison);
@@ -166,6 +222,9 @@ class lt_home_core;
     int id;
     id = alloc_snoop_id();
     if (id < 0) return;
+    check_snoop(seq, snoop_type);
+    if (!snoops_since_fill.exists(ops[seq].addr)) snoops_since_fill[ops[seq].addr] = 0;
+    snoops_since_fill[ops[seq].addr]++;
     ops[seq].snoop_id = id;
     ops[seq].snoop_type = snoop_type;
     ops[seq].phase = PH_SNOOP;
@@ -185,6 +244,7 @@ class lt_home_core;
     line_t data;
     bmask_t mask;
     a = ops[seq].addr;
+    log_event("PEER", a, -1, ops[seq].kind);
     value = mem_read(a, poison);
     void'(ref_model.check(a, value, poison, cycle, cycle, $sformatf("peer %s", kname(ops[seq].kind))));
     if (ops[seq].kind == K_PEER_WRITE) begin
@@ -212,6 +272,8 @@ class lt_home_core;
       K_READ_SHARED, K_READ_UNIQUE: begin
         if (ops[seq].phase != PH_HEAD || cycle < ops[seq].arrived + home_rt - 2 || fill_hold.exists(a)) return;
         if (home != 0) note($sformatf("home: read of line %h from a listed holder, taken as a silent drop", a));
+        check_start(seq, "fill", 0);
+        snoops_since_fill[a] = 0;
         value = mem_read(a, poison);
         fill.seq = seq;
         fill.txn = ops[seq].txn;
@@ -226,6 +288,7 @@ class lt_home_core;
       K_WRITE_BACK, K_WRITE_CLEAN: begin
         if (!write_buf.exists(ops[seq].txn) || write_buf[ops[seq].txn].beats < 2) return;
         if (cycle < ops[seq].arrived + home_comp_delay || comp_hold.exists(a)) return;
+        check_start(seq, "COMP", 0);
         if (home == 2) begin
           mem[a] = write_buf[ops[seq].txn].data;
           mem_poison[a] = write_buf[ops[seq].txn].poison;
@@ -241,21 +304,22 @@ class lt_home_core;
       end
       default: begin
         if (ops[seq].phase == PH_HEAD) begin
-          if (cycle < ops[seq].arrived + 4 + peer_snoop_delay) return;
-          if (ops[seq].kind == K_PEER_READ && (home == 2 || (home == 1 && chance(peer_read_snoop_pct)))) send_snoop(seq, SNP_SHARED);
-          else if (ops[seq].kind != K_PEER_READ && (home != 0 || chance(10))) begin
-            send_snoop(seq, SNP_INV);
-            ops[seq].snoop_unlisted = home == 0;
-          end else peer_finish(seq);
+          // Start no peer transaction of a line whose read waits on FREQ, and snoop only to take a permission away
+          if (cycle < ops[seq].arrived + 4 + peer_snoop_delay || read_waits(a)) return;
+          if (ops[seq].kind == K_PEER_READ && home == 2) send_snoop(seq, SNP_SHARED);
+          else if (ops[seq].kind == K_PEER_READ && home == 1 && chance(peer_read_snoop_pct)) send_snoop(seq, SNP_INV);
+          else if (ops[seq].kind != K_PEER_READ && home != 0) send_snoop(seq, SNP_INV);
+          else begin
+            check_start(seq, kname(ops[seq].kind), 1);
+            peer_finish(seq);
+          end
         end else if (ops[seq].phase == PH_SNOOP && ops[seq].snoop_answered) begin
           int id;
           id = ops[seq].snoop_id;
           if (ops[seq].snoop_with_data) begin
             if (!snoop_buf.exists(id) || snoop_buf[id].beats < 2) return;
-            if (!ops[seq].snoop_unlisted) begin
-              mem[a] = snoop_buf[id].data;
-              mem_poison[a] = snoop_buf[id].poison;
-            end
+            mem[a] = snoop_buf[id].data;
+            mem_poison[a] = snoop_buf[id].poison;
             snoop_buf.delete(id);
           end
           snoop_op.delete(id);
@@ -284,6 +348,7 @@ class lt_home_core;
     up_fill = -1;
     up_has_comp = 0;
     ref_model.home_state.delete();
+    snoops_since_fill.delete();
 
     // Resynchronize the reference model, since L2 and L1 contents are lost
     foreach (ref_model.hist[a]) begin
@@ -359,24 +424,23 @@ class lt_home_core;
       return;
     end
     if (!snoop_op.exists(id) || !ops.exists(snoop_op[id])) begin
-      fail($sformatf("snoop response for snoop id %0d, which is not open", id));
+      answer_error($sformatf("snoop response for snoop id %0d, which is not open", id));
       return;
     end
     seq = snoop_op[id];
-    if (ops[seq].snoop_answered) fail($sformatf("second response to snoop id %0d", id));
+    if (ops[seq].snoop_answered) answer_error($sformatf("second response to snoop id %0d", id));
     if (ops[seq].snoop_type == SNP_INV && fab_srsp_state != FSRSP_STATE_I)
-      fail($sformatf("SNP_INV id %0d of line %h answered S", id, ops[seq].addr));
-    // A snoop of a line this L2 is not listed for goes beyond home-node duty 1 and is sent now and then to exercise
-    // the answer without data. A WBB entry whose data already left with an earlier snoop can still answer it with
-    // data, which is dropped as from a non-owner.
-    if (fab_srsp_data && ref_model.home_of(ops[seq].addr) != 2 && !ops[seq].snoop_unlisted)
-      fail($sformatf("snoop id %0d of line %h answered with data, but this L2 does not own the line", id, ops[seq].addr));
+      answer_error($sformatf("SNP_INV id %0d of line %h answered S", id, ops[seq].addr));
+    if (fab_srsp_data && ref_model.home_of(ops[seq].addr) != 2)
+      answer_error($sformatf("snoop id %0d of line %h answered with data, but this L2 is not listed as its owner", id,
+                             ops[seq].addr));
     log_event("SNP_RESP", ops[seq].addr, -1, {fab_srsp_data, fab_srsp_state});
     ops[seq].snoop_answered = 1;
     ops[seq].snoop_with_data = fab_srsp_data;
     ops[seq].snoop_state = fab_srsp_state;
     ref_model.on_snoop_response(ops[seq].snoop_type, ops[seq].addr);
-    if (!fab_srsp_data && snoop_buf.exists(id)) fail($sformatf("snoop id %0d answered without data after data was sent", id));
+    if (!fab_srsp_data && snoop_buf.exists(id))
+      answer_error($sformatf("snoop id %0d answered without data after data was sent", id));
   endfunction
 
   function void take_down_data();
@@ -397,11 +461,14 @@ class lt_home_core;
       write_buf[id].beats++;
     end else begin
       if (!snoop_op.exists(id)) begin
-        fail($sformatf("snoop data for snoop id %0d, which is not open", id));
+        answer_error($sformatf("snoop data for snoop id %0d, which is not open", id));
         return;
       end
       if (ops[snoop_op[id]].snoop_answered && !ops[snoop_op[id]].snoop_with_data)
-        fail($sformatf("snoop data for snoop id %0d, answered without data", id));
+        answer_error($sformatf("snoop data for snoop id %0d, answered without data", id));
+      if (ref_model.home_of(ops[snoop_op[id]].addr) != 2)
+        answer_error($sformatf("snoop data for snoop id %0d of line %h, which this L2 is not listed as owning", id,
+                               ops[snoop_op[id]].addr));
       if (!snoop_buf.exists(id)) snoop_buf[id] = '{default: '0};
       snoop_buf[id].data[256*fab_dn_beat +: 256] = fab_dn_data;
       snoop_buf[id].poison[4*fab_dn_beat +: 4] = fab_dn_poison;

@@ -63,6 +63,8 @@ module lt_home_model
 
   always @(posedge clk) begin
     model.connected = fab_coh_req && fab_coh_ack;
+    model.fab_req_valid = fab_req_valid;
+    model.fab_req_ready = fab_req_ready;
     model.fab_req_opcode = fab_req_opcode;
     model.fab_req_txn_id = fab_req_txn_id;
     model.fab_req_addr = fab_req_addr;
@@ -94,6 +96,16 @@ module lt_home_model
       progress();
     end
     if (fab_up_valid && fab_up_ready) model.up_taken(fab_up_data_valid, fab_up_comp_valid);
+
+    // Time the request offered on FREQ against the bound of home-node duty 10
+    if (fab_req_valid === 1'b1 && fab_req_ready !== 1'b1 && model.connected) begin
+      model.freq_wait++;
+      if (model.freq_wait > model.freq_wait_longest) model.freq_wait_longest = model.freq_wait;
+      if (model.freq_wait == freq_wait_bound)
+        model.duty_error(10, $sformatf("FREQ request of line %h not taken in %0d cycles", fab_req_addr, freq_wait_bound));
+    end else begin
+      model.freq_wait = 0;
+    end
 
     // Check that nothing moves while the port is not connected
     if (!model.connected && !in_reset) begin
@@ -149,5 +161,7 @@ module lt_home_model
       if (dump_now) model.dump();
     end
   end
+
+  final $display("home node: %0d snoops sent, longest FREQ wait %0d cycles", model.snoops_sent, model.freq_wait_longest);
 
 endmodule

@@ -162,6 +162,7 @@ package lt_tb_pkg;
   int peer_max = 4;
   int peer_snoop_delay = 0;
   int peer_read_snoop_pct = 20;
+  int freq_wait_bound = 2000;
   int home_comp_delay = 8;
   int check_hits = 1;
 

@@ -375,10 +375,13 @@
     // Directory double-bit error and a snoop during an upgrading miss
 
     // Hold a line in S in three cores, give its directory entry a double-bit error, and race a unique request of one
-    // holder against a fabric snoop that comes while the READ_UNIQUE waits at the home node. The error is there at
-    // the request's lookup, or with at_snoop set only from the snoop's lookup on. The fill is held until the log has
-    // been read, which tells whether a lookup found the error before the fill or the completion pass found it. In
-    // the first case every core must be probed, and in the second only the other holders, by the MSHR itself.
+    // holder against a peer transaction that the home node serves while the READ_UNIQUE waits there. A peer store
+    // takes the S copy with SNP_INV. A peer read takes no snoop, because home-node duty 9 allows SNP_SHARED only for
+    // a line this L2 owns, so the race of SNP_SHARED with the S copy of an upgrade cannot be reached. The error is
+    // there at the request's lookup, or with at_snoop set only from the snoop's lookup on. The fill is held until
+    // the log has been read, which tells whether a lookup found the error before the fill or the completion pass
+    // found it. In the first case every core must be probed, and in the second only the other holders, by the MSHR
+    // itself.
     static task dir_dbe_race_case(int index, int kind, bit snoop_inv, bit at_snoop);
       addr_t x;
       int bank;
@@ -396,7 +399,7 @@
       requester = index % NUM_CORES;
       for (int i = 0; i < 3; i++) holders[i] = (requester + i) % NUM_CORES;
       what = $sformatf("%s of core %0d against %s, error found by the %s", cov_kind_name(kind), requester,
-                       snoop_inv ? "SNP_INV" : "SNP_SHARED", at_snoop ? "snoop" : "request");
+                       snoop_inv ? "SNP_INV" : "a peer read without a snoop", at_snoop ? "snoop" : "request");
 
       // Share the line, with the home node granting S
       home_grant_e = 0;
@@ -411,9 +414,9 @@
         wait_idle();
       end
 
-      // Put the snoop ahead of the READ_UNIQUE at the home node
+      // Put the peer transaction ahead of the READ_UNIQUE at the home node
       snoop_first[x] = snoop_inv ? 1 : 2;
-      peer_read_snoop_pct = 100;
+      peer_read_snoop_pct = 0;
       peer_snoop_delay = at_snoop ? 40 : 0;
       if (!at_snoop) flip_code_pair(ARR_DIR, bank, set, way, 0, DIR_PRES_LSB, DIR_PRES_LSB + 1);
       start = cycle;
@@ -422,8 +425,8 @@
       wait_event("READ_UNIQUE", x, -1, start);
       if (at_snoop) flip_code_pair(ARR_DIR, bank, set, way, 0, DIR_PRES_LSB, DIR_PRES_LSB + 1);
 
-      // Read the log between the snoop answer and the fill
-      wait_event("SNP_RESP", x, -1, start);
+      // Read the log between the snoop answer, or the peer read, and the fill
+      wait_event(snoop_inv ? "SNP_RESP" : "PEER", x, -1, start);
       wait_cycles(60);
       errlog_poll();
       early = log_entries.size() > 0;
@@ -433,13 +436,14 @@
       peer_read_snoop_pct = 20;
       home_grant_e = 50;
 
-      // Check the snoop answer and the probes it needed
-      answer_at = event_cycle("SNP_RESP", x, -1, start);
-      expect_int(count_since(snoop_inv ? "SNP_INV" : "SNP_SHARED", x, -1, start), 1, {what, ": snoops sent"});
-      expect_int(count_since("SNP_RESP", x, -1, start), 1, {what, ": snoop answers"});
-      expect_int(event_value_since("SNP_RESP", x, -1, start), snoop_inv ? 0 : 1,
-                 {what, snoop_inv ? ": snoop answer (I without data)" : ": snoop answer (S without data)"});
-      expect_true(answer_at >= 0 && answer_at < event_cycle("FILL", x, -1, start), {what, ": snoop answered before the fill"});
+      // Check the snoop answer and the probes it needed, or that the peer read went without a snoop
+      answer_at = event_cycle(snoop_inv ? "SNP_RESP" : "PEER", x, -1, start);
+      expect_int(count_since("SNP_INV", x, -1, start), snoop_inv ? 1 : 0, {what, ": SNP_INVs sent"});
+      expect_int(count_since("SNP_SHARED", x, -1, start), 0, {what, ": SNP_SHAREDs sent"});
+      expect_int(count_since("SNP_RESP", x, -1, start), snoop_inv ? 1 : 0, {what, ": snoop answers"});
+      if (snoop_inv) expect_int(event_value_since("SNP_RESP", x, -1, start), 0, {what, ": snoop answer (I without data)"});
+      expect_true(answer_at >= 0 && answer_at < event_cycle("FILL", x, -1, start),
+                  {what, snoop_inv ? ": snoop answered before the fill" : ": peer read served before the fill"});
       if (!at_snoop || snoop_inv) expect_true(early, {what, ": error logged before the fill"});
       for (int c = 0; c < NUM_CORES; c++) begin
         if (early)
@@ -481,8 +485,9 @@
       return -1;
     endfunction
 
-    // Run the error found by the request against both snoops and by the SNP_INV lookup, or with shared_lookup set the
-    // error found by the SNP_SHARED lookup
+    // Run the error found by the request against SNP_INV and against a peer read, and the error found by the SNP_INV
+    // lookup. With shared_lookup set the error comes while the READ_UNIQUE waits behind a peer read, which takes no
+    // snoop, so the completion pass finds it where a SNP_SHARED lookup once did.
     static task test_dir_dbe_upgrade_snoop(bit shared_lookup);
       int index;
       reset_dut();
