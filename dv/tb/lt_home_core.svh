@@ -103,14 +103,14 @@ class lt_home_core;
 
   // Report a duty of the home node that the model itself is about to break
   function void duty_error(int duty, string msg);
-    errors++;
-    $error("ERROR cycle %0d: home model breaks home-node duty %0d: %s", cycle, duty, msg);
+    fail($sformatf("home model breaks home-node duty %0d: %s", duty, msg));
+    $error("home-node duty %0d broken by the home model at cycle %0d", duty, cycle);
   endfunction
 
   // Report an answer of the L2 that the model does not expect
   function void answer_error(string msg);
-    errors++;
-    $error("ERROR cycle %0d: home model: %s", cycle, msg);
+    fail($sformatf("home model: %s", msg));
+    $error("unexpected snoop answer at cycle %0d", cycle);
   endfunction
 
   // Tell whether a READ_SHARED or READ_UNIQUE of the line is offered on FREQ and not yet taken
