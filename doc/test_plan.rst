@@ -142,6 +142,27 @@ on FREQ, FSRSP and FDAT_DN.
 Fabric port
 -----------
 
+The home model serves the transactions of each line one at a time, in the
+order they reach it, and follows the home-node duties of the interface
+specification. A peer read sends SNP_SHARED only for a line that lists this
+L2 as the owner. For a line listed as S it sends no snoop, or, with the
+chance that a test sets in ``peer_read_snoop_pct``, takes the line for the
+peer with SNP_INV. A peer write sends SNP_INV only for a line listed as held.
+No peer transaction of a line starts while a READ_SHARED or READ_UNIQUE of
+it waits on FREQ, and a test can place one peer transaction ahead of the
+next request of a line once FREQ has taken it (``snoop_first``).
+
+Before every snoop and peer transaction the model checks itself against
+duties 1, 2, 9 and 10: the transaction must be the oldest on its line with
+nothing else open there, no fill of the line may wait for its COMP_ACK, the
+snoop must take a permission away, at most two snoops may follow a fill, and
+no read of the line may wait on FREQ. It also fails a test in which a FREQ
+request waits 2,000 cycles, because the specification bounds that wait
+without a figure. A broken duty fails the test with the duty's number.
+The model fails as well on a snoop response or snoop data that it does not
+expect (a second answer, SNP_INV answered S, or data for a line that this L2
+is not listed as owning), so no snoop data is dropped unchecked.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 42 28
@@ -267,7 +288,8 @@ WRITE_BACK that is cancelled from one already handed to the fabric port.
    * - the line in the tag array
      - ``rand_shared``, ``tb_bank/test_snoops``
    * - the S copy of an upgrading MSHR
-     - ``review_r1_upgrade_snp_inv``
+     - ``review_r1_upgrade_snp_inv``, ``dir_dbe_upgrade_snoop`` (SNP_INV
+       only, because duty 9 sends no SNP_SHARED to a line held in S)
    * - an MSHR holding data
      - ``review_r2_snoop_dirty_collect``
    * - an MSHR with its read outstanding, or nothing
