@@ -729,9 +729,14 @@
       word_bytes = words_to_bytes(lpoison_t'(1) << pends[i].word);
       note($sformatf("poison outcome of line %h word %0d: either, L1 data can replace it", a, pends[i].word));
 
-      // Collect the writes live now with the poisoning records left out
+      // Collect the writes live now with the poisoning records left out, but keep the value that this word's own
+      // poisoning record saved with the poison from before it, because an L1 copy can be older than a store still
+      // open at the release, and no other record may hold the bytes that store would replace.
       foreach (hist[a][j]) begin
-        if (hist[a][j].id < 0 || hist[a][j].any_data != '0 || (hist[a][j].mask & word_bytes) == '0) continue;
+        bit own_record;
+        own_record = hist[a][j].any_data != '0 && hist[a][j].lo == pends[i].commit && hist[a][j].lo == hist[a][j].hi;
+        if (hist[a][j].id < 0 || (hist[a][j].any_data != '0 && !own_record) || (hist[a][j].mask & word_bytes) == '0)
+          continue;
         later = '0;
         foreach (hist[a][k])
           if (k != j && hist[a][k].id >= 0 && hist[a][k].any_data == '0 && hist[a][j].hi < hist[a][k].lo
@@ -741,7 +746,7 @@
         if (kept == '0) continue;
         rec = hist[a][j];
         rec.mask = kept;
-        rec.poison = lpoison_t'(hist[a][j].poison[pends[i].word]) << pends[i].word;
+        rec.poison = lpoison_t'(own_record ? pends[i].pre_poison : hist[a][j].poison[pends[i].word]) << pends[i].word;
         rec.own_poison = rec.poison;
         rec.part_words = '0;
         sources.push_back(rec);
