@@ -316,11 +316,29 @@ module lt_wbb (
   assign ev_mnt_pending = ((valid_q & mnt_q) != {WBB_ENTRIES{1'b0}});
   assign ev_mnt_wb_sent = wb_done && mnt_q[wb_idx_q];
 
-  // Flag a COMP for an entry whose data has not left
-  wire comp_match = bk_comp_valid && valid_q[bk_comp_entry] && data_sent_q[bk_comp_entry] &&
-      !comp_q[bk_comp_entry];
+  // Decode COMPs and data-sent notices per entry as they arrive
+  // Both are taken one cycle after arrival, from these flops, so that a release by COMP reaches
+  // the T4 decision without the fabric unit's wires and entry decode. Delaying the two alike
+  // keeps the check of a COMP against the data it completes as it was.
+  reg [WBB_ENTRIES-1:0] comp_in_q;
+  reg [WBB_ENTRIES-1:0] data_sent_in_q;
 
-  assign ev_prot_err = (bk_comp_valid && !comp_match) ?
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comp_in_q <= {WBB_ENTRIES{1'b0}};
+      data_sent_in_q <= {WBB_ENTRIES{1'b0}};
+    end else begin
+      comp_in_q <= bk_comp_valid ?
+          ({{(WBB_ENTRIES - 1) {1'b0}}, 1'b1} << bk_comp_entry) : {WBB_ENTRIES{1'b0}};
+      data_sent_in_q <= bk_data_sent_valid ?
+          ({{(WBB_ENTRIES - 1) {1'b0}}, 1'b1} << bk_data_sent_entry) : {WBB_ENTRIES{1'b0}};
+    end
+  end
+
+  // Flag a COMP for an entry whose data has not left
+  wire [WBB_ENTRIES-1:0] comp_match = comp_in_q & valid_q & data_sent_q & ~comp_q;
+
+  assign ev_prot_err = ((comp_in_q != {WBB_ENTRIES{1'b0}}) && (comp_match == {WBB_ENTRIES{1'b0}})) ?
       ({{(PROT_ERR_W - 1) {1'b0}}, 1'b1} << PROT_COMP_NO_ENTRY) : {PROT_ERR_W{1'b0}};
 
   genvar entry;
@@ -330,8 +348,8 @@ module lt_wbb (
 
       wire alloc = tp_wbb_alloc_t4 && (tp_wbb_alloc_idx_t4 == entry);
       wire victim = dat_victim_valid && (dat_victim_idx == entry) && valid_q[entry];
-      wire comp = comp_match && (bk_comp_entry == entry);
-      wire data_sent = bk_data_sent_valid && (bk_data_sent_entry == entry) && valid_q[entry];
+      wire comp = comp_match[entry];
+      wire data_sent = data_sent_in_q[entry] && valid_q[entry];
       wire snoop = tp_wbb_snoop_t4 && (tp_wbb_snoop_idx_t4 == entry) && valid_q[entry];
       wire cancel = tp_wbb_cancel_t4 && (tp_wbb_cancel_idx_t4 == entry) && valid_q[entry];
       wire merged = tp_wbb_merged_t4 && (tp_wbb_pass_idx_t4 == entry);
