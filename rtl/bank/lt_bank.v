@@ -479,6 +479,7 @@ module lt_bank (
   wire [WBB_ENTRIES-1:0] ev_dirty;
   wire [WBB_ENTRIES-1:0] ev_probe_done;
   wire [WBB_ENTRIES-1:0] ev_release_pulse;
+  wire [WBB_ENTRIES-1:0] ev_release_external;
   wire tp_wbb_alloc_t4;
   wire [WBB_IDX_W-1:0] tp_wbb_alloc_idx_t4;
   wire [LA_W-1:0] tp_wbb_alloc_addr_t4;
@@ -792,6 +793,7 @@ module lt_bank (
       .ev_probing(ev_probing),
       .ev_dirty(ev_dirty),
       .ev_release_pulse(ev_release_pulse),
+      .ev_release_external(ev_release_external),
       .tp_wbb_alloc_t4(tp_wbb_alloc_t4),
       .tp_wbb_alloc_idx_t4(tp_wbb_alloc_idx_t4),
       .tp_wbb_alloc_addr_t4(tp_wbb_alloc_addr_t4),
@@ -1102,6 +1104,7 @@ module lt_bank (
       .ev_dirty(ev_dirty),
       .ev_probe_done(ev_probe_done),
       .ev_release_pulse(ev_release_pulse),
+      .ev_release_external(ev_release_external),
       .tp_wbb_alloc_t4(tp_wbb_alloc_t4),
       .tp_wbb_alloc_idx_t4(tp_wbb_alloc_idx_t4),
       .tp_wbb_alloc_addr_t4(tp_wbb_alloc_addr_t4),

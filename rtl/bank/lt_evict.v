@@ -23,6 +23,7 @@ module lt_evict (
     ev_dirty,
     ev_probe_done,
     ev_release_pulse,
+    ev_release_external,
     tp_wbb_alloc_t4,
     tp_wbb_alloc_idx_t4,
     tp_wbb_alloc_addr_t4,
@@ -138,6 +139,7 @@ module lt_evict (
   output wire [WBB_ENTRIES-1:0] ev_dirty;
   output wire [WBB_ENTRIES-1:0] ev_probe_done;
   output wire [WBB_ENTRIES-1:0] ev_release_pulse;
+  output wire [WBB_ENTRIES-1:0] ev_release_external;
   input wire tp_wbb_alloc_t4;
   input wire [WBB_IDX_W-1:0] tp_wbb_alloc_idx_t4;
   input wire [LA_W-1:0] tp_wbb_alloc_addr_t4;
@@ -320,6 +322,7 @@ module lt_evict (
       .ev_dirty(ev_dirty),
       .ev_probe_done(ev_probe_done),
       .ev_release_pulse(ev_release_pulse),
+      .ev_release_external(ev_release_external),
       .tp_wbb_alloc_t4(tp_wbb_alloc_t4),
       .tp_wbb_alloc_idx_t4(tp_wbb_alloc_idx_t4),
       .tp_wbb_alloc_addr_t4(tp_wbb_alloc_addr_t4),

@@ -217,6 +217,7 @@ module lt_tagpipe (
     ev_probing,
     ev_dirty,
     ev_release_pulse,
+    ev_release_external,
     tp_wbb_alloc_t4,
     tp_wbb_alloc_idx_t4,
     tp_wbb_alloc_addr_t4,
@@ -481,6 +482,7 @@ module lt_tagpipe (
   input wire [WBB_ENTRIES-1:0] ev_probing;
   input wire [WBB_ENTRIES-1:0] ev_dirty;
   input wire [WBB_ENTRIES-1:0] ev_release_pulse;
+  input wire [WBB_ENTRIES-1:0] ev_release_external;
   output wire tp_wbb_alloc_t4;
   output wire [WBB_IDX_W-1:0] tp_wbb_alloc_idx_t4;
   output wire [LA_W-1:0] tp_wbb_alloc_addr_t4;
@@ -1284,7 +1286,7 @@ module lt_tagpipe (
       .ev_free_idx(ev_free_idx),
       .ev_probing(ev_probing),
       .ev_dirty(ev_dirty),
-      .ev_release_pulse(ev_release_pulse),
+      .ev_release_external(ev_release_external),
       .dir_prior_state(dir_prior_state),
       .mshr_cpl_data(mshr_cpl_data),
       .mshr_cpl_poison(mshr_cpl_poison),

@@ -69,7 +69,7 @@ module lt_tp_decide (
     ev_free_idx,
     ev_probing,
     ev_dirty,
-    ev_release_pulse,
+    ev_release_external,
     dir_prior_state,
     mshr_cpl_data,
     mshr_cpl_poison,
@@ -260,7 +260,7 @@ module lt_tp_decide (
   input wire [WBB_IDX_W-1:0] ev_free_idx;
   input wire [WBB_ENTRIES-1:0] ev_probing;
   input wire [WBB_ENTRIES-1:0] ev_dirty;
-  input wire [WBB_ENTRIES-1:0] ev_release_pulse;
+  input wire [WBB_ENTRIES-1:0] ev_release_external;
   input wire [ISSUERS*NUM_CORES*STATE_W-1:0] dir_prior_state;
   input wire [LINE_W-1:0] mshr_cpl_data;
   input wire [LINE_WORDS-1:0] mshr_cpl_poison;
@@ -452,7 +452,10 @@ module lt_tp_decide (
   integer index;
 
   // Drop the WBB match of an entry released in this cycle
-  wire [WBB_ENTRIES-1:0] cam_wbb_live_t4 = cam_wbb_t4 & ~ev_release_pulse;
+  // A clean's finish pass is the only pass that releases an entry at its own T4, and a
+  // maintenance pass reads none of the matches below, so only releases from outside the
+  // pipeline are taken here. That keeps the finish decode out of the snoop and request rows.
+  wire [WBB_ENTRIES-1:0] cam_wbb_live_t4 = cam_wbb_t4 & ~ev_release_external;
 
   always @(*) begin
     mshr_hit = 1'b0;
@@ -495,7 +498,7 @@ module lt_tp_decide (
       if (cam_wbb_t4[index]) begin
         req_wbb_hit = 1'b1;
         req_wbb_idx = index[WBB_IDX_W-1:0];
-        req_wbb_release = ev_release_pulse[index];
+        req_wbb_release = ev_release_external[index];
       end
     end
   end

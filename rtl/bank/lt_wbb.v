@@ -11,6 +11,7 @@ module lt_wbb (
     ev_dirty,
     ev_probe_done,
     ev_release_pulse,
+    ev_release_external,
     tp_wbb_alloc_t4,
     tp_wbb_alloc_idx_t4,
     tp_wbb_alloc_addr_t4,
@@ -97,6 +98,7 @@ module lt_wbb (
   output wire [WBB_ENTRIES-1:0] ev_dirty;
   output wire [WBB_ENTRIES-1:0] ev_probe_done;
   output wire [WBB_ENTRIES-1:0] ev_release_pulse;
+  output wire [WBB_ENTRIES-1:0] ev_release_external;
   input wire tp_wbb_alloc_t4;
   input wire [WBB_IDX_W-1:0] tp_wbb_alloc_idx_t4;
   input wire [LA_W-1:0] tp_wbb_alloc_addr_t4;
@@ -386,10 +388,11 @@ module lt_wbb (
       // its line locked after COMP until its finish pass has turned M into E, and one that
       // rebuilds a directory entry keeps it until its merge pass has written the entry.
       wire owes_snoop = snoop_q[entry] && !(snp_done && (snp_idx_q == entry));
-      assign release_now[entry] = valid_q[entry] && !owes_snoop &&
+      wire release_ok = valid_q[entry] && !owes_snoop;
+      wire release_external = release_ok &&
           ((collected[entry] && !dirty_q[entry] && !merge_q[entry]) || cancel_q[entry] ||
-           finished ||
            (!clean_op_q[entry] && (comp_q[entry] || comp)));
+      assign release_now[entry] = release_external || (release_ok && finished);
       assign pass_req[entry] = valid_q[entry] && !pass_q[entry] &&
           ((merge_q[entry] && collected[entry]) || finish_q[entry]);
 
@@ -492,6 +495,7 @@ module lt_wbb (
       assign ev_dirty[entry] = valid_q[entry] && dirty_q[entry];
       assign ev_probe_done[entry] = !(valid_q[entry] && probing_q[entry]);
       assign ev_release_pulse[entry] = release_now[entry];
+      assign ev_release_external[entry] = release_external;
       assign ev_clean[entry] = valid_q[entry] && clean_op_q[entry];
       assign ev_clean_addr[entry*LA_W+:LA_W] = addr_q[entry];
       assign ev_clean_way[entry*WAY_W+:WAY_W] = way_q[entry];
