@@ -135,7 +135,7 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | line coverage of the shipped RTL | at least 90% | 99.8% (4,131 of 4,140 lines, 45 excluded with their reasons) | `make coverage` |
 | branch coverage of the shipped RTL | at least 90% | 98.7% (1,668 of 1,690 branch points, 12 excluded) | `make coverage` |
 | cover points of the test plan | every listed bin hit | 244 of the 287 listed bins hit. The other 43 are known misses (see Known issues) | `make coverage` |
-| clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | missed: worst setup slack -91 ps, 26 failing endpoints, total -2,040 ps (see Known issues) | `make synth` |
+| clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | met: worst setup slack 124 ps, no failing endpoint | `make synth` |
 | layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | this revision: 34 router DRC violations on M5 and V4, so the check fails and no routed slack is measured. Third attempt, on an earlier state of this revision before the request payload took its check bits: every net routed, no DRC violation, worst setup slack 584.3 ps (WC) and 708.5 ps (BC), worst hold slack 18.2 ps (WC) and 5.8 ps (BC) | `make pnr` |
 | layout netlist equal to its RTL | a proof | third attempt: each of the 15 units of the synthesized netlist proved equal to its RTL (`make pnr-eq-units`, 3 to 59 s each), and the routed netlist proved equal to the synthesized one, 148,909 points and 69 macros at their pins (`make pnr-eq-routed`). Not run on this revision's layout, which did not route clean | `make pnr-eq-units`, `make pnr-eq-routed` |
 | routed layout netlist from unknown start values | one top-level test passes, every control output known out of reset | third attempt: `smoke_read_miss` and `rand_shared` (layout configuration) pass on the routed netlist with its clock tree and hold buffers, zero delay, with no unknown control output | `make pnr-gate` |
@@ -147,16 +147,16 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with two checker threads. With two threads the count of states before an error changes from run to run.
 
-`make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output, counted from the clock at the reset synchronizer, and no timing of the asynchronous reset pins before placement). The last run, on the design of this revision, gave 1,066,178 um2 in 1,057,638 cells, of which 721 are RAM macros, with 187,621 flip-flops, and this worst setup slack per path group:
+`make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output, counted from the clock at the reset synchronizer, and no timing of the asynchronous reset pins before placement). The last run, on the design of this revision, gave 1,065,930 um2 in 1,058,485 cells, of which 721 are RAM macros, with 187,682 flip-flops, and this worst setup slack per path group:
 
 | Path group | Worst slack | Make target |
 | --- | --- | --- |
-| input to register | 76 ps | `make synth` |
-| register to register | -91 ps | `make synth` |
-| register to output | 1,171 ps | `make synth` |
-| input to output | 765 ps | `make synth` |
+| input to register | 126 ps | `make synth` |
+| register to register | 124 ps | `make synth` |
+| register to output | 1,187 ps | `make synth` |
+| input to output | 764 ps | `make synth` |
 
-The clock is missed. Every one of the 26 failing endpoints is a bit of the T5 directory write row of a bank, on the path from a COMP matched in the fabric unit through the same-cycle WBB release into the T4 decision. The design before this revision met the clock with 79 ps. Three runs were made on the way: with the directory-error probes, the per-line snoop hold and the two new SECDED arrays, -41 ps with 158 failing endpoints, all from the decoded maintenance sub-operation at T4 into the directory write row; with that decode moved to T3 and the T5 write rows loaded without an enable, -67 ps with 10 failing endpoints (the data unit's queue RAM read row and WBB flags, from the T4 hit way); and with the clean's rebuild of a directory entry from its acks added, which muxes the probe acks' prior states into the directory row of a merge pass, the -91 ps above. The request payload RAM is read at T2 and corrected at T3, and the data unit's operation queue and the shadow tags are now RAM macros, so none of them is among the 2,000 worst endpoints. The slack of a path moves by tens of picoseconds between nearly identical runs, because the estimate leaves high-fanout nets unbuffered.
+The clock is met with 124 ps and a total negative slack of 0, and the worst path runs from the T4 slot of a bank into its T5 directory write row. The design before this revision met the clock with 79 ps. Three runs were made on the way: with the directory-error probes, the per-line snoop hold and the two new SECDED arrays, -41 ps with 158 failing endpoints, all from the decoded maintenance sub-operation at T4 into the directory write row; with that decode moved to T3 and the T5 write rows loaded without an enable, -67 ps with 10 failing endpoints (the data unit's queue RAM read row and WBB flags, from the T4 hit way); and with the clean's rebuild of a directory entry from its acks added, which muxes the probe acks' prior states into the directory row of a merge pass, -91 ps with 26 failing endpoints and a total of -2,040 ps, all bits of the T5 directory write row, on the path from a COMP matched in the fabric unit through the same-cycle WBB release into the T4 decision. Two more runs mended it. First, the WBB takes every COMP and data-sent notice one cycle after it reaches the bank, decoded per entry into flops, so the release by a COMP starts from those flops. That run gave -199 ps with 193 failing endpoints and a total of -11,421 ps, from the decoded internal pass at T4 through the release by a clean's finish pass into the snoop and request rows, and on into the directory and tag write rows. Then the T4 match of the WBB was made to drop only entries released from outside the pipeline, because the finish pass is the only pass that releases an entry at its own T4 and reads none of those matches, and that run gave the figures above. The request payload RAM is read at T2 and corrected at T3, and the data unit's operation queue and the shadow tags are now RAM macros, so none of them is among the 2,000 worst endpoints. The slack of a path moves by tens of picoseconds between nearly identical runs, because the estimate leaves high-fanout nets unbuffered.
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
@@ -185,7 +185,7 @@ Known failures of the test list (each line is in `dv/tests/tests.list` as `known
 
 Weaknesses found by reading or by runs:
 
-- The snoop and completion row at T4 still takes the WBB release of the same cycle. Freeing an entry one cycle after its release removed that path, but let a way-disable sweep under traffic write one line back twice (`maint_reconfig_traffic`, default, seed 1), so it was taken back. A request whose T4 pass meets an entry released in that cycle parks with an immediate wake and replays. `wbb_release_sweep` sweeps a request against that COMP over 121 cases and checks data and completion, but the ports cannot show which case meets the release in the same cycle, and no cover point counts it.
+- The snoop and completion row at T4 still takes the WBB release of the same cycle. Freeing an entry one cycle after its release removed that path, but let a way-disable sweep under traffic write one line back twice (`maint_reconfig_traffic`, default, seed 1), so it was taken back. The path now starts from flops of the WBB, because a COMP and a data-sent notice are taken one cycle after they reach the bank, which holds each entry one cycle longer after its COMP, and a release by a clean's finish pass is left out of the T4 match. A pass that releases a WBB entry at its own T4 must therefore read none of the T4 matches of the WBB. A request whose T4 pass meets an entry released in that cycle parks with an immediate wake and replays. `wbb_release_sweep` sweeps a request against that COMP over 121 cases and checks data and completion, but the ports cannot show which case meets the release in the same cycle, and no cover point counts it.
 - The data unit's operation queue sits in a 1R1W RAM of eight rows, of which seven are used, and a flop copy of the last pushed operation (691 bits per bank) lets the head load an operation written in the cycle before, which the RAM cannot return. Only the fields read beside the head stay in flops.
 - The equivalence job names a read past the end of the 1R1W macro wrapper's row select, and treats unknown values of the reference as free for it. The equivalence proofs of `make pnr` run without the checker's glitch check on clocks and resets (reason in `tools/README.rst`).
 - Verilator builds the testbench at `-O0`, so long tests run slower there than in the team's simulator (`err_sbe_random` took 129 s against 81 s).
