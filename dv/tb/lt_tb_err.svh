@@ -322,12 +322,15 @@
       if (pay_armed && !pay_hit) begin
         logic [1023:0] row;
         int base;
+        // Match the slot's line address as well as the bytes, because a request that writes few
+        // bytes can match the row of an older request by content alone.
         for (int r = 0; r < NUM_SLOTS && !pay_hit; r++) begin
           row = dut.g_bank[b].u_bank.u_tagpipe.u_rbuf.u_payload_ram.mem[r];
           foreach (data_reqs[k])
             for (int shift = 0; shift <= BEAT_WORDS && !pay_hit; shift += BEAT_WORDS)
               if (!data_reqs[k].seen && data_reqs[k].cycle >= pay_since && bank_of(data_reqs[k].addr) == b
                   && (shift == 0 || (data_reqs[k].beat && data_reqs[k].opcode == OP_WRITE_PARTIAL))
+                  && dut.g_bank[b].u_bank.u_tagpipe.u_rbuf.addr_q[r] == data_reqs[k].addr
                   && payload_holds(row, data_reqs[k], shift)) begin
                 data_reqs[k].seen = 1;
                 if (!payload_wanted(data_reqs[k])) continue;
