@@ -166,11 +166,10 @@ In the last clean-clone run of `bash .ci/run` that ran every step, on this revis
 
 ## Known issues
 
-Each line is a missed or unmeasured target, a waiver, a check that fails, or a weakness found by a run or by reading, with its reason. No test of the list fails except those listed as known and the one named first below.
+Each line is a missed or unmeasured target, a waiver, a check that fails, or a weakness found by a run or by reading, with its reason. No test of the list fails except those listed as known.
 
 Checks that fail or are not met:
 
-- `err_accept_random` (c2w8b1, seed 8) fails since a COMP and a data-sent notice are taken one cycle after they reach the bank, which moves the traffic of the run. It passed before that change and is still listed as `pass`. The test finds the request buffer row of a new WRITE_PARTIAL (line 0x43, sent in cycle 1729) by comparing the bytes that the request writes with each row, and it took row 1, which still held another core's WRITE_PARTIAL to line 0x36 (sent in cycle 1616, acknowledged in cycle 1894). The block logged the flipped word 2 in cycle 1889 for set 6, the set of line 0x36, so the log is consistent with the row's real owner and the test's choice of row is the likely fault. The test has not been changed, and the row choice of its payload flips is therefore open to such a false match whenever a request writes few bytes.
 - `make pnr` fails on this revision. With the request payload's check bits (two more macros) the router leaves 34 DRC violations on M5 and V4, and a power grid that kept the core's M5 stripes off the macros made it 418, so it was taken back. The third attempt, on an earlier state of this revision without those check bits, passed every step: no DRC violation, setup and hold met at both corners, every unit proved equal to its RTL, the routed netlist proved equal to the synthesized one, and the gate-level tests passed on the routed netlist. The router's check is the only DRC check of the layout, and neither LVS nor an analysis of the power grid has been run. The fake macros have one timing view, which the flow reads at both corners. The layout covers one bank, so wires between four banks and the cluster units are measured nowhere. The hold uncertainty of the layout is 10 ps, against 50 ps for setup, because hold compares launch and capture on the same edge.
 - 43 of the 287 cover points of the test plan are not hit by the coverage list (`make coverage`), so the test plan's rule that every listed bin is hit is not met. They are listed in `dv/coverage/cover_points_known.list`, each with what it needs, and `make coverage` reports them as known misses without failing, the way the runner treats a known failure. On this revision 10 bins that the list hit before are no longer hit and 6 known misses are now hit. Five of the ten are requests that meet a directory entry rebuilt after a double-bit error, which EVICTs, WRITE_BACKs and SNP_SHARED lookups now rebuild at once, four are single-bit errors found first by the scrubber or a victim read, whose draws in the random error tests moved when those tests began to draw the request payload and shadow-tag arrays, and one is a WRITE_BACK to an S line with several holders. The other known misses are requests on a rebuilt directory entry (5 more) or meeting an L1's WRITE_BACK in flight (2), snoops timed into a clean or into phases of a WBB entry, errors found by certain finders in certain arrays, clean and clean-invalidate passes on S, M or I lines or with S holders, and a full ack queue and snoop tracker, FSNP held off and FDAT_UP held off. The coverage list runs 34 tests of the small configuration only, because the whole list in Verilator does not fit beside the rest of CI.
 - The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`). pdr on the others and k-induction with Yices at depth 20 gave no answer within their 30-minute budgets. From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from the recorded states, which is sound as a bounded check of the traces through those states and says nothing of other traces. `p_txn_bound` (96 cycles) fails with both cores and snoops. The trace showed that the T0 core rotation let a request be overtaken without limit, which the arbiter now prevents (a core keeps its turn until its oldest new request is taken), but the harness bound has not been derived from the new rule and the property has not been rerun on it, so it stays a known failure of `make formal`. `p_snoop_progress` now holds at 180 cycles, the longest chain of waits that the design and the duties allow at the proof configuration, with the new home-node duties 9 and 10, but its cover reaches only 23 cycles, so it is vacuous from 24 to 179. `p_alloc_mask` is now checked over valid victims of two partitions from a sixth recorded state (f), whose allocation covers are reached in step 13 of 20. On this revision's RTL the start states, simulated from the same seeds, end elsewhere, and `make formal-ci` misses five covers (`c_owned_written_by_other` and `c_txn_wait` from state a, `c_masked_alloc`, `c_victim_masked_alloc` and `c_back_invalidate` from state c), so the properties of those states are vacuous for those cases until the seeds are chosen again. The proof script lists them as known misses. The full depths of `make formal` were not rerun on this revision: the results in `doc/formal.rst` are from the design before this revision's bank changes, and `make formal-ci` (shorter depths) is what ran on the present RTL, in CI.
@@ -189,6 +188,7 @@ Weaknesses found by reading or by runs:
 - The snoop and completion row at T4 still takes the WBB release of the same cycle. Freeing an entry one cycle after its release removed that path, but let a way-disable sweep under traffic write one line back twice (`maint_reconfig_traffic`, default, seed 1), so it was taken back. The path now starts from flops of the WBB, because a COMP and a data-sent notice are taken one cycle after they reach the bank, which holds each entry one cycle longer after its COMP (`perf_all_miss_dirty` went from 0.921 to 0.917), and a release by a clean's finish pass is left out of the T4 match. A pass that releases a WBB entry at its own T4 must therefore read none of the T4 matches of the WBB. A request whose T4 pass meets an entry released in that cycle parks with an immediate wake and replays. `wbb_release_sweep` sweeps a request against that COMP over 121 cases and checks data and completion, but the ports cannot show which case meets the release in the same cycle, and no cover point counts it.
 - The data unit's operation queue sits in a 1R1W RAM of eight rows, of which seven are used, and a flop copy of the last pushed operation (691 bits per bank) lets the head load an operation written in the cycle before, which the RAM cannot return. Only the fields read beside the head stay in flops.
 - The equivalence job names a read past the end of the 1R1W macro wrapper's row select, and treats unknown values of the reference as free for it. The equivalence proofs of `make pnr` run without the checker's glitch check on clocks and resets (reason in `tools/README.rst`).
+- The payload flips of the error tests found a request's row in the request buffer by comparing the bytes it writes with each row, so a request that writes few bytes could take the row of an older request. `err_accept_random` (c2w8b1, seed 8) met that once COMPs were taken one cycle later: it flipped word 2 in the row of a waiting WRITE_PARTIAL to line 0x36, taking it for the row of a new one to line 0x43, and failed although the block logged the error for the row's real owner. A flip now also requires the slot's line address to match.
 - Verilator builds the testbench at `-O0`, so long tests run slower there than in the team's simulator (`err_sbe_random` took 129 s against 81 s).
 - A directory entry rebuilt after a double-bit error stays rebuilt, with every core listed, while an MSHR of a unique request waits for its fill, so that a snoop in that time probes the requester too. Such a snoop also probes cores that may hold nothing, which the specification allows. `dir_dbe_upgrade_snoop` checks the race at 4 and 8 cores.
 - A scrub pass on a way that a snoop holds skips its data read, and a scrub recovery of such a way is dropped, as for a way locked by an MSHR, so the next access finds the error again. The replay queue offers one woken request at a time, so a woken request on a snooped line holds the other wakes of its bank until the snoop ends.
