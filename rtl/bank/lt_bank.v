@@ -539,6 +539,19 @@ module lt_bank (
   wire [WAY_W-1:0] tp_wbb_alloc_way_t4;
   wire tp_wbb_alloc_mnt_t4;
   wire tp_wbb_alloc_rebuild_t4;
+  wire tp_rec_push_t4;
+  wire [SET_W-1:0] tp_rec_set_t4;
+  wire [NUM_WAYS-1:0] tp_rec_ways_t4;
+  wire tp_rec_pass_t4;
+  wire [WAY_W-1:0] tp_rec_way_t4;
+  wire [NUM_WAYS-1:0] tp_rec_found_t4;
+  wire tp_rec_alloc_t4;
+  wire tp_rec_hold;
+  wire dr_room;
+  wire dr_valid;
+  wire dr_rsv;
+  wire [SET_W-1:0] dr_set;
+  wire [WAY_W-1:0] dr_way;
   wire tp_wbb_cancel_t4;
   wire [WBB_IDX_W-1:0] tp_wbb_cancel_idx_t4;
   wire tp_ipass_done_t4;
@@ -653,6 +666,14 @@ module lt_bank (
       .tp_wbb_alloc_way_t4(tp_wbb_alloc_way_t4),
       .tp_wbb_alloc_mnt_t4(tp_wbb_alloc_mnt_t4),
       .tp_wbb_alloc_rebuild_t4(tp_wbb_alloc_rebuild_t4),
+      .tp_rec_push_t4(tp_rec_push_t4),
+      .tp_rec_set_t4(tp_rec_set_t4),
+      .tp_rec_ways_t4(tp_rec_ways_t4),
+      .tp_rec_pass_t4(tp_rec_pass_t4),
+      .tp_rec_way_t4(tp_rec_way_t4),
+      .tp_rec_found_t4(tp_rec_found_t4),
+      .tp_rec_alloc_t4(tp_rec_alloc_t4),
+      .tp_rec_hold(tp_rec_hold),
       .tp_wbb_cancel_t4(tp_wbb_cancel_t4),
       .tp_wbb_cancel_idx_t4(tp_wbb_cancel_idx_t4),
       .tp_ipass_done_t4(tp_ipass_done_t4),
@@ -888,6 +909,9 @@ module lt_bank (
       .mshr_merge_ok(mshr_merge_ok),
       .mshr_free_any(mshr_free_any),
       .mshr_free_idx(mshr_free_idx),
+      .rec_wait(dr_valid),
+      .rec_alloc_t4(tp_rec_alloc_t4),
+      .rec_rsv(dr_rsv),
       .tp_mshr_alloc_t4(tp_mshr_alloc_t4),
       .tp_mshr_alloc_idx_t4(tp_mshr_alloc_idx_t4),
       .tp_mshr_alloc_kind_t4(tp_mshr_alloc_kind_t4),
@@ -1133,6 +1157,9 @@ module lt_bank (
       .ev_mnt_pending(ev_mnt_pending),
       .ev_mnt_wb_sent(ev_mnt_wb_sent),
       .ev_ipass_valid(tp_mnt_recover_valid),
+      .dr_valid(dr_valid && dr_rsv),
+      .dr_set(dr_set),
+      .dr_way(dr_way),
       .tp_ipass_ready(tp_mnt_recover_ready),
       .ev_ipass_set(tp_mnt_recover_set),
       .ev_ipass_way(tp_mnt_recover_way),
@@ -1177,6 +1204,32 @@ module lt_bank (
 
   assign bk_prot_err = mshr_prot_err | ev_prot_err |
       ({{(PROT_ERR_W - 1) {1'b0}}, dir_prot_err} << PROT_PACK_NO_ENTRY);
+
+  // Queue the directory recoveries
+  assign tp_rec_hold = !dr_room;
+
+  lt_dir_recover #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_dir_recover (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tp_rec_push_t4(tp_rec_push_t4),
+      .tp_rec_set_t4(tp_rec_set_t4),
+      .tp_rec_ways_t4(tp_rec_ways_t4),
+      .tp_rec_pass_t4(tp_rec_pass_t4),
+      .tp_rec_way_t4(tp_rec_way_t4),
+      .tp_rec_found_t4(tp_rec_found_t4),
+      .pipe_count(tp_pipe_count),
+      .dr_room(dr_room),
+      .dr_valid(dr_valid),
+      .dr_set(dr_set),
+      .dr_way(dr_way)
+  );
 
   // Queue the error events
   wire err_pass_room;

@@ -54,6 +54,9 @@ module lt_evict (
     ev_mnt_pending,
     ev_mnt_wb_sent,
     ev_ipass_valid,
+    dr_valid,
+    dr_set,
+    dr_way,
     tp_ipass_ready,
     ev_ipass_set,
     ev_ipass_way,
@@ -169,6 +172,9 @@ module lt_evict (
   output wire ev_mnt_pending;
   output wire ev_mnt_wb_sent;
   output reg ev_ipass_valid;
+  input wire dr_valid;
+  input wire [SET_W-1:0] dr_set;
+  input wire [WAY_W-1:0] dr_way;
   input wire tp_ipass_ready;
   output reg [SET_W-1:0] ev_ipass_set;
   output reg [WAY_W-1:0] ev_ipass_way;
@@ -239,7 +245,7 @@ module lt_evict (
       .ev_err_syndrome(ev_err_syndrome)
   );
 
-  // Internal passes of the bank: merge and finish passes of cleans, and scrub recovery
+  // Internal passes of the bank: merge and finish passes of cleans, scrub and directory recovery
   // One pass at a time is offered or in the pipe, so its T4 reads this descriptor directly.
   // A scrub recovery that finds the register full is dropped, and a later access to the line
   // finds its error again.
@@ -255,6 +261,7 @@ module lt_evict (
 
   wire take_wbb_pass = !ipass_busy_q && wbb_pass_valid;
   wire take_scrub = !ipass_busy_q && !wbb_pass_valid && scrub_pending_q;
+  wire take_dir = !ipass_busy_q && !wbb_pass_valid && !scrub_pending_q && dr_valid;
 
   assign wbb_pass_ready = !ipass_busy_q;
 
@@ -285,6 +292,13 @@ module lt_evict (
         ev_ipass_set   <= scrub_set_q;
         ev_ipass_way   <= scrub_way_q;
         ev_ipass_kind  <= IPASS_RECOVER;
+        ev_ipass_addr  <= {LA_W{1'b0}};
+      end else if (take_dir) begin
+        ipass_busy_q   <= 1'b1;
+        ev_ipass_valid <= 1'b1;
+        ev_ipass_set   <= dr_set;
+        ev_ipass_way   <= dr_way;
+        ev_ipass_kind  <= IPASS_DIR;
         ev_ipass_addr  <= {LA_W{1'b0}};
       end else begin
         if (ev_ipass_valid && tp_ipass_ready) ev_ipass_valid <= 1'b0;

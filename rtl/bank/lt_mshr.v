@@ -17,6 +17,9 @@ module lt_mshr (
     mshr_merge_ok,
     mshr_free_any,
     mshr_free_idx,
+    rec_wait,
+    rec_alloc_t4,
+    rec_rsv,
     tp_mshr_alloc_t4,
     tp_mshr_alloc_idx_t4,
     tp_mshr_alloc_kind_t4,
@@ -157,6 +160,9 @@ module lt_mshr (
   output wire [M-1:0] mshr_respond;
   output wire [M-1:0] mshr_merge_ok;
   output wire mshr_free_any;
+  input wire rec_wait;
+  input wire rec_alloc_t4;
+  output wire rec_rsv;
   output reg [MSHR_W-1:0] mshr_free_idx;
 
   // Allocation at T4
@@ -642,6 +648,9 @@ module lt_mshr (
       .mshr_release_idx(tp_mshr_cpl_idx_t4),
       .ev_release_pulse(ev_release_pulse),
       .mshr_free_any(mshr_free_any),
+      .rec_wait(rec_wait),
+      .rec_alloc_t4(rec_alloc_t4),
+      .rec_rsv(rec_rsv),
       .mshr_wake_valid(mshr_wake_valid),
       .mshr_wake_slot(mshr_wake_slot),
       .tp_wake_take(tp_wake_take)

@@ -236,8 +236,10 @@ module lt_mshr_entry (
   wire is_hit_probe = (kind_q == MSHR_HIT_PROBE);
   wire is_store = (opcode_q == OP_WRITE_PARTIAL);
 
-  // An EVICT or a stale WRITE_BACK that met a rebuilt entry only probes, and is acked at the end
-  wire is_release = (opcode_q == OP_EVICT) || (opcode_q == OP_WRITE_BACK);
+  // An EVICT or a stale WRITE_BACK that met a rebuilt entry only probes, and is acked at the end.
+  // A directory recovery only probes, and answers nobody.
+  wire is_release = (opcode_q == OP_EVICT) || (opcode_q == OP_WRITE_BACK) ||
+      (opcode_q == OP_DIR_RECOVER);
   wire alloc_acked = (mshr_alloc_opcode == OP_WRITE_PARTIAL) ||
       (mshr_alloc_opcode == OP_EVICT) || (mshr_alloc_opcode == OP_WRITE_BACK);
   wire fill_done = (fill_beats_q == 2'b11);

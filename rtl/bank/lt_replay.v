@@ -22,6 +22,9 @@ module lt_replay (
     mshr_release_idx,
     ev_release_pulse,
     mshr_free_any,
+    rec_wait,
+    rec_alloc_t4,
+    rec_rsv,
     mshr_wake_valid,
     mshr_wake_slot,
     tp_wake_take
@@ -70,6 +73,9 @@ module lt_replay (
   input wire [WBB_ENTRIES-1:0] ev_release_pulse;
 
   output wire mshr_free_any;
+  input wire rec_wait;
+  input wire rec_alloc_t4;
+  output reg rec_rsv;
   output reg mshr_wake_valid;
   output reg [SLOT_W-1:0] mshr_wake_slot;
   input wire tp_wake_take;
@@ -121,10 +127,17 @@ module lt_replay (
   wire replay_rsv = tp_replay_t4 && rsv_q[tp_replay_slot_t4];
   wire replay_leaves = tp_replay_t4 && !(tp_park_t4 && tp_park_slot_t4 == tp_replay_slot_t4);
   wire take = tp_wake_take && mshr_wake_valid;
-  wire alloc_unreserved = tp_mshr_alloc_t4 && !replay_rsv;
+  wire alloc_unreserved = tp_mshr_alloc_t4 && !replay_rsv && !rec_alloc_t4;
+  wire unreserved_free = ({1'b0, free_count} > {1'b0, reserved_q} +
+                          {{COUNT_W{1'b0}}, alloc_unreserved});
   wire waiter_found = (waiter_pick != {S{1'b0}});
-  wire reserve = waiter_found &&
-      ({1'b0, free_count} > {1'b0, reserved_q} + {{COUNT_W{1'b0}}, alloc_unreserved});
+
+  // A waiting directory recovery takes the next free MSHR ahead of parked requests, so that
+  // requests cannot starve it. It keeps the MSHR until a recovery pass allocates it or the
+  // recovery queue runs empty.
+  wire rec_grab = rec_wait && !rec_rsv && unreserved_free;
+  wire rec_drop = rec_rsv && (rec_alloc_t4 || !rec_wait);
+  wire reserve = waiter_found && !rec_grab && unreserved_free;
 
   // A replay that holds a reservation may take any free MSHR, others only unreserved ones
   assign mshr_free_any = replay_rsv ? (free_count != {COUNT_W{1'b0}}) : (free_count > reserved_q);
@@ -257,9 +270,16 @@ module lt_replay (
     if (!rst_n) begin
       reserved_q <= {COUNT_W{1'b0}};
     end else begin
-      reserved_q <= reserved_q + {{(COUNT_W - 1) {1'b0}}, reserve} -
-          {{(COUNT_W - 1) {1'b0}}, replay_rsv};
+      reserved_q <= reserved_q + {{(COUNT_W - 1) {1'b0}}, reserve} +
+          {{(COUNT_W - 1) {1'b0}}, rec_grab} - {{(COUNT_W - 1) {1'b0}}, replay_rsv} -
+          {{(COUNT_W - 1) {1'b0}}, rec_drop};
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rec_rsv <= 1'b0;
+    else if (rec_grab) rec_rsv <= 1'b1;
+    else if (rec_drop) rec_rsv <= 1'b0;
   end
 
   // Update slot state

@@ -78,6 +78,14 @@ module lt_tagpipe (
     tp_wbb_alloc_way_t4,
     tp_wbb_alloc_mnt_t4,
     tp_wbb_alloc_rebuild_t4,
+    tp_rec_push_t4,
+    tp_rec_set_t4,
+    tp_rec_ways_t4,
+    tp_rec_pass_t4,
+    tp_rec_way_t4,
+    tp_rec_found_t4,
+    tp_rec_alloc_t4,
+    tp_rec_hold,
     tp_wbb_cancel_t4,
     tp_wbb_cancel_idx_t4,
     tp_ipass_done_t4,
@@ -335,6 +343,14 @@ module lt_tagpipe (
   output wire [WAY_W-1:0] tp_wbb_alloc_way_t4;
   output wire tp_wbb_alloc_mnt_t4;
   output wire tp_wbb_alloc_rebuild_t4;
+  output wire tp_rec_push_t4;
+  output wire [SET_W-1:0] tp_rec_set_t4;
+  output wire [NUM_WAYS-1:0] tp_rec_ways_t4;
+  output wire tp_rec_pass_t4;
+  output wire [WAY_W-1:0] tp_rec_way_t4;
+  output wire [NUM_WAYS-1:0] tp_rec_found_t4;
+  output wire tp_rec_alloc_t4;
+  input wire tp_rec_hold;
   output wire tp_wbb_cancel_t4;
   output wire [WBB_IDX_W-1:0] tp_wbb_cancel_idx_t4;
   output wire tp_ipass_done_t4;
@@ -739,9 +755,11 @@ module lt_tagpipe (
       .aux_valid(aux_valid),
       .aux_addr(aux_addr),
       .aux_ready(aux_ready),
-      .aux_line_valid(tp_mnt_recover_valid && ev_ipass_kind != IPASS_RECOVER),
+      .aux_line_valid(tp_mnt_recover_valid &&
+                      (ev_ipass_kind == IPASS_MERGE || ev_ipass_kind == IPASS_FINISH)),
       .aux_line(ev_ipass_addr),
       .pass_hold(tp_pass_hold),
+      .rec_hold(tp_rec_hold),
       .sel_valid_t0(sel_valid_t0),
       .sel_kind_t0(sel_kind_t0),
       .sel_slot_t0(sel_slot_t0),
@@ -1358,6 +1376,8 @@ module lt_tagpipe (
       .tp_wbb_alloc_way_t4(tp_wbb_alloc_way_t4),
       .tp_wbb_alloc_mnt_t4(tp_wbb_alloc_mnt_t4),
       .tp_wbb_alloc_rebuild_t4(tp_wbb_alloc_rebuild_t4),
+      .tp_rec_pass_t4(tp_rec_pass_t4),
+      .tp_rec_alloc_t4(tp_rec_alloc_t4),
       .tp_wbb_snoop_t4(tp_wbb_snoop_t4),
       .tp_wbb_snoop_idx_t4(tp_wbb_snoop_idx_t4),
       .tp_wbb_cancel_t4(tp_wbb_cancel_t4),
@@ -1470,6 +1490,7 @@ module lt_tagpipe (
       if (alloc_t4) begin
         sh_valid_q[alloc_idx_t4] <= 1'b1;
         sh_respond_q[alloc_idx_t4] <= (tp_mshr_alloc_opcode_t4 != OP_WRITE_PARTIAL) &&
+            (tp_mshr_alloc_opcode_t4 != OP_DIR_RECOVER) &&
             (tp_mshr_alloc_opcode_t4 != OP_EVICT) && (tp_mshr_alloc_opcode_t4 != OP_WRITE_BACK);
       end
     end
@@ -1477,7 +1498,7 @@ module lt_tagpipe (
 
   always @(posedge clk) begin
     if (alloc_t4) begin
-      sh_addr_q[alloc_idx_t4] <= addr_t4;
+      sh_addr_q[alloc_idx_t4] <= tp_mshr_alloc_addr_t4;
       sh_core_q[alloc_idx_t4] <= core_t4;
       sh_txn_q[alloc_idx_t4] <= tp_mshr_alloc_txn_t4;
       sh_opcode_q[alloc_idx_t4] <= tp_mshr_alloc_opcode_t4;
@@ -1530,6 +1551,14 @@ module lt_tagpipe (
   assign tp_err_tag_syn_t4 = tag_syn_t4;
   assign tp_err_dir_syn_t4 = dir_syn_t4;
   assign tp_pipe_count = pipe_count;
+
+  // Queue a directory recovery for every entry found with a DBE. A recovery pass adds what it
+  // finds to its own queue entry instead.
+  assign tp_rec_push_t4 = valid_t4 && (dir_dbe_t4 != {NUM_WAYS{1'b0}}) && !tp_rec_pass_t4;
+  assign tp_rec_set_t4 = set_of(addr_t4);
+  assign tp_rec_ways_t4 = dir_dbe_t4;
+  assign tp_rec_way_t4 = hit_way_t4;
+  assign tp_rec_found_t4 = dir_dbe_t4;
 
   // Check the payload only in the pass that stores the request's data or merges it into an MSHR
   wire [REQ_OP_W-1:0] req_opcode_t4 = rb_opcode[slot_t4*REQ_OP_W+:REQ_OP_W];

@@ -37,6 +37,7 @@ module lt_tp_arb (
     aux_line_valid,
     aux_line,
     pass_hold,
+    rec_hold,
     sel_valid_t0,
     sel_kind_t0,
     sel_slot_t0,
@@ -117,6 +118,7 @@ module lt_tp_arb (
   input wire aux_line_valid;
   input wire [LA_W-1:0] aux_line;
   input wire pass_hold;
+  input wire rec_hold;
 
   output reg sel_valid_t0;
   output reg [OPK_W-1:0] sel_kind_t0;
@@ -337,14 +339,16 @@ module lt_tp_arb (
     for (index = 0; index < AUX_N; index = index + 1) begin
       candidate_set = set_of(aux_addr[index*LA_W+:LA_W]);
       aux_elig[index] = aux_valid[index] && !set_busy(candidate_set, busy_valid, busy_set) &&
-          !(index == AUX_INTERNAL && aux_line_held) &&
+          !(index == AUX_INTERNAL && aux_line_held) && (index == AUX_INTERNAL || !rec_hold) &&
           (index == AUX_INTERNAL ||
            !recover_busy(candidate_set, 1'b0, {SLOT_W{1'b0}}, recover_hold, rb_addr));
     end
 
     // Count an internal pass that waits for a snoop on its line as not waiting, because holding
-    // new requests back cannot end the snoop
-    aux_live = aux_valid;
+    // new requests back cannot end the snoop. Count maintenance and scrub passes held for room
+    // in the directory recovery queue as not waiting either, because the recovery that makes
+    // room can wait for an MSHR kept for a woken request, which an urgent pass would hold back.
+    aux_live = aux_valid & {{(AUX_N - 1) {!rec_hold}}, 1'b1};
     aux_live[AUX_INTERNAL] = aux_valid[AUX_INTERNAL] &&
         !(aux_line_valid && aux_line_stable_q && aux_line_snooped_q);
 
@@ -353,6 +357,9 @@ module lt_tp_arb (
   end
 
   // Mark eligible candidates
+  // While the directory recovery queue is short of room, only completions, snoops, wakes and
+  // internal passes are taken. The queue drains through recovery passes, which wait for the
+  // MSHR that a completion frees.
   always @(*) begin
     for (index = 0; index < M; index = index + 1) begin
       cpl_elig[index] = mshr_cpl_req[index] && sh_valid[index] && !cpl_held[index] &&
@@ -360,8 +367,9 @@ module lt_tp_arb (
     end
     snp_elig = bk_snp_valid && !snp_held;
     for (index = 0; index < NUM_SLOTS; index = index + 1) begin
-      recover_elig[index] = recover_hold[index] && !slot_held[index];
+      recover_elig[index] = recover_hold[index] && !slot_held[index] && !rec_hold;
       new_elig[index] = (rb_state[index*RB_ST_W+:RB_ST_W] == RB_NEW) && !slot_held[index] &&
+          !rec_hold &&
           !slot_recovering[index] && (!slot_responds[index] || rsp_ok[index/RB_SLOTS]);
     end
     wake_elig = mshr_wake_valid && (rb_state[mshr_wake_slot*RB_ST_W+:RB_ST_W] == RB_PARKED) &&

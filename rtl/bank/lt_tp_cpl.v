@@ -282,6 +282,9 @@ module lt_tp_cpl (
       end else if (sh_opcode_t4 == OP_EVICT || sh_opcode_t4 == OP_WRITE_BACK) begin
         cs_wr_pres = mshr_cpl_refetched ? {NUM_CORES{1'b0}} : (cpl_kept & ~sh_core_bit);
         cs_wr_excl = 1'b0;
+      end else if (sh_opcode_t4 == OP_DIR_RECOVER) begin
+        cs_wr_pres = mshr_cpl_refetched ? {NUM_CORES{1'b0}} : cpl_kept;
+        cs_wr_excl = 1'b0;
       end
       cs_dop = 1'b1;
       cs_dop_kind = DOP_WR_LINE;

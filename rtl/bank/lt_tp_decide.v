@@ -143,6 +143,8 @@ module lt_tp_decide (
     tp_wbb_alloc_way_t4,
     tp_wbb_alloc_mnt_t4,
     tp_wbb_alloc_rebuild_t4,
+    tp_rec_pass_t4,
+    tp_rec_alloc_t4,
     tp_wbb_snoop_t4,
     tp_wbb_snoop_idx_t4,
     tp_wbb_cancel_t4,
@@ -339,6 +341,8 @@ module lt_tp_decide (
   output wire [WAY_W-1:0] tp_wbb_alloc_way_t4;
   output wire tp_wbb_alloc_mnt_t4;
   output wire tp_wbb_alloc_rebuild_t4;
+  output wire tp_rec_pass_t4;
+  output wire tp_rec_alloc_t4;
   output reg tp_wbb_snoop_t4;
   output wire [WBB_IDX_W-1:0] tp_wbb_snoop_idx_t4;
   output wire tp_wbb_cancel_t4;
@@ -767,6 +771,8 @@ module lt_tp_decide (
   wire [LINE_W/8-1:0] mnt_dop_mask_t4;
   wire [LINE_WORDS-1:0] mnt_dop_poison_t4;
   wire mnt_ipass_done_t4;
+  wire mnt_mshr_alloc_t4;
+  wire mnt_rec_pass_t4;
   wire mnt_wbb_merged_t4;
   wire mnt_wbb_finish_t4;
 
@@ -804,6 +810,7 @@ module lt_tp_decide (
       .mshr_state(mshr_state),
       .ev_free_any(ev_free_any),
       .ev_free_idx(ev_free_idx),
+      .mshr_free_idx(mshr_free_idx),
       .ev_probing(ev_probing),
       .ev_dirty(ev_dirty),
       .dat_free(dat_free),
@@ -845,6 +852,8 @@ module lt_tp_decide (
       .mnt_dop_mask_t4(mnt_dop_mask_t4),
       .mnt_dop_poison_t4(mnt_dop_poison_t4),
       .mnt_ipass_done_t4(mnt_ipass_done_t4),
+      .mnt_mshr_alloc_t4(mnt_mshr_alloc_t4),
+      .mnt_rec_pass_t4(mnt_rec_pass_t4),
       .mnt_wbb_merged_t4(mnt_wbb_merged_t4),
       .mnt_wbb_finish_t4(mnt_wbb_finish_t4),
       .mnt_wbb_pass_idx_t4(tp_wbb_pass_idx_t4),
@@ -894,8 +903,22 @@ module lt_tp_decide (
     tp_park_t4 = req_park;
     tp_park_wake_t4 = req_park_wake;
     tp_park_idx_t4 = req_park_idx;
+
+    // Probe every core of a rebuilt entry from the MSHR kept for the directory recovery
+    if (tp_rec_alloc_t4) begin
+      tp_mshr_alloc_t4 = 1'b1;
+      tp_mshr_alloc_kind_t4 = MSHR_HIT_PROBE;
+      tp_mshr_alloc_fetch_t4 = 1'b0;
+      tp_mshr_alloc_fop_t4 = FOP_READ_SHARED;
+      tp_mshr_alloc_way_t4 = hit_way_t4;
+      tp_mshr_alloc_victim_valid_t4 = 1'b0;
+      tp_mshr_alloc_probe_cores_t4 = mnt_probe_cores_t4;
+      tp_mshr_alloc_probe_type_t4 = PRB_DOWNGRADE;
+      tp_mshr_alloc_pre_state_t4 = hit_tag[TAG_STATE_LSB+:STATE_W];
+      tp_mshr_alloc_grant_t4 = GRANT_S;
+    end
     tp_plru_touch_t4 = req_plru_touch || cs_plru_touch;
-    tp_plru_way_t4 = is_cpl ? sh_way_t4 : hit_way_t4;
+    tp_plru_way_t4   = is_cpl ? sh_way_t4 : hit_way_t4;
   end
 
   // Data-pipe operation
@@ -981,13 +1004,15 @@ module lt_tp_decide (
   assign tp_wbb_alloc_way_t4 = mnt_wbb_way_t4;
   assign tp_wbb_alloc_mnt_t4 = is_mnt && mnt_wbb_mnt_t4;
   assign tp_wbb_alloc_rebuild_t4 = is_mnt && mnt_wbb_rebuild_t4;
+  assign tp_rec_pass_t4 = is_mnt && mnt_rec_pass_t4;
+  assign tp_rec_alloc_t4 = is_mnt && mnt_mshr_alloc_t4;
   assign tp_wbb_snoop_idx_t4 = wbb_idx;
   assign tp_wbb_cancel_t4 = cs_wbb_cancel;
   assign tp_wbb_cancel_idx_t4 = wbb_idx;
   assign tp_ipass_done_t4 = is_mnt && mnt_ipass_done_t4;
   assign tp_wbb_merged_t4 = is_mnt && mnt_wbb_merged_t4;
   assign tp_wbb_finish_t4 = is_mnt && mnt_wbb_finish_t4;
-  assign tp_probe_addr_t4 = tp_wbb_alloc_t4 ? tp_wbb_alloc_addr_t4 : addr_t4;
+  assign tp_probe_addr_t4 = (tp_wbb_alloc_t4 || is_mnt) ? tp_wbb_alloc_addr_t4 : addr_t4;
 
   // Snoop results
   always @(*) begin
@@ -1003,10 +1028,11 @@ module lt_tp_decide (
   assign tp_mshr_alloc_core_t4 = core_t4;
   assign tp_mshr_alloc_txn_t4 = txn_t4;
   // A WRITE_BACK on a rebuilt entry runs in its MSHR as a store of no bytes
-  assign tp_mshr_alloc_opcode_t4 = req_alloc_writeback ? OP_WRITE_PARTIAL : opcode_t4;
+  assign tp_mshr_alloc_opcode_t4 = tp_rec_alloc_t4 ? OP_DIR_RECOVER :
+      req_alloc_writeback ? OP_WRITE_PARTIAL : opcode_t4;
   assign tp_mshr_alloc_slot_t4 = slot_t4;
   assign tp_mshr_alloc_part_t4 = part_t4;
-  assign tp_mshr_alloc_addr_t4 = addr_t4;
+  assign tp_mshr_alloc_addr_t4 = tp_rec_alloc_t4 ? mnt_wbb_addr_t4 : addr_t4;
   assign tp_mshr_alloc_victim_idx_t4 = ev_free_idx;
   assign tp_mshr_alloc_data_t4 = req_data_t4;
   assign tp_mshr_alloc_mask_t4 = req_alloc_writeback ? {LINE_W / 8{1'b0}} : req_mask_t4;

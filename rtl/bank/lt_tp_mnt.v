@@ -26,6 +26,7 @@ module lt_tp_mnt (
     mshr_state,
     ev_free_any,
     ev_free_idx,
+    mshr_free_idx,
     ev_probing,
     ev_dirty,
     dat_free,
@@ -67,6 +68,8 @@ module lt_tp_mnt (
     mnt_dop_mask_t4,
     mnt_dop_poison_t4,
     mnt_ipass_done_t4,
+    mnt_mshr_alloc_t4,
+    mnt_rec_pass_t4,
     mnt_wbb_merged_t4,
     mnt_wbb_finish_t4,
     mnt_wbb_pass_idx_t4,
@@ -94,6 +97,7 @@ module lt_tp_mnt (
   localparam IDX_W = FTXN_INDEX_W;
   localparam DAT_FREE_W = lt_index_bits(DQ_DEPTH + 1);
   localparam [PRB_ISSUER_W-1:0] WBB_BASE = ISSUER_WBB_BASE;
+  localparam [PRB_ISSUER_W-1:0] MSHR_BASE = ISSUER_MSHR_BASE;
 
   input wire mnt_valid_t4;
   input wire [MNT_SUB_W-1:0] mnt_sub_t4;
@@ -123,6 +127,7 @@ module lt_tp_mnt (
   input wire [M*MSHR_ST_W-1:0] mshr_state;
   input wire ev_free_any;
   input wire [WBB_IDX_W-1:0] ev_free_idx;
+  input wire [MSHR_W-1:0] mshr_free_idx;
   input wire [WBB_ENTRIES-1:0] ev_probing;
   input wire [WBB_ENTRIES-1:0] ev_dirty;
   input wire [DAT_FREE_W-1:0] dat_free;
@@ -166,6 +171,8 @@ module lt_tp_mnt (
   output wire [LINE_W/8-1:0] mnt_dop_mask_t4;
   output wire [LINE_WORDS-1:0] mnt_dop_poison_t4;
   output wire mnt_ipass_done_t4;
+  output reg mnt_mshr_alloc_t4;
+  output wire mnt_rec_pass_t4;
   output reg mnt_wbb_merged_t4;
   output reg mnt_wbb_finish_t4;
   output wire [WBB_IDX_W-1:0] mnt_wbb_pass_idx_t4;
@@ -236,9 +243,13 @@ module lt_tp_mnt (
   assign mnt_ipass_done_t4 = mnt_valid_t4 && internal;
   assign mnt_wbb_addr_t4 = way_line;
   assign mnt_wbb_way_t4 = way;
-  assign mnt_probe_issuer_t4 = WBB_BASE | {{(PRB_ISSUER_W - WBB_IDX_W) {1'b0}}, ev_free_idx};
+  assign mnt_rec_pass_t4 = mnt_valid_t4 && internal && (ev_ipass_kind == IPASS_DIR);
+  assign mnt_probe_issuer_t4 = mnt_rec_pass_t4 ?
+      (MSHR_BASE | {{(PRB_ISSUER_W - MSHR_W) {1'b0}}, mshr_free_idx}) :
+      (WBB_BASE | {{(PRB_ISSUER_W - WBB_IDX_W) {1'b0}}, ev_free_idx});
   assign mnt_dop_way_t4 = way;
-  assign mnt_dop_idx_t4 = {{(IDX_W - WBB_IDX_W) {1'b0}}, ev_free_idx};
+  assign mnt_dop_idx_t4 = mnt_rec_pass_t4 ? {{(IDX_W - MSHR_W) {1'b0}}, mshr_free_idx} :
+      {{(IDX_W - WBB_IDX_W) {1'b0}}, ev_free_idx};
   assign mnt_dop_data_t4 = ev_pass_data_t4;
   assign mnt_dop_mask_t4 = {(LINE_W / 8) {1'b1}};
   assign mnt_dop_poison_t4 = ev_pass_poison_t4;
@@ -266,6 +277,7 @@ module lt_tp_mnt (
     mnt_dop_scrub_t4 = 1'b0;
     mnt_wbb_merged_t4 = 1'b0;
     mnt_wbb_finish_t4 = 1'b0;
+    mnt_mshr_alloc_t4 = 1'b0;
     bk_mnt_res_code = MNT_RES_DONE;
 
     if (mnt_valid_t4 && from_maint) begin
@@ -362,6 +374,19 @@ module lt_tp_mnt (
                 lt_bank_tag_entry(ev_ipass_addr, ST_M, way_part);
             mnt_dir_row_t4[way*DIR_ENTRY_W+DIR_COPY_LSB+:TAG_ENTRY_W] =
                 lt_bank_tag_entry(ev_ipass_addr, ST_M, way_part);
+          end
+        end
+
+        // Downgrade every core of a rebuilt entry from an MSHR that rebuilds it from the acks.
+        // The recovery holds a reserved MSHR. A line held by another operation is left to that
+        // operation's own probe round.
+        IPASS_DIR: begin
+          if (hit_t4 && way_unknown && !held) begin
+            mnt_mshr_alloc_t4 = 1'b1;
+            mnt_probe_t4 = 1'b1;
+            mnt_probe_type_t4 = PRB_DOWNGRADE;
+            mnt_dop_valid_t4 = 1'b1;
+            mnt_dop_kind_t4 = DOP_RD_MSHR;
           end
         end
 

@@ -16,6 +16,10 @@ localparam IPASS_KIND_W = 2;
 localparam [IPASS_KIND_W-1:0] IPASS_RECOVER = 2'd0;
 localparam [IPASS_KIND_W-1:0] IPASS_MERGE = 2'd1;
 localparam [IPASS_KIND_W-1:0] IPASS_FINISH = 2'd2;
+localparam [IPASS_KIND_W-1:0] IPASS_DIR = 2'd3;
+
+// Opcode of an MSHR that recovers a directory entry for no requester
+localparam [REQ_OP_W-1:0] OP_DIR_RECOVER = 3'd6;
 
 // Maintenance pass kinds carried to T4 with OPK_MAINT
 localparam MNT_SUB_W = 2;

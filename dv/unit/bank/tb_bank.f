@@ -24,6 +24,7 @@ rtl/bank/lt_data.v
 rtl/bank/lt_plru.v
 rtl/bank/lt_wbb.v
 rtl/bank/lt_evict.v
+rtl/bank/lt_dir_recover.v
 rtl/bank/lt_bank_err.v
 rtl/bank/lt_bank.v
 rtl/chk/lt_hs_chk.sv
