@@ -71,6 +71,14 @@ module lt_bank_chk #(
     input logic [$clog2(DATA_DEPTH+1)-1:0] data_count,
     input logic [NUM_WAYS*DIR_ENTRY_W-1:0] dir_row_t4,
     input logic [NUM_WAYS-1:0] dir_dbe_t4,
+    input logic rec_push_t4,
+    input logic rec_full,
+    input logic rec_waiting,
+    input logic rec_rsv,
+    input logic rec_pass_t4,
+    input logic rec_alloc_t4,
+    input logic rec_held_t4,
+    input logic mshr_free_any,
     input logic dir_wr_t4,
     input logic [NUM_WAYS*DIR_ENTRY_W-1:0] dir_wr_row_t4,
     input logic [WAY_W-1:0] cpl_way_t4,
@@ -277,6 +285,49 @@ module lt_bank_chk #(
       way_entry(dir_row_t4, cpl_written_way_t4)
   ));
 
+  // Directory recovery
+  // A waiting recovery takes the next unreserved free MSHR, and its pass then reaches T4 within
+  // REC_WAIT_BOUND cycles, behind the other internal passes, the T0 rotation and the set
+  // interlock. Cycles without a free MSHR for it are not counted.
+  localparam int REC_WAIT_BOUND = 64;
+  int rec_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rec_wait <= 0;
+    else if (!rec_waiting || rec_pass_t4) rec_wait <= 0;
+    else if (rec_rsv || mshr_free_any) rec_wait <= rec_wait + 1;
+  end
+
+  a_rec_never_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_push_t4 |-> !rec_full)
+  else $error("lt_bank_chk: directory recovery dropped on a full queue in %m");
+
+  a_rec_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_wait <= REC_WAIT_BOUND)
+  else $error("lt_bank_chk: directory recovery waits past its bound in %m");
+
+  a_rec_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_alloc_t4 |-> rec_rsv && rec_pass_t4)
+  else $error("lt_bank_chk: directory recovery allocated an MSHR not kept for it in %m");
+
+  // A recovery pass on a rebuilt entry that no other operation holds downgrades every listed core
+  logic rec_rebuilt_t4;
+  assign rec_rebuilt_t4 = rec_pass_t4 && hit_t4 && entry_unknown(hit_entry_t4);
+
+  a_rec_round :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_rebuilt_t4 && !rec_held_t4 |-> rec_alloc_t4 && round_opened_t4)
+  else $error("lt_bank_chk: directory recovery left a rebuilt entry without probes in %m");
+
+  c_rec_probed :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_pass_t4 && rec_alloc_t4);
+
+  c_rec_left_held :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_rebuilt_t4 && rec_held_t4);
+
+  c_rec_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_waiting && !rec_rsv && !mshr_free_any);
+
 endmodule
 
 bind lt_bank lt_bank_chk #(
@@ -349,6 +400,14 @@ bind lt_bank lt_bank_chk #(
     .data_count(u_err.data_count_q),
     .dir_row_t4(u_tagpipe.u_decide.dir_row_t4),
     .dir_dbe_t4(u_tagpipe.u_decide.dir_dbe_t4),
+    .rec_push_t4(tp_rec_push_t4),
+    .rec_full(u_dir_recover.count_q == u_dir_recover.FULL),
+    .rec_waiting(dr_valid),
+    .rec_rsv(dr_rsv),
+    .rec_pass_t4(tp_rec_pass_t4),
+    .rec_alloc_t4(tp_rec_alloc_t4),
+    .rec_held_t4(u_tagpipe.u_decide.u_mnt.held),
+    .mshr_free_any(mshr_free_any),
     .dir_wr_t4(u_tagpipe.u_decide.tp_dir_wr_t4),
     .dir_wr_row_t4(u_tagpipe.u_decide.tp_dir_wr_row_t4),
     .cpl_way_t4(u_tagpipe.u_decide.sh_way_t4),

@@ -119,7 +119,8 @@ module lt_tagpipe_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) tp_wake_take |-> mshr_wake_valid)
   else $error("lt_tagpipe_chk: woken slot taken without an offer in %m");
 
-  // Never allocate a busy MSHR or WBB entry, never complete a free MSHR
+  // Never allocate a busy MSHR or WBB entry, never complete a free MSHR. A directory recovery
+  // takes the MSHR kept for it, which the free flag of other passes leaves out.
   a_mshr_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_mshr_alloc_t4 |-> mshr_free_any && !sh_valid[tp_mshr_alloc_idx_t4])
@@ -279,7 +280,7 @@ bind lt_tagpipe lt_tagpipe_chk #(
     .tp_wake_take(tp_wake_take),
     .tp_mshr_alloc_t4(tp_mshr_alloc_t4),
     .tp_mshr_alloc_idx_t4(tp_mshr_alloc_idx_t4),
-    .mshr_free_any(mshr_free_any),
+    .mshr_free_any(mshr_free_any || tp_rec_alloc_t4),
     .sh_valid(sh_valid_q),
     .tp_mshr_cpl_t4(tp_mshr_cpl_t4),
     .tp_mshr_cpl_idx_t4(tp_mshr_cpl_idx_t4),
