@@ -261,7 +261,8 @@
 
   // Payload flip: the next accepted request that fits is flipped in the first half cycle in which its payload
   // row holds all of its data, which is before any pass can apply it. A request found in its row is never
-  // taken later, when a pass may already have read its payload.
+  // taken later, when a pass may already have read its payload. Only a row written since the last look can
+  // hold a new request, because a row left by an older request can hold the same bytes.
   bit pay_armed;
   int pay_core;
   int pay_opcode;
@@ -318,12 +319,15 @@
   end
 `else
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_payload_flip
+    logic [1023:0] last_rows[NUM_SLOTS];
+
     always @(negedge clk) begin
       if (pay_armed && !pay_hit) begin
         logic [1023:0] row;
         int base;
         for (int r = 0; r < NUM_SLOTS && !pay_hit; r++) begin
           row = dut.g_bank[b].u_bank.u_tagpipe.u_rbuf.u_payload_ram.mem[r];
+          if (row === last_rows[r]) continue;
           foreach (data_reqs[k])
             for (int shift = 0; shift <= BEAT_WORDS && !pay_hit; shift += BEAT_WORDS)
               if (!data_reqs[k].seen && data_reqs[k].cycle >= pay_since && bank_of(data_reqs[k].addr) == b
@@ -348,6 +352,7 @@
               end
         end
       end
+      for (int r = 0; r < NUM_SLOTS; r++) last_rows[r] = dut.g_bank[b].u_bank.u_tagpipe.u_rbuf.u_payload_ram.mem[r];
     end
   end
 `endif
