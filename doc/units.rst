@@ -263,6 +263,92 @@ event. Stage 3 sends one event per entry in error, the lowest position
 first, to a queue of four events. It holds every stage for one cycle per
 event beyond the first and while that queue is full.
 
+Directory recovery
+------------------
+
+Every pass decodes the directory entries of all ways of its set. When it
+finds a DBE, it writes the entry rebuilt (every core listed, exclusive flag
+set) and puts the set, with a mask of the ways in error, into the bank's
+recovery queue (lt_dir_recover), which holds eight entries. The queue feeds
+recovery passes, one way of its head entry at a time, as internal passes by
+set and way. A recovery pass comes after the merge and finish passes of
+cleans and after the scrub recovery, in the bank's single internal-pass
+register.
+
+At T4 a recovery pass acts on its way as follows:
+
+- When the way holds a line whose entry is still rebuilt and no MSHR, clean
+  or snoop probe phase holds the way, it allocates an MSHR with the opcode
+  ``OP_DIR_RECOVER``. The MSHR reads the line into its buffer and sends a
+  downgrade probe to every core. It sends no fabric request and no
+  response, and its completion pass writes the entry from the acks (every
+  core whose prior state was not I, exclusive flag clear). When an ack
+  brought M data, the completion writes it into the line, which becomes M.
+- Otherwise nothing is done. A held line is left to the probe round of the
+  operation that holds it, and a line that has left or whose entry has been
+  written since is no longer in doubt.
+
+The way then leaves the queue entry, and any DBE that the recovery pass
+found in its own set is added to the entry.
+
+MSHR for a recovery
+~~~~~~~~~~~~~~~~~~~
+
+While the queue is not empty, the recovery takes the next free MSHR that no
+parked request holds, ahead of the parked requests that wait for any MSHR,
+and keeps it until a recovery pass allocates it or the queue runs empty. The
+replay queue counts this MSHR with its own reservations, so other passes see
+one MSHR fewer for that time. A recovery pass is offered only while it holds
+the MSHR, so its T4 always finds one. No MSHR is set aside while no recovery
+waits, so all 48 misses can be in flight otherwise.
+
+The reservation replaces a first design in which new requests were held at
+T0 after a recovery pass had found no MSHR. That design starved the recovery
+under load, because the MSHRs freed in the meantime went to parked requests,
+and it could deadlock: with every free MSHR reserved for a woken request, the
+recovery was never offered, the held scrub pass became urgent and an urgent
+pass blocks wakes at T0, so the woken requests never took their MSHRs. A
+recovery with no MSHR, run as an internal snoop through the snoop probe
+phase, was not chosen. It would need a probe issuer, an ack buffer and a
+completion row of its own in the snoop path, and that completion row would
+have to write ack data into the line. The MSHR path already does all of this
+for an EVICT on a rebuilt entry, and changes the T4 decision only in the
+fields of a new MSHR, away from the directory write row.
+
+Queue room
+~~~~~~~~~~
+
+A bank holds new requests, request-buffer recoveries, maintenance passes and
+scrub passes at T0 while fewer queue entries are free than the passes in
+flight plus two. MSHR and snoop completions, snoop lookups, wakes and
+internal passes are never held, because the queue drains through recovery
+passes, which wait for the MSHR that a completion frees. A maintenance or
+scrub pass held this way does not count as waiting for the T0 starvation
+rule, so that it cannot hold back the wakes that free reserved MSHRs.
+
+The bank checker carries these rules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Rule
+   * - ``a_rec_never_lost``
+     - no DBE is found while the queue is full
+   * - ``a_rec_bound``
+     - a waiting recovery reaches the T4 of a recovery pass within 64
+       cycles (``REC_WAIT_BOUND``), counting only cycles in which it holds
+       its MSHR or an unreserved MSHR is free
+   * - ``a_rec_reserved``
+     - a recovery allocates only the MSHR kept for it
+   * - ``a_rec_round``
+     - a recovery pass on a rebuilt entry that no operation holds downgrades
+       every listed core
+   * - ``a_rebuilt_closed_by_round``
+     - the completion pass of every MSHR or snoop writes an entry that is
+       not rebuilt
+
 Reliability, maintenance and partitioning
 -----------------------------------------
 
