@@ -63,7 +63,7 @@ active-low asynchronous reset.
 - 4 to 16 MSHRs per bank running concurrently, secondary-miss merge, store merge into a pending miss, same-line ordering and a replay queue, and the response-slot rule that keeps parked requests from blocking completions.
 - Masked tree PLRU under a per-bank, per-partition way mask, an eight-line writeback buffer, WRITE_BACK with COMP freeing the entry directly.
 - A snoop tracker that never takes an MSHR, with the snoop table of the specification, and the coherency connect handshake. A snoop in its probe phase holds only its own line and way, so the other lines of its set go on, and a miss never chooses the snooped way as its victim.
-- SECDED on tag, directory, PLRU, every 64-bit data word, every word of a request's payload in the request buffer (with its byte mask and poison) and every shadow-tag entry of the utility monitors. Single-bit errors are corrected inline and written back. Poison is carried on every data channel. A clean-line double-bit error found by a hit, a probing hit or a partial store is recovered by invalidation and refetch, and one found by the scrubber or a victim read by invalidation. A dirty-line double-bit error is sent and rewritten poisoned. Tag errors are restored from the directory copy, directory errors rebuilt from probe acks (an EVICT, a WRITE_BACK or a SNP_SHARED lookup that meets a rebuilt entry probes every core, and a clean rebuilds it from its own acks), PLRU errors reset. A payload double-bit error makes the store write that word whole and poisoned, and a shadow-tag double-bit error invalidates the entry. Every entry or word in error is one event, also when more than one read finds it before its line is recovered, and no event is lost between a bank and the log.
+- SECDED on tag, directory, PLRU, every 64-bit data word, every word of a request's payload in the request buffer (with its byte mask and poison) and every shadow-tag entry of the utility monitors. Single-bit errors are corrected inline and written back. Poison is carried on every data channel. A clean-line double-bit error found by a hit, a probing hit or a partial store is recovered by invalidation and refetch, and one found by the scrubber or a victim read by invalidation. A dirty-line double-bit error is sent and rewritten poisoned. Tag errors are restored from the directory copy, directory errors rebuilt from probe acks (an EVICT, a WRITE_BACK or a SNP_SHARED lookup that meets a rebuilt entry probes every core, a clean rebuilds it from its own acks, and an error that a pass of another line or the scrubber finds is queued for a directory recovery that downgrades every core from a reserved MSHR), PLRU errors reset. A payload double-bit error makes the store write that word whole and poisoned, and a shadow-tag double-bit error invalidates the entry. Every entry or word in error is one event, also when more than one read finds it before its line is recovered, and no event is lost between a bank and the log.
 - lt_ras: the error log of eight entries with its overflow flag, correctable counts per bank and way, way disable at `CE_THRESHOLD`, the error interrupt, and a patrol scrubber per bank.
 - lt_umon and lt_part: true-LRU shadow tags of every core on 32 sampled sets with hit counters by stack position, and an epoch allocation per bank (floors, marginal gain, contiguous masks) that feeds the banks' effective masks without a flush, with software overrides and their fallback. Per-partition hit, miss and inter-partition eviction counters with freeze and clear.
 - lt_maint: clean and clean-invalidate by address and by set/way, partition flush swept over every bank in parallel, and way disable by `WAY_ENABLE` or by the error threshold (the way leaves allocation, is swept, then leaves lookup). Cleans probe an exclusive L1, send WRITE_CLEAN and keep the line locked until the COMP.
@@ -179,12 +179,11 @@ Checks that fail or are not met:
 - Mutant M23 in lt_csr, which drops the banks' protocol error reports, survives and is waived, the first of the two waivers allowed. No sequence at the ports reaches a bank's detector alone, because the fabric unit and the ingress pass a fill beat, COMP or probe ack on to a bank only when it matches their own open transactions, which open no earlier and close no later than the bank's. The bank reports are therefore always zero at the top level, and the fault changes no port. The assertion `a_bank_prot_quiet` checks this in every top-level test, and the proof tasks `stray` and `stray_evict` bound it (to depth 28 with every choice free and to depth 62 around one scripted dirty eviction), with no unbounded proof. It also survives `prot_edge_fabric`, `prot_edge_pack`, `prot_same_cycle` and `prot_comp_before_data`. The bank detectors are kept as a second check.
 - The partition counters stop at 2^32 - 1 and the monitors' hit counters at 65,535, but no test reaches either limit: the first needs over four billion counted requests and the second 65,536 sampled hits at one stack position within about one epoch. Their saturation lines are excluded from coverage with that reason.
 
-Known failures of the test list (each line is in `dv/tests/tests.list` as `known`):
-
-- `dir_dbe_random` (7 lines over default, small, c8w8b4 and c8w16b4), `dir_dbe_other_line` and `dir_dbe_scrub_probe` (default and c8w8b4): a directory double-bit error found by a pass of another line of the set, or by the scrubber, is logged and the entry written as rebuilt (every core listed, exclusive possible), but the directory recovery that the specification's error section asks for, downgrade probes to every core and a rebuild from the acks, is not built, so the entry stays rebuilt until the next request, snoop or clean of the line probes every core. No data is lost, because a rebuilt entry makes every later access probe every core. A first design of the recovery (a queue of found ways and an MSHR that probes without a fabric request) reached the pass of every one of these lines but one, and then hung `err_accept_multi` when new requests were held for it, so it was left out.
+Known failures of the test list: none. No line of `dv/tests/tests.list` is marked `known`.
 
 Weaknesses found by reading or by runs:
 
+- A directory recovery keeps an MSHR of its bank from the cycle one frees until its pass, also for a double-bit error that the pass of the line itself found and probes for, in which case the recovery pass then finds nothing to do. The bank runs with one MSHR fewer for that time. The recovery queue holds eight entries per bank, and only new requests, request-buffer recoveries, maintenance and scrub passes are held while it is short of room, so a burst of errors found by completions, snoops and wakes alone could still fill it. `a_rec_never_lost` checks that this never happens, and no run has hit it. `a_rec_bound` (64 cycles) counts only cycles in which the recovery holds its MSHR or an unreserved one is free, so the wait for the first free MSHR is bounded by the MSHR lifetimes and not by this assertion.
 - The snoop and completion row at T4 still takes the WBB release of the same cycle. Freeing an entry one cycle after its release removed that path, but let a way-disable sweep under traffic write one line back twice (`maint_reconfig_traffic`, default, seed 1), so it was taken back. A request whose T4 pass meets an entry released in that cycle parks with an immediate wake and replays. `wbb_release_sweep` sweeps a request against that COMP over 121 cases and checks data and completion, but the ports cannot show which case meets the release in the same cycle, and no cover point counts it.
 - The data unit's operation queue sits in a 1R1W RAM of eight rows, of which seven are used, and a flop copy of the last pushed operation (691 bits per bank) lets the head load an operation written in the cycle before, which the RAM cannot return. Only the fields read beside the head stay in flops.
 - The equivalence job names a read past the end of the 1R1W macro wrapper's row select, and treats unknown values of the reference as free for it. The equivalence proofs of `make pnr` run without the checker's glitch check on clocks and resets (reason in `tools/README.rst`).
@@ -193,7 +192,7 @@ Weaknesses found by reading or by runs:
 - A scrub pass on a way that a snoop holds skips its data read, and a scrub recovery of such a way is dropped, as for a way locked by an MSHR, so the next access finds the error again. The replay queue offers one woken request at a time, so a woken request on a snooped line holds the other wakes of its bank until the snoop ends.
 - T5 is in the same-set busy list, which holds the next pass of the set one more cycle. The pipeline model finds no error without it, because the check one cycle ahead and the registered selection already keep every T1 read after the T5 write; whether another reader of the arrays needs it has not been checked.
 - A maintenance or scrub pass waiting at T0 goes ahead of every other pass after four cycles, and new requests are held back while its set is busy, so it is taken within the specification's 16 cycles only while its set is not held longer. A run of completions to that set can delay it further.
-- A WRITE_BACK to an E or M line on a rebuilt directory entry takes an MSHR and invalidates every core, which also removes S copies that a downgrade would have kept, and leaves the line M even when its data did not change. A request that parks behind an MSHR, a WBB entry, an older request or for a free MSHR sends no probe, so a rebuilt entry stays rebuilt until that MSHR or the request's replay probes. A snoop completion pass that finds a fresh directory double-bit error lists every core that did not answer I, which is safe but not exact.
+- A WRITE_BACK to an E or M line on a rebuilt directory entry takes an MSHR and invalidates every core, which also removes S copies that a downgrade would have kept, and leaves the line M even when its data did not change. A request that parks behind an MSHR, a WBB entry or an older request sends no probe, so a rebuilt entry stays rebuilt until that operation's probe round, the request's replay or the directory recovery that its own find queued probes every core. A snoop completion pass that finds a fresh directory double-bit error lists every core that did not answer I, which is safe but not exact.
 - A clean-line double-bit error found by the data read of a hit that probes another holder is refetched by that hit's own MSHR in the same way, not through the WBB and a replay as a miss. The ports see the same invalidate probes, no write back, one fabric read and the grant a miss would give, but the line stays in its way and keeps its stored partition ID, where a miss would choose a victim and take the requester's partition. A SNP_SHARED during the refetch is answered S and leaves the L2 copy, which the refetch replaces, in E.
 - A scrub read that finds a clean-line double-bit error while another recovery waits in its bank is dropped, and so is a recovery whose line has become dirty, been locked or left; the next access to the line finds the error again. It is not logged again while the line is among the last four such lines of its bank, but a line found again after four newer ones is logged twice. The scrub interval timer is shared by the banks, and the scrub position is kept when `SCRUB_CTRL.EN` is cleared and set again.
 - A way-disable request already offered to lt_maint is not withdrawn when software clears that way's correctable count in the meantime.
