@@ -106,6 +106,7 @@ module tb_lt_mshr;
   logic [M-1:0] mshr_merge_ok;
   logic mshr_free_any;
   logic [MSHR_W-1:0] mshr_free_idx;
+  logic rec_rsv;
   logic [M-1:0] mshr_cpl_req;
   logic [LINE_W-1:0] mshr_cpl_data;
   logic [LINE_WORDS-1:0] mshr_cpl_poison;
@@ -166,6 +167,9 @@ module tb_lt_mshr;
       .mshr_merge_ok(mshr_merge_ok),
       .mshr_free_any(mshr_free_any),
       .mshr_free_idx(mshr_free_idx),
+      .rec_wait(1'b0),
+      .rec_alloc_t4(1'b0),
+      .rec_rsv(rec_rsv),
       .tp_mshr_alloc_t4(tp_mshr_alloc_t4),
       .tp_mshr_alloc_idx_t4(tp_mshr_alloc_idx_t4),
       .tp_mshr_alloc_kind_t4(tp_mshr_alloc_kind_t4),
