@@ -284,6 +284,9 @@ At T4 a recovery pass acts on its way as follows:
   response, and its completion pass writes the entry from the acks (every
   core whose prior state was not I, exclusive flag clear). When an ack
   brought M data, the completion writes it into the line, which becomes M.
+  When the read of a clean line finds a data DBE and no ack brings the
+  whole line, the MSHR refetches it with READ_SHARED after its probes, as
+  an EVICT on a rebuilt entry does.
 - Otherwise nothing is done. A held line is left to the probe round of the
   operation that holds it, and a line that has left or whose entry has been
   written since is no longer in doubt.
@@ -307,7 +310,9 @@ T0 after a recovery pass had found no MSHR. That design starved the recovery
 under load, because the MSHRs freed in the meantime went to parked requests,
 and it could deadlock: with every free MSHR reserved for a woken request, the
 recovery was never offered, the held scrub pass became urgent and an urgent
-pass blocks wakes at T0, so the woken requests never took their MSHRs. A
+pass blocks wakes at T0, so the woken requests never took their MSHRs. The
+trace of ``err_accept_multi`` (``c2w8b1``, seed 1) shows this state, with
+all four MSHRs of the bank free and reserved for woken requests. A
 recovery with no MSHR, run as an internal snoop through the snoop probe
 phase, was not chosen. It would need a probe issuer, an ack buffer and a
 completion row of its own in the snoop path, and that completion row would
