@@ -183,7 +183,7 @@ Known failures of the test list: none. No line of `dv/tests/tests.list` is marke
 
 Weaknesses found by reading or by runs:
 
-- A directory recovery keeps an MSHR of its bank from the cycle one frees until its pass, also for a double-bit error that the pass of the line itself found and probes for, in which case the recovery pass then finds nothing to do. The bank runs with one MSHR fewer for that time. The recovery queue holds eight entries per bank, and only new requests, request-buffer recoveries, maintenance and scrub passes are held while it is short of room, so a burst of errors found by completions, snoops and wakes alone could still fill it. `a_rec_never_lost` checks that this never happens, and no run has hit it. `a_rec_bound` (64 cycles) counts only cycles in which the recovery holds its MSHR or an unreserved one is free, so the wait for the first free MSHR is bounded by the MSHR lifetimes and not by this assertion. A recovery whose read of a clean line finds a data double-bit error refetches the line with READ_SHARED, like an EVICT on a rebuilt entry, although the specification's error section says the recovery sends no fabric request. No test makes that double fault.
+- A directory recovery keeps an MSHR of its bank from the cycle one frees until its pass, also for a double-bit error that the pass of the line itself found and probes for, in which case the recovery pass then finds nothing to do. The bank runs with one MSHR fewer for that time. The recovery queue holds eight entries per bank, and only new requests, request-buffer recoveries, maintenance and scrub passes are held while it is short of room, so a burst of errors found by completions, snoops and wakes alone could still fill it. `a_rec_never_lost` checks that this never happens, and no run has hit it. `a_rec_bound` (64 cycles) counts only cycles in which the recovery holds its MSHR or an unreserved one is free, so the wait for the first free MSHR is bounded by the MSHR lifetimes and not by this assertion. A recovery whose read of a clean line finds a data double-bit error refetches the line with READ_SHARED, like an EVICT on a rebuilt entry, although the specification's error section says the recovery sends no fabric request. Whether any test makes that double fault has not been checked.
 - The snoop and completion row at T4 still takes the WBB release of the same cycle. Freeing an entry one cycle after its release removed that path, but let a way-disable sweep under traffic write one line back twice (`maint_reconfig_traffic`, default, seed 1), so it was taken back. A request whose T4 pass meets an entry released in that cycle parks with an immediate wake and replays. `wbb_release_sweep` sweeps a request against that COMP over 121 cases and checks data and completion, but the ports cannot show which case meets the release in the same cycle, and no cover point counts it.
 - The data unit's operation queue sits in a 1R1W RAM of eight rows, of which seven are used, and a flop copy of the last pushed operation (691 bits per bank) lets the head load an operation written in the cycle before, which the RAM cannot return. Only the fields read beside the head stay in flops.
 - The equivalence job names a read past the end of the 1R1W macro wrapper's row select, and treats unknown values of the reference as free for it. The equivalence proofs of `make pnr` run without the checker's glitch check on clocks and resets (reason in `tools/README.rst`).
