@@ -2,8 +2,10 @@
 # Random stimulus for the proof harness
 import argparse
 import json
+import os
 import random
 import re
+import subprocess
 import sys
 
 
@@ -72,6 +74,44 @@ def last_values(path, names, optional=()):
     return values
 
 
+# Read named harness signals at every clock step of a VCD of the simulator
+def step_values(path, names):
+    scope = []
+    codes = {}
+    current = {}
+    steps = []
+    clock = None
+    with open(path) as trace:
+        for line in trace:
+            line = line.strip()
+            if not line:
+                continue
+            if line[0] == "#":
+                if current.get("clk") == "1" and clock != "1":
+                    steps.append(dict(current))
+                clock = current.get("clk")
+                continue
+            if line.startswith("$scope"):
+                scope.append(line.split()[2])
+            elif line.startswith("$upscope"):
+                scope.pop()
+            elif line.startswith("$var"):
+                fields = line.split()
+                name = ".".join(scope[1:] + [fields[4]])
+                if name in names or name == "clk":
+                    codes.setdefault(fields[3], []).append(name)
+            elif line[0] == "b":
+                value, code = line[1:].split()
+                for name in codes.get(code, []):
+                    current[name] = value
+            elif line[0] in "01xz":
+                for name in codes.get(line[1:], []):
+                    current[name] = line[0]
+    if current.get("clk") == "1" and clock != "1":
+        steps.append(dict(current))
+    return steps
+
+
 def split_fields(value, width, count):
     value = value.rjust(width * count, "0")
     return [int(value[len(value) - width * (index + 1):len(value) - width * index], 2)
@@ -120,44 +160,11 @@ def summary(path, name):
         values["cfg_mask"]))
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--harness")
-    parser.add_argument("--seed", type=int)
-    parser.add_argument("--steps", type=int)
-    parser.add_argument("--summary", help="VCD of the simulated prefix")
-    parser.add_argument("--name", default="")
-    parser.add_argument("--set", action="append", default=[], help="NAME=PROBABILITY")
-    parser.add_argument("--fix", action="append", default=[], help="NAME=VALUE for every step")
-    parser.add_argument("--output")
-    args = parser.parse_args()
-    if args.summary:
-        summary(args.summary, args.name)
-        return
-    if not (args.harness and args.seed is not None and args.steps and args.output):
-        sys.exit("lt_fv_stim: --harness, --seed, --steps and --output are needed")
-
-    generator = random.Random(args.seed)
-    bias = dict(BIAS)
-    for item in args.set:
-        name, value = item.split("=")
-        bias[name] = float(value)
-    fixed = {}
-    for item in args.fix:
-        name, value = item.split("=")
-        fixed[name] = int(value, 0)
-
-    # Order the signals as the witness lists them, clock last
-    inputs = harness_inputs(args.harness)
-    if not inputs:
-        sys.exit("lt_fv_stim: no pick inputs found in " + args.harness)
-    signals = [{"path": ["\\" + name], "width": width, "offset": 0, "init_only": False}
-               for name, width in inputs]
-    signals.append({"path": ["\\clk"], "width": 1, "offset": 0, "init_only": False})
-
-    # Draw each step, bit by bit for the biased inputs
+# Draw the inputs of each step, bit by bit for the biased inputs
+def draw_steps(inputs, seed, count, bias, fixed, masks):
+    generator = random.Random(seed)
     steps = []
-    for _ in range(args.steps):
+    for _ in range(count):
         value = 0
         offset = 0
         for name, width in inputs:
@@ -170,17 +177,132 @@ def main():
                         field |= 1 << bit
             else:
                 field = generator.getrandbits(width)
+            field &= masks.get(name, (1 << width) - 1)
             value |= field << offset
             offset += width
         steps.append({"bits": format(value, "0{}b".format(offset + 1))})
+    return steps
 
+
+# Write the steps as a witness, clock last
+def write_witness(path, inputs, steps):
+    signals = [{"path": ["\\" + name], "width": width, "offset": 0, "init_only": False}
+               for name, width in inputs]
+    signals.append({"path": ["\\clk"], "width": 1, "offset": 0, "init_only": False})
     witness = {"format": "Yosys Witness Trace", "generator": "lt_fv_stim",
                "clocks": [{"path": ["\\clk"], "edge": "posedge", "offset": 0}],
                "signals": signals, "steps": steps}
-    with open(args.output, "w") as out:
+    with open(path, "w") as out:
         json.dump(witness, out, indent=1)
+
+
+# Find the first prefixes after which every listed cover holds within the window, and of those
+# take the one that reaches the last of them soonest
+# Step k of the simulation is the state after k clock edges with the inputs of step k, so a
+# prefix of k steps starts the check in that state, and a cover seen at step k + j of the
+# simulation is reachable in step j of the check.
+def first_prefix(steps, covers, after, within):
+    hits = {cover: [index for index, values in enumerate(steps)
+                    if values.get("cov_" + cover[2:]) == "1"] for cover in covers}
+
+    def offsets(start):
+        found = {}
+        for cover in covers:
+            later = [index - start for index in hits[cover] if index >= start]
+            if not later or later[0] > within:
+                return None
+            found[cover] = later[0]
+        return found
+
+    for first in range(after, len(steps) - within):
+        if offsets(first) is None:
+            continue
+        best = first
+        for start in range(first, first + within + 1):
+            found = offsets(start)
+            if found is not None and max(found.values()) < max(offsets(best).values()):
+                best = start
+        return best, offsets(best)
+    return None, {cover: len(hits[cover]) for cover in covers}
+
+
+# Simulate seeds in turn until one reaches every listed cover in a window
+def search(args, inputs, bias, fixed, masks):
+    covers = args.find.split(",")
+    work = os.path.splitext(args.output)[0]
+    for seed in range(args.seed, args.seed + args.seeds):
+        steps = draw_steps(inputs, seed, args.steps, bias, fixed, masks)
+        write_witness(work + "_search.yw", inputs, steps)
+        result = subprocess.run(
+            ["yosys", "-q", "-p", "read_rtlil {}; sim -r {}_search.yw -q -hdlname -vcd {}_search.vcd".format(
+                args.reset, work, work)], stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+        if result.returncode != 0:
+            sys.exit("lt_fv_stim: the simulation of seed {} failed".format(seed))
+        values = step_values(work + "_search.vcd", {"cov_" + cover[2:] for cover in covers})
+        os.remove(work + "_search.vcd")
+        start, found = first_prefix(values, covers, args.after, args.within)
+        if start is None:
+            print("lt_fv_stim: seed {}, {} steps: no window of {} steps after step {} holds every cover "
+                  "(steps with each: {})".format(seed, args.steps, args.within + 1, args.after, ", ".join(
+                      "{} {}".format(cover, count) for cover, count in found.items())), flush=True)
+            continue
+        write_witness(args.output, inputs, steps[:start])
+        print("lt_fv_stim: seed {}, prefix of {} steps, covers in the simulation after it: {}".format(
+            seed, start, ", ".join("{} +{}".format(cover, step) for cover, step in found.items())),
+            flush=True)
+        return
+    sys.exit("lt_fv_stim: FAIL no seed from {} to {} reaches every cover of {}".format(
+        args.seed, args.seed + args.seeds - 1, args.output))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--harness")
+    parser.add_argument("--seed", type=int)
+    parser.add_argument("--steps", type=int)
+    parser.add_argument("--summary", help="VCD of the simulated prefix")
+    parser.add_argument("--name", default="")
+    parser.add_argument("--set", action="append", default=[], help="NAME=PROBABILITY")
+    parser.add_argument("--fix", action="append", default=[], help="NAME=VALUE for every step")
+    parser.add_argument("--mask", action="append", default=[], help="NAME=VALUE, bits that may be one")
+    parser.add_argument("--find", help="covers that the state must reach, c_NAME,c_NAME")
+    parser.add_argument("--within", type=int, default=10, help="steps after the state to reach them")
+    parser.add_argument("--after", type=int, default=0, help="first step at which the state may be")
+    parser.add_argument("--seeds", type=int, default=1, help="seeds to try from --seed on")
+    parser.add_argument("--reset", help="elaborated harness in RTLIL, to simulate for --find")
+    parser.add_argument("--output")
+    args = parser.parse_args()
+    if args.summary:
+        summary(args.summary, args.name)
+        return
+    if not (args.harness and args.seed is not None and args.steps and args.output):
+        sys.exit("lt_fv_stim: --harness, --seed, --steps and --output are needed")
+    if args.find and not args.reset:
+        sys.exit("lt_fv_stim: --find needs --reset")
+
+    bias = dict(BIAS)
+    for item in args.set:
+        name, value = item.split("=")
+        bias[name] = float(value)
+    fixed = {}
+    for item in args.fix:
+        name, value = item.split("=")
+        fixed[name] = int(value, 0)
+    masks = {}
+    for item in args.mask:
+        name, value = item.split("=")
+        masks[name] = int(value, 0)
+    inputs = harness_inputs(args.harness)
+    if not inputs:
+        sys.exit("lt_fv_stim: no pick inputs found in " + args.harness)
+
+    # Search, or take the steps as given
+    if args.find:
+        search(args, inputs, bias, fixed, masks)
+        return
+    write_witness(args.output, inputs, draw_steps(inputs, args.seed, args.steps, bias, fixed, masks))
     print("lt_fv_stim: seed {}, {} steps, {} input bits to {}".format(
-        args.seed, args.steps, offset, args.output))
+        args.seed, args.steps, sum(width for _, width in inputs), args.output))
 
 
 if __name__ == "__main__":

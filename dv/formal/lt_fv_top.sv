@@ -5,9 +5,10 @@ module lt_fv_top #(
     parameter int TXN_BOUND = 96,
     parameter int SNOOP_BOUND = 180,
     parameter int MASK_SETTLE = 64,
-    // Stall count and snoop age that the progress covers must reach
+    // Stall count, request age and snoop age that the progress covers must reach
     parameter int PROGRESS_WAIT = 36,
-    parameter int SNOOP_WAIT = 23,
+    parameter int TXN_WAIT = 95,
+    parameter int SNOOP_WAIT = 80,
     // Core 0 reads alone against a prompt environment, for the deep runs
     parameter bit DIRECTED = 1'b0,
     // Let the prover replace PACK and FDAT_UP transfers with transfers of its own
@@ -689,26 +690,34 @@ module lt_fv_top #(
   end
 
   // Reachability of the cases the properties are about
+  logic cov_owned;
+  assign cov_owned = rst_n && held_owned != '0;
   c_owned :
-  cover property (@(posedge clk) rst_n && held_owned != '0);
+  cover property (@(posedge clk) cov_owned);
+  logic cov_shared_by_two;
+  assign cov_shared_by_two = rst_n && shared_by_two;
   c_shared_by_two :
-  cover property (@(posedge clk) rst_n && shared_by_two);
+  cover property (@(posedge clk) cov_shared_by_two);
+  logic cov_snoop_answered;
+  assign cov_snoop_answered = rst_n && fab_srsp_valid && fab_srsp_ready && fab_srsp_kind == FSRSP_SNP_RESP;
   c_snoop_answered :
-  cover property (@(posedge clk) rst_n && fab_srsp_valid && fab_srsp_ready &&
-                  fab_srsp_kind == FSRSP_SNP_RESP);
+  cover property (@(posedge clk) cov_snoop_answered);
+  logic cov_write_back;
+  assign cov_write_back = rst_n && fab_req_valid && fab_req_ready && fab_req_opcode == FOP_WRITE_BACK;
   c_write_back :
-  cover property (@(posedge clk) rst_n && fab_req_valid && fab_req_ready &&
-                  fab_req_opcode == FOP_WRITE_BACK);
+  cover property (@(posedge clk) cov_write_back);
+  logic cov_masked_alloc;
+  assign cov_masked_alloc = rst_n && cfg_done && alloc_t4 && alloc_kind_t4 == 2'd0 && expected_mask(alloc_core_t4) != {NUM_WAYS{1'b1}};
   c_masked_alloc :
-  cover property (@(posedge clk) rst_n && cfg_done && alloc_t4 && alloc_kind_t4 == 2'd0 &&
-                  expected_mask(
-      alloc_core_t4
-  ) != {NUM_WAYS{1'b1}});
+  cover property (@(posedge clk) cov_masked_alloc);
+  logic cov_free_victim_alloc;
+  assign cov_free_victim_alloc = rst_n && FREE_PART && u_l2.g_bank[0].u_bank.bk_evt_evict_valid;
   c_free_victim_alloc :
-  cover property (@(posedge clk) rst_n && FREE_PART && u_l2.g_bank[0].u_bank.bk_evt_evict_valid);
+  cover property (@(posedge clk) cov_free_victim_alloc);
+  logic cov_free_masked_alloc;
+  assign cov_free_masked_alloc = rst_n && FREE_PART && alloc_miss_t4 && alloc_part == 3'd1 && alloc_mask != {NUM_WAYS{1'b1}} && eff_mask_t3[NUM_WAYS-1:0] != alloc_mask;
   c_free_masked_alloc :
-  cover property (@(posedge clk) rst_n && FREE_PART && alloc_miss_t4 && alloc_part == 3'd1 &&
-                  alloc_mask != {NUM_WAYS{1'b1}} && eff_mask_t3[NUM_WAYS-1:0] != alloc_mask);
+  cover property (@(posedge clk) cov_free_masked_alloc);
 
   // Find the races and evictions that the properties guard
   wire [WBB_ENTRIES-1:0] wbb_valid = u_l2.g_bank[0].u_bank.u_evict.u_wbb.valid_q;
@@ -798,37 +807,60 @@ module lt_fv_top #(
     end
   end
 
+  logic cov_owned_read_by_other;
+  assign cov_owned_read_by_other = rst_n && owned_read_by_other;
   c_owned_read_by_other :
-  cover property (@(posedge clk) rst_n && owned_read_by_other);
+  cover property (@(posedge clk) cov_owned_read_by_other);
+  logic cov_owned_written_by_other;
+  assign cov_owned_written_by_other = rst_n && owned_written_by_other;
   c_owned_written_by_other :
-  cover property (@(posedge clk) rst_n && owned_written_by_other);
+  cover property (@(posedge clk) cov_owned_written_by_other);
+  logic cov_upgrade_of_shared;
+  assign cov_upgrade_of_shared = rst_n && upgrade_of_shared;
   c_upgrade_of_shared :
-  cover property (@(posedge clk) rst_n && upgrade_of_shared);
+  cover property (@(posedge clk) cov_upgrade_of_shared);
+  logic cov_snoop_on_victim;
+  assign cov_snoop_on_victim = rst_n && snoop_on_victim;
   c_snoop_on_victim :
-  cover property (@(posedge clk) rst_n && snoop_on_victim);
+  cover property (@(posedge clk) cov_snoop_on_victim);
+  logic cov_snoop_on_write_back;
+  assign cov_snoop_on_write_back = rst_n && snoop_on_write_back;
   c_snoop_on_write_back :
-  cover property (@(posedge clk) rst_n && snoop_on_write_back);
+  cover property (@(posedge clk) cov_snoop_on_write_back);
+  logic cov_back_invalidate;
+  assign cov_back_invalidate = rst_n && back_invalidate;
   c_back_invalidate :
-  cover property (@(posedge clk) rst_n && back_invalidate);
+  cover property (@(posedge clk) cov_back_invalidate);
+  logic cov_victim_masked_alloc;
+  assign cov_victim_masked_alloc = rst_n && CHECK_ALL && cfg_done && settle_q == '0 && u_l2.g_bank[0].u_bank.bk_evt_evict_valid && expected_mask(alloc_core_t4) != {NUM_WAYS{1'b1}};
   c_victim_masked_alloc :
-  cover property (@(posedge clk) rst_n && CHECK_ALL && cfg_done && settle_q == '0 &&
-                  u_l2.g_bank[0].u_bank.bk_evt_evict_valid && expected_mask(
-      alloc_core_t4
-  ) != {NUM_WAYS{1'b1}});
+  cover property (@(posedge clk) cov_victim_masked_alloc);
+  logic cov_txn_wait;
+  assign cov_txn_wait = rst_n && oldest_txn >= AGE_W'(TXN_WAIT);
   c_txn_wait :
-  cover property (@(posedge clk) rst_n && oldest_txn >= AGE_W'(TXN_BOUND - 1));
+  cover property (@(posedge clk) cov_txn_wait);
+  logic cov_progress_wait;
+  assign cov_progress_wait = rst_n && stall_q >= AGE_W'(PROGRESS_WAIT);
   c_progress_wait :
-  cover property (@(posedge clk) rst_n && stall_q >= AGE_W'(PROGRESS_WAIT));
+  cover property (@(posedge clk) cov_progress_wait);
+  logic cov_snoop_wait;
+  assign cov_snoop_wait = rst_n && oldest_snoop >= AGE_W'(SNOOP_WAIT);
   c_snoop_wait :
-  cover property (@(posedge clk) rst_n && oldest_snoop >= AGE_W'(SNOOP_WAIT));
+  cover property (@(posedge clk) cov_snoop_wait);
 
   // Reachability of stray transfers that the cluster units pass on to the bank
   if (STRAY) begin : g_stray_cover
+    logic cov_stray_fill_passed;
+    assign cov_stray_fill_passed = rst_n && stray_fill && u_l2.u_fabric.fb_fill_good;
     c_stray_fill_passed :
-    cover property (@(posedge clk) rst_n && stray_fill && u_l2.u_fabric.fb_fill_good);
+    cover property (@(posedge clk) cov_stray_fill_passed);
+    logic cov_stray_comp_passed;
+    assign cov_stray_comp_passed = rst_n && stray_comp && u_l2.u_fabric.fb_comp_good;
     c_stray_comp_passed :
-    cover property (@(posedge clk) rst_n && stray_comp && u_l2.u_fabric.fb_comp_good);
+    cover property (@(posedge clk) cov_stray_comp_passed);
+    logic cov_stray_pack_passed;
+    assign cov_stray_pack_passed = rst_n && stray_pack[0] && u_l2.u_ingress.g_core[0].ig_deliver;
     c_stray_pack_passed :
-    cover property (@(posedge clk) rst_n && stray_pack[0] && u_l2.u_ingress.g_core[0].ig_deliver);
+    cover property (@(posedge clk) cov_stray_pack_passed);
   end
 endmodule

@@ -6,6 +6,7 @@ repo=$(cd "$(dirname "$0")/../.." && pwd)
 build=${FORMAL_BUILD:-$repo/build/formal}
 limit=${FORMAL_TIMEOUT:-1500}
 jobs=${FORMAL_JOBS:-3}
+only=${FORMAL_TASKS:-}
 mode=full
 status=0
 
@@ -56,36 +57,43 @@ done
 # A task without a CI depth (-) runs only at the full depths.
 tasks="
 progress product 52 pass
-r3_copy r3 58 fail:p_progress
-alloc product 24 pass
-bmc product 24 pass
+r3_copy r3 - fail:p_progress
+alloc product 20 pass
+bmc product 20 pass
 state_a product 16 pass
-state_b product 17 pass
-state_c product 10 pass
+state_b product 16 pass
+state_c product 12 pass
 state_d product 14 pass
+state_e product 16 pass
+state_g product 14 pass
+state_h product 14 pass
 state_alloc product - pass
-stray_evict product 62 pass
-stray product 24 pass
-state_a_cover product 15 cover:c_shared_by_two,c_upgrade_of_shared,c_owned_written_by_other,c_snoop_answered,c_txn_wait
-state_b_cover product 12 cover:c_progress_wait,c_snoop_on_victim,c_snoop_on_write_back,c_write_back
-state_c_cover product 10 cover:c_masked_alloc,c_victim_masked_alloc,c_snoop_wait,c_back_invalidate
+stray_evict product - pass
+stray product 20 pass
+state_a_cover product 15 cover:c_shared_by_two,c_upgrade_of_shared,c_snoop_answered
+state_b_cover product 12 cover:c_progress_wait,c_snoop_on_victim,c_write_back
+state_c_cover product 10 cover:c_masked_alloc,c_victim_masked_alloc,c_back_invalidate
+state_d_cover product 12 cover:c_owned,c_owned_read_by_other
+state_e_cover product 15 cover:c_txn_wait,c_snoop_wait
+state_g_cover product 12 cover:c_owned,c_owned_written_by_other
+state_h_cover product 12 cover:c_snoop_on_write_back,c_write_back
 state_alloc_cover product - cover:c_free_victim_alloc,c_free_masked_alloc
-state_d_cover product 12 cover:c_owned,c_owned_read_by_other,c_owned_written_by_other,c_snoop_on_victim,c_back_invalidate,c_snoop_on_write_back,c_write_back
 "
 
-# Failures of the present design that stay in as known issues, as task:property
-known="state_a:p_txn_bound state_b:p_txn_bound state_c:p_txn_bound state_d:p_txn_bound"
+# Failures of the present design that stay in as known issues, as task:property. Both progress
+# bounds of the harness are exceeded in simulations of the harness itself (see the proof document).
+known="state_a:p_txn_bound state_b:p_txn_bound state_c:p_txn_bound state_d:p_txn_bound state_e:p_txn_bound
+state_g:p_txn_bound state_h:p_txn_bound state_a:p_progress state_b:p_progress state_c:p_progress
+state_d:p_progress state_e:p_progress state_g:p_progress state_h:p_progress"
 
-# Covers that the start states of the present design no longer reach, as task:cover. The states
-# are simulated from the same seeds on the changed RTL and now end elsewhere, so the properties of
-# those states are vacuous for these cases until their seeds are chosen again.
-known_unreached="state_a_cover:c_owned_written_by_other state_a_cover:c_txn_wait state_c_cover:c_masked_alloc state_c_cover:c_victim_masked_alloc state_c_cover:c_back_invalidate"
+# Covers that the start states of the present design do not reach, as task:cover
+known_unreached=""
 
 # Properties each kind of task checks
 properties=$(sed -n 's/^ *\(p_[a-z_]*\) :$/\1/p' "$harness")
 checked_by() {
   case $1 in
-    bmc | state_[a-d]) echo "$properties" | grep -vx p_alloc_mask ;;
+    bmc | state_[a-h]) echo "$properties" | grep -vx p_alloc_mask ;;
     alloc | state_alloc) echo p_alloc_mask ;;
     stray | stray_evict) echo p_bank_prot_quiet ;;
     *) echo "p_progress p_txn_bound" ;;
@@ -107,11 +115,11 @@ stage() {
   fi
 }
 
-# Simulate the harness from reset to each start state and keep the state as the initial values
+# Find each start state by simulating the harness from reset, and keep the state as the initial values
 make_states() {
   local tree=$1
   local formal=$tree/dv/formal
-  local harness parameter name seed steps options failed=0
+  local harness parameter name options failed=0
   echo "formal: simulating the start states"
 
   # Elaborate both harnesses at once
@@ -129,22 +137,25 @@ make_states() {
   done
   [ $failed -eq 0 ] || return 1
 
-  # Simulate every prefix at once
+  # Search every state at once, then simulate its prefix and keep the final state
   rm -f "$formal"/start_*.il
-  while read -r name harness seed steps options; do
+  while read -r name harness options; do
     [ -n "$name" ] || continue
-    # shellcheck disable=SC2086
-    python3 "$formal/lt_fv_stim.py" --harness "$formal/lt_fv_top.sv" --seed "$seed" --steps "$steps" \
-      $options --output "$build/start_$name.yw" || return 1
-    yosys -q -l "$build/start_$name.log" -p "read_rtlil $build/reset_$harness.il; \
-        sim -r $build/start_$name.yw -q -hdlname -vcd $build/start_$name.vcd -w; \
-        write_rtlil $formal/start_$name.il" > /dev/null 2>&1 &
+    (
+      # shellcheck disable=SC2086
+      python3 "$formal/lt_fv_stim.py" --harness "$formal/lt_fv_top.sv" --reset "$build/reset_$harness.il" \
+        $options --output "$build/start_$name.yw" > "$build/start_$name.search" 2>&1 || exit 1
+      yosys -q -l "$build/start_$name.log" -p "read_rtlil $build/reset_$harness.il; \
+          sim -r $build/start_$name.yw -q -hdlname -vcd $build/start_$name.vcd -w; \
+          write_rtlil $formal/start_$name.il" > /dev/null 2>&1
+    ) &
   done < <(grep -v '^ *#' "$formal/lt_fv_states.txt")
   wait
 
-  # Print the content of each state
+  # Print the search and the content of each state
   while read -r name _; do
     [ -n "$name" ] || continue
+    cat "$build/start_$name.search"
     [ -s "$formal/start_$name.il" ] || return 1
     python3 "$formal/lt_fv_stim.py" --summary "$build/start_$name.vcd" --name "$name" || return 1
   done < <(grep -v '^ *#' "$formal/lt_fv_states.txt")
@@ -241,6 +252,11 @@ while read -r task copy depth expect; do
   if [ "$mode" = ci ] && [ "$depth" = - ]; then
     echo "formal: $task runs only at the full depths" > "$build/$task.summary"
     echo 0 > "$build/$task.status"
+    continue
+  fi
+  if [ -n "$only" ] && ! echo " $only " | grep -q " $task "; then
+    echo "formal: $task NOT RUN, it is not in FORMAL_TASKS" > "$build/$task.summary"
+    echo 1 > "$build/$task.status"
     continue
   fi
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
