@@ -15,11 +15,14 @@ Running the proofs
 
 ``make formal`` runs ``bash dv/formal/run_formal.sh`` at the full depths of
 ``dv/formal/lt_coh.sby``. ``make formal-ci`` runs the same tasks and covers
-at the shorter depths that CI can afford, and is the formal step of CI. The
-script checks that the tools are on the path and that the harness uses the
-parameters of ``rtl/lt_l2_proof.f``, stages a copy of the sources in the
-build folder, simulates the harness from reset to each start state (see
-`Start states`_), runs the tasks of the table in `Runs`_, and prints one line
+at the shorter depths that CI can afford, and is the formal step of CI. Four
+tasks run only in ``make formal``: ``r3_copy`` and ``stray_evict``, which
+need about 60 steps from reset, and ``state_alloc`` and
+``state_alloc_cover``. The script checks that the tools are on the path and
+that the harness uses the parameters of ``rtl/lt_l2_proof.f``, stages a copy
+of the sources in the build folder, finds each start state by simulating the
+harness from reset (see `Start states`_), runs the tasks of the table in
+`Runs`_, and prints one line
 per property and per cover as each task ends. It exits non-zero when a
 property fails that is not a known issue (see `Known failures`_), when a
 cover task does not reach one of its covers within its depth, when the
@@ -43,6 +46,10 @@ tool is missing. A time-out or an unreached cover is never a pass.
    * - ``FORMAL_JOBS``
      - number of prover runs at once, 1 to 3, 3 by default. Each run uses one
        core
+   * - ``FORMAL_TASKS``
+     - the tasks to run, separated by spaces, all by default. Every task
+       left out is reported as not run and fails the run, so a partial run is
+       never a pass
 
 Every function of the RTL is declared ``automatic``, because Yosys refuses a
 static function that is called from two always blocks.
@@ -214,11 +221,33 @@ every trace that passes through that state, for *D* cycles after it. It
 covers no other trace that reaches the same total depth from reset, so the
 results are bounded checks from these states and not from reset.
 
-The states are listed in ``dv/formal/lt_fv_states.txt``, and the script
-prints the content of each before the tasks start. The override is written at
-reset, with ``PART_EN`` set, for the partition given. A mask window above
-zero means that ``p_way_mask`` checks no allocation for that many more
-cycles.
+A state is not given as a seed and a step count, because the state that a
+fixed prefix reaches moves with every change of the RTL. Instead each state
+of ``dv/formal/lt_fv_states.txt`` names the covers that its cover task must
+reach (``--find``) and a window (``--within``). The script simulates the
+first seed for the steps given, reads the expression behind each listed
+cover (the harness signal ``cov_NAME`` of cover ``c_NAME``) at every step,
+and takes the first prefix after which every listed cover holds within the
+window. Of the prefixes that start within one window of that one, it takes
+the prefix whose last cover comes soonest. When a seed has no such prefix,
+the next seed is tried, and the script fails when none of the seeds given
+(``--seeds``) has one. Because the simulation itself continues from the state
+through every listed cover, the cover task can reach each of them within the
+window. Step *k* of the simulation is the state after *k* clock edges with
+the inputs of step *k*, so a cover that the simulation shows *j* steps after
+the prefix is reachable in step *j* of the task. The script prints the seed
+and prefix taken, the step of each cover after it, and the content of each
+state before the tasks start. The windows are one step shorter than the CI
+depth of the cover task of the state.
+
+The options set the chance of a one per input bit (``--set``), fix an input
+for every step (``--fix``), or allow ones only in some bits of an input
+(``--mask``, for example to keep an L1 to some opcodes or to lines 0 and 1).
+The override is written at reset, with ``PART_EN`` set, for the partition
+given. A mask window above zero means that ``p_way_mask`` checks no
+allocation for that many more cycles. State ``f`` is still one fixed prefix,
+because its covers need the cut masks of ``state_alloc``, which the
+simulation does not have.
 
 .. list-table:: Start states
    :header-rows: 1
@@ -322,16 +351,18 @@ observes only the ports.
        response transfer at least every 48 cycles. A deadlock fails it 48
        cycles after the last response. With a prompt home node the first
        miss after reset takes 32 cycles, so the bound has room for one miss
-       behind another
+       behind another. Outside the ``progress`` environment the design
+       exceeds it, which is a known failure (see `Progress bounds`_)
      - ``a_progress``, at the bound of the specification
    * - ``p_txn_bound``
      - every accepted request gets its last response transfer within 96
-       cycles. No bound holds for the present design (see `Progress
-       bounds`_), so this one is kept and fails as a known issue
+       cycles. No bound follows from the rules of the present design (see
+       `Progress bounds`_), so this one is kept and fails as a known issue
      - ``a_progress``, at the bound of the specification
    * - ``p_snoop_progress``
      - every snoop is answered, data included, within 180 cycles of its
-       valid, the longest chain of `Progress bounds`_
+       valid, the longest chain of `Progress bounds`_ under the rank order
+       of T0
      - ``a_snoop_progress``, at the bound of the specification
    * - ``p_way_mask``
      - every miss allocates a way of the requester's effective way mask, as
@@ -388,54 +419,164 @@ at most one pass per cycle and takes the first of these that is eligible: a
 maintenance or scrub pass that has waited 4 cycles, an MSHR completion pass
 (rotating over the MSHRs), a snoop lookup or snoop completion, a recovery, a
 woken replay, a new request, and any other maintenance pass. Among new
-requests it rotates over the cores and takes the oldest eligible request of
-the core. A candidate is eligible only while no pass of its set is in T1 to
-T5 or in the data pipe, and no snoop of its set is in its probe phase. In the
-traces, passes on one set start 6 to 10 cycles apart, so a pass holds its set
-for at most 10 cycles.
+requests it takes the oldest eligible request of the first core at or after
+the core pointer that has one, and the turn stays with the first core that
+has a new request until that core's oldest new request is taken (`Unit
+interfaces`, "New-request order at T0"). A candidate is eligible only while
+no pass of its set is in T1 to T5 or in the data pipe, and its line is in no
+snoop probe phase. In the traces, passes on one set start 6 to 10 cycles
+apart, so a pass holds its set for at most 10 cycles.
 
-The wait of a request had no bound in the design before the core rotation
-was changed. A core's turn in the rotation went to any request of that core
-that was picked, also to a younger request of a free set while the core's
-oldest request was held by its own busy set. The pointer then moved to the
-other core, which won the next time the set freed, and within their duties
-the L1s could repeat this without end. A simulation of the harness from
-reset with seed 1 and the default chances of ``lt_fv_stim.py`` showed one
-round of it: at step 137 core 1 took its turn with a read of line 3 accepted
-at step 129, while its UPGRADE of line 1, accepted at step 69, was held by
-set 0, and at step 159 the pointer gave set 0 to core 0. The UPGRADE was
-picked at step 205 and was still open, at 180 cycles, when the run ended.
+The eligibility checks do not see a freed set in the same cycle. Completion
+passes, woken replays and new requests are checked against the busy list of
+the cycle before (``cpl_held_q`` and ``slot_held_q``), and a snoop pass
+against the busy list of the cycle itself (``snp_held``). In the first cycle
+in which a set is free, only a snoop can be taken on it, and it goes ahead of
+a completion pass that ranks above it. A snoop lookup that is retried behind
+an MSHR on its own line waits for that MSHR's completion pass. Each
+bank-wide snoop wake (a completion at T4, a probe ack, a WBB release) offers
+it again, and when the offer meets the first free cycle of the set, the
+retried lookup holds off the very completion it waits for. The arbiter puts
+no limit on the number of such retries. A simulation of the harness from
+reset (seed 5, default chances of ``lt_fv_stim.py``, 1,000 steps) shows it,
+in steps counted from reset:
 
-The rotation now gives the turn to the first core at or after the pointer
-that has a new request, held or not, and moves the pointer past that core
-only in a cycle that takes that core's oldest new request (`Unit
-interfaces`, "New-request order at T0"). Once the hold on that request
-clears it is the next new request taken, so a core waits for at most
-``NUM_CORES - 1`` turns of the other cores, and a request becomes its core's
-oldest after at most ``RB_SLOTS - 1`` turns of its own core. The same seed-1
-simulation of the harness then holds its oldest request for at most 147
-cycles, all of it behind passes that rank above new requests or behind its
-own core's older requests, with the harness's lines all in set 0. The bound
-of ``p_txn_bound`` has not yet been derived from this rule and the property
-has not been rerun on the changed arbiter, so it keeps its bound of 96
-cycles and its known failure (see `Known failures`_).
+.. list-table:: Completion passes held off by retried snoop lookups (seed 5)
+   :header-rows: 1
+   :widths: 16 84
 
-The wait of a snoop is bounded, with one gap under the present snoop hold
-that is described below the table. A snoop never waits for a request, because
-snoop passes rank above recoveries, replays and new requests at T0 and the
-snoop tracker takes no MSHR. Ahead of a snoop at T0 are only the pass in
-flight on its set, the completion passes of the MSHRs, and snoops of other
-lines of its set in their probe phase. A new completion pass on its set needs
-an MSHR that a request pass on that set allocated, and that pass ranks below
-the snoop, so at most ``MSHRS_PER_BANK`` completion passes go first. On its
-own line the snoop waits only for a probe phase or a completion pass of an
-MSHR that needs nothing more from the fabric (section Snoops of the
-interface specification), which the probe acks of the L1s end (L1 duties 1
-and 2).
-Home-node duty 9 keeps the snoops of a line down to two between fills, and
-duty 5 drains the answer. The table gives the longest chain at the proof
-configuration with the latencies of the harness models (a probe ack within 3
-cycles of the probe, ready held low for at most 2 cycles).
+   * - Step
+     - Event
+   * - 240
+     - the last request before the stall finishes. Five requests are open,
+       and the L1s add more until all eight transaction IDs are open
+   * - 253, 259
+     - snoop lookups of lines 0x004 and 0x008 take set 0
+   * - 260
+     - the MSHR of line 0x004 asks for its completion pass
+   * - 265, 271
+     - retried lookups of the snoop of line 0x004 take set 0, each in the
+       first cycle in which it is free
+   * - 268
+     - the MSHR of line 0x000 asks for its completion pass
+   * - 277, 283
+     - the snoop completion of line 0x008 and another retried lookup of line
+       0x004 take set 0 in the same way
+   * - 289
+     - 48 cycles without a finished request, so ``p_progress`` fails here
+   * - 290
+     - no snoop is offered in the cycle that set 0 frees, and the completion
+       pass of line 0x000 is taken
+   * - 301
+     - the next request finishes, 61 cycles after the last one. The
+       completion pass of line 0x004 follows at step 306, after the probe
+       phase of the snoop of its line
+
+Yosys checks every assertion of the harness while it replays the witness,
+and this run fails ``p_progress`` at step 289. The environment is the one of
+the proof tasks, so ``p_progress`` (48 cycles) is exceeded by a legal trace,
+and its bound does not hold outside the ``progress`` environment, where core
+0 reads alone and there are no snoops. It stays a known failure of the state
+tasks (see `Known failures`_).
+
+The wait of a request has no bound that follows from these rules, because
+the passes that rank above new requests come from the other requests of both
+L1s and from the snoops that their fills allow. The table gives each link of
+the longest chain and what bounds it.
+
+.. list-table:: Chain of a request at the proof configuration
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Link
+     - Bound
+   * - port to request buffer
+     - a buffer slot per transaction ID (4 per core) and the ingress queue,
+       3 cycles
+   * - older new requests of its own core
+     - age order at T0, at most 3
+   * - turns of the other core
+     - the core rotation, at most one before each of the 4 takes of its own
+       core
+   * - completion passes ahead of it
+     - one per MSHR allocation, but each request of either L1 that is taken
+       meanwhile can allocate one
+   * - snoop passes ahead of it
+     - home-node duty 9, at most two snoops of a line between two fills, but
+       every fill of another request allows two more, and each snoop takes a
+       lookup, its retries and a completion pass
+   * - woken replays ahead of it
+     - one per park of another request, and the replay queue keeps the line
+       order and reserves a free MSHR for its oldest waiter
+   * - its own park and replay
+     - the line order of the replay queue and the MSHR reservation
+   * - its probes, FREQ and fill
+     - L1 duties 1 and 2 (acks within 3 cycles in the harness), home-node
+       duty 10 and the fill latency of the home model
+   * - its completion pass
+     - rank above snoops, which the check one cycle ahead undoes in the first
+       free cycle, so no bound
+   * - its response
+     - L1 duty 2, ready held low for at most 2 cycles
+
+Simulations of the harness show waits past the 8-bit age of the harness.
+With seed 11 and a snoop chance of 0.3 (600 steps), a WRITE_PARTIAL of core
+0 to line 0x008 accepted at step 35 got its ack at step 332, 297 cycles
+later. It waited in the request buffer from step 38 to step 268, while 49
+passes took the bank: 16 snoop lookups and 7 snoop completions, 9 completion
+passes, and 17 passes of older requests of its core, of woken replays and of
+the other core's turns. It then parked behind the MSHR of its line at step
+273, was woken and replayed at step 291, and its MSHR's completion pass and
+ack followed. The request was eligible in 15 of the cycles in which T0 took
+another pass. The table lists every pass that T0 took while it waited.
+
+.. list-table:: Passes ahead of the WRITE_PARTIAL of seed 11
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Steps
+     - Passes
+   * - 46 to 64
+     - replays of core 0 (46, 63) and core 1 (47), completion passes of
+       MSHR 1 (53) and MSHR 0 (64), a new request of core 1 (57)
+   * - 72 to 109
+     - snoop lookups of 0x008 (72) and 0x004 (78, 84, 96, 109), the snoop
+       completion of 0x008 (90), a completion pass of MSHR 1 (103)
+   * - 112 to 147
+     - new requests of core 1 (112, 126) and older requests of core 0 (119,
+       133), a snoop lookup and completion of 0x001 (121, 137), completion
+       passes (140, 147)
+   * - 157 to 210
+     - a replay of core 1 (157), snoop lookups of 0x001, 0x008, 0x004 and
+       0x000 (159, 167, 173, 179), snoop completions (176, 192, 201), new
+       requests of core 1 (183, 186) and an older request of core 0 (190),
+       completion passes (200, 208), a replay of core 0 (210)
+   * - 218 to 263
+     - a new request of core 1 (218), snoop lookups of 0x001, 0x008 and
+       0x000 (219, 224, 225, 231, 249, 261), an older request of core 0
+       (232), completion passes (238, 239), snoop completions (248, 263), a
+       replay of core 0 (255)
+   * - 268
+     - the WRITE_PARTIAL With the default chances, seeds 2 and 5 reached 168 and 181
+cycles in 1,000 steps. ``p_txn_bound`` therefore keeps its bound of 96
+cycles and stays a known failure, which start state ``e`` now shows
+within the depth of its task (see `Results`_).
+
+The wait of a snoop is bounded by the longer chain below, with two gaps
+that are described below the table. A snoop never waits for a request,
+because snoop passes rank above recoveries, replays and new requests at T0
+and the snoop tracker takes no MSHR. Ahead of a snoop at T0 are only the pass
+in flight on its set, the completion passes of the MSHRs, and snoops of other
+lines of its set. A new completion pass on its set needs an MSHR that a
+request pass on that set allocated, and that pass ranks below the snoop, so
+at most ``MSHRS_PER_BANK`` completion passes go first. On its own line the
+snoop waits only for a probe phase or a completion pass of an MSHR that needs
+nothing more from the fabric (section Snoops of the interface specification),
+which the probe acks of the L1s end (L1 duties 1 and 2). Home-node duty 9
+keeps the snoops of a line down to two between fills, and duty 5 drains the
+answer. The table gives the longest chain at the proof configuration with the
+latencies of the harness models (a probe ack within 3 cycles of the probe,
+ready held low for at most 2 cycles).
 
 .. list-table:: Longest snoop wait at the proof configuration
    :header-rows: 1
@@ -464,19 +605,19 @@ cycles of the probe, ready held low for at most 2 cycles).
    * - total, ``SNOOP_BOUND``
      - 180
 
-The row of the other snoops depends on the snoop hold of the present T0
-arbiter and snoop tracker, which holds the whole set while a snoop probes.
-Under that hold a snoop of another line can also start after the waiting
-snoop and still go first, after a fill that a request pass made while the
-waiting snoop was blocked in the tracker, so the row is not a strict bound.
-Once a snoop in its probe phase holds only its line, that row drops out and
-the bound falls to 116 cycles, with no such caveat. The longest snoop waits
-seen in simulations of 220 to 250 cycles were 34 (seed 1), 54 (seed 3) and
-59 cycles (seed 11, with the ready, probe ack and fill chances lowered), and
-the cover ``c_snoop_wait`` reaches 23 cycles from state ``c``. State ``f``,
-whose environment does not check ``p_snoop_progress``, holds a snoop that is
-48 cycles old. Between 24 and 179 cycles ``p_snoop_progress`` is checked but
-no cover shows such a wait, so it is vacuous there.
+A snoop in its probe phase now holds only its own line, so other snoops of
+the set no longer wait for it in that phase. The row of the other snoops
+still stands, because their lookups, retries and completion passes take the
+set ahead of the MSHR completion pass that the waiting snoop needs, in the
+first free cycle as shown above. That also leaves the retry row without a
+strict bound, since the MSHR's completion pass can be held off by retried
+lookups for as long as wakes keep coming, so 180 cycles is the longest chain
+under the rank order and not a proved limit. The longest snoop waits seen in
+simulations of the harness were 99 cycles (seed 5, default chances, 1,000
+steps), 92 cycles (seed 25, the chances of state ``e``, 400 steps) and 82
+cycles (seed 11, snoop chance 0.3, 600 steps). The cover ``c_snoop_wait``
+reaches 80 cycles from state ``e``, so ``p_snoop_progress`` is checked over
+waits up to 80 cycles and is vacuous from 81 to 179.
 
 Runs
 ----
@@ -518,15 +659,16 @@ Runs
      - as ``bmc``, with no register writes, and the partition IDs and
        effective masks cut to free values (``FREE_PART``)
      - ``p_alloc_mask`` only
-   * - ``state_a`` to ``state_d``
-     - as ``bmc``, from the start states ``a`` to ``d``
+   * - ``state_a`` to ``state_e``, ``state_g``
+     - as ``bmc``, from the start states ``a`` to ``e`` and ``g``
      - every property but ``p_alloc_mask``, over owned and shared lines,
        evictions, snoop races and long waits
    * - ``state_alloc``
      - as ``alloc``, from start state ``f``, with the effective masks cut
        and the partition IDs of the registers
      - ``p_alloc_mask`` over misses that evict a valid line
-   * - ``state_a_cover`` to ``state_d_cover``, ``state_alloc_cover``
+   * - ``state_a_cover`` to ``state_e_cover``, ``state_g_cover``,
+       ``state_alloc_cover``
      - as the proof task of the same state
      - the covers of the table below, each of which must be reached
 
@@ -585,15 +727,15 @@ its state, so the property is checked over the case and past it.
      - a snoop is answered
      - ``p_snoop_answer``, ``p_snoop_progress``
    * - ``c_txn_wait``
-     - an open request reaches age ``TXN_BOUND`` - 1 (95)
+     - an open request reaches age ``TXN_WAIT`` (95), one cycle below the
+       bound of ``p_txn_bound``
      - ``p_txn_bound``
    * - ``c_progress_wait``
      - ``PROGRESS_WAIT`` (36) cycles pass without a finished request while
-       requests are open. State ``b`` starts at 32 such cycles, so the count
-       can reach the bound of 48 at step 16, within the depth of ``state_b``
+       requests are open
      - ``p_progress``
    * - ``c_snoop_wait``
-     - an open snoop reaches age ``SNOOP_WAIT`` (23). This is far below the
+     - an open snoop reaches age ``SNOOP_WAIT`` (80). This is below the
        bound of 180 (see `Progress bounds`_)
      - ``p_snoop_progress``
 
@@ -612,10 +754,40 @@ beat, COMP and PACK that the cluster units pass on to the bank
 ``c_stray_pack_passed``). ``alloc_cover`` runs the covers in the environment
 of ``alloc``, where ``c_free_masked_alloc`` shows that a miss of partition 1
 can allocate while its mask restricts the ways and differs from partition
-0's mask. Of the cover tasks only ``state_a_cover`` to ``state_d_cover``
-and ``state_alloc_cover`` are part of ``make formal``, and only the first
-four of ``make formal-ci``. You run another with ``sby -f -d`` and a work
-folder in the build folder, from ``dv/formal``.
+0's mask. Of the cover tasks only those of the start states are part of
+``make formal``, and all of them but ``state_alloc_cover`` of
+``make formal-ci``. You run another with ``sby -f -d`` and a work folder in
+the build folder, from ``dv/formal``.
+
+Each cover task of a start state lists the covers that its state is found
+for, and the search guarantees that the simulation reaches them. The cover
+task of state ``b`` also lists ``c_snoop_on_victim`` and
+``c_snoop_on_write_back``: state ``b`` is found a few steps before a
+WRITE_BACK, and the prover itself snoops the victim and the waiting
+WRITE_BACK, which the home node allows, where the random stimulus does so
+too rarely for a search.
+
+.. list-table:: Covers of each start state
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Cover task
+     - Covers
+   * - ``state_a_cover``
+     - ``c_shared_by_two``, ``c_upgrade_of_shared``, ``c_snoop_answered``
+   * - ``state_b_cover``
+     - ``c_snoop_on_victim``, ``c_snoop_on_write_back``, ``c_write_back``
+   * - ``state_c_cover``
+     - ``c_masked_alloc``, ``c_victim_masked_alloc``, ``c_back_invalidate``,
+       ``c_progress_wait``
+   * - ``state_d_cover``
+     - ``c_owned``, ``c_owned_read_by_other``
+   * - ``state_e_cover``
+     - ``c_txn_wait``, ``c_snoop_wait``
+   * - ``state_g_cover``
+     - ``c_owned``, ``c_owned_written_by_other``
+   * - ``state_alloc_cover``
+     - ``c_free_victim_alloc``, ``c_free_masked_alloc``
 
 Set 0 holds at most three lines of the harness in its four ways, so no set
 of the proof is ever full. A miss evicts a valid line when its mask holds
@@ -971,32 +1143,26 @@ line that an L1 installed in the prefix, for the full depths of
 Known failures
 --------------
 
-``p_txn_bound`` (96 cycles) fails with both cores, snoops and the stalls
-that the models allow. The ``state_*`` tasks found it as a bounded
-counterexample, in the steps given in `Results`_, on the design whose core
-rotation let a request be overtaken without limit (see `Progress bounds`_).
-The rotation has since been changed, but the harness bound has not been
-derived from the new rule or rerun, so ``run_formal.sh`` still lists the
-failure as a known issue, which does not fail ``make formal``. Every other
-failure does. The testbench's checker uses the bound of the specification
-(2,000 cycles).
+``run_formal.sh`` lists two failures of the present design as known issues
+of the ``state_*`` tasks, which it reports without failing ``make formal``.
+Every other failure fails the run.
 
-On the RTL of the latest bank changes (the per-line snoop hold, the
-directory-error probes, the request payload's check bits, the monitor's
-decode stage and the core rotation), the start states are simulated from the
-same seeds and end in other states. ``make formal-ci`` then reaches every
-cover but five: ``c_owned_written_by_other`` and ``c_txn_wait`` from state
-a (depth 15), and ``c_masked_alloc``, ``c_victim_masked_alloc`` and
-``c_back_invalidate`` from state c (depth 10). Runs of both cover tasks through step 14 reached none of
-these five either. Every property of those states held to
-its depth, but it is vacuous for these five cases until the states' seeds
-are chosen again, and ``run_formal.sh`` lists them as known misses, which
-it reports without failing. A cover that is missed and not listed still
-fails.
+* ``p_txn_bound`` (96 cycles). No bound follows from the design's rules at
+  the proof configuration, and simulations of the harness show waits of 297
+  cycles (see `Progress bounds`_). State ``e`` holds a request that is at
+  least 95 cycles old, so ``state_e`` fails the property within its depth.
+* ``p_progress`` (48 cycles) in the environment of the state tasks. A
+  simulation of the harness goes 60 cycles without a finished request,
+  because retried snoop lookups hold off two completion passes (see
+  `Progress bounds`_). In the ``progress`` environment, with core 0 alone
+  and no snoops, the property is bounded to the depth of that task.
 
-``p_snoop_progress`` holds its bound of 180 cycles, but its cover reaches
-only 23 cycles (see `Progress bounds`_), so it is vacuous between 24 and 179
-cycles.
+The testbench's checker uses the bounds of the specification (2,000 and 500
+cycles).
+
+``p_snoop_progress`` holds its bound of 180 cycles from every state, but its
+cover reaches 80 cycles (see `Progress bounds`_), so it is vacuous between 81
+and 179 cycles.
 
 What is left out
 ----------------
@@ -1009,7 +1175,7 @@ What is left out
 * Traces that do not pass through a start state. From reset, every property
   is bounded to the depth of ``bmc``, which ends before the first owned line.
   Owned lines, evictions of valid lines, snoop races and long waits are
-  checked only after the five simulated prefixes, to the depth of their
+  checked only after the seven simulated prefixes, to the depth of their
   tasks.
 * An unbounded proof of ``p_bank_prot_quiet``. With every choice free it is
   bounded to the depth of ``stray``, which is before the first probe or
@@ -1027,7 +1193,8 @@ What is left out
   from the registers (overrides, fallbacks, epochs and the 64-cycle update).
   ``p_way_mask`` is vacuous within the ``bmc`` depth, because every
   allocation from reset falls in the 64 cycles after the set-up writes. It is
-  checked from states ``a`` and ``c``, whose mask window has closed. The
+  checked from the states whose mask window has closed (see `Start
+  states`_). The
   ``alloc`` and ``state_alloc`` tasks cover mask and partition changes under
   traffic at the bank. lt_part is covered by the unit testbench of the
   utility monitors and the epoch allocation, and by the ``part_*`` top-level

@@ -201,14 +201,14 @@ def write_witness(path, inputs, steps):
 # Step k of the simulation is the state after k clock edges with the inputs of step k, so a
 # prefix of k steps starts the check in that state, and a cover seen at step k + j of the
 # simulation is reachable in step j of the check.
-def first_prefix(steps, covers, after, within):
+def first_prefix(steps, covers, after, within, lead):
     hits = {cover: [index for index, values in enumerate(steps)
                     if values.get("cov_" + cover[2:]) == "1"] for cover in covers}
 
     def offsets(start):
         found = {}
         for cover in covers:
-            later = [index - start for index in hits[cover] if index >= start]
+            later = [index - start for index in hits[cover] if index >= start + lead]
             if not later or later[0] > within:
                 return None
             found[cover] = later[0]
@@ -240,7 +240,7 @@ def search(args, inputs, bias, fixed, masks):
             sys.exit("lt_fv_stim: the simulation of seed {} failed".format(seed))
         values = step_values(work + "_search.vcd", {"cov_" + cover[2:] for cover in covers})
         os.remove(work + "_search.vcd")
-        start, found = first_prefix(values, covers, args.after, args.within)
+        start, found = first_prefix(values, covers, args.after, args.within, args.lead)
         if start is None:
             print("lt_fv_stim: seed {}, {} steps: no window of {} steps after step {} holds every cover "
                   "(steps with each: {})".format(seed, args.steps, args.within + 1, args.after, ", ".join(
@@ -268,6 +268,7 @@ def main():
     parser.add_argument("--find", help="covers that the state must reach, c_NAME,c_NAME")
     parser.add_argument("--within", type=int, default=10, help="steps after the state to reach them")
     parser.add_argument("--after", type=int, default=0, help="first step at which the state may be")
+    parser.add_argument("--lead", type=int, default=0, help="fewest steps from the state to a cover")
     parser.add_argument("--seeds", type=int, default=1, help="seeds to try from --seed on")
     parser.add_argument("--reset", help="elaborated harness in RTLIL, to simulate for --find")
     parser.add_argument("--output")

@@ -60,31 +60,29 @@ progress product 52 pass
 r3_copy r3 - fail:p_progress
 alloc product 20 pass
 bmc product 20 pass
+stray_evict product - pass
+stray product 20 pass
+state_a_cover product 15 cover:c_shared_by_two,c_upgrade_of_shared,c_snoop_answered
+state_b_cover product 12 cover:c_snoop_on_victim,c_snoop_on_write_back,c_write_back
+state_c_cover product 10 cover:c_masked_alloc,c_victim_masked_alloc,c_back_invalidate,c_progress_wait
+state_d_cover product 12 cover:c_owned,c_owned_read_by_other
+state_e_cover product 15 cover:c_txn_wait,c_snoop_wait
+state_g_cover product 12 cover:c_owned,c_owned_written_by_other
+state_alloc_cover product - cover:c_free_victim_alloc,c_free_masked_alloc
 state_a product 16 pass
 state_b product 16 pass
 state_c product 12 pass
 state_d product 14 pass
 state_e product 16 pass
 state_g product 14 pass
-state_h product 14 pass
 state_alloc product - pass
-stray_evict product - pass
-stray product 20 pass
-state_a_cover product 15 cover:c_shared_by_two,c_upgrade_of_shared,c_snoop_answered
-state_b_cover product 12 cover:c_progress_wait,c_snoop_on_victim,c_write_back
-state_c_cover product 10 cover:c_masked_alloc,c_victim_masked_alloc,c_back_invalidate
-state_d_cover product 12 cover:c_owned,c_owned_read_by_other
-state_e_cover product 15 cover:c_txn_wait,c_snoop_wait
-state_g_cover product 12 cover:c_owned,c_owned_written_by_other
-state_h_cover product 12 cover:c_snoop_on_write_back,c_write_back
-state_alloc_cover product - cover:c_free_victim_alloc,c_free_masked_alloc
 "
 
 # Failures of the present design that stay in as known issues, as task:property. Both progress
 # bounds of the harness are exceeded in simulations of the harness itself (see the proof document).
 known="state_a:p_txn_bound state_b:p_txn_bound state_c:p_txn_bound state_d:p_txn_bound state_e:p_txn_bound
-state_g:p_txn_bound state_h:p_txn_bound state_a:p_progress state_b:p_progress state_c:p_progress
-state_d:p_progress state_e:p_progress state_g:p_progress state_h:p_progress"
+state_g:p_txn_bound state_a:p_progress state_b:p_progress state_c:p_progress state_d:p_progress
+state_e:p_progress state_g:p_progress"
 
 # Covers that the start states of the present design do not reach, as task:cover
 known_unreached=""
@@ -93,7 +91,7 @@ known_unreached=""
 properties=$(sed -n 's/^ *\(p_[a-z_]*\) :$/\1/p' "$harness")
 checked_by() {
   case $1 in
-    bmc | state_[a-h]) echo "$properties" | grep -vx p_alloc_mask ;;
+    bmc | state_[a-g]) echo "$properties" | grep -vx p_alloc_mask ;;
     alloc | state_alloc) echo p_alloc_mask ;;
     stray | stray_evict) echo p_bank_prot_quiet ;;
     *) echo "p_progress p_txn_bound" ;;
