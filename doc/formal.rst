@@ -22,8 +22,7 @@ need about 60 steps from reset, and ``state_alloc`` and
 that the harness uses the parameters of ``rtl/lt_l2_proof.f``, stages a copy
 of the sources in the build folder, finds each start state by simulating the
 harness from reset (see `Start states`_), runs the tasks of the table in
-`Runs`_, and prints one line
-per property and per cover as each task ends. It exits non-zero when a
+`Runs`_, and prints one line per property and per cover as each task ends. It exits non-zero when a
 property fails that is not a known issue (see `Known failures`_), when a
 cover task does not reach one of its covers within its depth, when the
 ``r3_copy`` task does not fail, when a run errors or times out, or when a
@@ -232,13 +231,12 @@ window. Of the prefixes that start within one window of that one, it takes
 the prefix whose last cover comes soonest. When a seed has no such prefix,
 the next seed is tried, and the script fails when none of the seeds given
 (``--seeds``) has one. Because the simulation itself continues from the state
-through every listed cover, the cover task can reach each of them within the
-window. Step *k* of the simulation is the state after *k* clock edges with
-the inputs of step *k*, so a cover that the simulation shows *j* steps after
-the prefix is reachable in step *j* of the task. The script prints the seed
-and prefix taken, the step of each cover after it, and the content of each
-state before the tasks start. The windows are one step shorter than the CI
-depth of the cover task of the state.
+through every listed cover, the prover can follow it to each of them. In the
+runs of this revision it reached a cover that depends on the inputs of a step
+two steps later than the simulation shows it after the prefix, so every
+window is three steps shorter than the CI depth of the cover task of its
+state. The script prints the seed and prefix taken, the step of each cover
+after it, and the content of each state before the tasks start.
 
 The options set the chance of a one per input bit (``--set``), fix an input
 for every step (``--fix``), or allow ones only in some bits of an input
@@ -249,44 +247,68 @@ allocation for that many more cycles. State ``f`` is still one fixed prefix,
 because its covers need the cut masks of ``state_alloc``, which the
 simulation does not have.
 
-.. list-table:: Start states
+.. list-table:: Start states on this revision's RTL
    :header-rows: 1
-   :widths: 8 18 74
+   :widths: 8 30 62
 
    * - State
-     - Stimulus
+     - Stimulus and search
      - Content
    * - ``a``
-     - seed 13, 96 cycles, override mask 0011
-     - L1 0 holds line 1 in E and line 3 in S, with two requests open (ages 43
-       and 3). L1 1 holds line 3 in S, with three requests open (ages 14, 41
-       and 82). The home node lists the L2 as E on all four lines. No snoop is
-       open and the WBB is empty. 6 cycles without a finished request, mask
-       window 0, override on partition 1
-   * - ``b``
-     - seed 33, 44 cycles, override mask 0001, snoops and stores more often
-     - Both L1s hold nothing and have seven requests open (ages 7 to 33). The
-       home node lists the L2 as E on lines 1 and 3. No snoop is open and the
-       WBB is empty. 32 cycles without a finished request, mask window 30,
+     - override mask 0011, each L1 sends only RD_SHARED and UPGRADE, snoops
+       at 0.15. Both L1s in S on one line, an UPGRADE of it and a snoop
+       answer within 12 steps. Found with seed 13, prefix of 69 steps
+     - L1 0 and L1 1 hold line 3 in S, with three requests open each (ages
+       15 to 54). The home node lists the L2 as S on lines 0, 1 and 3 and as
+       E on line 2. Snoops are open on lines 0 (age 22) and 3 (age 2). The
+       WBB is empty. 6 cycles without a finished request, mask window 6,
        override on partition 1
+   * - ``b``
+     - override mask 0001, snoops and stores more often. A WRITE_BACK to the
+       home node 5 to 9 steps later. Found with seed 33, prefix of 65 steps
+     - Both L1s hold nothing and have two requests open each (ages 10 to
+       36). The home node lists the L2 as E on lines 1, 2 and 3. A snoop is
+       open on line 1 (age 13), and WBB entry 0 holds line 1 with its
+       WRITE_BACK sent. 10 cycles without a finished request, mask window
+       10, override on partition 1
    * - ``c``
-     - seed 25, 79 cycles, as ``b`` with snoops less often
-     - L1 0 holds nothing and has two requests open (ages 60 and 15). L1 1
-       holds line 0 in M and has three requests open (ages 41, 54 and 52).
-       The home node lists the L2 as E on lines 0 and 3 and as S on line 1.
-       A snoop is open on line 3 (age 16). The WBB is empty, and a miss of
-       core 1 evicts line 0 in the next cycle. 2 cycles without a finished
+     - override mask 0001, snoops at 0.15, few silent drops, stores often.
+       A masked miss that evicts a valid line, a back-invalidation and 36
+       cycles without a finished request within 7 steps. Found with seed 25,
+       prefix of 128 steps
+     - L1 0 holds line 2 in S with two requests open (ages 40 and 63). L1 1
+       holds line 0 in S with three requests open (ages 89, 100 and 102).
+       The home node lists the L2 as S on lines 0 to 2 and E on line 3. No
+       snoop is open and the WBB is empty. 31 cycles without a finished
        request, mask window 0, override on partition 1
    * - ``d``
-     - seed 32, 44 cycles, as ``b``
-     - L1 0 holds nothing and has three requests open (ages 29, 24 and 19).
-       L1 1 holds line 0 in E and has one request open (age 28). The home
-       node lists the L2 as E on lines 0 and 3. No snoop is open. WBB entry 0
-       holds line 0 as a victim whose L1 copy is being invalidated. 2 cycles
-       without a finished request, mask window 30, override on partition 1
+     - as ``b``. An owned line and a RD_SHARED of it by the other L1 within
+       9 steps. Found with seed 32, prefix of 52 steps
+     - L1 0 holds line 3 in M with two requests open (ages 26 and 31). L1 1
+       holds nothing and has one request open (age 35). The home node lists
+       the L2 as E on lines 0, 2 and 3. No snoop is open. WBB entry 0 holds
+       line 0 as a victim whose L1 copies are being invalidated. 5 cycles
+       without a finished request, mask window 23, override on partition 1
+   * - ``e``
+     - as ``c``. A request at least 95 cycles old and a snoop at least 80
+       cycles old within 12 steps. Found with seed 25, prefix of 322 steps
+     - L1 0 holds line 1 in S with three requests open (ages 16, 65 and
+       171). L1 1 holds nothing and has four requests open (ages 2, 8, 66
+       and 162). The home node lists the L2 as E on lines 0 and 2 and S on
+       lines 1 and 3. A snoop is open on line 0 (age 79). The WBB is empty.
+       17 cycles without a finished request, mask window 0, override on
+       partition 1
+   * - ``g``
+     - as ``b``. An owned line and a RD_UNIQUE or WRITE_PARTIAL of it by the
+       other L1 within 9 steps. Found with seed 32, prefix of 292 steps
+     - L1 0 holds nothing and has two requests open (ages 89 and 112). L1 1
+       holds line 3 in E and has three requests open (ages 23, 109 and
+       205). The home node lists the L2 as E on lines 2 and 3. A snoop is
+       open on line 2 (age 48). The WBB is empty. 10 cycles without a
+       finished request, mask window 0, override on partition 1
    * - ``f``
-     - seed 60, 100 cycles, ``FREE_PART`` harness, no register writes,
-       snoops more often and more silent drops
+     - seed 60, prefix of 101 steps, ``FREE_PART`` harness, no register
+       writes, snoops more often and more silent drops
      - L1 0 holds nothing and has three requests open (ages 84, 28 and 55).
        L1 1 holds nothing and has four requests open (ages 1, 58, 15 and
        13). The home node lists the L2 as E on lines 0, 1 and 3. Lines 0
@@ -559,8 +581,8 @@ another pass. The table lists every pass that T0 took while it waited.
    * - 268
      - the WRITE_PARTIAL With the default chances, seeds 2 and 5 reached 168 and 181
 cycles in 1,000 steps. ``p_txn_bound`` therefore keeps its bound of 96
-cycles and stays a known failure, which start state ``e`` now shows
-within the depth of its task (see `Results`_).
+cycles and stays a known failure, which the tasks of start states ``c``,
+``e`` and ``g`` show (see `Results`_).
 
 The wait of a snoop is bounded by the longer chain below, with two gaps
 that are described below the table. A snoop never waits for a request,
@@ -761,11 +783,15 @@ the build folder, from ``dv/formal``.
 
 Each cover task of a start state lists the covers that its state is found
 for, and the search guarantees that the simulation reaches them. The cover
-task of state ``b`` also lists ``c_snoop_on_victim`` and
-``c_snoop_on_write_back``: state ``b`` is found a few steps before a
-WRITE_BACK, and the prover itself snoops the victim and the waiting
-WRITE_BACK, which the home node allows, where the random stimulus does so
-too rarely for a search.
+task of state ``d`` also lists ``c_snoop_on_victim``: state ``d`` holds a
+victim in the WBB, and the prover snoops it by choices of its own, which the
+home node allows, where the random stimulus meets a victim with a snoop too
+rarely for a search to find it together with the other covers. State ``b``
+is found five steps before a WRITE_BACK, so that the prover can also snoop
+the WRITE_BACK while it waits on FREQ. It did not, within the 12 steps of
+``state_b_cover``, and no simulation of this revision showed such a snoop in
+about 2,000 steps of the stimulus of ``b``, so ``c_snoop_on_write_back`` is
+the one known miss of the cover tasks (see `Known failures`_).
 
 .. list-table:: Covers of each start state
    :header-rows: 1
@@ -776,12 +802,12 @@ too rarely for a search.
    * - ``state_a_cover``
      - ``c_shared_by_two``, ``c_upgrade_of_shared``, ``c_snoop_answered``
    * - ``state_b_cover``
-     - ``c_snoop_on_victim``, ``c_snoop_on_write_back``, ``c_write_back``
+     - ``c_write_back``, ``c_snoop_on_write_back`` (a known miss)
    * - ``state_c_cover``
      - ``c_masked_alloc``, ``c_victim_masked_alloc``, ``c_back_invalidate``,
        ``c_progress_wait``
    * - ``state_d_cover``
-     - ``c_owned``, ``c_owned_read_by_other``
+     - ``c_owned``, ``c_owned_read_by_other``, ``c_snoop_on_victim``
    * - ``state_e_cover``
      - ``c_txn_wait``, ``c_snoop_wait``
    * - ``state_g_cover``
@@ -804,226 +830,244 @@ Results
 -------
 
 Every result is a bounded model check unless the table says it was proved.
-A figure marked *earlier* was measured on the RTL of commit 431115e, with the
-home-node model from before duties 9 and 10 and the former states ``c`` and
-``f``. A figure marked *present* was measured on the RTL of this revision,
-with the present harness, models and start states. The full depths of ``make
-formal`` have not been run on the present RTL. The machine ran other jobs at
-the same time (a load of 20 to 35 on 8 cores), so the run times are longer
-than on an idle machine and vary between runs.
+The figures were measured on the RTL of this revision with the present
+harness, models and start states, in one run of ``run_formal.sh`` at the
+full depths for the tasks of the start states (``FORMAL_TASKS``, two prover
+runs at once, ``FORMAL_TIMEOUT=3000``) and with sby from the task file, on a
+staged copy of the same sources, for the tasks from reset. ``bmc``,
+``progress`` and ``alloc`` ran on the harness before its covers were given
+the names ``cov_*``, which changes no property. The machine ran other jobs at the same time (a
+load of 40 to 50 on 8 cores), so the run times are far longer than on an
+idle machine and vary between runs. The abc pdr results are from the RTL
+before this revision, and pdr and k-induction were not run again.
 
-The earlier figures come from a run of ``make formal`` with
-``FORMAL_TIMEOUT=2400`` that was stopped after 34 minutes, when ``bmc`` and
-``r3_copy`` had ended and ``progress`` and ``alloc`` were in their last
-steps, and from the tasks of the start states, ``stray`` and ``stray_evict``
-run with sby from the task file and states that a run of ``make formal-ci``
-had staged. The present figures come from cover and proof tasks run with sby
-from states staged by ``run_formal.sh``, from the attempts of `Unbounded
-attempts`_, and from the run of ``make formal-ci`` below the table.
-
-.. list-table::
+.. list-table:: ``make formal`` tasks on this revision
    :header-rows: 1
-   :widths: 15 17 15 21 19 13
-
-   * - Property
-     - Task, engine
-     - From reset
-     - From start states
-     - Run time
-     - SVA twin
-   * - ``p_single_writer``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_d``, Yices
-     - 28, earlier
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, earlier. ``c`` 10,
-       present
-     - ``bmc`` 20 min 9 s. ``state_a`` 8 min 11 s, ``state_b`` 4 min 2 s,
-       ``state_c`` 2 min 6 s, ``state_d`` 3 min 15 s. ``state_c`` at depth
-       10, 1 min 27 s, present
-     - ``a_single_writer``
-   * - ``p_home_view``
-     - as ``p_single_writer``
-     - 28, earlier
-     - as ``p_single_writer``
-     - as ``p_single_writer``
-     - ``a_home_view``
-   * - ``p_inclusion``
-     - as ``p_single_writer``
-     - 28, earlier
-     - as ``p_single_writer``
-     - as ``p_single_writer``
-     - ``a_inclusion``
-   * - ``p_one_response``
-     - as ``p_single_writer``
-     - 28, earlier
-     - as ``p_single_writer``
-     - as ``p_single_writer``
-     - ``a_one_response``
-   * - ``p_upgrade_ack``
-     - as ``p_single_writer``
-     - 28, earlier
-     - as ``p_single_writer``
-     - as ``p_single_writer``
-     - ``a_upgrade_ack``
-   * - ``p_probe_legal``
-     - as ``p_single_writer``
-     - 28, earlier
-     - as ``p_single_writer``
-     - as ``p_single_writer``
-     - ``a_probe_legal``
-   * - ``p_fabric_legal``
-     - as ``p_single_writer``
-     - 28, earlier
-     - as ``p_single_writer``
-     - as ``p_single_writer``
-     - in part, ``a_snoop_answer_open``, ``a_write_data_after_req`` and
-       ``a_dn_beats`` of ``lt_fabric_chk``
-   * - ``p_snoop_answer``
-     - as ``p_single_writer``
-     - 28, earlier
-     - as ``p_single_writer``
-     - as ``p_single_writer``
-     - ``a_snoop_answer``
-   * - ``p_way_mask``
-     - as ``p_single_writer``
-     - 28, vacuous (every allocation is inside the mask window)
-     - as ``p_single_writer``, over allocations after the window from
-       ``a`` and ``c``
-     - as ``p_single_writer``
-     - ``a_way_mask``
-   * - ``p_connect``
-     - as ``p_single_writer``. abc pdr
-     - proved, present
-     - as ``p_single_writer``
-     - abc pdr within 6 s, after 22 min to prepare the AIG, present
-     - ``a_connect``
-   * - ``p_fill_ready``
-     - as ``p_single_writer``. abc pdr
-     - proved, present
-     - as ``p_single_writer``
-     - abc pdr within 6 s, after 22 min to prepare the AIG, present
-     - ``a_fill_ready``
-   * - ``p_config_write``
-     - as ``p_single_writer``. abc pdr
-     - proved, present
-     - as ``p_single_writer``
-     - abc pdr within 6 s, after 22 min to prepare the AIG, present
-     - none
-   * - ``p_bank_prot_quiet``
-     - as ``p_single_writer``. ``stray``, Bitwuzla, and ``stray_evict``,
-       Yices, with stray transfers
-     - 28 with and without strays, 62 on the scripted eviction, earlier
-     - as ``p_single_writer``
-     - as ``p_single_writer``. ``stray`` 10 min 9 s, ``stray_evict``
-       10 min 34 s
-     - ``a_bank_prot_quiet`` of ``lt_l2_chk``
-   * - ``p_progress``
-     - ``progress`` and ``r3_copy``, Yices. ``bmc`` and ``state_a`` to
-       ``state_d``
-     - 58 in ``progress`` (stopped in step 58), earlier. Fails in step 57
-       on the copy without the R3 fix, as required
-     - as ``p_single_writer``. From ``b``, which starts 32 cycles into the
-       48, it would fail in step 16 without a finished request
-     - ``progress`` 34 min, ``r3_copy`` 16 min 20 s
-     - ``a_progress``
-   * - ``p_txn_bound``
-     - as ``p_progress``
-     - 58 in ``progress``, earlier
-     - fails in step 15 from ``a``, a known failure, earlier
-     - as ``p_progress``
-     - ``a_progress``
-   * - ``p_snoop_progress``
-     - ``bmc`` and ``state_a`` to ``state_d``
-     - 28, vacuous, earlier
-     - ``c`` 10 at the bound of 180, present, vacuous past 23
-       cycles. At the former bound of 24 it failed in step 4 from the
-       former ``c``, earlier
-     - as ``p_single_writer``
-     - ``a_snoop_progress``
-   * - ``p_alloc_mask``
-     - ``alloc``, Bitwuzla. ``state_alloc``, Yices
-     - 29 in ``alloc`` (stopped in step 29), earlier
-     - ``f`` 20, with valid victims of two partitions, present
-     - ``alloc`` 34 min, ``state_alloc`` 2 min 31 s, present
-     - ``a_alloc_mask``
-
-
-``make formal-ci`` passed on the present RTL in 34 min 41 s at a load of
-about 30, with every listed cover reached and the one known failure. The
-table gives its tasks, which check every property of the table above at the
-CI depths.
-
-.. list-table:: ``make formal-ci`` on the present RTL
-   :header-rows: 1
-   :widths: 22 14 44 20
+   :widths: 18 10 12 40 20
 
    * - Task
      - Depth
+     - Engine
      - Result
      - Run time
+   * - ``bmc``
+     - 28
+     - Bitwuzla
+     - every property bounded
+     - 1,975 s
    * - ``progress``
-     - 52
-     - ``p_progress`` and ``p_txn_bound`` bounded
-     - 600 s
+     - 59
+     - Yices
+     - time-out in step 58. ``p_progress`` and ``p_txn_bound`` held in steps 0 to 57
+     - 3,019 s, stopped
    * - ``r3_copy``
      - 58
+     - Yices
      - ``p_progress`` failed in step 57, as required
-     - 830 s
+     - 1,551 s
    * - ``alloc``
-     - 24
-     - ``p_alloc_mask`` bounded
-     - 628 s
-   * - ``bmc``
-     - 24
-     - every property bounded
-     - 580 s
-   * - ``state_a``
-     - 16
-     - every property bounded but ``p_txn_bound``, which failed in step 15,
-       the known failure
-     - 186 s
-   * - ``state_b``
-     - 17
-     - every property bounded
-     - 162 s
-   * - ``state_c``
-     - 10
-     - every property bounded
-     - 90 s
-   * - ``state_d``
-     - 14
-     - every property bounded
-     - 96 s
+     - 31
+     - Bitwuzla
+     - time-out in step 28. ``p_alloc_mask`` held in steps 0 to 27
+     - 3,019 s, stopped
+   * - ``stray``
+     - 28
+     - Bitwuzla
+     - not run on this revision, for lack of time
+     - none
    * - ``stray_evict``
      - 62
+     - Yices
      - ``p_bank_prot_quiet`` bounded
-     - 865 s
-   * - ``stray``
-     - 24
-     - ``p_bank_prot_quiet`` bounded
-     - 650 s
-   * - ``state_a_cover`` to ``state_d_cover``
-     - 15, 12, 10 and 12
+     - 1,345 s
+   * - ``state_a_cover``
+     - 15
+     - Yices
      - every listed cover reached
-     - 279, 200, 167 and 192 s
+     - 178 s
+   * - ``state_b_cover``
+     - 12
+     - Yices
+     - ``c_write_back`` reached, ``c_snoop_on_write_back`` not reached (the known miss)
+     - 152 s
+   * - ``state_c_cover``
+     - 10
+     - Yices
+     - every listed cover reached
+     - 103 s
+   * - ``state_d_cover``
+     - 12
+     - Yices
+     - every listed cover reached
+     - 150 s
+   * - ``state_e_cover``
+     - 15
+     - Yices
+     - every listed cover reached
+     - 221 s
+   * - ``state_g_cover``
+     - 12
+     - Yices
+     - every listed cover reached
+     - 469 s
+   * - ``state_alloc_cover``
+     - 20
+     - Yices
+     - every listed cover reached
+     - 797 s
+   * - ``state_a``
+     - 18
+     - Yices
+     - every property bounded
+     - 323 s
+   * - ``state_b``
+     - 18
+     - Yices
+     - every property bounded
+     - 754 s
+   * - ``state_c``
+     - 16
+     - Yices
+     - every property bounded but ``p_txn_bound``, which failed in step 0, the known failure
+     - 233 s
+   * - ``state_d``
+     - 16
+     - Yices
+     - every property bounded
+     - 219 s
+   * - ``state_e``
+     - 18
+     - Yices
+     - every property bounded but ``p_txn_bound``, which failed in step 0, the known failure
+     - 249 s
+   * - ``state_g``
+     - 16
+     - Yices
+     - every property bounded but ``p_txn_bound``, which failed in step 0, the known failure
+     - 196 s
+   * - ``state_alloc``
+     - 20
+     - Yices
+     - ``p_alloc_mask`` bounded
+     - 146 s
 
-The covers were reached from their states in the steps given, in cover runs
-at the depths of ``lt_coh.sby`` on the present RTL: from ``a``, ``c_owned``
-and ``c_shared_by_two`` (0), ``c_upgrade_of_shared`` and
-``c_owned_written_by_other`` (2), ``c_snoop_answered`` (11) and
-``c_txn_wait`` (14), in 228 s. From ``b``, ``c_masked_alloc`` (4),
-``c_progress_wait`` and ``c_snoop_on_victim`` (5), ``c_snoop_on_write_back``
-and ``c_write_back`` (11), in 168 s. From ``c``, ``c_owned`` (0), ``c_masked_alloc`` and
-``c_victim_masked_alloc`` (1), ``c_snoop_on_victim`` (2),
-``c_back_invalidate`` (4) and ``c_snoop_wait`` (8), in 118 s. From ``d``,
-``c_masked_alloc`` and ``c_owned`` (0), ``c_snoop_on_victim``,
-``c_owned_read_by_other`` and ``c_owned_written_by_other`` (2),
-``c_back_invalidate`` (3), ``c_snoop_on_write_back`` and ``c_write_back``
-(11), in 172 s. From ``f`` in the environment of ``state_alloc``,
-``c_snoop_wait`` (0, the snoop of line 3 is 48 cycles old there),
-``c_snoop_answered`` (7), ``c_free_masked_alloc`` and
-``c_free_victim_alloc`` (13) and ``c_snoop_on_victim`` (14), in 230 s. Every
-cover step is below the depth of the proof task of its state, at the full
-and at the CI depths.
+Because ``progress`` and ``alloc`` timed out, ``make formal`` does not pass
+on this revision. The table below gives, per property, the deepest check of
+the runs above and the SVA twin that runs in the top-level tests.
+
+.. list-table:: Results per property
+   :header-rows: 1
+   :widths: 16 20 20 24 20
+
+   * - Property
+     - Tasks, engine
+     - From reset
+     - From start states
+     - SVA twin
+   * - ``p_single_writer``
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
+     - 28
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
+     - ``a_single_writer``
+   * - ``p_home_view``
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
+     - 28
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
+     - ``a_home_view``
+   * - ``p_inclusion``
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
+     - 28
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
+     - ``a_inclusion``
+   * - ``p_one_response``
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
+     - 28
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
+     - ``a_one_response``
+   * - ``p_upgrade_ack``
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
+     - 28
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
+     - ``a_upgrade_ack``
+   * - ``p_probe_legal``
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
+     - 28
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
+     - ``a_probe_legal``
+   * - ``p_fabric_legal``
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
+     - 28
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16. Vacuous for a snoop that meets a WRITE_BACK waiting on FREQ
+     - in part, ``a_snoop_answer_open``, ``a_write_data_after_req`` and ``a_dn_beats`` of ``lt_fabric_chk``
+   * - ``p_snoop_answer``
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
+     - 28
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16. Vacuous for a snoop that meets a WRITE_BACK waiting on FREQ
+     - ``a_snoop_answer``
+   * - ``p_way_mask``
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
+     - 28, vacuous (every allocation is inside the mask window)
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, over allocations after each state's mask window
+     - ``a_way_mask``
+   * - ``p_connect``
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices. abc pdr on the RTL before this revision
+     - proved by pdr before this revision, 28 on this revision
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
+     - ``a_connect``
+   * - ``p_fill_ready``
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices. abc pdr on the RTL before this revision
+     - proved by pdr before this revision, 28 on this revision
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
+     - ``a_fill_ready``
+   * - ``p_config_write``
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices. abc pdr on the RTL before this revision
+     - proved by pdr before this revision, 28 on this revision
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
+     - none
+   * - ``p_bank_prot_quiet``
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices. ``stray_evict``, Yices
+     - 28, and 62 on the scripted eviction with stray transfers
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
+     - ``a_bank_prot_quiet`` of ``lt_l2_chk``
+   * - ``p_progress``
+     - ``progress``, Yices. The state tasks
+     - 58 in ``progress`` (time-out in step 58)
+     - bounded to the depth of each state task in this run. A simulation of the harness exceeds it (see `Progress bounds`_), so the state tasks list it as a known failure
+     - ``a_progress``, at the bound of the specification
+   * - ``p_txn_bound``
+     - as ``p_progress``
+     - 58 in ``progress`` (time-out in step 58), vacuous there because no request gets 96 cycles old
+     - fails in step 0 from ``c``, ``e`` and ``g``, whose states hold requests older than 96 cycles, the known failure. Bounded from ``a``, ``b`` and ``d``
+     - ``a_progress``, at the bound of the specification
+   * - ``p_snoop_progress``
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
+     - 28, vacuous
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, vacuous above 80 cycles
+     - ``a_snoop_progress``, at the bound of the specification
+   * - ``p_alloc_mask``
+     - ``alloc``, Bitwuzla. ``state_alloc``, Yices
+     - 28 in ``alloc`` (time-out in step 28)
+     - ``f`` 20, with valid victims of two partitions
+     - ``a_alloc_mask``
+
+The covers were reached from their states in these steps: from ``a``,
+``c_shared_by_two`` (0), ``c_snoop_answered`` (1) and
+``c_upgrade_of_shared`` (2). From ``b``, ``c_write_back`` (7), and ``c_snoop_on_write_back`` is not reached within the 12 steps of the task. From ``c``, ``c_masked_alloc`` and
+``c_victim_masked_alloc`` (2), ``c_back_invalidate`` (5) and
+``c_progress_wait`` (6). From ``d``, ``c_owned`` (0),
+``c_owned_read_by_other`` and ``c_snoop_on_victim`` (2). From ``e``, ``c_txn_wait`` (0) and
+``c_snoop_wait`` (2). From ``g``, ``c_owned`` (0) and
+``c_owned_written_by_other`` (2). From ``f`` in the environment of ``state_alloc``, ``c_snoop_answered`` (7), ``c_free_masked_alloc`` and ``c_free_victim_alloc`` (13) and ``c_snoop_on_victim`` (14). Every cover step is below the depth
+of the proof task of its state, at the full and at the CI depths. In these
+runs each cover that depends on the inputs of a step was reached two steps
+later than the simulation shows it after the prefix (for example
+``c_back_invalidate`` 3 steps after the prefix of ``c`` and in step 5 of
+``state_c_cover``), so every window of ``lt_fv_states.txt`` is three steps
+shorter than the CI depth of its cover task.
+
+``make formal-ci`` was not run on this revision. It runs the tasks above but
+``r3_copy``, ``stray_evict``, ``state_alloc`` and ``state_alloc_cover``, at
+the CI depths of ``run_formal.sh``.
 
 Unbounded attempts
 ~~~~~~~~~~~~~~~~~~
@@ -1068,77 +1112,74 @@ Depths
 
 A task that starts from a state checks the cycles after that state, so its
 depth from reset is the length of the simulated prefix plus its own depth,
-along that one prefix. The table gives both, and the depth after the first
-line that an L1 installed in the prefix, for the full depths of
-``lt_coh.sby`` and the depths of CI.
+along that one prefix. The table gives both for the full depths of
+``lt_coh.sby`` and the depths of CI, with the prefixes found on this
+revision's RTL.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 14 14 14 14 14
+   :widths: 20 16 16 24 24
 
    * - Task
-     - Prefix (cycles)
-     - First L1 line in the prefix
+     - Prefix (steps)
      - Last cover step
      - Depth, full and CI
      - From reset, full and CI
-     - From the first L1 line, full and CI
    * - ``bmc``, ``stray``
      - none
      - none
-     - none
-     - 28 and 24
-     - 28 and 24
-     - none
+     - 28 and 20
+     - 28 and 20
    * - ``progress``
      - none
      - none
-     - none
      - 59 and 52
      - 59 and 52
-     - none
    * - ``alloc``
      - none
      - none
+     - 31 and 20
+     - 31 and 20
+   * - ``r3_copy``, ``stray_evict``
      - none
-     - 31 and 24
-     - 31 and 24
      - none
+     - 58 and 62, full depths only
+     - 58 and 62
    * - ``state_a``
-     - 96
-     - 59
-     - 14
+     - 69
+     - 2
      - 18 and 16
-     - 114 and 112
-     - 55 and 53
+     - 87 and 85
    * - ``state_b``
-     - 44
-     - none (the L2 holds lines from step 27)
-     - 11
-     - 18 and 17
-     - 62 and 61
-     - none
+     - 65
+     - 7
+     - 18 and 16
+     - 83 and 81
    * - ``state_c``
-     - 79
-     - 51
-     - 8
-     - 16 and 10
-     - 95 and 89
-     - 44 and 38
+     - 128
+     - 6
+     - 16 and 12
+     - 144 and 140
    * - ``state_d``
-     - 44
-     - 41
-     - 11
+     - 52
+     - 2
      - 16 and 14
-     - 60 and 58
-     - 19 and 17
+     - 68 and 66
+   * - ``state_e``
+     - 322
+     - 2
+     - 18 and 16
+     - 340 and 338
+   * - ``state_g``
+     - 292
+     - 2
+     - 16 and 14
+     - 308 and 306
    * - ``state_alloc``
-     - 100
-     - 43
+     - 101
      - 13
      - 20, full depths only
-     - 120
-     - 77
+     - 121
 
 Known failures
 --------------
@@ -1149,13 +1190,16 @@ Every other failure fails the run.
 
 * ``p_txn_bound`` (96 cycles). No bound follows from the design's rules at
   the proof configuration, and simulations of the harness show waits of 297
-  cycles (see `Progress bounds`_). State ``e`` holds a request that is at
-  least 95 cycles old, so ``state_e`` fails the property within its depth.
+  cycles (see `Progress bounds`_). States ``c``, ``e`` and ``g`` hold
+  requests that are already older than 96 cycles, so their tasks fail the
+  property in step 0, and state ``e`` is found for such a request.
 * ``p_progress`` (48 cycles) in the environment of the state tasks. A
   simulation of the harness goes 60 cycles without a finished request,
   because retried snoop lookups hold off two completion passes (see
-  `Progress bounds`_). In the ``progress`` environment, with core 0 alone
-  and no snoops, the property is bounded to the depth of that task.
+  `Progress bounds`_). Every state task of the last run held it to its
+  depth, but a state found on changed RTL can reach the stall. In the
+  ``progress`` environment, with core 0 alone and no snoops, the property is
+  bounded to the depth of that task.
 
 The testbench's checker uses the bounds of the specification (2,000 and 500
 cycles).
@@ -1163,6 +1207,14 @@ cycles).
 ``p_snoop_progress`` holds its bound of 180 cycles from every state, but its
 cover reaches 80 cycles (see `Progress bounds`_), so it is vacuous between 81
 and 179 cycles.
+
+``c_snoop_on_write_back`` is not reached from state ``b`` (see `Covers`_),
+and ``run_formal.sh`` lists it as a known miss, which it reports without
+failing. ``p_snoop_answer``, ``p_fabric_legal`` and ``p_snoop_progress`` are
+therefore vacuous for a snoop that meets a WRITE_BACK waiting on FREQ. The
+test plan lists ``model_snp_wbb_sent`` for a snoop that finds a WBB entry
+whose WRITE_BACK has been sent. A cover that is missed and not listed still
+fails the run.
 
 What is left out
 ----------------

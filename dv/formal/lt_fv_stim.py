@@ -198,9 +198,8 @@ def write_witness(path, inputs, steps):
 
 # Find the first prefixes after which every listed cover holds within the window, and of those
 # take the one that reaches the last of them soonest
-# Step k of the simulation is the state after k clock edges with the inputs of step k, so a
-# prefix of k steps starts the check in that state, and a cover seen at step k + j of the
-# simulation is reachable in step j of the check.
+# The prover reaches a cover seen j steps after the prefix in about step j + 2 of the check, so
+# the windows of the state list leave three steps to the depth of each cover task.
 def first_prefix(steps, covers, after, within, lead):
     hits = {cover: [index for index, values in enumerate(steps)
                     if values.get("cov_" + cover[2:]) == "1"] for cover in covers}

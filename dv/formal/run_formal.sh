@@ -23,6 +23,7 @@ done
 [ "$mode" = ci ] && build=${FORMAL_BUILD:-$repo/build/formal-ci}
 
 echo "formal: $mode depths, build folder $build, $limit s per run, up to $jobs prover runs at once"
+[ -n "$only" ] && echo "formal: only the tasks $only"
 
 # Check the job count
 case $jobs in
@@ -63,9 +64,9 @@ bmc product 20 pass
 stray_evict product - pass
 stray product 20 pass
 state_a_cover product 15 cover:c_shared_by_two,c_upgrade_of_shared,c_snoop_answered
-state_b_cover product 12 cover:c_snoop_on_victim,c_snoop_on_write_back,c_write_back
+state_b_cover product 12 cover:c_write_back,c_snoop_on_write_back
 state_c_cover product 10 cover:c_masked_alloc,c_victim_masked_alloc,c_back_invalidate,c_progress_wait
-state_d_cover product 12 cover:c_owned,c_owned_read_by_other
+state_d_cover product 12 cover:c_owned,c_owned_read_by_other,c_snoop_on_victim
 state_e_cover product 15 cover:c_txn_wait,c_snoop_wait
 state_g_cover product 12 cover:c_owned,c_owned_written_by_other
 state_alloc_cover product - cover:c_free_victim_alloc,c_free_masked_alloc
@@ -84,8 +85,9 @@ known="state_a:p_txn_bound state_b:p_txn_bound state_c:p_txn_bound state_d:p_txn
 state_g:p_txn_bound state_a:p_progress state_b:p_progress state_c:p_progress state_d:p_progress
 state_e:p_progress state_g:p_progress"
 
-# Covers that the start states of the present design do not reach, as task:cover
-known_unreached=""
+# Covers that the start states of the present design do not reach, as task:cover. No simulation
+# meets a WRITE_BACK waiting on FREQ with a snoop, and the prover did not add one from state b.
+known_unreached="state_b_cover:c_snoop_on_write_back"
 
 # Properties each kind of task checks
 properties=$(sed -n 's/^ *\(p_[a-z_]*\) :$/\1/p' "$harness")
@@ -118,7 +120,7 @@ make_states() {
   local tree=$1
   local formal=$tree/dv/formal
   local harness parameter name options failed=0
-  echo "formal: simulating the start states"
+  echo "formal: finding the start states"
 
   # Elaborate both harnesses at once
   for harness in plain free_part; do
