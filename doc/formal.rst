@@ -240,7 +240,9 @@ after it, and the content of each state before the tasks start.
 
 The options set the chance of a one per input bit (``--set``), fix an input
 for every step (``--fix``), or allow ones only in some bits of an input
-(``--mask``, for example to keep an L1 to some opcodes or to lines 0 and 1).
+(``--mask``, which state ``a`` uses to keep both L1s to RD_SHARED and
+UPGRADE). ``--lead`` keeps every cover at least that many steps after the
+state, which gives the prover room for choices of its own before it.
 The override is written at reset, with ``PART_EN`` set, for the partition
 given. A mask window above zero means that ``p_way_mask`` checks no
 allocation for that many more cycles. State ``f`` is still one fixed prefix,

@@ -699,15 +699,18 @@ module lt_fv_top #(
   c_shared_by_two :
   cover property (@(posedge clk) cov_shared_by_two);
   logic cov_snoop_answered;
-  assign cov_snoop_answered = rst_n && fab_srsp_valid && fab_srsp_ready && fab_srsp_kind == FSRSP_SNP_RESP;
+  assign cov_snoop_answered = rst_n && fab_srsp_valid && fab_srsp_ready &&
+      fab_srsp_kind == FSRSP_SNP_RESP;
   c_snoop_answered :
   cover property (@(posedge clk) cov_snoop_answered);
   logic cov_write_back;
-  assign cov_write_back = rst_n && fab_req_valid && fab_req_ready && fab_req_opcode == FOP_WRITE_BACK;
+  assign cov_write_back = rst_n && fab_req_valid && fab_req_ready &&
+      fab_req_opcode == FOP_WRITE_BACK;
   c_write_back :
   cover property (@(posedge clk) cov_write_back);
   logic cov_masked_alloc;
-  assign cov_masked_alloc = rst_n && cfg_done && alloc_t4 && alloc_kind_t4 == 2'd0 && expected_mask(alloc_core_t4) != {NUM_WAYS{1'b1}};
+  assign cov_masked_alloc = rst_n && cfg_done && alloc_t4 && alloc_kind_t4 == 2'd0 &&
+      expected_mask(alloc_core_t4) != {NUM_WAYS{1'b1}};
   c_masked_alloc :
   cover property (@(posedge clk) cov_masked_alloc);
   logic cov_free_victim_alloc;
@@ -715,7 +718,8 @@ module lt_fv_top #(
   c_free_victim_alloc :
   cover property (@(posedge clk) cov_free_victim_alloc);
   logic cov_free_masked_alloc;
-  assign cov_free_masked_alloc = rst_n && FREE_PART && alloc_miss_t4 && alloc_part == 3'd1 && alloc_mask != {NUM_WAYS{1'b1}} && eff_mask_t3[NUM_WAYS-1:0] != alloc_mask;
+  assign cov_free_masked_alloc = rst_n && FREE_PART && alloc_miss_t4 && alloc_part == 3'd1 &&
+      alloc_mask != {NUM_WAYS{1'b1}} && eff_mask_t3[NUM_WAYS-1:0] != alloc_mask;
   c_free_masked_alloc :
   cover property (@(posedge clk) cov_free_masked_alloc);
 
@@ -832,7 +836,8 @@ module lt_fv_top #(
   c_back_invalidate :
   cover property (@(posedge clk) cov_back_invalidate);
   logic cov_victim_masked_alloc;
-  assign cov_victim_masked_alloc = rst_n && CHECK_ALL && cfg_done && settle_q == '0 && u_l2.g_bank[0].u_bank.bk_evt_evict_valid && expected_mask(alloc_core_t4) != {NUM_WAYS{1'b1}};
+  assign cov_victim_masked_alloc = rst_n && CHECK_ALL && cfg_done && settle_q == '0 &&
+      u_l2.g_bank[0].u_bank.bk_evt_evict_valid && expected_mask(alloc_core_t4) != {NUM_WAYS{1'b1}};
   c_victim_masked_alloc :
   cover property (@(posedge clk) cov_victim_masked_alloc);
   logic cov_txn_wait;

@@ -172,8 +172,8 @@ Checks that fail or are not met:
 
 - `make pnr` fails on this revision. With the request payload's check bits (two more macros) the router leaves 34 DRC violations on M5 and V4, and a power grid that kept the core's M5 stripes off the macros made it 418, so it was taken back. The third attempt, on an earlier state of this revision without those check bits, passed every step: no DRC violation, setup and hold met at both corners, every unit proved equal to its RTL, the routed netlist proved equal to the synthesized one, and the gate-level tests passed on the routed netlist. The router's check is the only DRC check of the layout, and neither LVS nor an analysis of the power grid has been run. The fake macros have one timing view, which the flow reads at both corners. The layout covers one bank, so wires between four banks and the cluster units are measured nowhere. The hold uncertainty of the layout is 10 ps, against 50 ps for setup, because hold compares launch and capture on the same edge.
 - 43 of the 287 cover points of the test plan are not hit by the coverage list (`make coverage`), so the test plan's rule that every listed bin is hit is not met. They are listed in `dv/coverage/cover_points_known.list`, each with what it needs, and `make coverage` reports them as known misses without failing, the way the runner treats a known failure. On this revision 10 bins that the list hit before are no longer hit and 6 known misses are now hit. Five of the ten are requests that meet a directory entry rebuilt after a double-bit error, which EVICTs, WRITE_BACKs and SNP_SHARED lookups now rebuild at once, four are single-bit errors found first by the scrubber or a victim read, whose draws in the random error tests moved when those tests began to draw the request payload and shadow-tag arrays, and one is a WRITE_BACK to an S line with several holders. The other known misses are requests on a rebuilt directory entry (5 more) or meeting an L1's WRITE_BACK in flight (2), snoops timed into a clean or into phases of a WBB entry, errors found by certain finders in certain arrays, clean and clean-invalidate passes on S, M or I lines or with S holders, and a full ack queue and snoop tracker, FSNP held off and FDAT_UP held off. The coverage list runs 34 tests of the small configuration only, because the whole list in Verilator does not fit beside the rest of CI.
-- The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`) on the RTL before this revision. pdr on the others and k-induction with Yices at depth 20 gave no answer within their 30-minute budgets, and neither was tried again on this revision. From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from start states, which is sound as a bounded check of the traces through those states and says nothing of other traces. The proof script now finds each start state by simulating the harness until the covers of that state are reached (`doc/formal.rst`, Start states), so the states follow RTL changes, but a change that makes a cover rarer than its state's search can find fails the proof step until the state's options are chosen again. Two proof-harness bounds are known failures of the state tasks, because simulations of the harness itself exceed them: `p_progress` (48 cycles), which a run goes 60 cycles past without a finished request (seed 5, steps 240 to 301), and `p_txn_bound` (96 cycles), where a WRITE_PARTIAL of core 0 waited 297 cycles (seed 11, snoop chance 0.3, accepted at step 35, acked at step 332, behind 49 passes of which 23 were snoop passes). No bound for a request's wait follows from the design's rules at the proof configuration (`doc/formal.rst`, Progress bounds, lists the chain and the passes of that trace by step). `p_snoop_progress` holds at 180 cycles, but its cover reaches 80 cycles, so it is vacuous from 81 to 179. The longest snoop wait seen in a simulation was 99 cycles. `c_snoop_on_write_back` (a snoop of a WRITE_BACK waiting on FREQ) is not reached from any start state: no simulation of this revision showed one, and the prover did not add one from state b, so `p_snoop_answer`, `p_fabric_legal` and `p_snoop_progress` are vacuous for that race. `r3_copy`, `stray_evict` and the allocation state now run only in `make formal`, to keep `make formal-ci` short, and `make formal-ci` was not run on this revision. In the last run of the full depths, `progress` and `alloc` timed out after 50 minutes (bounded through steps 57 and 27) on a heavily loaded machine, so `make formal` did not pass.
-- At T0 a snoop pass is checked against the busy sets of the cycle itself, and a completion pass, woken replay or new request against those of the cycle before (`cpl_held_q`, `slot_held_q` in lt_tp_arb), so in the first free cycle of a set only a snoop can be taken, ahead of a waiting completion pass that ranks above it. A snoop lookup that is retried behind an MSHR on its own line then holds off the completion pass that it waits for whenever a bank wake offers it again in that cycle, and nothing limits the retries. In a simulation of the proof harness (seed 5, default chances, 1,000 steps) the completion passes of lines 0x004 and 0x000 waited from steps 260 and 268 while snoop passes took set 0 in its first free cycle at steps 265, 271, 277 and 283, and the first of them was taken at step 290 only because no snoop was offered then, so that no request finished from step 240 to step 301 and `p_progress` failed. The bank RTL was left unchanged.
+- The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`) on the RTL before this revision. pdr on the others and k-induction with Yices at depth 20 gave no answer within their 30-minute budgets, and neither was tried again on this revision. From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from start states, which is sound as a bounded check of the traces through those states and says nothing of other traces. The proof script now finds each start state by simulating the harness until the covers of that state are reached (Formal verification, Start states), so the states follow RTL changes, but a change that makes a cover rarer than its state's search can find fails the proof step until the state's options are chosen again. Two proof-harness bounds are known failures of the state tasks, because simulations of the harness itself exceed them: `p_progress` (48 cycles), which a run goes 60 cycles past without a finished request (seed 5, steps 240 to 301), and `p_txn_bound` (96 cycles), where a WRITE_PARTIAL of core 0 waited 297 cycles (seed 11, snoop chance 0.3, accepted at step 35, acked at step 332, behind 49 passes of which 23 were snoop passes). No bound for a request's wait follows from the design's rules at the proof configuration (Formal verification, Progress bounds, lists the chain and the passes of that trace by step). `p_snoop_progress` holds at 180 cycles, but its cover reaches 80 cycles, so it is vacuous from 81 to 179. The longest snoop wait seen in a simulation was 99 cycles. `c_snoop_on_write_back` (a snoop of a WRITE_BACK waiting on FREQ) is not reached from any start state: no simulation of this revision showed one, and the prover did not add one from state b, so `p_snoop_answer`, `p_fabric_legal` and `p_snoop_progress` are vacuous for that race. `r3_copy`, `stray_evict` and the allocation state now run only in `make formal`, to keep `make formal-ci` short, and `make formal-ci` was not run on this revision. In the last run of the full depths, `progress` and `alloc` timed out after 50 minutes (bounded through steps 57 and 27) on a heavily loaded machine, so `make formal` did not pass.
+- At T0 a snoop pass is checked against the busy sets of the cycle itself, and a completion pass, woken replay or new request against those of the cycle before (`cpl_held_q`, `slot_held_q` in lt_tp_arb), so in the first free cycle of a set only a snoop can be taken, ahead of a waiting completion pass that ranks above it. A snoop lookup that is retried behind an MSHR on its own line then holds off the completion pass that it waits for whenever a bank wake offers it again in that cycle, and nothing limits the retries. In a simulation of the proof harness (seed 5, default chances, 1,000 steps) the completion passes of lines 0x004 and 0x000 waited from steps 260 and 268 while snoop passes took set 0 in its first free cycle at steps 265, 271, 277 and 283, and the completion pass of line 0x000 was taken at step 290 only because no snoop was offered then, so that no request finished from step 240 to step 301 and `p_progress` failed. The bank RTL was left unchanged.
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
 - `perf_random_hits_evict` (0.610) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
 - The isolation ratio at 8 cores and 16 ways is 0.9823, only just above the 0.98 target, after the pipeline timing changes (0.9947 before them).
