@@ -875,8 +875,8 @@ before this revision, and pdr and k-induction were not run again.
    * - ``stray``
      - 28
      - Bitwuzla
-     - not run on this revision, for lack of time
-     - none
+     - ``p_bank_prot_quiet`` bounded
+     - 782 s
    * - ``stray_evict``
      - 62
      - Yices
@@ -1027,7 +1027,7 @@ the runs above and the SVA twin that runs in the top-level tests.
      - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
      - none
    * - ``p_bank_prot_quiet``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices. ``stray_evict``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices. ``stray``, Bitwuzla, and ``stray_evict``, Yices, with stray transfers
      - 28, and 62 on the scripted eviction with stray transfers
      - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
      - ``a_bank_prot_quiet`` of ``lt_l2_chk``

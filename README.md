@@ -142,7 +142,7 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | message model | no error, under 5 minutes | 2,044,756 states, 7,878,058 rules fired in 185 s, no error | `make model` |
 | pipeline model, clean run (2 ways) | no error, under 5 minutes | 1,381,194 states, 3,658,969 rules fired in 61 s, no error | `make model` |
 | pipeline model, snoop run (2 ways, 3 lines, per-line snoop hold) | no error, under 5 minutes | 1,544,590 states, 4,331,160 rules fired in 180 s, no error | `make model` |
-| proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank | bounded, with the depth stated and every cover reached | `make formal` depths on this revision's RTL, start states found by search: bmc 28, stray_evict 62, r3_copy fails at step 57 as required, states a, b, c, d, e and g 18, 18, 16, 16, 18 and 16, state_alloc 20, and every cover of the start states reached but `c_snoop_on_write_back`, a known miss. progress (59) and alloc (31) timed out after 50 minutes in steps 58 and 28 on a machine at a load of 40 to 50, and stray was not run to its depth. `p_txn_bound` and `p_progress` fail as known issues of the state tasks, and `p_snoop_progress` is vacuous above 80 cycles. abc pdr proved `p_fill_ready`, `p_config_write` and `p_connect` on the RTL before this revision. `make formal-ci` was not run on this revision (see Known issues) | `make formal`, `make formal-ci` |
+| proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank | bounded, with the depth stated and every cover reached | `make formal` depths on this revision's RTL, start states found by search: bmc 28, stray 28, stray_evict 62, r3_copy fails at step 57 as required, states a, b, c, d, e and g 18, 18, 16, 16, 18 and 16, state_alloc 20, and every cover of the start states reached but `c_snoop_on_write_back`, a known miss. progress (59) and alloc (31) timed out after 50 minutes in steps 58 and 28 on a machine at a load of 40 to 50. `p_txn_bound` and `p_progress` fail as known issues of the state tasks, and `p_snoop_progress` is vacuous above 80 cycles. abc pdr proved `p_fill_ready`, `p_config_write` and `p_connect` on the RTL before this revision. `make formal-ci` was not run on this revision (see Known issues) | `make formal`, `make formal-ci` |
 | deliberate test bugs (mutants) | every row killed, at most two waived | 32 of 34 killed, M23 and M33 waived (see Known issues) | `make mutants` (all 34 rows) |
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with two checker threads. With two threads the count of states before an error changes from run to run.
