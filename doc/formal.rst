@@ -1200,8 +1200,8 @@ Every other failure fails the run.
   because retried snoop lookups hold off two completion passes (see
   `Progress bounds`_). Every state task of the last run held it to its
   depth, but a state found on changed RTL can reach the stall. In the
-  ``progress`` environment, with core 0 alone and no snoops, the property is
-  bounded to the depth of that task.
+  ``progress`` environment, with core 0 alone and no snoops, it held through
+  step 57 of that task in the last run, which timed out in step 58.
 
 The testbench's checker uses the bounds of the specification (2,000 and 500
 cycles).
