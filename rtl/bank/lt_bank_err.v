@@ -386,8 +386,10 @@ module lt_bank_err (
   end
 
   // Return the first source after the last one served that has an event
+  // The ready vector has a spare top bit, tied low, so that every value of the two-bit candidate
+  // indexes inside it.
   function automatic [1:0] next_source;
-    input [2:0] ready;
+    input [3:0] ready;
     input [1:0] last;
     integer step;
     reg [1:0] candidate;
@@ -411,7 +413,7 @@ module lt_bank_err (
   wire pass_ready = (pass_count_q != {PASS_CNT_W{1'b0}});
   wire data_ready = (data_count_q != {DATA_CNT_W{1'b0}});
   wire pay_ready = (pay_count_q != {PAY_CNT_W{1'b0}});
-  wire [1:0] source = next_source({pay_ready, data_ready, pass_ready}, last_source_q);
+  wire [1:0] source = next_source({1'b0, pay_ready, data_ready, pass_ready}, last_source_q);
   wire take_pass = pass_ready && (source == SRC_PASS);
   wire take_data = data_ready && (source == SRC_DATA);
   wire take_pay = pay_ready && (source == SRC_PAY);
