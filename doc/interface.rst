@@ -787,10 +787,12 @@ on it.
    channel. A snoop can wait for the completion pass of a core's request and
    for the probes of its line, and a cycle in which that completion is held
    only because the core holds ``core_rsp_ready`` low, or in which a core
-   that holds the snooped line (or has an unanswered probe of it) holds
+   that holds the snooped line, has an unanswered probe of it or has an open
+   request to it (an EVICT or WRITE_BACK in flight, for example) holds
    ``core_prb_ready`` low against an offered probe, is that L1's delay, not
    the block's, because the probe of the snooped line waits behind the one
-   refused.
+   refused. A core with an EVICT in flight is still listed in the
+   directory, so the block must probe it.
 3. An L1 takes RSP and PRB transfers in handshake order, and the RSP
    transfer first when both happen in one cycle. The block presents a probe
    to a core only after every response to that core and line that was queued
@@ -1164,8 +1166,10 @@ completion or maintenance pass of another line of the set, or a scrub pass.
 That pass writes the entry rebuilt and the bank then runs a directory
 recovery of the line, which sends downgrade probes to every core and
 rebuilds the entry from the acks' prior states, as an EVICT on a rebuilt
-entry does, with no fabric request and no response. M data in an ack is
-written into the L2 line, which becomes M. A recovery whose line is held by
+entry does, with no response. M data in an ack is written into the L2
+line, which becomes M. The recovery sends no fabric request, unless its read
+of a clean line finds a data DBE that no ack replaces, in which case it
+refetches the line with READ_SHARED as any clean-line DBE is refetched. A recovery whose line is held by
 an MSHR, a WBB entry, a clean or a snoop is left to that operation's own
 probe round. A clean or clean-invalidate that meets a rebuilt entry also
 rebuilds it from its probe acks.

@@ -440,20 +440,21 @@ module lt_coh_chk #(
 
       // Age the open snoops
       // A cycle in which a core with an open request to the snooped line refuses an offered
-      // response, or a core that holds the snooped line refuses an offered probe, is that L1's
-      // delay, because the snoop can wait for the completion pass of that request or for a probe
-      // of its line queued behind the refused one. Back-pressure from any other core still
-      // counts against the L2.
+      // response, or a core that holds the snooped line, has an open request to it or an
+      // unanswered probe of it refuses an offered probe, is that L1's delay, because the snoop
+      // can wait for the completion pass of that request or for a probe of its line queued
+      // behind the refused one. Back-pressure from any other core still counts against the L2.
       foreach (snoop_age[id]) begin
         logic l1_delay;
+        logic line_open;
         l1_delay = 1'b0;
         for (int core = 0; core < NUM_CORES; core++) begin
-          if (core_rsp_valid[core] && !core_rsp_ready[core]) begin
-            for (int txn = 0; txn < NUM_TXN; txn++) begin
-              if (txn_busy[core][txn] && txn_addr[core][txn] == snoop_addr[id]) l1_delay = 1'b1;
-            end
+          line_open = 1'b0;
+          for (int txn = 0; txn < NUM_TXN; txn++) begin
+            if (txn_busy[core][txn] && txn_addr[core][txn] == snoop_addr[id]) line_open = 1'b1;
           end
-          if (core_prb_valid[core] && !core_prb_ready[core] && (l1_of(
+          if (core_rsp_valid[core] && !core_rsp_ready[core] && line_open) l1_delay = 1'b1;
+          if (core_prb_valid[core] && !core_prb_ready[core] && (line_open || l1_of(
                   core, snoop_addr[id]
               ) != ST_I || (probe_open.exists(
                   key(core, snoop_addr[id])
