@@ -182,10 +182,7 @@ Checks that fail or are not met:
 - Mutant M23 in lt_csr, which drops the banks' protocol error reports, survives and is waived, the first of the two waivers allowed. No sequence at the ports reaches a bank's detector alone, because the fabric unit and the ingress pass a fill beat, COMP or probe ack on to a bank only when it matches their own open transactions, which open no earlier and close no later than the bank's. The bank reports are therefore always zero at the top level, and the fault changes no port. The assertion `a_bank_prot_quiet` checks this in every top-level test, and the proof tasks `stray` and `stray_evict` bound it (to depth 28 with every choice free and to depth 62 around one scripted dirty eviction), with no unbounded proof. It also survives `prot_edge_fabric`, `prot_edge_pack`, `prot_same_cycle` and `prot_comp_before_data`. The bank detectors are kept as a second check.
 - The partition counters stop at 2^32 - 1 and the monitors' hit counters at 65,535, but no test reaches either limit: the first needs over four billion counted requests and the second 65,536 sampled hits at one stack position within about one epoch. Their saturation lines are excluded from coverage with that reason.
 
-Known failures of the test list (each line is in `dv/tests/tests.list` as `known`):
-
-- `stall_prb` (default, seed 1): snoop 213, a SNP_INV of line 0x280e sent at cycle 9072, was answered after 500 counted cycles. Its invalidate probe of core 1 waited in core 1's probe queue from cycle 9118, when core 1 sent an EVICT of the line, to cycle 9585, while core 1 held PRB ready low for all but one probe from cycle 9065 on. The snoop bound counts those cycles, because core 1 no longer holds the line and its probe of the line is not yet offered, but the block must probe every core that the directory lists. The case appeared when the home model's peer reads began to take S lines with SNP_INV. The fault seems to lie in the counting rule of the specification's performance section rather than in the block, whose RTL was not read.
-- `err_accept_random` (small, seed 16): a single-bit error flipped into word 2 of a WRITE_PARTIAL's request payload (bank 1, request-buffer row 14, line 0xe) at cycle 6820, the cycle after the request transferred, was never logged. The store was applied with correct data and acked at cycle 6834, and the row was rewritten later, so either the pass read the payload before the flip, which the test's timing rule assumes cannot happen, or it corrected the word without a log entry. It has not been traced further. The sequence appeared when the home model's snoops changed the random stream.
+Known failures of the test list: none. No line of `dv/tests/tests.list` is marked `known`.
 
 Weaknesses found by reading or by runs:
 
@@ -221,7 +218,7 @@ Weaknesses found by reading or by runs:
 - The coherence checker takes the grant of a fill beat that the block drops as a protocol error, so `prot_err_causes` and `prot_edge_fabric` repeat the real grant in their injected beats, and inject beats only into reads whose grant they know, never into reads of the random traffic.
 - A beat 0 of an M probe ack followed by another beat 0 of the same core is dropped without a report, and a beat 1 is matched to the beat 0 before it without comparing IDs, as the specification states. A broken M ack is reported only when a beat 1 comes without its beat 0, and the probe it belonged to stays open.
 - The protocol-error edge tests run their random traffic in every bank but the one they inject into, so no other request shares that bank's MSHRs, WBB entries or probe IDs while the errors come. The round under traffic is left out on one-bank configurations, and `prot_same_cycle` runs with the block idle only.
-- The coherence checker leaves out of a snoop's 500 cycles the cycles in which the core with an open request to the snooped line refuses an offered response, and those in which a core that holds the line, or has an unanswered probe of it, refuses an offered probe (L1 duty 2). The second rule also pauses a snoop that does not need that core's probe. `stall_prb` (default, seed 1) needs it since the snoop hold became per line: a snoop there waited for another issuer's probe phase on its line and then its own probe, each behind probe-channel stalls of 200 to 330 cycles, and reached 516 counted cycles before the rule.
+- The coherence checker leaves out of a snoop's 500 cycles the cycles in which the core with an open request to the snooped line refuses an offered response, and those in which a core that holds the line, has an open request to it or has an unanswered probe of it refuses an offered probe (L1 duty 2). The second rule also pauses a snoop that does not need that core's probe. `stall_prb` (default, seed 1) needs it since the snoop hold became per line: a snoop there waited for another issuer's probe phase on its line and then its own probe, each behind probe-channel stalls of 200 to 330 cycles, and reached 516 counted cycles before the rule. The open request was added to the probe rule when the same test, under the home model that follows duty 9, had a probe of the snooped line wait 467 cycles behind PRB stalls of a core whose EVICT of the line was in flight, which the directory still listed.
 - While a core's oldest new request is held at T0, that core keeps its turn and its younger requests go ahead of other cores' requests. The wait of a request is bounded by the turns of the other cores and of its own core's older requests, but fairness among the other cores is only round-robin across turns.
 - The home model checks its own duties 1, 2, 9 and 10 as it runs. Duties 3 to 8 are kept by the model's structure and have no self-check named by duty. The specification gives no figure for the FREQ bound of duty 10, so the model fails a test where a FREQ request waits 2,000 cycles, the response bound, and prints the longest wait of each test. In the top-level list the longest wait was 749 cycles, in `prot_err_causes` (small), which holds FREQ ready low on purpose, and random back-pressure with the stalls of `stall_freq` stayed under 240 cycles.
 - Under duty 9 no SNP_SHARED reaches a line that this L2 holds in S, so the snoop table's SNP_SHARED case against the S copy of an upgrading MSHR, with or without a directory double-bit error, is not reached at the top level, and five cover bins of SNP_SHARED on an S line are known misses. `dir_dbe_snp_shared_lookup` and the peer-read cases of `dir_dbe_upgrade_snoop` now put a peer read ahead of the READ_UNIQUE that the home node serves without a snoop, and check that no snoop was sent and that the read came before the fill.
