@@ -26,7 +26,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 35
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
@@ -34,6 +34,12 @@ export PLACE_DENSITY = 0.60
 # Leave 10 um around every macro, as the platform does by default, so that the router can reach
 # the pins of the monitor's shadow-tag macros, which stood 2 um apart with a 2 um halo
 export MACRO_PLACE_HALO = 10 10
+
+# Cut the rows over the whole halo, so that no cell, supply rail or rail via stands near the pins.
+# With the platform's 2 um, cells stood 2 um from the pins of a shadow-tag macro, and the router
+# reached those pins with vias from M5 whose M4 ends touched the macro's own M4 supply rails.
+export MACRO_ROWS_HALO_X = 10
+export MACRO_ROWS_HALO_Y = 10
 
 # Timing repair
 export HOLD_SLACK_MARGIN = 10
