@@ -219,10 +219,11 @@ units.
 Results
 -------
 
-The layout block does not pass the release check on the design of this
+The layout block has not passed the release check on the design of this
 revision. The third attempt passed every step on an earlier state of it, and
-the fourth and fifth, on the RTL with the request payload protected by
-SECDED, left router DRC violations.
+the fourth to seventh, on the RTL with the request payload protected by
+SECDED, left router DRC violations. The eighth runs the layout configuration
+of this revision.
 
 .. list-table:: Layout attempts of this revision
    :header-rows: 1
@@ -251,6 +252,42 @@ SECDED, left router DRC violations.
        them
      - 418 router DRC violations, so the run was stopped, and the grid was
        taken back
+   * - sixth
+     - the RTL of this revision (71 macros) with the flow of the fourth
+       attempt, run again to find where the violations stand
+     - 425 router DRC violations when the router stopped because the count
+       no longer fell, 420 of them at the pins of one shadow-tag macro
+       (``make pnr-flow``)
+   * - seventh
+     - as the sixth, with a core utilization of 35% where it was 40%, run
+       beside the sixth
+     - 81 router DRC violations, all at the pins of the same shadow-tag
+       macro (``make pnr-flow``)
+   * - eighth
+     - as the seventh, with the rows cut over the whole 10 um halo of every
+       macro (``MACRO_ROWS_HALO_X`` and ``MACRO_ROWS_HALO_Y``), the layout
+       configuration of this revision
+     - not finished when this revision was committed
+
+In the sixth and seventh attempts the router's count fell from about 41,000
+after the first routing pass to 122 and 27, and rose again to 425 and 81 in
+its last pass, where it gave up. The violations lie on M4 along the pin edge
+of the first shadow-tag macro of the utility monitor (``u_umon/u_shadow``,
+column 0), which the macro placer turned with its pins to the right, facing
+the pins of column 1, in both attempts. They are metal spacing, end-of-line
+spacing, corner spacing and shorts between the wires to the pins and the
+macro's own shapes. The pins of a ``fakeregfile_128x64`` are 0.024 um squares
+on M4 at its edge, and its M4 supply rails begin 0.048 um inside the edge. The
+wires to the failing pins end 0.04 um to 0.09 um inside the edge, on the rails
+or too near them, which is where a via dropped onto the pin from M5 ends on
+M4. The only other violations were 2 on M5 at the pin edge of shadow-tag
+column 4, beside a pair of M5 supply stripes 0.1 um outside it, and 3 on M2 at
+the edges of data macros, all in the sixth attempt. The platform cuts the rows
+only 2 um from each macro, and in the seventh attempt 129 cells stood 2 um to
+3 um from the pins of column 0, among the supply rails of those rows and their
+vias up to the M5 stripes (and about as many at column 1, which was clean).
+The violations of the fourth attempt on M5 and V4 could not be placed, because
+its report was gone.
 
 The rest of this section describes the third attempt, which ran on the RTL
 with the shadow tags of the utility monitors protected by SECDED (five
@@ -545,13 +582,14 @@ edge on (``make pnr-gate``).
 Known limits
 ------------
 
-- ``make pnr`` fails on the design of this revision: with the request
-  payload's check bits the router leaves 34 DRC violations on M5 and V4
-  (fourth attempt), and a power grid that kept the core's M5 stripes off the
-  macros made it 418 (fifth attempt). No change of the flow is known to have
-  cleared the violations of the second attempt either, which stood at a
-  macro pin beside a supply wire. The third attempt, which passed, had two
-  fewer macros.
+- ``make pnr`` has not passed on the design of this revision: with the
+  request payload's check bits the router left 34 DRC violations on M5 and V4
+  (fourth attempt), 425 on M4 at the pins of one shadow-tag macro with the
+  same flow on the present RTL (sixth), and 81 at the same pins at a core
+  utilization of 35% (seventh). A power grid that kept the core's M5 stripes
+  off the macros made it 418 (fifth). The eighth attempt, which also cuts the
+  rows over the whole macro halo, had not finished when this revision was
+  committed. The third attempt, which passed, had two fewer macros.
 - The proofs drop the equivalence checker's pulse rule, so glitches
   on the clock and the clears are not looked for. ``tools/README.rst`` gives
   the reason.
