@@ -45,6 +45,9 @@ export MACRO_ROWS_HALO_Y = 10
 export HOLD_SLACK_MARGIN = 10
 export SETUP_SLACK_MARGIN = 10
 
+# Reach the macros' pins on M4 only
+export PRE_DETAIL_ROUTE_TCL = $(LAYOUT_DIR)/pin_access.tcl
+
 # Time the reset's asynchronous pins from the repair of the placed design on
 export PRE_RESIZE_TCL = $(LAYOUT_DIR)/reset_timing.tcl
 export PRE_CTS_TCL = $(LAYOUT_DIR)/reset_timing.tcl
