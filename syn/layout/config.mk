@@ -42,7 +42,7 @@ export MACRO_ROWS_HALO_X = 10
 export MACRO_ROWS_HALO_Y = 10
 
 # Timing repair
-export HOLD_SLACK_MARGIN = 10
+export HOLD_SLACK_MARGIN = 30
 export SETUP_SLACK_MARGIN = 10
 
 # Reach the macros' pins on M4 only
