@@ -220,10 +220,10 @@ Results
 -------
 
 The layout block has not passed the release check on the design of this
-revision. The third attempt passed every step on an earlier state of it, and
-the fourth to seventh, on the RTL with the request payload protected by
-SECDED, left router DRC violations. The eighth runs the layout configuration
-of this revision.
+revision. The third attempt passed every step on an earlier state of it. The
+fourth to eighth, on the RTL with the request payload protected by SECDED,
+left router DRC violations, and the ninth routed it clean but missed hold at
+BC by 8.0 ps. The tenth runs the layout configuration of this revision.
 
 .. list-table:: Layout attempts of this revision
    :header-rows: 1
@@ -265,8 +265,22 @@ of this revision.
        macro (``make pnr-flow``)
    * - eighth
      - as the seventh, with the rows cut over the whole 10 um halo of every
-       macro (``MACRO_ROWS_HALO_X`` and ``MACRO_ROWS_HALO_Y``), the layout
-       configuration of this revision
+       macro (``MACRO_ROWS_HALO_X`` and ``MACRO_ROWS_HALO_Y``), so that no
+       cell, supply rail or rail via stands within 10 um of a macro
+     - 66 router DRC violations, all at the pins of the same shadow-tag
+       macro, so the extraction of the final report refused the layout
+       (``make pnr-flow``)
+   * - ninth
+     - the eighth attempt's layout from global routing on, routed again with
+       V4 kept off every signal pin of the macros
+       (``syn/layout/pin_access.tcl`` before detailed routing)
+     - no router DRC violation, setup met at both corners and hold at WC,
+       hold missed at BC by 8.0 ps at 2 endpoints (``make pnr-report``).
+       Every unit proved equal to its RTL, the routed netlist proved equal
+       to the synthesized one, and both gate-level tests passed
+   * - tenth
+     - as the ninth, with a hold margin of 30 ps where it was 10 ps
+       (``HOLD_SLACK_MARGIN``), from the clock tree on
      - not finished when this revision was committed
 
 In the sixth and seventh attempts the router's count fell from about 41,000
@@ -289,12 +303,32 @@ vias up to the M5 stripes (and about as many at column 1, which was clean).
 The violations of the fourth attempt on M5 and V4 could not be placed, because
 its report was gone.
 
-The rest of this section describes the third attempt, which ran on the RTL
-with the shadow tags of the utility monitors protected by SECDED (five
-``fakeregfile_128x64`` macros of 304 bits a row, where there were four of 208
-bits) and with the data unit's operation queue in 15 ``fakeregfile_32x46``
-macros, so the block now has 69 macros where it had 53. It is also the first
-attempt that lays out the netlist with its units kept as modules.
+The eighth attempt cut the rows out of the whole halo and kept the macro
+placement of the seventh, and the router left 66 violations at the same pins
+(41,263 after the first pass, 23 at the lowest). Cells, supply rails and their
+vias near the pins were therefore not the cause. The ninth attempt took the
+eighth attempt's global routing and routed it again with an obstruction on V4
+over every signal pin of every macro, 0.1 um wider than the pin on each side
+(``syn/layout/pin_access.tcl``, which the flow runs before detailed routing).
+The router then has to reach the pins on M4 from the side, and it ended with
+no violation (40,936 after the first pass, then 7,290, 1,343, 509, 376, 1 and
+0). The flow removes the obstructions before it writes the layout. The rest of
+the ninth attempt ran from that routed layout: fill, the final report and the
+GDS merge, then ``make pnr-report``, ``make pnr-eq`` and ``make pnr-gate``.
+The hold margin of 10 ps left removal checks at 2 endpoints at BC, the worst
+-8.0 ps from the reset synchronizer to the asynchronous reset of ``u_part``'s
+epoch registers, where the estimate of global routing had given every endpoint
+at least +10.2 ps. The tenth attempt repeats the ninth from the clock tree on
+with a margin of 30 ps.
+
+The table of the release check below gives the ninth attempt's figures beside
+those of the third and second. The rest of this section describes the third
+attempt, which ran on the RTL with the shadow tags of the utility monitors
+protected by SECDED (five ``fakeregfile_128x64`` macros of 304 bits a row,
+where there were four of 208 bits) and with the data unit's operation queue in
+15 ``fakeregfile_32x46`` macros, so the block now has 69 macros where it had
+53. It is also the first attempt that lays out the netlist with its units kept
+as modules.
 
 The layout configuration (``syn/layout``), the SDC and the settings of the
 macro placer are as in the second attempt, so no change of the flow was made
@@ -322,77 +356,95 @@ synthesis log, which it now reads, and was run again on the same log.
 
 .. list-table:: Release check of the layout block
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 28 18 18 18 18
 
    * - Figure
+     - Ninth attempt
      - Third attempt
      - Second attempt
      - Make target
    * - cells after synthesis, of them RAM macros
+     - 331,378, 71
      - 327,029, 69
      - 305,027, 53
      - ``make pnr-syn``
    * - area after synthesis
+     - 90,072 um2
      - 88,955 um2
      - 85,787 um2
      - ``make pnr-syn``
    * - worst setup slack at WC, synthesis estimate before placement
+     - +443 ps, no failing endpoint
      - +337 ps, no failing endpoint
      - +59 ps, no failing endpoint
      - ``make pnr-syn``
    * - die
+     - 514.13 um by 514.13 um
      - 478.05 um by 478.05 um
      - 469.5 um by 469.5 um
      - ``make pnr-report``
    * - standard cells, macros, fill, decap and tap cells
+     - 382,497, 71, 540,428
      - 370,739, 69, 689,371
      - 363,207, 53, 676,679
      - ``make pnr-report``
    * - area of standard cells and of macros
+     - 51,837 um2 and 43,603 um2
      - 50,280 um2 and 43,398 um2
      - 49,259 um2 and 41,585 um2
      - ``make pnr-report``
    * - utilization of the core
+     - 36.7%
      - 41.7%
      - 42.0%
      - ``make pnr-report``
    * - hold buffers inserted after the clock tree and after global routing
+     - 1,236 and 7,570
      - 1,498 and 6,804
      - 1,260 and 6,910
      - ``make pnr-flow`` (repair logs)
    * - router DRC violations after detailed routing
      - 0
+     - 0
      - 3, all on M4 at one pin
      - ``make pnr-report``
    * - signal nets, unrouted nets
+     - 390,969, none unrouted
      - 379,143, none unrouted
      - 370,915, none unrouted
      - ``make pnr-report``
    * - worst setup slack at WC, total negative slack
+     - +583.7 ps, 0 ps
      - +584.3 ps, 0 ps
      - +491.1 ps, 0 ps
      - ``make pnr-report``
    * - worst hold slack at WC, total negative slack
+     - +2.2 ps, 0 ps
      - +18.2 ps, 0 ps
      - +22.9 ps, 0 ps
      - ``make pnr-report``
    * - worst setup slack at BC, total negative slack
+     - +705.1 ps, 0 ps
      - +708.5 ps, 0 ps
      - +689.0 ps, 0 ps
      - ``make pnr-report``
    * - worst hold slack at BC, total negative slack
+     - -8.0 ps, -9.7 ps (2 endpoints)
      - +5.8 ps, 0 ps
      - +12.1 ps, 0 ps
      - ``make pnr-report``
    * - units of the synthesized netlist proved equal to their RTL
      - 15 of 15
+     - 15 of 15
      - not run
      - ``make pnr-eq-units``
    * - routed netlist proved equal to the synthesized netlist
+     - yes, 152,427 compare points in 76 s
      - yes, 148,909 compare points in 85 s
      - not run
      - ``make pnr-eq-routed``
    * - top-level tests passed on the routed netlist from X
+     - 2 of 2, every control output known
      - 2 of 2, every control output known
      - not run
      - ``make pnr-gate``
@@ -582,14 +634,16 @@ edge on (``make pnr-gate``).
 Known limits
 ------------
 
-- ``make pnr`` has not passed on the design of this revision: with the
-  request payload's check bits the router left 34 DRC violations on M5 and V4
-  (fourth attempt), 425 on M4 at the pins of one shadow-tag macro with the
-  same flow on the present RTL (sixth), and 81 at the same pins at a core
-  utilization of 35% (seventh). A power grid that kept the core's M5 stripes
-  off the macros made it 418 (fifth). The eighth attempt, which also cuts the
-  rows over the whole macro halo, had not finished when this revision was
-  committed. The third attempt, which passed, had two fewer macros.
+- ``make pnr`` has not passed on the design of this revision. The router
+  left DRC violations at the pins of one shadow-tag macro in the fourth to
+  eighth attempts. The ninth, with V4 kept off the macros' pins, routed clean
+  and passed the proofs and the gate-level tests, but missed hold at BC by
+  8.0 ps after routing. The tenth, with a hold margin of 30 ps, had not
+  finished when this revision was committed. The third attempt, which passed,
+  had two fewer macros.
+- The obstruction on V4 over the macros' pins is a workaround for the
+  shadow-tag macro, whose M4 supply rails begin 0.024 um past the inner edge
+  of its pins. It stops every via onto every macro pin, not only there.
 - The proofs drop the equivalence checker's pulse rule, so glitches
   on the clock and the clears are not looked for. ``tools/README.rst`` gives
   the reason.
