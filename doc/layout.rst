@@ -222,8 +222,10 @@ Results
 The layout block has not passed the release check on the design of this
 revision. The third attempt passed every step on an earlier state of it. The
 fourth to eighth, on the RTL with the request payload protected by SECDED,
-left router DRC violations, and the ninth routed it clean but missed hold at
-BC by 8.0 ps. The tenth runs the layout configuration of this revision.
+left router DRC violations. The ninth and tenth routed it clean and passed
+the proofs and the gate-level tests, but missed hold after routing, the ninth
+by 8.0 ps at BC and the tenth, with the layout configuration of this
+revision, by 0.3 ps at WC.
 
 .. list-table:: Layout attempts of this revision
    :header-rows: 1
@@ -279,9 +281,13 @@ BC by 8.0 ps. The tenth runs the layout configuration of this revision.
        Every unit proved equal to its RTL, the routed netlist proved equal
        to the synthesized one, and both gate-level tests passed
    * - tenth
-     - as the ninth, with a hold margin of 30 ps where it was 10 ps
-       (``HOLD_SLACK_MARGIN``), from the clock tree on
-     - not finished when this revision was committed
+     - the ninth attempt's placement, with a hold margin of 30 ps where it
+       was 10 ps (``HOLD_SLACK_MARGIN``), from the clock tree on, the layout
+       configuration of this revision
+     - no router DRC violation, setup met at both corners and hold at BC,
+       hold missed at WC by 0.3 ps at 1 input (``make pnr-report``). The
+       routed netlist proved equal to the synthesized one, and both
+       gate-level tests passed
 
 In the sixth and seventh attempts the router's count fell from about 41,000
 after the first routing pass to 122 and 27, and rose again to 425 and 81 in
@@ -315,11 +321,24 @@ no violation (40,936 after the first pass, then 7,290, 1,343, 509, 376, 1 and
 0). The flow removes the obstructions before it writes the layout. The rest of
 the ninth attempt ran from that routed layout: fill, the final report and the
 GDS merge, then ``make pnr-report``, ``make pnr-eq`` and ``make pnr-gate``.
-The hold margin of 10 ps left removal checks at 2 endpoints at BC, the worst
--8.0 ps from the reset synchronizer to the asynchronous reset of ``u_part``'s
-epoch registers, where the estimate of global routing had given every endpoint
-at least +10.2 ps. The tenth attempt repeats the ninth from the clock tree on
-with a margin of 30 ps.
+
+The hold margin of 10 ps left hold misses at 2 endpoints at BC after routing,
+the worst -8.0 ps at a write input of a request payload macro
+(``fakeregfile_32x46``, whose library asks 50 ps of hold) from a poison
+register of ``u_ingress``, where the estimate of global routing had given
+every endpoint at least +10.2 ps. The tenth attempt took the ninth's placed
+design and ran the clock tree, global routing, detailed routing (with the
+obstruction) and the final report again with a hold margin of 30 ps, in 1,002
+s. Hold repair inserted 8,784 buffers after the clock tree and 8,166 after
+global routing, against 1,236 and 7,570, the router ended with no violation
+(40,931, 7,466, 1,345, 511, 386, 0), and every endpoint met hold by at least
+30.0 ps on the estimate of global routing. After routing, hold at BC was met
+(+7.3 ps) and one input missed it at WC by 0.27 ps (``fab_up_data[247]`` to
+``u_fabric``) (its minimum delay of 20 ps counts from the clock at the reset
+synchronizer's flops). Setup slack was +570.2 ps at WC and +694.3 ps at BC,
+the routed netlist (390,638 cells) was proved equal to the synthesized one in
+43 s, and both gate-level tests passed on it. The tenth attempt wrote no GDS,
+because its run stopped after the final report.
 
 The table of the release check below gives the ninth attempt's figures beside
 those of the third and second. The rest of this section describes the third
@@ -636,11 +655,13 @@ Known limits
 
 - ``make pnr`` has not passed on the design of this revision. The router
   left DRC violations at the pins of one shadow-tag macro in the fourth to
-  eighth attempts. The ninth, with V4 kept off the macros' pins, routed clean
-  and passed the proofs and the gate-level tests, but missed hold at BC by
-  8.0 ps after routing. The tenth, with a hold margin of 30 ps, had not
-  finished when this revision was committed. The third attempt, which passed,
-  had two fewer macros.
+  eighth attempts. With V4 kept off the macros' pins the ninth and tenth
+  attempts routed clean and passed the proofs and the gate-level tests, but
+  hold after routing missed by 8.0 ps at BC with a hold margin of 10 ps, and
+  by 0.3 ps at one input at WC with 30 ps (tenth, the configuration of this
+  revision). Neither ran as one ``make pnr``: each took the earlier
+  attempt's design from the stage it changed. The third attempt, which
+  passed, had two fewer macros.
 - The obstruction on V4 over the macros' pins is a workaround for the
   shadow-tag macro, whose M4 supply rails begin 0.024 um past the inner edge
   of its pins. It stops every via onto every macro pin, not only there.

@@ -136,9 +136,9 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | branch coverage of the shipped RTL | at least 90% | 98.7% (1,668 of 1,690 branch points, 12 excluded) | `make coverage` |
 | cover points of the test plan | every listed bin hit | 244 of the 287 listed bins hit. The other 43 are known misses (see Known issues) | `make coverage` |
 | clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | missed: worst setup slack -91 ps, 26 failing endpoints, total -2,040 ps (see Known issues) | `make synth` |
-| layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | this revision, ninth attempt: every net routed, no router DRC violation, worst setup slack 583.7 ps (WC) and 705.1 ps (BC), worst hold slack 2.2 ps (WC) and missed at BC, -8.0 ps at 2 endpoints (total -9.7 ps), so the check fails. The sixth to eighth attempts left 425, 81 and 66 router DRC violations, nearly all at the pins of one shadow-tag macro. Third attempt, on an earlier state of this revision before the request payload took its check bits: every step passed | `make pnr` |
-| layout netlist equal to its RTL | a proof | ninth attempt: each of the 15 units of the synthesized netlist proved equal to its RTL (`make pnr-eq-units`, 3 to 107 s each), and the routed netlist proved equal to the synthesized one, 152,427 points and 71 macros at their pins (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
-| routed layout netlist from unknown start values | one top-level test passes, every control output known out of reset | ninth attempt: `smoke_read_miss` and `rand_shared` (layout configuration) pass on the routed netlist with its clock tree and hold buffers, zero delay, with no unknown control output | `make pnr-gate` |
+| layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | this revision, tenth attempt (the layout configuration of this revision, run from the clock tree on): every net routed, no router DRC violation, worst setup slack 570.2 ps (WC) and 694.3 ps (BC), worst hold slack 7.3 ps (BC) and missed at WC, -0.3 ps at one input, so the check fails. The ninth, with a hold margin of 10 ps, missed hold at BC by 8.0 ps, and the sixth to eighth left 425, 81 and 66 router DRC violations at the pins of one shadow-tag macro. Third attempt, on an earlier state of this revision before the request payload took its check bits: every step passed | `make pnr` |
+| layout netlist equal to its RTL | a proof | ninth attempt: each of the 15 units of the synthesized netlist proved equal to its RTL (`make pnr-eq-units`, 3 to 107 s each). Ninth and tenth attempts: the routed netlist proved equal to the synthesized one, 152,427 points and 71 macros at their pins (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
+| routed layout netlist from unknown start values | one top-level test passes, every control output known out of reset | ninth and tenth attempts: `smoke_read_miss` and `rand_shared` (layout configuration) pass on the routed netlist with its clock tree and hold buffers, zero delay, with no unknown control output | `make pnr-gate` |
 | message model | no error, under 5 minutes | 2,044,756 states, 7,878,058 rules fired in 185 s, no error | `make model` |
 | pipeline model, clean run (2 ways) | no error, under 5 minutes | 1,381,194 states, 3,658,969 rules fired in 61 s, no error | `make model` |
 | pipeline model, snoop run (2 ways, 3 lines, per-line snoop hold) | no error, under 5 minutes | 1,544,590 states, 4,331,160 rules fired in 180 s, no error | `make model` |
@@ -160,7 +160,7 @@ The clock is missed. Every one of the 26 failing endpoints is a bit of the T5 di
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
-The layout block and its ten attempts are described in `doc/layout.rst`. The ninth took 263 s of synthesis and about 1,700 s of flow on a loaded machine, on a die of 514 by 514 um with 382,497 cells and 71 macros, and its proofs about 10 minutes more, beside which the gate-level tests took about 3. The third attempt took 283 s of synthesis with the units kept as modules and 2,956 s of flow on a heavily loaded machine, on a die of 478 by 478 um with 370,739 cells and 69 macros, and its proofs and gate-level tests about 11 minutes more.
+The layout block and its ten attempts are described in `doc/layout.rst`. The ninth took 263 s of synthesis and about 1,700 s of flow on a loaded machine, on a die of 514 by 514 um with 382,497 cells and 71 macros, and its proofs about 10 minutes more, beside which the gate-level tests took about 3. The tenth ran from the clock tree to the final report in 1,002 s. The third attempt took 283 s of synthesis with the units kept as modules and 2,956 s of flow on a heavily loaded machine, on a die of 478 by 478 um with 370,739 cells and 69 macros, and its proofs and gate-level tests about 11 minutes more.
 
 In the last clean-clone run of `bash .ci/run` that ran every step, on this revision before its last fixes, the four unit testbenches passed, the top-level list gave 235 passed and 0 failed with the 13 known failures not counted, the Verilator list passed its 15 tests, lint and elab passed, and 31 mutants were killed and M23 and M33 waived. It failed on three things, each fixed after it: mutant M03 survived the bank testbench (it now runs the top-level tests of the EVICT and SNP_SHARED paths on a rebuilt directory entry, which kill it), ten cover points were no longer hit (they are now known misses, and the report read again on the same data passes), and five covers of the proofs' start states were not reached (they are now known misses of the proof script, see Known issues). The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on.
 
@@ -170,7 +170,7 @@ Each line is a missed or unmeasured target, a waiver, a check that fails, or a w
 
 Checks that fail or are not met:
 
-- `make pnr` has not passed on this revision. The router left DRC violations at the pins of the first shadow-tag macro of the utility monitor in the fourth to eighth attempts (34 to 425), where the wires to the pins reached over the macro's own M4 supply rails. The ninth attempt kept V4 off the macros' pins so that the router reached them on M4, and it routed clean with setup met at both corners, but hold at BC missed by 8.0 ps at 2 reset removal checks after routing. The tenth attempt, with a hold margin of 30 ps, had not finished when this revision was committed. The third attempt, on an earlier state of this revision without the payload's check bits, passed every step. The router's check is the only DRC check of the layout, and neither LVS nor an analysis of the power grid has been run. The fake macros have one timing view, which the flow reads at both corners. The layout covers one bank, so wires between four banks and the cluster units are measured nowhere. The hold uncertainty of the layout is 10 ps, against 50 ps for setup, because hold compares launch and capture on the same edge.
+- `make pnr` has not passed on this revision. The router left DRC violations at the pins of the first shadow-tag macro of the utility monitor in the fourth to eighth attempts (34 to 425), where the wires to the pins reached over the macro's own M4 supply rails. With V4 kept off the macros' pins the ninth and tenth attempts routed clean, with setup met at both corners, the proofs and the gate-level tests passed, but hold after routing missed by 8.0 ps at BC with a hold margin of 10 ps (ninth) and by 0.3 ps at one input at WC with 30 ps (tenth, the configuration of this revision). Neither ran as one `make pnr`: each took the earlier attempt's design from the stage it changed. The third attempt, on an earlier state of this revision without the payload's check bits, passed every step. The V4 obstruction stops every via onto a macro pin, which only the shadow-tag macro needs. The router's check is the only DRC check of the layout, and neither LVS nor an analysis of the power grid has been run. The fake macros have one timing view, which the flow reads at both corners. The layout covers one bank, so wires between four banks and the cluster units are measured nowhere. The hold uncertainty of the layout is 10 ps, against 50 ps for setup, because hold compares launch and capture on the same edge.
 - 43 of the 287 cover points of the test plan are not hit by the coverage list (`make coverage`), so the test plan's rule that every listed bin is hit is not met. They are listed in `dv/coverage/cover_points_known.list`, each with what it needs, and `make coverage` reports them as known misses without failing, the way the runner treats a known failure. On this revision 10 bins that the list hit before are no longer hit and 6 known misses are now hit. Five of the ten are requests that meet a directory entry rebuilt after a double-bit error, which EVICTs, WRITE_BACKs and SNP_SHARED lookups now rebuild at once, four are single-bit errors found first by the scrubber or a victim read, whose draws in the random error tests moved when those tests began to draw the request payload and shadow-tag arrays, and one is a WRITE_BACK to an S line with several holders. The other known misses are requests on a rebuilt directory entry (5 more) or meeting an L1's WRITE_BACK in flight (2), snoops timed into a clean or into phases of a WBB entry, errors found by certain finders in certain arrays, clean and clean-invalidate passes on S, M or I lines or with S holders, and a full ack queue and snoop tracker, FSNP held off and FDAT_UP held off. The coverage list runs 34 tests of the small configuration only, because the whole list in Verilator does not fit beside the rest of CI.
 - The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`). pdr on the others and k-induction with Yices at depth 20 gave no answer within their 30-minute budgets. From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from the recorded states, which is sound as a bounded check of the traces through those states and says nothing of other traces. `p_txn_bound` (96 cycles) fails with both cores and snoops. The trace showed that the T0 core rotation let a request be overtaken without limit, which the arbiter now prevents (a core keeps its turn until its oldest new request is taken), but the harness bound has not been derived from the new rule and the property has not been rerun on it, so it stays a known failure of `make formal`. `p_snoop_progress` now holds at 180 cycles, the longest chain of waits that the design and the duties allow at the proof configuration, with the new home-node duties 9 and 10, but its cover reaches only 23 cycles, so it is vacuous from 24 to 179. `p_alloc_mask` is now checked over valid victims of two partitions from a sixth recorded state (f), whose allocation covers are reached in step 13 of 20. On this revision's RTL the start states, simulated from the same seeds, end elsewhere, and `make formal-ci` misses five covers (`c_owned_written_by_other` and `c_txn_wait` from state a, `c_masked_alloc`, `c_victim_masked_alloc` and `c_back_invalidate` from state c), so the properties of those states are vacuous for those cases until the seeds are chosen again. The proof script lists them as known misses. The full depths of `make formal` were not rerun on this revision: the results in `doc/formal.rst` are from the design before this revision's bank changes, and `make formal-ci` (shorter depths) is what ran on the present RTL, in CI.
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
