@@ -35,9 +35,7 @@ export PLACE_DENSITY = 0.60
 # the pins of the monitor's shadow-tag macros, which stood 2 um apart with a 2 um halo
 export MACRO_PLACE_HALO = 10 10
 
-# Cut the rows over the whole halo, so that no cell, supply rail or rail via stands near the pins.
-# With the platform's 2 um, cells stood 2 um from the pins of a shadow-tag macro, and the router
-# reached those pins with vias from M5 whose M4 ends touched the macro's own M4 supply rails.
+# Cut the rows over the whole halo, so that no cell, supply rail or rail via stands near the pins
 export MACRO_ROWS_HALO_X = 10
 export MACRO_ROWS_HALO_Y = 10
 
