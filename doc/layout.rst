@@ -334,11 +334,11 @@ global routing, against 1,236 and 7,570, the router ended with no violation
 (40,931, 7,466, 1,345, 511, 386, 0), and every endpoint met hold by at least
 30.0 ps on the estimate of global routing. After routing, hold at BC was met
 (+7.3 ps) and one input missed it at WC by 0.27 ps (``fab_up_data[247]`` to
-``u_fabric``) (its minimum delay of 20 ps counts from the clock at the reset
-synchronizer's flops). Setup slack was +570.2 ps at WC and +694.3 ps at BC,
-the routed netlist (390,638 cells) was proved equal to the synthesized one in
-43 s, and both gate-level tests passed on it. The tenth attempt wrote no GDS,
-because its run stopped after the final report.
+``u_fabric``). The minimum delay of that input, 20 ps, counts from the clock
+at the reset synchronizer's flops. Setup slack was +570.2 ps at WC and +694.3
+ps at BC, the routed netlist (390,638 cells) was proved equal to the
+synthesized one in 43 s, and both gate-level tests passed on it. The tenth
+attempt wrote no GDS, because its run stopped after the final report.
 
 The table of the release check below gives the ninth attempt's figures beside
 those of the third and second. The rest of this section describes the third
