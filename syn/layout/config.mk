@@ -26,7 +26,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 35
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
@@ -35,9 +35,16 @@ export PLACE_DENSITY = 0.60
 # the pins of the monitor's shadow-tag macros, which stood 2 um apart with a 2 um halo
 export MACRO_PLACE_HALO = 10 10
 
+# Cut the rows over the whole halo, so that no cell, supply rail or rail via stands near the pins
+export MACRO_ROWS_HALO_X = 10
+export MACRO_ROWS_HALO_Y = 10
+
 # Timing repair
-export HOLD_SLACK_MARGIN = 10
+export HOLD_SLACK_MARGIN = 30
 export SETUP_SLACK_MARGIN = 10
+
+# Reach the macros' pins on M4 only
+export PRE_DETAIL_ROUTE_TCL = $(LAYOUT_DIR)/pin_access.tcl
 
 # Time the reset's asynchronous pins from the repair of the placed design on
 export PRE_RESIZE_TCL = $(LAYOUT_DIR)/reset_timing.tcl
