@@ -357,8 +357,10 @@ module lt_ras (
       + {{(ERRLOG_COUNT_W - 1) {1'b0}}, ras_push_evt} + {{(ERRLOG_COUNT_W - 1) {1'b0}}, ras_push_dis};
 
   // Write at the tail, the way-disabled entry behind the bank event
+  // The tail is taken from the registered head and count, which equals the head after a pop plus
+  // the entries kept, so that an APB pop does not reach the write address.
   wire [LOG_PTR_W-1:0] ras_log_head_next = ras_log_head_q + {{(LOG_PTR_W - 1) {1'b0}}, ras_log_pop};
-  wire [LOG_PTR_W-1:0] ras_tail_evt = ras_log_head_next + ras_log_kept[LOG_PTR_W-1:0];
+  wire [LOG_PTR_W-1:0] ras_tail_evt = ras_log_head_q + ras_log_count_q[LOG_PTR_W-1:0];
   wire [LOG_PTR_W-1:0] ras_tail_dis = ras_tail_evt + {{(LOG_PTR_W - 1) {1'b0}}, ras_push_evt};
 
   always @(posedge clk or negedge rst_n) begin

@@ -80,7 +80,7 @@ You need Verilator 5.052, slang, Verible, GNU make, a C++ compiler, Python 3, Sy
 | `make test` | the four unit testbenches and the top-level test list in the team's simulator, and a list of tests of every group but the timed one in Verilator |
 | `make coverage` | line and branch coverage of the shipped RTL in Verilator (the unit testbenches and `dv/coverage/coverage.list`), checked against 90% of lines and 90% of branches and against the test plan's cover points (`doc/coverage.rst`) |
 | `make formal-ci` | every proof task and cover of `make formal` at the shorter depths that CI runs |
-| `make mutants` | runs the deliberate test bugs of every unit on the table's CI line, all 34 rows |
+| `make mutants` | runs the deliberate test bugs of every unit on the table's CI line, all 33 rows |
 | `make synth` | synthesizes the default configuration at the slow corner against the 320 MHz clock, with the RAM macros, and prints area and the worst slack of each path group (outside CI) |
 | `make pnr` | the release check (outside CI): synthesis, placement and routing of the layout block on ASAP7 at the slow and fast corners, its sign-off figures, the proofs that each unit of the synthesized netlist equals its RTL and that the routed netlist equals the synthesized one (`make pnr-eq`), and top-level tests on the routed netlist from unknown start values (`make pnr-gate`), see `doc/layout.rst` |
 | `make model` | checks the message model and two runs of the pipeline model with rumur (outside CI) |
@@ -145,7 +145,7 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | pipeline model, clean run (2 ways) | no error, under 5 minutes | 1,381,194 states, 3,658,969 rules fired in 61 s, no error | `make model` |
 | pipeline model, snoop run (2 ways, 3 lines, per-line snoop hold) | no error, under 5 minutes | 1,544,590 states, 4,331,160 rules fired in 180 s, no error | `make model` |
 | proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank | bounded, with the depth stated and every cover reached | `make formal` depths on this revision's RTL, start states found by search: bmc 28, stray 28, stray_evict 62, r3_copy fails at step 57 as required, states a, b, c, d, e and g 18, 18, 16, 16, 18 and 16, state_alloc 20, and every cover of the start states reached but `c_snoop_on_write_back`, a known miss. progress (59) and alloc (31) timed out after 50 minutes in steps 58 and 28 on a machine at a load of 40 to 50. `p_txn_bound` and `p_progress` fail as known issues of the state tasks, and `p_snoop_progress` is vacuous above 80 cycles. abc pdr proved `p_fill_ready`, `p_config_write` and `p_connect` on the RTL before this revision. `make formal-ci` was not run on this revision (see Known issues) | `make formal`, `make formal-ci` |
-| deliberate test bugs (mutants) | every row killed, at most two waived | 32 of 34 killed, M23 and M33 waived (see Known issues) | `make mutants` (all 34 rows) |
+| deliberate test bugs (mutants) | every row killed, at most two waived | 31 of 33 killed, M23 and M33 waived (see Known issues). M30 left the table because its line is gone | `make mutants` (all 33 rows) |
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with two checker threads. With two threads the count of states before an error changes from run to run.
 
