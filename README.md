@@ -182,7 +182,9 @@ Checks that fail or are not met:
 - Mutant M23 in lt_csr, which drops the banks' protocol error reports, survives and is waived, the first of the two waivers allowed. No sequence at the ports reaches a bank's detector alone, because the fabric unit and the ingress pass a fill beat, COMP or probe ack on to a bank only when it matches their own open transactions, which open no earlier and close no later than the bank's. The bank reports are therefore always zero at the top level, and the fault changes no port. The assertion `a_bank_prot_quiet` checks this in every top-level test, and the proof tasks `stray` and `stray_evict` bound it (to depth 28 with every choice free and to depth 62 around one scripted dirty eviction), with no unbounded proof. It also survives `prot_edge_fabric`, `prot_edge_pack`, `prot_same_cycle` and `prot_comp_before_data`. The bank detectors are kept as a second check.
 - The partition counters stop at 2^32 - 1 and the monitors' hit counters at 65,535, but no test reaches either limit: the first needs over four billion counted requests and the second 65,536 sampled hits at one stack position within about one epoch. Their saturation lines are excluded from coverage with that reason.
 
-Known failures of the test list: none. No line of `dv/tests/tests.list` is marked `known`.
+Known failures of the test list (each line is in `dv/tests/tests.list` as `known`):
+
+- `maint_reconfig_traffic` (c8w8b4, seed 5): a line (0x88) is written back at cycle 36457 and again at cycle 37963 with the data that memory already holds, and the test counts one clean line written back, against requirement 6's rule that no dirty line is written back twice. Seed 3 passes, but a change of the T0 pass timing made it fail in the same way, so the fault depends on pass timing. The same line fails on the design before this revision's directory recovery and WBB timing change. Its cause has not been found, so it is not known whether the block writes back a line that nothing made dirty again or the test's check is stricter than the specification, which lets an L1 give back M data equal to memory.
 
 Weaknesses found by reading or by runs:
 
