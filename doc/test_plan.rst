@@ -330,7 +330,10 @@ Maintenance cleans
 flushes after traffic and under waiting misses, ``maint_way_disable`` removes
 ways with dirty and L1-held lines, and ``maint_reconfig_traffic`` runs all of
 them while every core runs, checking that no dirty line is lost or written
-back twice. ``maint_shared_holders`` runs a clean-invalidate by address on an
+back twice. A write-back that carries the data memory holds counts as a second
+write-back only when no WRITE_BACK, WRITE_PARTIAL or M probe ack of the line
+came after the request of its previous write, because an L1 can store the
+bytes that the line already holds. ``maint_shared_holders`` runs a clean-invalidate by address on an
 S line held S by two cores, a clean by set and way on an empty way and on an S
 line with three S holders, and a clean-invalidate by set and way on the same
 S line and on an M line that no L1 holds. The S holders get no probe from a

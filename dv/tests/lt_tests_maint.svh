@@ -171,6 +171,10 @@
   int mnt_writes_open;
   logic [PRB_ID_W-1:0] mnt_last_prb_id[MAX_CORES];
   addr_t mnt_last_prb_addr[MAX_CORES];
+  addr_t mnt_prb_addr[int];
+  longint mnt_txn_req_cycle[int];
+  longint mnt_last_write_req[addr_t];
+  longint mnt_dirtied_cycle[addr_t];
 
   function automatic void mnt_count(ref int counts[addr_t], input addr_t a);
     if (!counts.exists(a)) counts[a] = 0;
@@ -182,12 +186,31 @@
   endfunction
 
   // Flag a write of unchanged data from the owner, which means a clean line was written back
+  // An L1 can store the bytes a line already holds, and its WRITE_BACK or M ack then makes the
+  // line M again with data equal to memory. Such a write is flagged only when no WRITE_BACK,
+  // WRITE_PARTIAL or M ack of the line came since the request of its previous write.
   always @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      addr_t a;
+      int key;
+      a = core_req_addr[c*LA_W +: LA_W];
+      if (rst_n && core_req_valid[c] && core_req_ready[c]
+          && (core_req_opcode[c*REQ_OP_W +: REQ_OP_W] == OP_WRITE_BACK
+              || core_req_opcode[c*REQ_OP_W +: REQ_OP_W] == OP_WRITE_PARTIAL))
+        mnt_dirtied_cycle[a] = cycle;
+      key = (c << PRB_ID_W) | int'(core_prb_id[c*PRB_ID_W +: PRB_ID_W]);
+      if (rst_n && core_prb_valid[c] && core_prb_ready[c]) mnt_prb_addr[key] = core_prb_addr[c*LA_W +: LA_W];
+      key = (c << PRB_ID_W) | int'(core_pack_id[c*PRB_ID_W +: PRB_ID_W]);
+      if (rst_n && core_pack_valid[c] && core_pack_ready[c] && core_pack_state[c*STATE_W +: STATE_W] == ST_M
+          && mnt_prb_addr.exists(key))
+        mnt_dirtied_cycle[mnt_prb_addr[key]] = cycle;
+    end
     if (rst_n && fab_req_valid && fab_req_ready) begin
       if (fab_req_opcode == FOP_WRITE_BACK || fab_req_opcode == FOP_WRITE_CLEAN) begin
         mnt_count(mnt_fab_writes, fab_req_addr);
         mnt_txn_addr[int'(fab_req_txn_id)] = fab_req_addr;
         mnt_txn_op[int'(fab_req_txn_id)] = int'(fab_req_opcode);
+        mnt_txn_req_cycle[int'(fab_req_txn_id)] = cycle;
         mnt_writes_open++;
       end else begin
         mnt_count(mnt_fab_reads, fab_req_addr);
@@ -200,17 +223,20 @@
       mnt_dn_poison[txn][4*fab_dn_beat +: 4] = fab_dn_poison;
       if (fab_dn_beat && mnt_txn_addr.exists(txn)) begin
         addr_t a;
+        bit dirtied;
         a = mnt_txn_addr[txn];
+        dirtied = mnt_dirtied_cycle.exists(a) && (!mnt_last_write_req.exists(a) || mnt_dirtied_cycle[a] >= mnt_last_write_req[a]);
         if (mnt_check_writes && ref_model.home_of(a) == 2 && home.model.mem.exists(a) && home.model.mem[a] == mnt_dn_line[txn]
-            && home.model.mem_poison[a] == mnt_dn_poison[txn]) begin
+            && home.model.mem_poison[a] == mnt_dn_poison[txn] && !dirtied) begin
           mnt_clean_owner_writes++;
-          fail($sformatf("line %h: %s (txn %h) from the owner carries the data memory already holds, previous write %s at cycle %0d",
+          fail($sformatf("line %h: %s (txn %h) from the owner carries the data memory already holds with no store since the previous write %s at cycle %0d",
                          a, mnt_txn_op[txn] == FOP_WRITE_BACK ? "WRITE_BACK" : "WRITE_CLEAN", txn,
                          mnt_last_write_op.exists(a) ? (mnt_last_write_op[a] == FOP_WRITE_BACK ? "WRITE_BACK" : "WRITE_CLEAN") : "none",
                          mnt_last_write_cycle.exists(a) ? mnt_last_write_cycle[a] : -1));
         end
         mnt_last_write_cycle[a] = cycle;
         mnt_last_write_op[a] = mnt_txn_op[txn];
+        mnt_last_write_req[a] = mnt_txn_req_cycle[txn];
       end
     end
     if (rst_n && fab_up_valid && fab_up_ready && fab_up_comp_valid && mnt_writes_open > 0) mnt_writes_open--;
