@@ -169,8 +169,8 @@ that it can be taken off.
 Results
 -------
 
-The figures below come from one ``make coverage`` run on the design of this
-revision: the four unit testbenches and the 44 tests of
+The figures below come from the ``make coverage`` step of the last
+clean-clone run of ``bash .ci/run`` on the design of this revision: the four unit testbenches and the 44 tests of
 ``dv/coverage/coverage.list`` in the small configuration, every one of them
 passing, merged from 48 data files.
 
@@ -185,35 +185,35 @@ passing, merged from 48 data files.
      - 130/130 (100%)
      - 47/47 (100%)
    * - ``lt_egress``
-     - 189/189 (100%)
-     - 83/83 (100%)
+     - 188/189 (99.5%)
+     - 81/83 (97.6%)
    * - ``lt_tagpipe``
-     - 1257/1260 (99.8%)
-     - 388/392 (99.0%)
+     - 1267/1280 (99.0%)
+     - 387/394 (98.2%)
    * - ``lt_dir``
-     - 90/90 (100%)
-     - 31/31 (100%)
+     - 108/108 (100%)
+     - 47/47 (100%)
    * - ``lt_mshr``
      - 325/325 (100%)
      - 127/127 (100%)
    * - ``lt_replay``
-     - 130/130 (100%)
-     - 55/55 (100%)
+     - 135/135 (100%)
+     - 59/59 (100%)
    * - ``lt_data``
      - 169/169 (100%)
      - 116/116 (100%)
    * - ``lt_evict``
-     - 37/37 (100%)
-     - 14/14 (100%)
+     - 44/44 (100%)
+     - 15/15 (100%)
    * - ``lt_plru``
      - 52/52 (100%)
      - 24/24 (100%)
    * - ``lt_wbb``
-     - 131/131 (100%)
-     - 65/66 (98.5%)
+     - 140/140 (100%)
+     - 70/72 (97.2%)
    * - ``lt_bank``
      - 250/250 (100%)
-     - 98/100 (98.0%)
+     - 92/96 (95.8%)
    * - ``lt_fabric``
      - 187/188 (99.5%)
      - 81/83 (97.6%)
@@ -242,14 +242,18 @@ passing, merged from 48 data files.
      - no points
      - no points
    * - Total (target 90% and 90%)
-     - 4134/4140 (99.9%)
-     - 1672/1690 (98.9%)
+     - 4182/4199 (99.6%)
+     - 1689/1715 (98.5%)
 
-The nine entries of the exclusions file remove 45 lines and 12 branch points:
-the constant functions of the SECDED encoder and decoder and of the parameter
-include file, the saturation of the 32-bit event counters, and the saturation
-of ``MAINT_STATUS.WRITEBACKS``. All 287 listed cover points were hit, and
-``dv/coverage/cover_points_known.list`` holds no bin. The document Coverage
+The seven entries of the exclusions file remove 29 lines and 10 branch points:
+the constant functions of the SECDED include file, which the encoder and the
+decoder share, and of the parameter include file, the saturation of the 32-bit event counters, and the saturation
+of ``MAINT_STATUS.WRITEBACKS``. 273 of the 287 listed cover points were hit
+in the last clean-clone run of CI, on the design with the directory recovery
+and the WBB's one-cycle COMP and with the home model that follows duty 9. The
+14 others are listed in ``dv/coverage/cover_points_known.list`` with their
+reasons: five need a SNP_SHARED of a line this L2 holds in S, which duty 9
+rules out or makes rare, and nine were hit by the list before those changes. The document Coverage
 holes, beside the list files, describes behaviour that an earlier, shorter
 list did not reach.
 
