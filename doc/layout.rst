@@ -288,6 +288,16 @@ revision, by 0.3 ps at WC.
        hold missed at WC by 0.3 ps at 1 input (``make pnr-report``). The
        routed netlist proved equal to the synthesized one, and both
        gate-level tests passed
+   * - eleventh
+     - the tenth attempt's setting, run as one ``make pnr`` on the RTL with
+       the directory recovery and the WBB's one-cycle COMP (the error log's
+       registered tail came after it)
+     - 97 router DRC violations when the router stopped because the count
+       rose again (43,096 after its first pass, 20 before its last): 51 on
+       V4, 43 on M4, 2 on M5 and 1 on V5, between nets of the utility
+       monitor and obstructions at x = 494 um, y = 130 um to 190 um, so the
+       extraction of the final report refused the layout and no routed slack
+       was measured (``make pnr-flow``)
 
 In the sixth and seventh attempts the router's count fell from about 41,000
 after the first routing pass to 122 and 27, and rose again to 425 and 81 in
