@@ -225,7 +225,10 @@ fourth to eighth, on the RTL with the request payload protected by SECDED,
 left router DRC violations. The ninth and tenth routed it clean and passed
 the proofs and the gate-level tests, but missed hold after routing, the ninth
 by 8.0 ps at BC and the tenth, with the layout configuration of this
-revision, by 0.3 ps at WC.
+revision, by 0.3 ps at WC. Both took the design of an earlier attempt from
+the stage they changed. The eleventh ran the tenth's setting as one
+``make pnr`` on the RTL with the directory recovery and left 97 router DRC
+violations.
 
 .. list-table:: Layout attempts of this revision
    :header-rows: 1

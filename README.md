@@ -162,7 +162,7 @@ The clock is met with 91 ps and a total negative slack of 0, and the worst path 
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
-The layout block and its ten attempts are described in `doc/layout.rst`. The ninth took 263 s of synthesis and about 1,700 s of flow on a loaded machine, on a die of 514 by 514 um with 382,497 cells and 71 macros, and its proofs about 10 minutes more, beside which the gate-level tests took about 3. The tenth ran from the clock tree to the final report in 1,002 s. The third attempt took 283 s of synthesis with the units kept as modules and 2,956 s of flow on a heavily loaded machine, on a die of 478 by 478 um with 370,739 cells and 69 macros, and its proofs and gate-level tests about 11 minutes more.
+The layout block and its eleven attempts are described in `doc/layout.rst`. The ninth took 263 s of synthesis and about 1,700 s of flow on a loaded machine, on a die of 514 by 514 um with 382,497 cells and 71 macros, and its proofs about 10 minutes more, beside which the gate-level tests took about 3. The tenth ran from the clock tree to the final report in 1,002 s. The third attempt took 283 s of synthesis with the units kept as modules and 2,956 s of flow on a heavily loaded machine, on a die of 478 by 478 um with 370,739 cells and 69 macros, and its proofs and gate-level tests about 11 minutes more.
 
 In the last clean-clone run of `bash .ci/run` that ran every step, on this revision before its last fixes, the four unit testbenches passed, the top-level list gave 235 passed and 0 failed with the 13 known failures not counted, the Verilator list passed its 15 tests, lint and elab passed, and 31 mutants were killed and M23 and M33 waived. It failed on three things, each fixed after it: mutant M03 survived the bank testbench (it now runs the top-level tests of the EVICT and SNP_SHARED paths on a rebuilt directory entry, which kill it), ten cover points were no longer hit (they are now known misses, and the report read again on the same data passes), and five covers of the proofs' start states were not reached (they are now known misses of the proof script, see Known issues). The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on.
 
