@@ -44,15 +44,19 @@ BIAS = {
 }
 
 
-# Read the last value of named harness signals from a VCD of the simulator
-def last_values(path, names, optional=()):
+# Yield the value changes of named harness signals in a VCD of the simulator, as name, value and
+# the line read, and None at every time step
+def vcd_changes(path, names):
     scope = []
     codes = {}
-    values = {}
     with open(path) as trace:
         for line in trace:
             line = line.strip()
-            if line.startswith("$scope"):
+            if not line:
+                continue
+            if line[0] == "#":
+                yield None
+            elif line.startswith("$scope"):
                 scope.append(line.split()[2])
             elif line.startswith("$upscope"):
                 scope.pop()
@@ -61,13 +65,21 @@ def last_values(path, names, optional=()):
                 name = ".".join(scope[1:] + [fields[4]])
                 if name in names:
                     codes.setdefault(fields[3], []).append(name)
-            elif line.startswith("b"):
+            elif line[0] == "b":
                 value, code = line[1:].split()
                 for name in codes.get(code, []):
-                    values[name] = value
-            elif line and line[0] in "01xz" and not line.startswith("0x"):
+                    yield name, value, line
+            elif line[0] in "01xz":
                 for name in codes.get(line[1:], []):
-                    values[name] = line[0]
+                    yield name, line[0], line
+
+
+# Read the last value of named harness signals from a VCD of the simulator
+def last_values(path, names, optional=()):
+    values = {}
+    for change in vcd_changes(path, names):
+        if change is not None and not change[2].startswith("0x"):
+            values[change[0]] = change[1]
     missing = [name for name in names if name not in values and name not in optional]
     if missing:
         sys.exit("lt_fv_stim: no value of " + ", ".join(missing) + " in " + path)
@@ -76,37 +88,16 @@ def last_values(path, names, optional=()):
 
 # Read named harness signals at every clock step of a VCD of the simulator
 def step_values(path, names):
-    scope = []
-    codes = {}
     current = {}
     steps = []
     clock = None
-    with open(path) as trace:
-        for line in trace:
-            line = line.strip()
-            if not line:
-                continue
-            if line[0] == "#":
-                if current.get("clk") == "1" and clock != "1":
-                    steps.append(dict(current))
-                clock = current.get("clk")
-                continue
-            if line.startswith("$scope"):
-                scope.append(line.split()[2])
-            elif line.startswith("$upscope"):
-                scope.pop()
-            elif line.startswith("$var"):
-                fields = line.split()
-                name = ".".join(scope[1:] + [fields[4]])
-                if name in names or name == "clk":
-                    codes.setdefault(fields[3], []).append(name)
-            elif line[0] == "b":
-                value, code = line[1:].split()
-                for name in codes.get(code, []):
-                    current[name] = value
-            elif line[0] in "01xz":
-                for name in codes.get(line[1:], []):
-                    current[name] = line[0]
+    for change in vcd_changes(path, set(names) | {"clk"}):
+        if change is None:
+            if current.get("clk") == "1" and clock != "1":
+                steps.append(dict(current))
+            clock = current.get("clk")
+        else:
+            current[change[0]] = change[1]
     if current.get("clk") == "1" and clock != "1":
         steps.append(dict(current))
     return steps
