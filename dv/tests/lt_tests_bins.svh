@@ -597,6 +597,370 @@
       end
     endtask
 
+    // Let the completion pass of a miss be the first pass to read an error in the tag or directory entry of a dirty
+    // line of its set. The home node holds the miss's fill while the bits are flipped, so its request pass has
+    // already read the set without the error.
+    static task completion_finder_case(int index, int array, int bits);
+      addr_t x;
+      addr_t y;
+      int bank;
+      int set;
+      int way;
+      int after;
+      int state;
+      int cls;
+      int first;
+      int second;
+      addr_t held;
+      longint start;
+      string what;
+      bank = index % NUM_BANKS;
+      set = (24 + 3 * index) % SETS_PER_BANK;
+      x = make_addr(bank, set, 31);
+      y = make_addr(bank, set, 32);
+      what = $sformatf("%0d-bit %s error in a dirty line found by a completion pass", bits,
+                       array == ARR_TAG ? "tag" : "directory");
+
+      // Leave the line M in the L2 with no L1 holder
+      home_grant_e = 100;
+      evict_mode = 1;
+      lt_tests_err::dirty_line(x, 0);
+      must_find_way(x, way);
+      tag_of_way(bank, set, way, state, held);
+      expect_int(state, ST_M, {what, ": L2 state of the line"});
+
+      // Send a miss to another line of the set and hold its fill at the home node
+      $display("[%0d] %s, bank %0d set %0d way %0d", cycle, what, bank, set, way);
+      start = cycle;
+      fill_hold[y] = 1;
+      load(1, y);
+      wait_event("READ_SHARED", y, -1, start);
+      wait_cycles(20);
+      must_find_way(x, after);
+      expect_int(after, way, {what, ": way of the dirty line after the miss's lookup"});
+
+      // Flip the bits, then release the fill
+      first = (array == ARR_TAG) ? 1 : 3;
+      second = (array == ARR_TAG) ? 4 : 9;
+      if (bits == 2) flip_code_pair(array, bank, set, way, 0, first, second);
+      else flip_code(array, bank, set, way, 0, first);
+      wait_cycles(4);
+      fill_hold.delete(y);
+      wait_event("RSP_DATA", y, 1, start);
+      wait_idle();
+
+      // Check the log and, for a directory error, the recovery's downgrade probes
+      cls = (bits == 1) ? ERR_CORRECTABLE : ERR_UE_RECOVERED;
+      errlog_collect(1);
+      wait_cycles(100);
+      errlog_poll();
+      expect_log(cls, array, bank, set, way, 0);
+      expect_log_empty();
+      if (array == ARR_DIR && bits == 2)
+        for (int c = 0; c < NUM_CORES; c++)
+          expect_true(count_value("PRB", x, c, start, PRB_DOWNGRADE) >= 1,
+                      $sformatf("%s: downgrade probe of core %0d", what, c));
+
+      // The line keeps its store in the L2, so it is read without a fabric read
+      read_back('{x}, 2 % NUM_CORES);
+      expect_int(count_since("READ_SHARED", x, -1, start) + count_since("READ_UNIQUE", x, -1, start), 0,
+                 {what, ": fabric reads of the dirty line"});
+      expect_int(count_since("WRITE_BACK", x, -1, start), 0, {what, ": fabric WRITE_BACKs of the dirty line"});
+      must_find_way(x, after);
+      expect_int(after, way, {what, ": way of the dirty line at the end"});
+      tag_of_way(bank, set, way, state, held);
+      expect_int(state, ST_M, {what, ": L2 state of the line at the end"});
+      flush(2 % NUM_CORES, x);
+      flush(1, y);
+      wait_idle();
+    endtask
+
+    // Single-bit and double-bit tag errors and a directory double-bit error, each in a dirty line, found first by
+    // the completion pass of a miss to another line of the set
+    static task test_err_completion_finders();
+      reset_dut();
+      completion_finder_case(0, ARR_TAG, 1);
+      completion_finder_case(1, ARR_TAG, 2);
+      completion_finder_case(2, ARR_DIR, 2);
+    endtask
+
+    // Put a single-bit error in a clean line that core 0 holds in E, then let core 1's read hit it. The hit probes
+    // core 0, whose ack is held, and its data read is the first read of the line.
+    static task test_err_probing_hit_sbe();
+      addr_t x;
+      int way;
+      int state;
+      addr_t held;
+      longint start;
+      reset_dut();
+      home_grant_e = 100;
+      evict_mode = 1;
+      x = make_addr(1 % NUM_BANKS, 26, 8);
+      load(0, x);
+      wait_idle();
+      expect_int(ref_model.l1_of(x, 0), ST_E, "core 0 state of the clean line");
+      must_find_way(x, way);
+      tag_of_way(bank_of(x), set_of(x), way, state, held);
+      expect_int(state, ST_E, "L2 state of the clean line");
+
+      // Flip one bit of word 2, hold core 0's ack and let core 1's read probe it
+      flip_code(ARR_DATA, bank_of(x), set_of(x), way, 2, 9);
+      wait_cycles(4);
+      $display("[%0d] single-bit data error in a line that a hit probes for", cycle);
+      start = cycle;
+      pack_hold[0] = 1;
+      load(1, x);
+      wait_event("PRB", x, 0, start);
+      wait_cycles(30);
+      expect_int(count_since("RSP_DATA", x, 1, start), 0, "responses to core 1 before core 0's ack");
+      pack_hold[0] = 0;
+      wait_idle();
+
+      // Check the response, the absence of a refetch and the log
+      expect_int(count_value("PRB", x, 0, start, PRB_DOWNGRADE), 1, "downgrade probes of core 0");
+      expect_int(count_since("RSP_DATA", x, 1, start), 1, "responses to core 1");
+      expect_int(count_since("READ_SHARED", x, -1, start) + count_since("READ_UNIQUE", x, -1, start), 0,
+                 "fabric reads of the line");
+      expect_int(ref_model.l1_of(x, 0), ST_S, "core 0 state after the probe");
+      expect_int(ref_model.l1_of(x, 1), ST_S, "core 1 state after the read");
+      errlog_collect(1);
+      wait_cycles(100);
+      errlog_poll();
+      expect_log(ERR_CORRECTABLE, ARR_DATA, bank_of(x), set_of(x), way, 2);
+      expect_log_empty();
+
+      // The word was written back corrected, so a later read logs nothing
+      read_back('{x}, 2 % NUM_CORES);
+      wait_cycles(100);
+      errlog_poll();
+      expect_log_empty();
+    endtask
+
+    // Put a double-bit error in a clean line that an L1 holds in E, then remove the line as a victim or by a
+    // clean-invalidate. Whether a clean line's L2 data is read on the way out is left open by the specification, so
+    // the test accepts one recovered entry for the word or none, but never poison, a refetch or a write back.
+    static task test_err_clean_victim_dbe();
+      addr_t x;
+      addr_t y;
+      int way;
+      int entries;
+      longint start;
+      log_entry_t e;
+      reset_dut();
+      home_grant_e = 100;
+      evict_mode = 1;
+      for (int variant = 0; variant < 2; variant++) begin
+        x = make_addr(variant % NUM_BANKS, 47 + variant, 1);
+        y = make_addr(variant % NUM_BANKS, 47 + variant, 2);
+        if (variant == 0) one_way(3);
+        load(1, x);
+        wait_idle();
+        expect_int(ref_model.l1_of(x, 1), ST_E, "core 1 state of the clean line");
+        must_find_way(x, way);
+        flip_code_pair(ARR_DATA, bank_of(x), set_of(x), way, 3, 9, 40);
+        $display("[%0d] clean line with a data double-bit error leaves, %s", cycle,
+                 variant == 0 ? "as a victim" : "by a clean-invalidate");
+        start = cycle;
+        if (variant == 0) load(0, y);
+        else maint_line(MAINT_CLEAN_INV_ADDR, x);
+        wait_idle();
+        if (variant == 0) begin
+          expect_int(count_value("PRB", x, 1, start, PRB_INVALIDATE), 1, "back-invalidation of core 1");
+          reg_write(REG_PART_OVERRIDE_BASE, 0);
+          reg_write(REG_PART_OVERRIDE_BASE + 4, 0);
+          reg_write(REG_CTRL, 0);
+        end
+        expect_int(ref_model.l1_of(x, 1), ST_I, "core 1 state after the line left");
+        expect_int(count_since("WRITE_BACK", x, -1, start) + count_since("WRITE_CLEAN", x, -1, start), 0,
+                   "fabric writes of the clean line");
+        expect_int(count_since("READ_SHARED", x, -1, start) + count_since("READ_UNIQUE", x, -1, start), 0,
+                   "refetches of the clean line");
+        wait_cycles(100);
+        errlog_poll();
+        entries = 0;
+        while (take_log(ERR_UE_RECOVERED, ARR_DATA, bank_of(x), set_of(x), way, 3, e)) entries++;
+        if (entries > 1) fail($sformatf("%0d recovered entries for one double-bit error", entries));
+        note($sformatf("variant %0d: %0d recovered entries", variant, entries));
+        expect_log_empty();
+
+        // The line is fetched again from memory, without poison
+        read_back('{x}, 2 % NUM_CORES);
+        expect_int(count_since("READ_SHARED", x, -1, start) + count_since("READ_UNIQUE", x, -1, start), 1,
+                   "fabric reads of the line after it left");
+        errlog_poll();
+        expect_log_empty();
+      end
+    endtask
+
+    // Let the scrubber be the first to read a PLRU word with a double-bit error
+    static task test_err_scrub_plru_dbe();
+      addr_t x;
+      int bank;
+      int set;
+      reset_dut();
+      home_grant_e = 100;
+      bank = 2 % NUM_BANKS;
+      set = 13;
+      x = make_addr(bank, set, 3);
+      lt_tests_err::dirty_line(x, 1);
+      flip_code_pair(ARR_PLRU, bank, set, 0, 0, 0, 2);
+      $display("[%0d] scrubber on, PLRU double-bit error in bank %0d set %0d", cycle, bank, set);
+      reg_write(REG_SCRUB_CTRL, (1 << SCRUB_EN_BIT) | (4 << SCRUB_INTERVAL_LSB));
+      errlog_collect(1, SETS_PER_BANK * 8 + 2000);
+      reg_write(REG_SCRUB_CTRL, 4 << SCRUB_INTERVAL_LSB);
+      wait_idle();
+      wait_cycles(100);
+      errlog_poll();
+      expect_log(ERR_UE_RECOVERED, ARR_PLRU, bank, set, 0, 0);
+      expect_log_empty();
+
+      // The word was reset, so the set's lines still read back and a miss in the set logs nothing
+      read_back('{x, make_addr(bank, set, 4)}, 2 % NUM_CORES);
+      wait_cycles(100);
+      errlog_poll();
+      expect_log_empty();
+    endtask
+
+    // Send a SNP_SHARED to an E line that one L1 holds in S
+    static task test_snoop_shared_one_holder();
+      addr_t x;
+      int way;
+      int state;
+      addr_t held;
+      longint start;
+      reset_dut();
+      home_grant_e = 100;
+      evict_mode = 1;
+      x = make_addr(1 % NUM_BANKS, 29, 6);
+
+      // Share the line in cores 0 and 1, then let core 0 evict it
+      load(0, x);
+      wait_idle();
+      load(1, x);
+      wait_idle();
+      expect_int(ref_model.l1_of(x, 0), ST_S, "core 0 state after core 1's read");
+      expect_int(ref_model.l1_of(x, 1), ST_S, "core 1 state");
+      flush(0, x);
+      wait_idle();
+      expect_int(ref_model.l1_of(x, 0), ST_I, "core 0 state after its EVICT");
+      expect_int(ref_model.home_of(x), 2, "home node view of the line (E)");
+      must_find_way(x, way);
+      tag_of_way(bank_of(x), set_of(x), way, state, held);
+      expect_int(state, ST_E, "L2 state of the line");
+
+      // Snoop it: no core is exclusive, so no probe goes out and the answer is S without data
+      $display("[%0d] SNP_SHARED of an E line held S by core 1", cycle);
+      start = cycle;
+      peer(PEER_READ, x);
+      wait_idle();
+      expect_int(count_since("SNP_SHARED", x, -1, start), 1, "SNP_SHAREDs of the line");
+      expect_int(event_value("SNP_RESP", x), 1, "snoop answer (S without data)");
+      expect_int(count_since("PRB", x, -1, start), 0, "probes by the snoop");
+      expect_int(ref_model.l1_of(x, 1), ST_S, "core 1 state after the snoop");
+      tag_of_way(bank_of(x), set_of(x), way, state, held);
+      expect_int(state, ST_S, "L2 state after the snoop");
+
+      // Read the line in another core, then store to it, which needs the home node again
+      read_back('{x}, 2 % NUM_CORES);
+      store(3 % NUM_CORES, x);
+      wait_idle();
+      read_back('{x}, 1);
+    endtask
+
+    // Hold core 0's PRB ready low while reads of other cores probe ten of its M lines, so its probe queue fills
+    static task test_flow_probe_queue_full();
+      addr_t lines[$];
+      longint start;
+      int taken;
+      reset_dut();
+      home_grant_e = 100;
+      l1_sets = L1_MAX_SETS;
+      for (int i = 0; i < 10; i++) lines.push_back(make_addr(i % NUM_BANKS, 40 + i, 13));
+      foreach (lines[i]) store(0, lines[i]);
+      wait_idle();
+      foreach (lines[i]) expect_int(ref_model.l1_of(lines[i], 0), ST_M, $sformatf("core 0 state of line %0d", i));
+
+      // Refuse every probe of core 0 while core 1 reads the lines
+      start = cycle;
+      prb_core_pct[0] = 0;
+      foreach (lines[i]) load(1, lines[i]);
+      wait_cycles(150);
+      taken = 0;
+      foreach (lines[i]) taken += count_since("PRB", lines[i], 0, start) + count_since("RSP_DATA", lines[i], 1, start);
+      expect_int(taken, 0, "probes taken by core 0 and responses to core 1 while core 0 refuses probes");
+      expect_true(core_prb_valid[0], "a probe waits on core 0's PRB");
+      $display("[%0d] %0d reads wait on probes that core 0 refuses", cycle, lines.size());
+      prb_core_pct[0] = -1;
+      wait_idle();
+
+      // Every line was downgraded once with its data and read by core 1
+      foreach (lines[i]) begin
+        expect_int(count_value("PRB", lines[i], 0, start, PRB_DOWNGRADE), 1, $sformatf("downgrades of line %0d", i));
+        expect_int(count_value("PACK", lines[i], 0, start, ST_M), 1, $sformatf("M acks of line %0d", i));
+        expect_int(count_since("RSP_DATA", lines[i], 1, start), 1, $sformatf("responses of line %0d", i));
+        expect_int(ref_model.l1_of(lines[i], 0), ST_S, $sformatf("core 0 state of line %0d", i));
+        expect_int(ref_model.l1_of(lines[i], 1), ST_S, $sformatf("core 1 state of line %0d", i));
+      end
+      read_back(lines, 2 % NUM_CORES);
+    endtask
+
+    // Send a RD_UNIQUE to an M line whose directory entry was rebuilt after a double-bit error, while the directory
+    // recovery of that entry waits on a probe ack that core 3 holds
+    static task test_dir_dbe_rebuilt_unique_m();
+      addr_t x;
+      addr_t y;
+      int bank;
+      int set;
+      int way;
+      int state;
+      addr_t held;
+      longint start;
+      reset_dut();
+      if (NUM_CORES < 4) begin
+        fail("dir_dbe_rebuilt_unique_m needs four cores");
+        return;
+      end
+      home_grant_e = 100;
+      evict_mode = 1;
+      bank = 2 % NUM_BANKS;
+      set = 58 % SETS_PER_BANK;
+      x = make_addr(bank, set, 23);
+      y = make_addr(bank, set, 24);
+      lt_tests_err::dirty_line(x, 0);
+      must_find_way(x, way);
+      tag_of_way(bank, set, way, state, held);
+      expect_int(state, ST_M, "L2 state of the line");
+
+      // Flip the entry, let core 3's miss on another line of the set find it, and wait for the recovery's probe
+      start = cycle;
+      flip_code_pair(ARR_DIR, bank, set, way, 0, DIR_PRES_LSB, DIR_PRES_LSB + 1);
+      pack_hold[3] = 1;
+      load(3, y);
+      wait_event("PRB", x, 3, start);
+      $display("[%0d] RD_UNIQUE of an M line while the recovery of its directory entry waits on core 3", cycle);
+      store(1, x);
+      wait_cycles(150);
+      expect_int(count_since("RSP_DATA", x, 1, start), 0, "grants to core 1 before core 3's probe ack");
+      pack_hold[3] = 0;
+      wait_idle();
+
+      // Check the grant, the probes and the log
+      expect_int(count_since("RSP_DATA", x, 1, start), 1, "grants to core 1");
+      expect_true(event_cycle("RSP_DATA", x, 1, start) > event_cycle("PACK_SENT", x, 3, start),
+                  "grant to core 1 after core 3's probe ack");
+      for (int c = 0; c < NUM_CORES; c++)
+        if (c != 1) expect_true(count_since("PRB", x, c, start) >= 1, $sformatf("core %0d probed for the line", c));
+      expect_int(ref_model.l1_of(x, 1), ST_M, "core 1 state after its store");
+      errlog_collect(1);
+      wait_cycles(100);
+      errlog_poll();
+      expect_log(ERR_UE_RECOVERED, ARR_DIR, bank, set, way, 0);
+      expect_log_empty();
+      read_back('{x}, 3);
+      flush(3, x);
+      wait_idle();
+    endtask
+
     // Run a test of this group, or return 0 when the name is not one of them
     static task run(string name, output bit found);
       found = 1;
@@ -611,6 +975,13 @@
         "flow_snoop_tracker_full": test_flow_snoop_tracker_full();
         "reset_fill_offered": test_reset_fill_offered();
         "dir_dbe_rebuilt_requests": test_dir_dbe_rebuilt_requests();
+        "err_completion_finders": test_err_completion_finders();
+        "err_probing_hit_sbe": test_err_probing_hit_sbe();
+        "err_clean_victim_dbe": test_err_clean_victim_dbe();
+        "err_scrub_plru_dbe": test_err_scrub_plru_dbe();
+        "snoop_shared_one_holder": test_snoop_shared_one_holder();
+        "flow_probe_queue_full": test_flow_probe_queue_full();
+        "dir_dbe_rebuilt_unique_m": test_dir_dbe_rebuilt_unique_m();
         default: found = 0;
       endcase
     endtask
