@@ -298,7 +298,7 @@ WRITE_BACK that is cancelled from one already handed to the fabric port.
      - ``model_clean_snp_unsent``, ``model_clean_snp_sent``,
        ``snoop_wbb_phases``
    * - the line in the tag array
-     - ``rand_shared``, ``tb_bank/test_snoops``
+     - ``rand_shared``, ``tb_bank/test_snoops``, ``snoop_shared_one_holder``
    * - the S copy of an upgrading MSHR
      - ``review_r1_upgrade_snp_inv``, ``dir_dbe_upgrade_snoop`` (SNP_INV
        only, because duty 9 sends no SNP_SHARED to a line held in S)
@@ -319,9 +319,12 @@ SNP_INV and for every victim). ``snoop_shared_read_cross`` drops a clean line
 silently through a clean-invalidate, so that the home node still lists this L2
 as its owner, and lets the home node serve a peer read before the L2's own
 READ_SHARED of the line. The SNP_SHARED then meets the MSHR with its read
-outstanding and must be answered I without data. Both tests send SNP_SHARED
-only for lines that the home node lists this L2 as owning, as home-node duty
-9 requires.
+outstanding and must be answered I without data. ``snoop_shared_one_holder``
+shares an E line between two cores and lets one of them evict it, so that the
+SNP_SHARED finds the line E in the tag array with one core listed in S. It
+must send no probe, answer S without data and leave the line S. These tests
+send SNP_SHARED only for lines that the home node lists this L2 as owning, as
+home-node duty 9 requires.
 
 Maintenance cleans
 ~~~~~~~~~~~~~~~~~~
@@ -358,7 +361,8 @@ set of bins of ``cg_ecc_error::x_kind_array_line_finder``.
      - Tests
    * - SBE in any array, written back
      - ``err_sbe_random``, ``err_sbe_writeback``, ``err_sbe_dir_plru``,
-       ``err_accept_random``, ``err_scrub_first``, ``err_clean_victim_sbe``
+       ``err_accept_random``, ``err_scrub_first``, ``err_clean_victim_sbe``,
+       ``err_probing_hit_sbe``, ``err_completion_finders``
    * - DBE in a clean line found by a hit, a probing hit or a WRITE_PARTIAL
      - ``review_r4_clean_dbe_hit``, ``review_r4_clean_dbe_hit_probe``,
        ``review_r4_clean_dbe_upgrade``, ``review2_c4_partial_clean_dbe``,
@@ -367,7 +371,8 @@ set of bins of ``cg_ecc_error::x_kind_array_line_finder``.
      - ``err_dbe_dirty_poison``, ``err_dirty_poison_paths``
    * - DBE found by the scrubber or a victim read
      - ``err_scrub_idle``, ``err_dbe_clean_scrub_probe``,
-       ``err_dbe_clean_scrub_window``, ``err_recover_wbb_snoops``
+       ``err_dbe_clean_scrub_window``, ``err_recover_wbb_snoops``,
+       ``err_clean_victim_dbe``
    * - DBE in a directory entry, during a probe and for a WRITE_BACK
      - ``err_dir_dbe_probe``, ``err_dir_dbe_writeback``,
        ``tb_bank/test_upgrade_dir_dbe_snoop``, ``dir_dbe_random``
@@ -375,9 +380,11 @@ set of bins of ``cg_ecc_error::x_kind_array_line_finder``.
        scrubber, and an entry rebuilt after one met by a clean or a request
      - ``dir_dbe_other_line``, ``dir_dbe_scrub_probe``,
        ``dir_dbe_clean_rebuilt``, ``err_scrub_first``,
-       ``dir_dbe_rebuilt_requests``
+       ``dir_dbe_rebuilt_requests``, ``dir_dbe_rebuilt_unique_m``,
+       ``err_completion_finders``
    * - DBE in a tag entry, in a PLRU word, in both tag and directory
-     - ``err_tag_dbe``, ``err_plru_dbe``, ``err_tag_dir_uncontained``
+     - ``err_tag_dbe``, ``err_plru_dbe``, ``err_tag_dir_uncontained``,
+       ``err_completion_finders``, ``err_scrub_plru_dbe``
    * - SBE and DBE in a request payload word, on a store hit, a store miss and
        merge, a store that replays, and a dropped WRITE_BACK
      - ``tb_bank/test_payload_errors``
@@ -434,6 +441,33 @@ recovery of the entry cannot end before the request arrives. Each case
 expects one uncorrectable, recovered log entry of the directory, a probe of
 the line on every core but the requester, and the line's last value on a
 later read.
+
+``dir_dbe_rebuilt_unique_m`` adds RD_UNIQUE on an M line to those cases. It
+waits for the directory recovery's probe of the line to reach core 3, which
+holds the ack, and only then sends the store from core 1, so the request
+meets the entry while the recovery keeps it rebuilt. Core 1 must get no grant
+before core 3's ack, every other core must be probed, and the test expects
+one uncorrectable, recovered directory entry in the log and the stored value
+on a later read.
+
+``err_completion_finders`` holds the fill of a miss at the home node while
+it flips bits in the entry of an M line of the same set, so the miss's
+completion pass is the first pass to read the error. It
+flips a tag entry once with one bit and once with two, and a directory entry
+with two. Each case expects one log entry of the class that the error table
+gives, downgrade probes of every core for the directory error, and the
+line's store read back from the L2 with no fabric read or WRITE_BACK.
+``err_probing_hit_sbe`` flips one data bit of a clean line that core 0 holds
+in E, then lets core 1's read probe core 0 while core 0 holds the ack. The
+read must wait for the ack, get the data without a refetch, and log one
+correctable entry. A later read logs nothing. ``err_clean_victim_dbe`` puts a
+double-bit error in a clean line that an L1 holds in E and removes the line
+as a victim in a one-way partition or by a clean-invalidate. It accepts one
+uncorrectable, recovered entry or none, as ``err_clean_victim_sbe`` does, and
+requires no poison, no refetch and no fabric write before a later read
+fetches the line again. ``err_scrub_plru_dbe`` lets the scrubber find a
+double-bit error in a PLRU word and expects one uncorrectable, recovered
+entry, with the set's lines read back afterwards.
 
 Three directed tests cover the directory recovery that starts when a pass
 finds the error in the entry of a line it does not act on. Line A is held in
@@ -557,7 +591,11 @@ core's probe queue in ``lt_egress``, and all eight snoop tracker entries.
 sends 32 WRITE_PARTIALs to missing lines from core 0 while it holds RSP ready
 low, and ``flow_snoop_tracker_full`` sends ten SNP_SHAREDs to lines that core
 0 holds in M while it holds its probe acks, so that eight wait in the tracker
-and one more waits on FSNP.
+and one more waits on FSNP. ``flow_probe_queue_full`` holds core 0's PRB
+ready low while core 1 reads ten lines of four banks that core 0 holds in M,
+so the probe queue of core 0 fills. No read may complete before its probe is
+taken, and each line must then be downgraded once, with core 0's M data
+going to core 1.
 
 Bins left out
 -------------
