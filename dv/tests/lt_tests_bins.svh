@@ -661,8 +661,10 @@
           expect_true(count_value("PRB", x, c, start, PRB_DOWNGRADE) >= 1,
                       $sformatf("%s: downgrade probe of core %0d", what, c));
 
-      // The line keeps its store in the L2, so it is read without a fabric read
+      // The line keeps its store in the L2 and no L1 holds it, so it is read without a fabric read or a probe
+      after = count_since("PRB", x, -1, start);
       read_back('{x}, 2 % NUM_CORES);
+      expect_int(count_since("PRB", x, -1, start), after, {what, ": probes by a read of the line"});
       expect_int(count_since("READ_SHARED", x, -1, start) + count_since("READ_UNIQUE", x, -1, start), 0,
                  {what, ": fabric reads of the dirty line"});
       expect_int(count_since("WRITE_BACK", x, -1, start), 0, {what, ": fabric WRITE_BACKs of the dirty line"});
@@ -956,7 +958,12 @@
       errlog_poll();
       expect_log(ERR_UE_RECOVERED, ARR_DIR, bank, set, way, 0);
       expect_log_empty();
+
+      // The entry lists core 1 alone again, so a read of core 3 probes core 1 and no other core
+      start = cycle;
       read_back('{x}, 3);
+      expect_int(count_value("PRB", x, 1, start, PRB_DOWNGRADE), 1, "downgrades of core 1 by core 3's read");
+      expect_int(count_since("PRB", x, -1, start), 1, "probes by core 3's read");
       flush(3, x);
       wait_idle();
     endtask
