@@ -661,7 +661,7 @@
           expect_true(count_value("PRB", x, c, start, PRB_DOWNGRADE) >= 1,
                       $sformatf("%s: downgrade probe of core %0d", what, c));
 
-      // The line keeps its store in the L2 and no L1 holds it, so it is read without a fabric read or a probe
+      // Read the line back from the L2, which holds its store, with no fabric read and no probe
       after = count_since("PRB", x, -1, start);
       read_back('{x}, 2 % NUM_CORES);
       expect_int(count_since("PRB", x, -1, start), after, {what, ": probes by a read of the line"});
@@ -731,7 +731,7 @@
       expect_log(ERR_CORRECTABLE, ARR_DATA, bank_of(x), set_of(x), way, 2);
       expect_log_empty();
 
-      // The word was written back corrected, so a later read logs nothing
+      // Read the line again, which logs nothing once the word is written back corrected
       read_back('{x}, 2 % NUM_CORES);
       wait_cycles(100);
       errlog_poll();
@@ -754,12 +754,16 @@
       for (int variant = 0; variant < 2; variant++) begin
         x = make_addr(variant % NUM_BANKS, 47 + variant, 1);
         y = make_addr(variant % NUM_BANKS, 47 + variant, 2);
+
+        // Hold the clean line in E in core 1 and flip two bits of word 3
         if (variant == 0) one_way(3);
         load(1, x);
         wait_idle();
         expect_int(ref_model.l1_of(x, 1), ST_E, "core 1 state of the clean line");
         must_find_way(x, way);
         flip_code_pair(ARR_DATA, bank_of(x), set_of(x), way, 3, 9, 40);
+
+        // Remove the line as a victim or by a clean-invalidate
         $display("[%0d] clean line with a data double-bit error leaves, %s", cycle,
                  variant == 0 ? "as a victim" : "by a clean-invalidate");
         start = cycle;
@@ -772,6 +776,8 @@
           reg_write(REG_PART_OVERRIDE_BASE + 4, 0);
           reg_write(REG_CTRL, 0);
         end
+
+        // Check the L1 copy, the fabric writes, the refetches and the log
         expect_int(ref_model.l1_of(x, 1), ST_I, "core 1 state after the line left");
         expect_int(count_since("WRITE_BACK", x, -1, start) + count_since("WRITE_CLEAN", x, -1, start), 0,
                    "fabric writes of the clean line");
@@ -785,7 +791,7 @@
         note($sformatf("variant %0d: %0d recovered entries", variant, entries));
         expect_log_empty();
 
-        // The line is fetched again from memory, without poison
+        // Fetch the line again from memory, without poison
         read_back('{x}, 2 % NUM_CORES);
         expect_int(count_since("READ_SHARED", x, -1, start) + count_since("READ_UNIQUE", x, -1, start), 1,
                    "fabric reads of the line after it left");
@@ -816,7 +822,7 @@
       expect_log(ERR_UE_RECOVERED, ARR_PLRU, bank, set, 0, 0);
       expect_log_empty();
 
-      // The word was reset, so the set's lines still read back and a miss in the set logs nothing
+      // Read the set's lines back and miss in the set, which logs nothing after the reset of the word
       read_back('{x, make_addr(bank, set, 4)}, 2 % NUM_CORES);
       wait_cycles(100);
       errlog_poll();
@@ -850,7 +856,7 @@
       tag_of_way(bank_of(x), set_of(x), way, state, held);
       expect_int(state, ST_E, "L2 state of the line");
 
-      // Snoop it: no core is exclusive, so no probe goes out and the answer is S without data
+      // Snoop the line, which needs no probe because no core is exclusive, and expect S without data
       $display("[%0d] SNP_SHARED of an E line held S by core 1", cycle);
       start = cycle;
       peer(PEER_READ, x);
@@ -895,7 +901,7 @@
       prb_core_pct[0] = -1;
       wait_idle();
 
-      // Every line was downgraded once with its data and read by core 1
+      // Check one downgrade of every line, with its M data going to core 1
       foreach (lines[i]) begin
         expect_int(count_value("PRB", lines[i], 0, start, PRB_DOWNGRADE), 1, $sformatf("downgrades of line %0d", i));
         expect_int(count_value("PACK", lines[i], 0, start, ST_M), 1, $sformatf("M acks of line %0d", i));
@@ -959,7 +965,7 @@
       expect_log(ERR_UE_RECOVERED, ARR_DIR, bank, set, way, 0);
       expect_log_empty();
 
-      // The entry lists core 1 alone again, so a read of core 3 probes core 1 and no other core
+      // Read from core 3, which probes core 1 alone once the entry is restored
       start = cycle;
       read_back('{x}, 3);
       expect_int(count_value("PRB", x, 1, start, PRB_DOWNGRADE), 1, "downgrades of core 1 by core 3's read");
