@@ -169,10 +169,10 @@ that it can be taken off.
 Results
 -------
 
-The figures below come from the ``make coverage`` step of the last
-clean-clone run of ``bash .ci/run`` on the design of this revision: the four unit testbenches and the 44 tests of
-``dv/coverage/coverage.list`` in the small configuration, every one of them
-passing, merged from 48 data files.
+The figures below come from one ``make coverage`` run on the design of this
+revision, in a working tree rather than a clean clone: the four unit
+testbenches and the 51 tests of ``dv/coverage/coverage.list`` in the small
+configuration, every one of them passing, merged from 55 data files.
 
 .. list-table:: Coverage per unit (``make coverage``)
    :header-rows: 1
@@ -185,8 +185,8 @@ passing, merged from 48 data files.
      - 130/130 (100%)
      - 47/47 (100%)
    * - ``lt_egress``
-     - 188/189 (99.5%)
-     - 81/83 (97.6%)
+     - 189/189 (100%)
+     - 83/83 (100%)
    * - ``lt_tagpipe``
      - 1267/1280 (99.0%)
      - 387/394 (98.2%)
@@ -242,25 +242,23 @@ passing, merged from 48 data files.
      - no points
      - no points
    * - Total (target 90% and 90%)
-     - 4182/4199 (99.6%)
-     - 1689/1715 (98.5%)
+     - 4183/4199 (99.6%)
+     - 1691/1715 (98.6%)
 
 The seven entries of the exclusions file remove 29 lines and 10 branch points:
 the constant functions of the SECDED include file, which the encoder and the
 decoder share, and of the parameter include file, the saturation of the 32-bit event counters, and the saturation
-of ``MAINT_STATUS.WRITEBACKS``. 273 of the 287 listed cover points were hit
-in the last clean-clone run of CI, on the design with the directory recovery
-and the WBB's one-cycle COMP and with the home model that follows duty 9. The
-14 others are listed in ``dv/coverage/cover_points_known.list`` with their
-reasons: five need a SNP_SHARED of a line this L2 holds in S, which duty 9
-rules out or makes rare, and nine were hit by the list before those changes. The document Coverage
-holes, beside the list files, describes behaviour that an earlier, shorter
-list did not reach.
+of ``MAINT_STATUS.WRITEBACKS``. 282 of the 287 listed cover points were hit
+in that run. The 5 others are listed in
+``dv/coverage/cover_points_known.list`` with their reasons. Each needs a
+SNP_SHARED of a line this L2 holds in S, which duty 9 rules out or makes
+rare. The last clean-clone run of CI, before the seven newest timed tests
+were added, hit 273 of them. The document Coverage holes, beside the list
+files, describes behaviour that an earlier, shorter list did not reach.
 
 The one-bank branches of the bank hash are not reached, because the list has
 no one-bank configuration. In that run, on eight cores shared with other
-simulation runs (a load average of about 40), Verilator translated the whole
-testbench with coverage in 429 s and compiled its C++ at ``-O0`` in 485 s,
-and ``make coverage`` took 2,985 s in all. The ten timed cover-point tests
-took 6 to 51 s each, 166 s together on the list's two jobs. The last
-clean-clone run, before those tests were added, took 1,385 s.
+simulation runs (a load average of about 30), Verilator translated the whole
+testbench with coverage in 482 s and compiled its C++ at ``-O0`` in 401 s,
+and ``make coverage`` took 2,020 s in all. The 17 timed cover-point tests
+took 5 to 43 s each, 181 s together on the list's two jobs.

@@ -116,7 +116,7 @@ The race test group (`dv/tests/lt_tests_cov.svh`) sweeps a request against the C
 
 `dir_dbe_random` injects presence-vector double-bit errors under random traffic of every core with EVICTs, WRITE_BACKs, WRITE_PARTIALs and peer snoops at 4 and 8 cores, and checks from the ports that every core is probed for the line before it is granted again. `snoop_hold_line` holds a probe ack for 300 cycles while the other cores hit and miss other lines of the snooped set, times them against their unloaded latencies, and checks that a miss whose mask allows only the snooped way waits for the snoop. The error group flips bits in the request payload RAM (timed by the request's own data) and in the shadow-tag RAM, single and double, and the random error tests draw those arrays too.
 
-The timed group (`dv/tests/lt_tests_bins.svh`) aims directed operations at windows that random traffic rarely meets. Both snoop types arrive during the probe of a clean, while its WRITE_CLEAN waits on FREQ, after the home node has taken it, and during a victim's probe, and a SNP_SHARED meets the L2's own read of a line that it dropped silently. A WRITE_BACK is held in the L1 while other cores read the line, cleans and clean-invalidates run on S lines with S holders, on an empty way and on an M line, and the scrubber or a victim read finds errors first. Requests meet a directory entry rebuilt after a double-bit error, a core holds back every ack, eight snoops wait on probe acks with one more on FSNP, and a home node that is slow to drop its transactions (`home_drop_delay`) keeps a fill beat offered through reset and the init sweep.
+The timed group (`dv/tests/lt_tests_bins.svh`) aims directed operations at windows that random traffic rarely meets. Both snoop types arrive during the probe of a clean, while its WRITE_CLEAN waits on FREQ, after the home node has taken it, and during a victim's probe, and a SNP_SHARED meets the L2's own read of a line that it dropped silently. A WRITE_BACK is held in the L1 while other cores read the line, cleans and clean-invalidates run on S lines with S holders, on an empty way and on an M line, and the scrubber or a victim read finds errors first. The completion pass of a miss whose fill the home node holds finds tag and directory errors in an M line of its set, and a hit that probes an E holder finds a single-bit error in a clean line. Requests meet a directory entry rebuilt after a double-bit error, a RD_UNIQUE meets it on an M line while the directory recovery's probe waits on a held ack, a SNP_SHARED finds an E line with one S holder, a core holds back every ack, a core that refuses probes fills its probe queue, eight snoops wait on probe acks with one more on FSNP, and a home node that is slow to drop its transactions (`home_drop_delay`) keeps a fill beat offered through reset and the init sweep.
 
 The test plan (`doc/test_plan.rst`) maps every section of the specification to its tests and cover points. The cover points are covergroups bound into the testbench (`dv/tb/lt_tb_cov.sv`), and the bins that must be hit are listed in `dv/coverage/cover_points.list`.
 
@@ -134,9 +134,9 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | all-miss loads, FDAT_UP cycles with a fill beat, 64-cycle home node | at least 0.80 | 0.984 | `make test` (`perf_all_miss`) |
 | the same with dirty victims | reported | 0.917 | `make test` (`perf_all_miss_dirty`) |
 | isolation, victim hit rate shared over alone (Equation 4.1 of Understanding Cache Interference, Section 4.7.2), streaming aggressor on core 3 | at least 0.98 | 1.0000 (default), 0.9823 (8 cores, 16 ways) | `make test` (`part_isolation`) |
-| line coverage of the shipped RTL | at least 90% | 99.6% (4,182 of 4,199 lines, 29 excluded with their reasons) | `make coverage` |
-| branch coverage of the shipped RTL | at least 90% | 98.5% (1,689 of 1,715 branch points, 10 excluded) | `make coverage` |
-| cover points of the test plan | every listed bin hit | 273 of the 287 listed bins hit. The other 14 are known misses (see Known issues) | `make coverage` |
+| line coverage of the shipped RTL | at least 90% | 99.6% (4,183 of 4,199 lines, 29 excluded with their reasons) | `make coverage` |
+| branch coverage of the shipped RTL | at least 90% | 98.6% (1,691 of 1,715 branch points, 10 excluded) | `make coverage` |
+| cover points of the test plan | every listed bin hit | 282 of the 287 listed bins hit. The other 5 are known misses (see Known issues) | `make coverage` |
 | clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | met: worst setup slack 91 ps, no failing endpoint | `make synth` |
 | layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | this revision, eleventh attempt (one `make pnr` on the RTL with the directory recovery, with the tenth attempt's setting): 97 router DRC violations on V4 and M4 between nets of the utility monitor and obstructions, so the check fails and no routed slack is measured. Tenth attempt (the layout of the RTL before the recovery, run from the clock tree on): every net routed, no router DRC violation, worst setup slack 570.2 ps (WC) and 694.3 ps (BC), worst hold slack 7.3 ps (BC) and missed at WC, -0.3 ps at one input, so the check fails. The ninth, with a hold margin of 10 ps, missed hold at BC by 8.0 ps, and the sixth to eighth left 425, 81 and 66 router DRC violations at the pins of one shadow-tag macro. Third attempt, on an earlier state of this revision before the request payload took its check bits: every step passed | `make pnr` |
 | layout netlist equal to its RTL | a proof | ninth attempt: each of the 15 units of the synthesized netlist proved equal to its RTL (`make pnr-eq-units`, 3 to 107 s each). Ninth and tenth attempts: the routed netlist proved equal to the synthesized one, 152,427 points and 71 macros at their pins (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
@@ -173,7 +173,7 @@ Each line is a missed or unmeasured target, a waiver, a check that fails, or a w
 Checks that fail or are not met:
 
 - `make pnr` has not passed on this revision. Run as one `make pnr` on the RTL with the directory recovery, the setting of the tenth attempt left 97 router DRC violations (eleventh attempt), 94 of them on V4 and M4 between nets of the utility monitor and obstructions, so the V4 obstruction over the macro pins is not enough. The router left DRC violations at the pins of the first shadow-tag macro of the utility monitor in the fourth to eighth attempts (34 to 425), where the wires to the pins reached over the macro's own M4 supply rails. With V4 kept off the macros' pins the ninth and tenth attempts routed clean, with setup met at both corners, the proofs and the gate-level tests passed, but hold after routing missed by 8.0 ps at BC with a hold margin of 10 ps (ninth) and by 0.3 ps at one input at WC with 30 ps (tenth, the configuration of this revision). Neither ran as one `make pnr`: each took the earlier attempt's design from the stage it changed. The third attempt, on an earlier state of this revision without the payload's check bits, passed every step. The V4 obstruction stops every via onto a macro pin, which only the shadow-tag macro needs. The router's check is the only DRC check of the layout, and neither LVS nor an analysis of the power grid has been run. The fake macros have one timing view, which the flow reads at both corners. The layout covers one bank, so wires between four banks and the cluster units are measured nowhere. The hold uncertainty of the layout is 10 ps, against 50 ps for setup, because hold compares launch and capture on the same edge.
-- 14 of the 287 cover points of the test plan are not hit by the coverage list (`make coverage`), so the test plan's rule that every listed bin is hit is not met. Five need a SNP_SHARED of a line that this L2 holds in S. The home model now follows home-node duty 9, which sends SNP_SHARED only for a line the home node lists this L2 as owning, so four of them (`snp_shared_x_tag_x_s` of `cg_snoop_lookup` and the three S rows of SNP_SHARED in `cg_snoop_tag`) can no longer be reached by a home node that follows its duties, and the fifth (`snp_shared_x_mshr_s_copy_x_s`) needs such a snoop to meet the refetch of a probing hit's clean line, which no test times. The test plan keeps these bins until it is decided whether they leave it. Nine more were hit by the list before the directory recovery, the WBB's one-cycle COMP and the home model's duty 9 changed its timing and random streams, and are not hit in the last clean-clone run: a RD_UNIQUE on a rebuilt directory entry of an M line (which `dir_dbe_rebuilt_requests` ordered before the recovery existed), a SNP_SHARED of an E line with one holder, six error bins of given finders (tag and directory errors found first by a completion pass, a data error found by a probing hit or a victim read, a PLRU double-bit error found by the scrubber) and a full probe queue. Each is listed in `dv/coverage/cover_points_known.list` with its reason, and `make coverage` reports them as known misses without failing, the way the runner treats a known failure.
+- 5 of the 287 cover points of the test plan are not hit by the coverage list (`make coverage`), so the test plan's rule that every listed bin is hit is not met. All five need a SNP_SHARED of a line that this L2 holds in S. The home model now follows home-node duty 9, which sends SNP_SHARED only for a line the home node lists this L2 as owning, so four of them (`snp_shared_x_tag_x_s` of `cg_snoop_lookup` and the three S rows of SNP_SHARED in `cg_snoop_tag`) can no longer be reached by a home node that follows its duties, and the fifth (`snp_shared_x_mshr_s_copy_x_s`) needs such a snoop to meet the refetch of a probing hit's clean line, which no test times. The test plan keeps these bins until it is decided whether they leave it. Each is listed in `dv/coverage/cover_points_known.list` with its reason, and `make coverage` reports them as known misses without failing, the way the runner treats a known failure. Nine other bins, which random traffic hit before the directory recovery, the WBB's one-cycle COMP and the home model's duty 9 changed its timing, are now reached by seven timed tests that hold the window open (`dv/coverage/unhit.rst`). These figures come from one `make coverage` run on this revision in a working tree, not from a clean-clone CI run.
 - The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`) on the RTL before this revision. pdr on the others and k-induction with Yices at depth 20 gave no answer within their 30-minute budgets, and neither was tried again on this revision. From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from start states, which is sound as a bounded check of the traces through those states and says nothing of other traces. The proof script now finds each start state by simulating the harness until the covers of that state are reached (Formal verification, Start states), so the states follow RTL changes, but a change that makes a cover rarer than its state's search can find fails the proof step until the state's options are chosen again. Two proof-harness bounds are known failures of the state tasks, because simulations of the harness itself exceed them: `p_progress` (48 cycles), which a run goes 60 cycles past without a finished request (seed 5, steps 240 to 301), and `p_txn_bound` (96 cycles), where a WRITE_PARTIAL of core 0 waited 297 cycles (seed 11, snoop chance 0.3, accepted at step 35, acked at step 332, behind 49 passes of which 23 were snoop passes). No bound for a request's wait follows from the design's rules at the proof configuration (Formal verification, Progress bounds, lists the chain and the passes of that trace by step). `p_snoop_progress` holds at 180 cycles, but its cover reaches 80 cycles, so it is vacuous from 81 to 179. The longest snoop wait seen in a simulation was 99 cycles. `c_snoop_on_write_back` (a snoop of a WRITE_BACK waiting on FREQ) is not reached from any start state: no simulation of this revision showed one, and the prover did not add one from state b, so `p_snoop_answer`, `p_fabric_legal` and `p_snoop_progress` are vacuous for that race. `r3_copy`, `stray_evict` and the allocation state now run only in `make formal`, to keep `make formal-ci` short, and `make formal-ci` passed in the last clean-clone CI run on this revision's design. In the last run of the full depths, `progress` and `alloc` timed out after 50 minutes (bounded through steps 57 and 27) on a heavily loaded machine, so `make formal` did not pass.
 - At T0 a snoop pass is checked against the busy sets of the cycle itself, and a completion pass, woken replay or new request against those of the cycle before (`cpl_held_q`, `slot_held_q` in lt_tp_arb), so in the first free cycle of a set only a snoop can be taken, ahead of a waiting completion pass that ranks above it. A snoop lookup that is retried behind an MSHR on its own line then holds off the completion pass that it waits for whenever a bank wake offers it again in that cycle, and nothing limits the retries. In a simulation of the proof harness (seed 5, default chances, 1,000 steps) the completion passes of lines 0x004 and 0x000 waited from steps 260 and 268 while snoop passes took set 0 in its first free cycle at steps 265, 271, 277 and 283, and the completion pass of line 0x000 was taken at step 290 only because no snoop was offered then, so that no request finished from step 240 to step 301 and `p_progress` failed. A change that checks snoops against the registered busy sets as well, with T0 taking nothing below a snoop in the first cycle of its offer, was tried and left out: in simulations of the harness (seeds 1 to 20) it cut the longest wait of a completion pass from 59 to 23 cycles, but requests still waited up to 313 cycles and gaps without a finished request reached 80 cycles, because snoop passes rank above new requests, and the extra cycle per snoop offer makes the longest snoop chain 183 cycles, past the 180 of `p_snoop_progress`. The bank RTL was left unchanged.
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
@@ -187,9 +187,9 @@ Known failures of the test list: none. No line of `dv/tests/tests.list` is marke
 Weaknesses found by reading or by runs:
 
 - A directory recovery keeps an MSHR of its bank from the cycle one frees until its pass, also for a double-bit error that the pass of the line itself found and probes for, in which case the recovery pass then finds nothing to do. The bank runs with one MSHR fewer for that time. The recovery queue holds eight entries per bank, and only new requests, request-buffer recoveries, maintenance and scrub passes are held while it is short of room, so a burst of errors found by completions, snoops and wakes alone could still fill it. `a_rec_never_lost` checks that this never happens, and no run has hit it. `a_rec_bound` (64 cycles) counts only cycles in which the recovery holds its MSHR or an unreserved one is free, so the wait for the first free MSHR is bounded by the MSHR lifetimes and not by this assertion. A recovery whose read of a clean line finds a data double-bit error refetches the line with READ_SHARED, like an EVICT on a rebuilt entry, as the specification's error section now states. Whether any test makes that double fault has not been checked.
-- The ten bins of requests that meet a directory entry rebuilt after a double-bit error are reached only by `dir_dbe_rebuilt_requests`, which sends each request after a miss on another line of the set has found the error and holds core 3's probe acks meanwhile, so that a directory recovery of the entry cannot end before the request arrives. On this revision the entry stays rebuilt until the request. The test has not been run against a design with that recovery, so these bins must be checked again when it lands.
+- Ten of the bins of requests that meet a directory entry rebuilt after a double-bit error are reached only by `dir_dbe_rebuilt_requests`, which sends each request after a miss on another line of the set has found the error and holds core 3's probe acks meanwhile, so that a directory recovery of the entry cannot end before the request arrives. It sends the request once core 3 has the fill of its miss, not once the recovery's probe has reached core 3, so it depends on the time the recovery takes to start. All ten were hit by it in the `make coverage` run on this revision with the directory recovery. The eleventh, a RD_UNIQUE on an M line, is reached by `dir_dbe_rebuilt_unique_m`, which waits for the recovery's probe of core 3 before it sends the request.
 - The ack-queue bin of `cg_queue_full` counts a core as full when every transaction ID has an ack waiting in the ack queue or offered on RSP. `flow_ack_queue_full` found the oldest ack taken out of the queue's places while it waits on RSP, so with 32 IDs the queue itself held at most 31.
-- `err_clean_victim_sbe` accepts one correctable entry or none for a single-bit error in a clean line that leaves as a victim or through a clean-invalidate, because the specification does not say whether the L2 copy of such a line is read. The bin `single_x_data_x_clean_x_victim_read` shows that the victim case reads it on this revision.
+- `err_clean_victim_sbe` accepts one correctable entry or none for a single-bit error in a clean line that leaves as a victim or through a clean-invalidate, because the specification does not say whether the L2 copy of such a line is read. The bin `single_x_data_x_clean_x_victim_read` shows that the victim case reads it on this revision. `err_clean_victim_dbe` accepts one recovered entry or none for a double-bit error in the same way, and its bin `double_x_data_x_clean_x_victim_read` counted two samples in its run in `make coverage`, which does not tell which of its two cases read the word.
 - `snoop_wbb_phases` keeps a WRITE_CLEAN out of the fabric port by holding FREQ with reads of other lines of its bank queued ahead of it. The ports cannot show the entry's phase, so the test checks the snoop's answer and the line's value, and only the cover point shows which phase was met.
 - The snoop and completion row at T4 still takes the WBB release of the same cycle. Freeing an entry one cycle after its release removed that path, but let a way-disable sweep under traffic write one line back twice (`maint_reconfig_traffic`, default, seed 1), so it was taken back. The path now starts from flops of the WBB, because a COMP and a data-sent notice are taken one cycle after they reach the bank, which holds each entry one cycle longer after its COMP (`perf_all_miss_dirty` went from 0.921 to 0.917), and a release by a clean's finish pass is left out of the T4 match. A pass that releases a WBB entry at its own T4 must therefore read none of the T4 matches of the WBB. A request whose T4 pass meets an entry released in that cycle parks with an immediate wake and replays. `wbb_release_sweep` sweeps a request against that COMP over 121 cases and checks data and completion, but the ports cannot show which case meets the release in the same cycle, and no cover point counts it.
 - The maintenance tests flagged every write-back that carried the data memory already held as a second write-back, which made `maint_reconfig_traffic` (c8w8b4, seed 5) fail in the team's simulator on lines 0x105 and 0x109. In both, the line was written back, fetched again by a RD_UNIQUE for a store, and the L1's WRITE_BACK then made the line M again with the memory's data. For line 0x109 the trace showed why: core 0 stored exactly the mask and bytes that core 4 had stored in the line before its first write-back. The interface specification allows this (Line states and grants: a WRITE_BACK with data or an M ack leaves the line M), and the block's second write-back was correct. The check now flags such a write only when no WRITE_BACK, WRITE_PARTIAL or M probe ack of the line came after the request of its previous write. The L1 models of cores 0 and 4 drew the same store in this run, so the random streams of the core models are not independent in that simulator, which lowers the variety of the stores. Whether this holds for every core pair has not been checked. On the design before this revision's directory recovery and WBB timing change the same seed failed on line 0x88 (cycle 37963), which was not traced, so it is not shown that this line was the same case, and the new check passes it only if such an event came in between. With the new check the test also passes at this seed under Verilator.
