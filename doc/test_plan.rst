@@ -436,8 +436,9 @@ the line stays and is read again. ``dir_dbe_rebuilt_requests`` lets core 3's
 miss on another line of the set find a double-bit error in the entry of a
 line, then sends RD_SHARED on S, E and M lines, RD_UNIQUE on E, UPGRADE on E
 and M, WRITE_PARTIAL on E and M, EVICT on M and a WRITE_BACK held in the L1
-on an S line. Core 3 holds its probe acks for 150 cycles meanwhile, so a
-recovery of the entry cannot end before the request arrives. Each case
+on an S line. Each request is sent once core 3 has the fill of its miss and
+the directory recovery's probe of the line, and core 3 holds its probe acks
+for 150 cycles more, so the recovery cannot end before the request arrives. Each case
 expects one uncorrectable, recovered log entry of the directory, a probe of
 the line on every core but the requester, and the line's last value on a
 later read.

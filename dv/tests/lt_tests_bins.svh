@@ -579,6 +579,9 @@
         pack_hold[3] = 1;
         load(3, y);
         wait_event("RSP_DATA", y, 3, start);
+
+        // Wait for the recovery's probe of the line to reach core 3, which keeps the entry rebuilt until its ack
+        wait_event("PRB", x, 3, start);
         rebuilt_request(index, x);
         wait_cycles(150);
         pack_hold[3] = 0;

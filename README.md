@@ -187,7 +187,7 @@ Known failures of the test list: none. No line of `dv/tests/tests.list` is marke
 Weaknesses found by reading or by runs:
 
 - A directory recovery keeps an MSHR of its bank from the cycle one frees until its pass, also for a double-bit error that the pass of the line itself found and probes for, in which case the recovery pass then finds nothing to do. The bank runs with one MSHR fewer for that time. The recovery queue holds eight entries per bank, and only new requests, request-buffer recoveries, maintenance and scrub passes are held while it is short of room, so a burst of errors found by completions, snoops and wakes alone could still fill it. `a_rec_never_lost` checks that this never happens, and no run has hit it. `a_rec_bound` (64 cycles) counts only cycles in which the recovery holds its MSHR or an unreserved one is free, so the wait for the first free MSHR is bounded by the MSHR lifetimes and not by this assertion. A recovery whose read of a clean line finds a data double-bit error refetches the line with READ_SHARED, like an EVICT on a rebuilt entry, as the specification's error section now states. Whether any test makes that double fault has not been checked.
-- Ten of the bins of requests that meet a directory entry rebuilt after a double-bit error are reached only by `dir_dbe_rebuilt_requests`, which sends each request after a miss on another line of the set has found the error and holds core 3's probe acks meanwhile, so that a directory recovery of the entry cannot end before the request arrives. It sends the request once core 3 has the fill of its miss, not once the recovery's probe has reached core 3, so it depends on the time the recovery takes to start. All ten were hit by it in the `make coverage` run on this revision with the directory recovery. The eleventh, a RD_UNIQUE on an M line, is reached by `dir_dbe_rebuilt_unique_m`, which waits for the recovery's probe of core 3 before it sends the request.
+- Ten of the bins of requests that meet a directory entry rebuilt after a double-bit error are reached only by `dir_dbe_rebuilt_requests`, which sends each request after a miss on another line of the set has found the error and holds core 3's probe acks meanwhile, so that a directory recovery of the entry cannot end before the request arrives. Each request goes out only once core 3 has the fill of its miss and the directory recovery's probe of the line, whose ack it holds. All ten were hit by it in the `make coverage` run on this revision with the directory recovery, which ran the test before it waited for that probe, and again in a Verilator run of the test with coverage after that change. The eleventh, a RD_UNIQUE on an M line, is reached in the same way by `dir_dbe_rebuilt_unique_m`.
 - The ack-queue bin of `cg_queue_full` counts a core as full when every transaction ID has an ack waiting in the ack queue or offered on RSP. `flow_ack_queue_full` found the oldest ack taken out of the queue's places while it waits on RSP, so with 32 IDs the queue itself held at most 31.
 - `err_clean_victim_sbe` accepts one correctable entry or none for a single-bit error in a clean line that leaves as a victim or through a clean-invalidate, because the specification does not say whether the L2 copy of such a line is read. The bin `single_x_data_x_clean_x_victim_read` shows that the victim case reads it on this revision. `err_clean_victim_dbe` accepts one recovered entry or none for a double-bit error in the same way, and its bin `double_x_data_x_clean_x_victim_read` counted two samples in its run in `make coverage`, which does not tell which of its two cases read the word.
 - `snoop_wbb_phases` keeps a WRITE_CLEAN out of the fabric port by holding FREQ with reads of other lines of its bank queued ahead of it. The ports cannot show the entry's phase, so the test checks the snoop's answer and the line's value, and only the cover point shows which phase was met.
