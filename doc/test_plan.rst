@@ -438,7 +438,8 @@ line, then sends RD_SHARED on S, E and M lines, RD_UNIQUE on E, UPGRADE on E
 and M, WRITE_PARTIAL on E and M, EVICT on M and a WRITE_BACK held in the L1
 on an S line. Each request is sent once core 3 has the fill of its miss and
 the directory recovery's probe of the line, and core 3 holds its probe acks
-for 150 cycles more, so the recovery cannot end before the request arrives. Each case
+for 150 cycles more, so the recovery cannot end before the request arrives.
+Each case
 expects one uncorrectable, recovered log entry of the directory, a probe of
 the line on every core but the requester, and the line's last value on a
 later read.
@@ -453,9 +454,8 @@ on a later read.
 
 ``err_completion_finders`` holds the fill of a miss at the home node while
 it flips bits in the entry of an M line of the same set, so the miss's
-completion pass is the first pass to read the error. It
-flips a tag entry once with one bit and once with two, and a directory entry
-with two. Each case expects one log entry of the class that the error table
+completion pass is the first pass to read the error. It flips a tag entry
+once with one bit and once with two, and a directory entry with two. Each case expects one log entry of the class that the error table
 gives, downgrade probes of every core for the directory error, and the
 line's store read back from the L2 with no fabric read or WRITE_BACK.
 ``err_probing_hit_sbe`` flips one data bit of a clean line that core 0 holds
