@@ -450,6 +450,7 @@ module lt_tb;
 `include "lt_tests_prot.svh"
 `include "lt_tests_cov.svh"
 `include "lt_tests_bins.svh"
+`include "lt_tests_fair.svh"
 
   // Run the test named by +TEST from the group that holds it
   task automatic run_test(string name);
@@ -461,6 +462,7 @@ module lt_tb;
     if (!found) run_test_prot(name, found);
     if (!found) run_test_cov(name, found);
     if (!found) run_test_bins(name, found);
+    if (!found) run_test_fair(name, found);
     if (!found) fail($sformatf("unknown test %s", name));
   endtask
 
