@@ -154,7 +154,7 @@
             fair_req[c][txn].accepted = cycle;
             fair_req[c][txn].set_snoops = fair_set_snoops;
             fair_req[c][txn].open = 1;
-            if (fair_in_set(fair_req[c][txn].addr)) fair_set_requests++;
+            if (c != fair_watch_core && fair_in_set(fair_req[c][txn].addr)) fair_set_requests++;
           end
         end
         if (core_rsp_valid[c] && core_rsp_ready[c]) begin
@@ -259,7 +259,7 @@
         $display("[%0d] %s: core %0d sent %0d requests to the set, longest %0d cycles, %0d of them met a snoop of the set",
                  cycle, phase, fair_watch_core, fair_watch_count, fair_watch_worst, fair_watch_met);
       else
-        $display("[%0d] %s: %0d of the snoops met a request to the set", cycle, phase, fair_snp_met);
+        $display("[%0d] %s: %0d of the snoops met a request of another core to the set", cycle, phase, fair_snp_met);
       if (fair_req_worst > req_longest) req_longest = fair_req_worst;
       if (fair_snp_worst > snp_longest) snp_longest = fair_snp_worst;
 
@@ -269,7 +269,8 @@
         fail($sformatf("%s: core %0d sent %0d requests to the set, of which %0d met a snoop", phase, fair_watch_core,
                        fair_watch_count, fair_watch_met));
       if (!snoop_flood && 4 * fair_snp_met < fair_snp_count)
-        fail($sformatf("%s: only %0d of %0d snoops met a request to the set", phase, fair_snp_met, fair_snp_count));
+        fail($sformatf("%s: only %0d of %0d snoops met a request of another core to the set", phase, fair_snp_met,
+                       fair_snp_count));
     endfunction
 
     // Snoop flood against a waiting request
@@ -279,11 +280,28 @@
       addr_t watched[$];
       int per_core;
       int tag;
-      fair_clear();
+      longint alone;
       per_core = (NUM_WAYS - 2) / (NUM_CORES - 1);
       if (per_core < 1) per_core = 1;
       if (per_core > 4) per_core = 4;
       tag = 100;
+      for (int i = 0; i < 2; i++) watched.push_back(make_addr(fair_bank, fair_set, 200 + i));
+
+      // Time the watched core's requests alone first, once its lines are in the L2
+      fair_watch_ops(watched, 2);
+      wait_idle();
+      fair_clear();
+      fair_watch_ops(watched, 12);
+      wait_idle();
+      alone = fair_watch_worst;
+      $display("[%0d] %s: core %0d's requests to the set take up to %0d cycles alone", cycle, phase, fair_watch_core,
+               alone);
+      fair_clear();
+
+      load_pct = 30;
+      partial_pct = 0;
+      upgrade_pct = 100;
+      issue_pct = 100;
       for (int c = 0; c < NUM_CORES; c++) begin
         if (c == fair_watch_core) continue;
         pool[c].delete();
@@ -294,11 +312,6 @@
         end
         ops_left[c] = 1000000;
       end
-      for (int i = 0; i < 2; i++) watched.push_back(make_addr(fair_bank, fair_set, 200 + i));
-      load_pct = 30;
-      partial_pct = 0;
-      upgrade_pct = 100;
-      issue_pct = 100;
       $display("[%0d] %s: bank %0d set %0d, %0d cores with %0d lines each under snoops, core %0d on lines %h and %h",
                cycle, phase, fair_bank, fair_set, NUM_CORES - 1, per_core, fair_watch_core, watched[0], watched[1]);
       fair_run(phase, cycles, watched, 0);
