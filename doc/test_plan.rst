@@ -541,6 +541,27 @@ ratio. The 2,000-cycle response bound and the 500-cycle snoop bound are
 checked by the testbench in every test. ``dir_dbe_random`` and
 ``snoop_hold_line`` also time them at the ports and print the longest of each.
 
+Three flood tests put one set of one bank under pressure and time every
+request and every snoop at the ports against the two bounds. In
+``fair_snoop_flood`` every core but core 0 keeps its own lines of the set in E
+or M, and the home node snoops each line away as soon as the COMP_ACK of its
+fill allows, with SNP_INV or, for a third of them, SNP_SHARED. Core 0
+meanwhile loads and drops two other lines of the set, so that a request of
+it is nearly always waiting behind the snoops. In ``fair_request_flood`` the
+other cores load, store and drop more lines of the set than it has ways,
+including two lines that core 0 keeps in M and that the home node snoops in
+the same way. ``fair_flood_stalls`` runs both floods with RSP and PRB
+back-pressure within L1 duty 2 (ready 60% of cycles, with stretches of 20 to
+120 cycles). A request is timed from its first REQ transfer to the last
+transfer of its response, and a snoop from its FSNP transfer to its answer,
+leaving out the L1 delays that the snoop bound does not count. Each test
+fails past either bound and prints ``longest request wait N cycles`` and
+``longest snoop wait N cycles``. It also fails when the flood did not take
+place: fewer than 100 snoops of the flood lines, fewer than 50 requests of
+core 0 to the set in the snoop flood, or fewer than a quarter of those
+requests (or, in the request flood, of the snoops) meeting the other flood
+while they waited.
+
 Flow control
 ------------
 

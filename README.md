@@ -116,6 +116,8 @@ The race test group (`dv/tests/lt_tests_cov.svh`) sweeps a request against the C
 
 `dir_dbe_random` injects presence-vector double-bit errors under random traffic of every core with EVICTs, WRITE_BACKs, WRITE_PARTIALs and peer snoops at 4 and 8 cores, and checks from the ports that every core is probed for the line before it is granted again. `snoop_hold_line` holds a probe ack for 300 cycles while the other cores hit and miss other lines of the snooped set, times them against their unloaded latencies, and checks that a miss whose mask allows only the snooped way waits for the snoop. The error group flips bits in the request payload RAM (timed by the request's own data) and in the shadow-tag RAM, single and double, and the random error tests draw those arrays too.
 
+The flood tests put one set of one bank under pressure. In `fair_snoop_flood` every core but core 0 keeps its own lines of the set in E or M and the home node snoops each line away as soon as the COMP_ACK of its fill allows, while core 0 loads and drops other lines of the set. In `fair_request_flood` the other cores load, store and drop more lines of the set than it has ways while the home node snoops two lines that core 0 keeps in M, and `fair_flood_stalls` runs both with RSP and PRB back-pressure within L1 duty 2. They time every request and every snoop at the ports against the 2,000-cycle and 500-cycle bounds and print the longest of each (`doc/test_plan.rst`, Performance).
+
 The timed group (`dv/tests/lt_tests_bins.svh`) aims directed operations at windows that random traffic rarely meets. Both snoop types arrive during the probe of a clean, while its WRITE_CLEAN waits on FREQ, after the home node has taken it, and during a victim's probe, and a SNP_SHARED meets the L2's own read of a line that it dropped silently. A WRITE_BACK is held in the L1 while other cores read the line, cleans and clean-invalidates run on S lines with S holders, on an empty way and on an M line, and the scrubber or a victim read finds errors first. Requests meet a directory entry rebuilt after a double-bit error, a core holds back every ack, eight snoops wait on probe acks with one more on FSNP, and a home node that is slow to drop its transactions (`home_drop_delay`) keeps a fill beat offered through reset and the init sweep.
 
 The test plan (`doc/test_plan.rst`) maps every section of the specification to its tests and cover points. The cover points are covergroups bound into the testbench (`dv/tb/lt_tb_cov.sv`), and the bins that must be hit are listed in `dv/coverage/cover_points.list`.
