@@ -135,6 +135,7 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | the same with L1s that send EVICT | reported | 0.613 | `make test` (`perf_random_hits_evict`) |
 | all-miss loads, FDAT_UP cycles with a fill beat, 64-cycle home node | at least 0.80 | 0.984 | `make test` (`perf_all_miss`) |
 | the same with dirty victims | reported | 0.917 | `make test` (`perf_all_miss_dirty`) |
+| longest request wait and longest snoop wait with one set under a flood of snoops, of requests, and of both with RSP and PRB back-pressure, snoops counted as the snoop bound counts them | at most 2,000 and 500 cycles | snoop flood 562 and 40 (default), 476 and 40 (c8w8b4). Request flood 665 and 40 (default), 1,387 and 40 (c8w8b4). Both with back-pressure 767 and 60 (default), 1,756 and 96 (c8w8b4) | `make test` (`fair_snoop_flood`, `fair_request_flood`, `fair_flood_stalls`) |
 | isolation, victim hit rate shared over alone (Equation 4.1 of Understanding Cache Interference, Section 4.7.2), streaming aggressor on core 3 | at least 0.98 | 1.0000 (default), 0.9823 (8 cores, 16 ways) | `make test` (`part_isolation`) |
 | line coverage of the shipped RTL | at least 90% | 99.6% (4,182 of 4,199 lines, 29 excluded with their reasons) | `make coverage` |
 | branch coverage of the shipped RTL | at least 90% | 98.5% (1,689 of 1,715 branch points, 10 excluded) | `make coverage` |
