@@ -263,6 +263,16 @@
       if (fair_req_worst > req_longest) req_longest = fair_req_worst;
       if (fair_snp_worst > snp_longest) snp_longest = fair_snp_worst;
 
+      // Check that every request and snoop was answered
+      for (int c = 0; c < NUM_CORES; c++)
+        for (int t = 0; t < NUM_TXN; t++)
+          if (fair_req[c][t].open)
+            fail($sformatf("%s: core %0d txn %0d %s of line %h, accepted at cycle %0d, has no response", phase, c, t,
+                           fair_op_name(fair_req[c][t].opcode), fair_req[c][t].addr, fair_req[c][t].accepted));
+      foreach (fair_snp[id])
+        fail($sformatf("%s: snoop %0d of line %h, sent at cycle %0d, has no answer", phase, id, fair_snp[id].addr,
+                       fair_snp[id].start));
+
       // Check that the flood put the set under the pressure it names
       if (fair_flood_snoops < 100) fail($sformatf("%s: only %0d snoops of the flood lines", phase, fair_flood_snoops));
       if (snoop_flood && (fair_watch_count < 50 || 4 * fair_watch_met < fair_watch_count))
