@@ -40,6 +40,7 @@
   longint fair_watch_count;
   longint fair_watch_met;
   longint fair_watch_worst;
+  string fair_watch_worst_what;
   longint fair_snp_count;
   longint fair_snp_worst;
   longint fair_snp_raw_worst;
@@ -88,6 +89,7 @@
     fair_watch_count = 0;
     fair_watch_met = 0;
     fair_watch_worst = 0;
+    fair_watch_worst_what = "none";
     fair_snp_count = 0;
     fair_snp_worst = 0;
     fair_snp_raw_worst = 0;
@@ -111,7 +113,12 @@
     if (core == fair_watch_core && fair_in_set(fair_req[core][txn].addr)) begin
       fair_watch_count++;
       if (fair_set_snoops > fair_req[core][txn].set_snoops) fair_watch_met++;
-      if (taken > fair_watch_worst) fair_watch_worst = taken;
+      if (taken > fair_watch_worst) begin
+        fair_watch_worst = taken;
+        fair_watch_worst_what = $sformatf("txn %0d %s of line %h, accepted at cycle %0d", txn,
+                                          fair_op_name(fair_req[core][txn].opcode), fair_req[core][txn].addr,
+                                          fair_req[core][txn].accepted);
+      end
     end
     if (taken > 2000)
       fail($sformatf("core %0d txn %0d %s of line %h took %0d cycles from acceptance to its response, above 2,000", core,
@@ -256,8 +263,8 @@
       $display("[%0d] %s: %0d snoops, %0d of the flood lines, longest %0d counted cycles (%s), longest before L1 delays %0d",
                cycle, phase, fair_snp_count, fair_flood_snoops, fair_snp_worst, fair_snp_worst_what, fair_snp_raw_worst);
       if (snoop_flood)
-        $display("[%0d] %s: core %0d sent %0d requests to the set, longest %0d cycles, %0d of them met a snoop of the set",
-                 cycle, phase, fair_watch_core, fair_watch_count, fair_watch_worst, fair_watch_met);
+        $display("[%0d] %s: core %0d sent %0d requests to the set, longest %0d cycles (%s), %0d of them met a snoop of the set",
+                 cycle, phase, fair_watch_core, fair_watch_count, fair_watch_worst, fair_watch_worst_what, fair_watch_met);
       else
         $display("[%0d] %s: %0d of the snoops met a request of another core to the set", cycle, phase, fair_snp_met);
       if (fair_req_worst > req_longest) req_longest = fair_req_worst;
