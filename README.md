@@ -116,6 +116,8 @@ The race test group (`dv/tests/lt_tests_cov.svh`) sweeps a request against the C
 
 `dir_dbe_random` injects presence-vector double-bit errors under random traffic of every core with EVICTs, WRITE_BACKs, WRITE_PARTIALs and peer snoops at 4 and 8 cores, and checks from the ports that every core is probed for the line before it is granted again. `snoop_hold_line` holds a probe ack for 300 cycles while the other cores hit and miss other lines of the snooped set, times them against their unloaded latencies, and checks that a miss whose mask allows only the snooped way waits for the snoop. The error group flips bits in the request payload RAM (timed by the request's own data) and in the shadow-tag RAM, single and double, and the random error tests draw those arrays too.
 
+The flood tests put one set of one bank under pressure. In `fair_snoop_flood` every core but core 0 keeps its own lines of the set in E or M and the home node snoops each line away as soon as the COMP_ACK of its fill allows, while core 0 loads and drops other lines of the set. In `fair_request_flood` the other cores load, store and drop more lines of the set than it has ways while the home node snoops two lines that core 0 keeps in M, and `fair_flood_stalls` runs both with RSP and PRB back-pressure within L1 duty 2. They time every request and every snoop at the ports against the 2,000-cycle and 500-cycle bounds and print the longest of each (`doc/test_plan.rst`, Performance).
+
 The timed group (`dv/tests/lt_tests_bins.svh`) aims directed operations at windows that random traffic rarely meets. Both snoop types arrive during the probe of a clean, while its WRITE_CLEAN waits on FREQ, after the home node has taken it, and during a victim's probe, and a SNP_SHARED meets the L2's own read of a line that it dropped silently. A WRITE_BACK is held in the L1 while other cores read the line, cleans and clean-invalidates run on S lines with S holders, on an empty way and on an M line, and the scrubber or a victim read finds errors first. The completion pass of a miss whose fill the home node holds finds tag and directory errors in an M line of its set, and a hit that probes an E holder finds a single-bit error in a clean line. Requests meet a directory entry rebuilt after a double-bit error, a RD_UNIQUE meets it on an M line while the directory recovery's probe waits on a held ack, a SNP_SHARED finds an E line with one S holder, a core holds back every ack, a core that refuses probes fills its probe queue, eight snoops wait on probe acks with one more on FSNP, and a home node that is slow to drop its transactions (`home_drop_delay`) keeps a fill beat offered through reset and the init sweep.
 
 The test plan (`doc/test_plan.rst`) maps every section of the specification to its tests and cover points. The cover points are covergroups bound into the testbench (`dv/tb/lt_tb_cov.sv`), and the bins that must be hit are listed in `dv/coverage/cover_points.list`.
@@ -133,6 +135,7 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | the same with L1s that send EVICT | reported | 0.613 | `make test` (`perf_random_hits_evict`) |
 | all-miss loads, FDAT_UP cycles with a fill beat, 64-cycle home node | at least 0.80 | 0.984 | `make test` (`perf_all_miss`) |
 | the same with dirty victims | reported | 0.917 | `make test` (`perf_all_miss_dirty`) |
+| longest request wait and longest snoop wait with one set under a flood of snoops, of requests, and of both with RSP and PRB back-pressure, snoops counted as the snoop bound counts them | at most 2,000 and 500 cycles | snoop flood 562 and 40 (default), 476 and 40 (c8w8b4). Request flood 665 and 40 (default), 1,387 and 40 (c8w8b4). Both with back-pressure 767 and 60 (default), 1,756 and 96 (c8w8b4) | `make test` (`fair_snoop_flood`, `fair_request_flood`, `fair_flood_stalls`) |
 | isolation, victim hit rate shared over alone (Equation 4.1 of Understanding Cache Interference, Section 4.7.2), streaming aggressor on core 3 | at least 0.98 | 1.0000 (default), 0.9823 (8 cores, 16 ways) | `make test` (`part_isolation`) |
 | line coverage of the shipped RTL | at least 90% | 99.6% (4,183 of 4,199 lines, 29 excluded with their reasons) | `make coverage` |
 | branch coverage of the shipped RTL | at least 90% | 98.6% (1,691 of 1,715 branch points, 10 excluded) | `make coverage` |
@@ -221,6 +224,8 @@ Weaknesses found by reading or by runs:
 - The protocol-error edge tests run their random traffic in every bank but the one they inject into, so no other request shares that bank's MSHRs, WBB entries or probe IDs while the errors come. The round under traffic is left out on one-bank configurations, and `prot_same_cycle` runs with the block idle only.
 - The coherence checker leaves out of a snoop's 500 cycles the cycles in which the core with an open request to the snooped line refuses an offered response, and those in which a core that holds the line, has an open request to it or has an unanswered probe of it refuses an offered probe (L1 duty 2). The second rule also pauses a snoop that does not need that core's probe. `stall_prb` (default, seed 1) needs it since the snoop hold became per line: a snoop there waited for another issuer's probe phase on its line and then its own probe, each behind probe-channel stalls of 200 to 330 cycles, and reached 516 counted cycles before the rule. The open request was added to the probe rule when the same test, under the home model that follows duty 9, had a probe of the snooped line wait 467 cycles behind PRB stalls of a core whose EVICT of the line was in flight, which the directory still listed.
 - While a core's oldest new request is held at T0, that core keeps its turn and its younger requests go ahead of other cores' requests. The wait of a request is bounded by the turns of the other cores and of its own core's older requests, but fairness among the other cores is only round-robin across turns.
+- In `fair_snoop_flood` the requests of core 0 to two lines of a set whose other lines the home node snoops away after every fill (loads and stores that hit in the L2, and the EVICTs and WRITE_BACKs that drop the lines again) take up to 20 cycles alone, and waited up to 233 cycles at the default configuration and 391 at c8w8b4 under the flood (seeds 1 to 3), and 509 at c8w16b4 (seed 1). This fits the T0 order, in which snoop passes and the completions of the other cores' misses rank above new requests. The snoops themselves were answered within 40 cycles in every flood run without back-pressure.
+- In `fair_request_flood` and `fair_flood_stalls` at c8w8b4 (8 cores, 4 MSHRs per bank), requests of seven cores to the two lines of the set that the home node snoops after every fill waited up to 1,561 cycles without back-pressure and 1,761 with RSP and PRB back-pressure over seeds 1 to 13, within 12% of the specification's 2,000-cycle response bound. The requests of several cores to one line are served one at a time, so the wait grows with the number of cores queued on the line. At the default configuration the longest were 690 and 849 cycles (seeds 1 to 3).
 - The home model checks its own duties 1, 2, 9 and 10 as it runs. Duties 3 to 8 are kept by the model's structure and have no self-check named by duty. The specification gives no figure for the FREQ bound of duty 10, so the model fails a test where a FREQ request waits 2,000 cycles, the response bound, and prints the longest wait of each test. In the top-level list the longest wait was 749 cycles, in `prot_err_causes` (small), which holds FREQ ready low on purpose, and random back-pressure with the stalls of `stall_freq` stayed under 240 cycles.
 - Under duty 9 no SNP_SHARED reaches a line that this L2 holds in S, so the snoop table's SNP_SHARED case against the S copy of an upgrading MSHR, with or without a directory double-bit error, is not reached at the top level, and five cover bins of SNP_SHARED on an S line are known misses. `dir_dbe_snp_shared_lookup` and the peer-read cases of `dir_dbe_upgrade_snoop` now put a peer read ahead of the READ_UNIQUE that the home node serves without a snoop, and check that no snoop was sent and that the read came before the fill.
 - `reset_first_cycle` lists a line for this L2 while the port is disconnected, so that a snoop waits in the first connected cycle. The connect sequence of duty 8 makes the home node forget every line, so no home node that follows the duties can snoop in that cycle, and the test steps outside them on purpose.
