@@ -225,7 +225,7 @@ Weaknesses found by reading or by runs:
 - The coherence checker leaves out of a snoop's 500 cycles the cycles in which the core with an open request to the snooped line refuses an offered response, and those in which a core that holds the line, has an open request to it or has an unanswered probe of it refuses an offered probe (L1 duty 2). The second rule also pauses a snoop that does not need that core's probe. `stall_prb` (default, seed 1) needs it since the snoop hold became per line: a snoop there waited for another issuer's probe phase on its line and then its own probe, each behind probe-channel stalls of 200 to 330 cycles, and reached 516 counted cycles before the rule. The open request was added to the probe rule when the same test, under the home model that follows duty 9, had a probe of the snooped line wait 467 cycles behind PRB stalls of a core whose EVICT of the line was in flight, which the directory still listed.
 - While a core's oldest new request is held at T0, that core keeps its turn and its younger requests go ahead of other cores' requests. The wait of a request is bounded by the turns of the other cores and of its own core's older requests, but fairness among the other cores is only round-robin across turns.
 - In `fair_snoop_flood` the requests of core 0 to two lines of a set whose other lines the home node snoops away after every fill (loads and stores that hit in the L2, and the EVICTs and WRITE_BACKs that drop the lines again) take up to 20 cycles alone, and waited up to 233 cycles at the default configuration and 391 at c8w8b4 under the flood (seeds 1 to 3), and 509 at c8w16b4 (seed 1). This fits the T0 order, in which snoop passes and the completions of the other cores' misses rank above new requests. The snoops themselves were answered within 40 cycles in every flood run without back-pressure.
-- In `fair_request_flood` and `fair_flood_stalls` at c8w8b4 (8 cores, 4 MSHRs per bank), requests of seven cores to the two lines of the set that the home node snoops after every fill waited up to 1,561 cycles without back-pressure (seeds 1 to 13) and 1,809 with RSP and PRB back-pressure (seeds 1 to 23), within 10% of the specification's 2,000-cycle response bound. The list runs `fair_flood_stalls` at c8w8b4 with seed 15 as well, whose longest request wait on this design is 1,496 cycles and which a change of the T0 order has taken past the bound. The requests of several cores to one line are served one at a time, so the wait grows with the number of cores queued on the line. At the default configuration the longest were 690 and 849 cycles (seeds 1 to 3).
+- In `fair_request_flood` and `fair_flood_stalls` at c8w8b4 (8 cores, 4 MSHRs per bank), requests of seven cores to the two lines of the set that the home node snoops after every fill waited up to 1,561 cycles without back-pressure (seeds 1 to 13) and 1,809 with RSP and PRB back-pressure (seeds 1 to 23), within 10% of the specification's 2,000-cycle response bound. The list also runs `fair_flood_stalls` at c8w8b4 with seed 15 (1,496 cycles on this design), a seed at which a change of the T0 arbitration order has been seen to go past the bound. The requests of several cores to one line are served one at a time, so the wait grows with the number of cores queued on the line. At the default configuration the longest were 690 and 849 cycles (seeds 1 to 3).
 - The home model checks its own duties 1, 2, 9 and 10 as it runs. Duties 3 to 8 are kept by the model's structure and have no self-check named by duty. The specification gives no figure for the FREQ bound of duty 10, so the model fails a test where a FREQ request waits 2,000 cycles, the response bound, and prints the longest wait of each test. In the top-level list the longest wait was 749 cycles, in `prot_err_causes` (small), which holds FREQ ready low on purpose, and random back-pressure with the stalls of `stall_freq` stayed under 240 cycles.
 - Under duty 9 no SNP_SHARED reaches a line that this L2 holds in S, so the snoop table's SNP_SHARED case against the S copy of an upgrading MSHR, with or without a directory double-bit error, is not reached at the top level, and five cover bins of SNP_SHARED on an S line are known misses. `dir_dbe_snp_shared_lookup` and the peer-read cases of `dir_dbe_upgrade_snoop` now put a peer read ahead of the READ_UNIQUE that the home node serves without a snoop, and check that no snoop was sent and that the read came before the fill.
 - `reset_first_cycle` lists a line for this L2 while the port is disconnected, so that a snoop waits in the first connected cycle. The connect sequence of duty 8 makes the home node forget every line, so no home node that follows the duties can snoop in that cycle, and the test steps outside them on purpose.
