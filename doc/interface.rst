@@ -1974,7 +1974,8 @@ Every request's response must also have fully transferred within 2,000
 cycles of its acceptance, and every snoop must be answered within 500 cycles,
 with the 64-cycle home node and models that follow their duties. These
 bounds are the specification's own, and the checkers of the testbench use
-them. The snoop bound does not count the cycles that L1 duty 2 gives to an
+them. The response bound does not count the cycles in which the requesting
+core holds ``core_rsp_ready`` low against an offered response. The snoop bound does not count the cycles that L1 duty 2 gives to an
 L1, those in which the core with an open request to the snooped line has a
 response offered on RSP and holds ``core_rsp_ready`` low, and those in which
 a core that holds the snooped line, or has an unanswered probe of it, holds

@@ -2,7 +2,9 @@
 
   // Wait monitor of this group
   // A request is timed from its first REQ transfer to the last transfer of its response, and a snoop from its FSNP
-  // transfer to its answer on FSRSP. A snoop's counted time leaves out the cycles that L1 duty 2 gives to the L1s:
+  // transfer to its answer on FSRSP. A request's counted time leaves out the cycles in which its own core refuses an
+  // offered response, as the coherence checker counts it. A snoop's counted time leaves out the cycles that L1 duty 2
+  // gives to the L1s:
   // a core with an open request to the snooped line refusing an offered response, and a core that holds the line,
   // has an open request to it or has an unanswered probe of it refusing an offered probe.
   typedef struct {
@@ -10,6 +12,7 @@
     int opcode;
     longint accepted;
     longint set_snoops;
+    longint excused;
     bit open;
   } fair_req_t;
 
@@ -102,13 +105,16 @@
     longint taken;
     if (!fair_req[core][txn].open) return;
     fair_req[core][txn].open = 0;
-    taken = cycle - fair_req[core][txn].accepted;
+    taken = cycle - fair_req[core][txn].accepted - fair_req[core][txn].excused;
     fair_req_count++;
     if (taken > fair_req_worst) begin
       fair_req_worst = taken;
       fair_req_worst_what = $sformatf("core %0d txn %0d %s of line %h, accepted at cycle %0d", core, txn,
                                       fair_op_name(fair_req[core][txn].opcode), fair_req[core][txn].addr,
                                       fair_req[core][txn].accepted);
+      if (fair_req[core][txn].excused > 0)
+        fair_req_worst_what = $sformatf("%s, %0d cycles before its core's RSP refusals", fair_req_worst_what,
+                                        cycle - fair_req[core][txn].accepted);
     end
     if (core == fair_watch_core && fair_in_set(fair_req[core][txn].addr)) begin
       fair_watch_count++;
@@ -121,7 +127,7 @@
       end
     end
     if (taken > 2000)
-      fail($sformatf("core %0d txn %0d %s of line %h took %0d cycles from acceptance to its response, above 2,000", core,
+      fail($sformatf("core %0d txn %0d %s of line %h took %0d counted cycles from acceptance to its response, above 2,000", core,
                      txn, fair_op_name(fair_req[core][txn].opcode), fair_req[core][txn].addr, taken));
   endfunction
 
@@ -148,6 +154,12 @@
         if (fair_excused(fair_snp[id].addr, core_rsp_valid & ~core_rsp_ready, core_prb_valid & ~core_prb_ready))
           fair_snp[id].excused++;
 
+      // Count the RSP refusals of every open request before this cycle's transfers
+      for (int c = 0; c < NUM_CORES; c++)
+        if (core_rsp_valid[c] && !core_rsp_ready[c])
+          for (int t = 0; t < NUM_TXN; t++)
+            if (fair_req[c][t].open) fair_req[c][t].excused++;
+
       // Requests, responses, probes and acks of every core
       for (int c = 0; c < NUM_CORES; c++) begin
         int txn;
@@ -160,6 +172,7 @@
             fair_req[c][txn].opcode = opcode;
             fair_req[c][txn].accepted = cycle;
             fair_req[c][txn].set_snoops = fair_set_snoops;
+            fair_req[c][txn].excused = 0;
             fair_req[c][txn].open = 1;
             if (c != fair_watch_core && fair_in_set(fair_req[c][txn].addr)) fair_set_requests++;
           end
