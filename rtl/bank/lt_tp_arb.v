@@ -74,6 +74,8 @@ module lt_tp_arb (
   localparam AUX_WAIT_W = 4;
   localparam integer AUX_URGENT_CYCLES = T0_STARVE_BOUND / 4;
   localparam [AUX_WAIT_W-1:0] AUX_URGENT = AUX_URGENT_CYCLES[AUX_WAIT_W-1:0];
+  localparam REQ_WAIT_W = lt_index_bits(T0_REQ_URGENT + 1);
+  localparam [REQ_WAIT_W-1:0] REQ_URGENT = T0_REQ_URGENT[REQ_WAIT_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -141,6 +143,8 @@ module lt_tp_arb (
   reg [NUM_SLOTS-1:0] slot_recovering;
   reg [NUM_SLOTS-1:0] slot_responds;
   reg snp_held;
+  reg snp_fresh;
+  reg snp_lookup_held;
   reg [M-1:0] cpl_elig;
   reg [NUM_SLOTS-1:0] recover_elig;
   reg [NUM_SLOTS-1:0] new_elig;
@@ -159,6 +163,20 @@ module lt_tp_arb (
   reg [1:0] aux_pick_idx;
   reg aux_urgent;
   reg aux_taken;
+  reg [REQ_WAIT_W-1:0] req_wait_q;
+  reg req_urgent;
+  reg req_hold;
+  reg [REQ_WAIT_W-1:0] wake_wait_q;
+  reg wake_urgent;
+  reg wake_hold;
+  reg wake_snoop_wait;
+  reg wake_parked;
+  reg wake_rsp_wait;
+  reg wake_first;
+  reg urgent_hold;
+  reg snoop_hold;
+  reg turn_first;
+  reg turn_taken;
 
   reg cpl_found;
   reg [MSHR_W-1:0] cpl_idx;
@@ -258,9 +276,11 @@ module lt_tp_arb (
   reg [M-1:0] cpl_held_next;
   reg [NUM_SLOTS-1:0] slot_held_next;
   reg [NUM_SLOTS-1:0] slot_recovering_next;
+  reg [NUM_SLOTS-1:0] slot_snooped_next;
   reg [M-1:0] cpl_held_q;
   reg [NUM_SLOTS-1:0] slot_held_q;
   reg [NUM_SLOTS-1:0] slot_recovering_q;
+  reg [NUM_SLOTS-1:0] slot_snooped_q;
   reg [M-1:0] cpl_stable_q;
   reg [NUM_SLOTS-1:0] slot_stable_q;
   wire [SET_W-1:0] set_t1 = busy_set[SET_W-1:0];
@@ -275,10 +295,28 @@ module lt_tp_arb (
     end
     for (ahead = 0; ahead < NUM_SLOTS; ahead = ahead + 1) begin
       ahead_set = set_of(rb_addr[ahead*LA_W+:LA_W]);
-      slot_held_next[ahead] = set_busy(ahead_set, busy_valid, busy_set) ||
+      slot_snooped_next[ahead] =
           snoop_line_busy(rb_addr[ahead*LA_W+:LA_W], snp_busy_valid, snp_busy_line);
+      slot_held_next[ahead] = set_busy(ahead_set, busy_valid, busy_set) || slot_snooped_next[ahead];
       slot_recovering_next[ahead] =
           recover_busy(ahead_set, 1'b0, {SLOT_W{1'b0}}, recover_hold, rb_addr);
+    end
+  end
+
+  // Check the set of an offered snoop one cycle ahead
+  // The snoop tracker holds its offer until the bank takes it, so only the first cycle of an offer
+  // waits. A snoop checked in the cycle itself would win the first free cycle of a set from a
+  // waiting completion pass, which a retried snoop lookup can repeat without limit.
+  reg snp_stable_q;
+  reg snp_held_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_stable_q <= 1'b0;
+      snp_held_q   <= 1'b1;
+    end else begin
+      snp_stable_q <= bk_snp_valid && !bk_snp_ready;
+      snp_held_q   <= set_busy(set_of(bk_snp_addr), busy_valid, busy_set);
     end
   end
 
@@ -303,12 +341,14 @@ module lt_tp_arb (
       cpl_held_q <= {M{1'b1}};
       slot_held_q <= {NUM_SLOTS{1'b1}};
       slot_recovering_q <= {NUM_SLOTS{1'b1}};
+      slot_snooped_q <= {NUM_SLOTS{1'b1}};
       cpl_stable_q <= {M{1'b0}};
       slot_stable_q <= {NUM_SLOTS{1'b0}};
     end else begin
       cpl_held_q <= cpl_held_next;
       slot_held_q <= slot_held_next;
       slot_recovering_q <= slot_recovering_next;
+      slot_snooped_q <= slot_snooped_next;
       cpl_stable_q <= sh_valid;
       for (index = 0; index < NUM_SLOTS; index = index + 1) begin
         slot_stable_q[index] <= (rb_state[index*RB_ST_W+:RB_ST_W] != RB_FREE);
@@ -336,7 +376,8 @@ module lt_tp_arb (
     for (index = 0; index < AUX_N; index = index + 1) begin
       candidate_set = set_of(aux_addr[index*LA_W+:LA_W]);
       aux_elig[index] = aux_valid[index] && !set_busy(candidate_set, busy_valid, busy_set) &&
-          !(index == AUX_INTERNAL && aux_line_held) && (index == AUX_INTERNAL || !rec_hold) &&
+          (index == AUX_INTERNAL || !urgent_hold) && !(index == AUX_INTERNAL && aux_line_held) &&
+          (index == AUX_INTERNAL || !rec_hold) &&
           (index == AUX_INTERNAL ||
            !recover_busy(candidate_set, 1'b0, {SLOT_W{1'b0}}, recover_hold, rb_addr));
     end
@@ -350,7 +391,9 @@ module lt_tp_arb (
         !(aux_line_valid && aux_line_stable_q && aux_line_snooped_q);
 
     // A snoop waits for no other snoop, because the home node sends one snoop per line at a time
-    snp_held = set_busy(set_of(bk_snp_addr), busy_valid, busy_set);
+    snp_held = snp_held_q || !snp_stable_q || (busy_valid[0] && set_of(bk_snp_addr) == set_t1);
+    snp_lookup_held = snoop_hold && (bk_snp_kind != SNP_KIND_COMPLETE);
+    snp_fresh = bk_snp_valid && !snp_stable_q && !snp_lookup_held;
   end
 
   // Mark eligible candidates
@@ -362,7 +405,7 @@ module lt_tp_arb (
       cpl_elig[index] = mshr_cpl_req[index] && sh_valid[index] && !cpl_held[index] &&
           (!sh_respond[index] || rsp_ok[sh_core[index*CORE_W+:CORE_W]]);
     end
-    snp_elig = bk_snp_valid && !snp_held;
+    snp_elig = bk_snp_valid && !snp_held && !snp_lookup_held;
     for (index = 0; index < NUM_SLOTS; index = index + 1) begin
       recover_elig[index] = recover_hold[index] && !slot_held[index] && !rec_hold;
       new_elig[index] = (rb_state[index*RB_ST_W+:RB_ST_W] == RB_NEW) && !slot_held[index] &&
@@ -446,6 +489,10 @@ module lt_tp_arb (
   reg [NUM_SLOTS-1:0] new_oldest;
   reg [NUM_CORES-1:0] core_waiting;
   reg [NUM_CORES-1:0] core_oldest_elig;
+  reg [NUM_CORES-1:0] core_snoop_wait;
+  reg [NUM_CORES-1:0] core_rsp_wait;
+  reg turn_rsp_wait;
+  reg turn_snoop_wait;
   reg [CORE_W-1:0] turn_core;
   reg turn_oldest;
 
@@ -458,12 +505,68 @@ module lt_tp_arb (
       core_waiting[core] = |new_waiting[core*RB_SLOTS+:RB_SLOTS];
       core_oldest_elig[core] = |(new_oldest[core*RB_SLOTS+:RB_SLOTS] &
                                  new_elig[core*RB_SLOTS+:RB_SLOTS]);
+      core_snoop_wait[core] = |(new_oldest[core*RB_SLOTS+:RB_SLOTS] &
+                                (slot_snooped_q[core*RB_SLOTS+:RB_SLOTS] |
+                                 slot_recovering_q[core*RB_SLOTS+:RB_SLOTS]));
+      core_rsp_wait[core] = !rsp_ok[core] &&
+          |(new_oldest[core*RB_SLOTS+:RB_SLOTS] & slot_responds[core*RB_SLOTS+:RB_SLOTS]);
     end
 
     turn_pick = rotate_pick({{(ROTATE_N - NUM_CORES) {1'b0}}, core_waiting},
                             {{(ROTATE_W - CORE_W) {1'b0}}, core_ptr_q});
     turn_core = turn_pick[CORE_W-1:0];
     turn_oldest = core_oldest_elig[turn_core];
+    turn_snoop_wait = core_snoop_wait[turn_core];
+    turn_rsp_wait = core_rsp_wait[turn_core];
+  end
+
+  // Hold the passes that can keep an urgent request out
+  // The turn request or the offered wake is urgent once it has waited T0_REQ_URGENT cycles. While
+  // it is eligible or waits only for its set, snoop lookups, other new requests and non-urgent
+  // maintenance and scrub passes are held, and it goes ahead of recoveries and wakes (an urgent wake
+  // goes ahead of the turn request). Completions, snoop completions and internal passes still go.
+  // The hold is suspended while the request waits for anything else (response slots, a snoop probe
+  // phase of its line, a recovery of its set), while the directory recovery queue is short of room
+  // and while a maintenance pass is urgent. Those waits can need a snoop completion that a held
+  // lookup keeps out of the tracker's single offer, and an L1 can stall its responses far longer
+  // than a snoop may wait.
+  always @(*) begin
+    req_urgent = (req_wait_q == REQ_URGENT);
+    req_hold = req_urgent && !rec_hold && !aux_urgent && !turn_rsp_wait && !turn_snoop_wait;
+    wake_urgent = (wake_wait_q == REQ_URGENT);
+    wake_hold = wake_urgent && !rec_hold && !aux_urgent && !wake_rsp_wait && !wake_snoop_wait;
+    wake_parked = mshr_wake_valid && (rb_state[mshr_wake_slot*RB_ST_W+:RB_ST_W] == RB_PARKED);
+    wake_snoop_wait = slot_snooped_q[mshr_wake_slot] || slot_recovering_q[mshr_wake_slot];
+    wake_rsp_wait = slot_responds[mshr_wake_slot] && !rsp_ok[mshr_wake_slot[SLOT_W-1:RB_SLOT_BITS]];
+    urgent_hold = req_hold || wake_hold;
+    snoop_hold = urgent_hold;
+    wake_first = wake_hold && wake_elig;
+    turn_first = req_hold && !wake_hold && turn_oldest;
+  end
+
+  // Count the cycles that the turn request waits
+  // Cycles with the recovery queue short of room are not counted, as for maintenance passes, and
+  // neither are cycles of an urgent hold, so that the two holds never follow each other without
+  // a pause in which snoop lookups can go.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_wait_q <= {REQ_WAIT_W{1'b0}};
+    end else if (core_waiting == {NUM_CORES{1'b0}} || turn_taken) begin
+      req_wait_q <= {REQ_WAIT_W{1'b0}};
+    end else if (!rec_hold && !req_urgent && !urgent_hold) begin
+      req_wait_q <= req_wait_q + 1'b1;
+    end
+  end
+
+  // Count the cycles that the offered wake waits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_wait_q <= {REQ_WAIT_W{1'b0}};
+    end else if (!wake_parked || tp_wake_take) begin
+      wake_wait_q <= {REQ_WAIT_W{1'b0}};
+    end else if (!rec_hold && !wake_urgent && !urgent_hold) begin
+      wake_wait_q <= wake_wait_q + 1'b1;
+    end
   end
 
   // Rotate over completions, recoveries and cores
@@ -540,7 +643,10 @@ module lt_tp_arb (
         sel_valid_t0 = 1'b1;
         sel_kind_t0  = (bk_snp_kind == SNP_KIND_COMPLETE) ? OPK_SNP_CPL : OPK_SNP_LOOKUP;
         sel_addr_t0  = bk_snp_addr;
-      end else if (recover_found) begin
+      end else if (snp_fresh) begin
+        // Hold the passes below snoops in the first cycle of a snoop offer, whose registered set
+        // check is not valid yet, so that no pass of a lower rank takes the set ahead of it.
+      end else if (recover_found && !turn_first && !wake_first) begin
         sel_valid_t0 = 1'b1;
         sel_kind_t0  = OPK_RECOVER;
         sel_slot_t0  = recover_idx;
@@ -549,14 +655,14 @@ module lt_tp_arb (
       end else if (aux_urgent) begin
         // A waiting maintenance or scrub pass on a held set keeps new requests out until the set
         // drains, so that a stream of requests to that set cannot starve it.
-      end else if (wake_elig) begin
+      end else if (wake_elig && !turn_first) begin
         sel_valid_t0 = 1'b1;
         sel_kind_t0  = OPK_REQ;
         sel_slot_t0  = mshr_wake_slot;
         sel_addr_t0  = rb_addr[mshr_wake_slot*LA_W+:LA_W];
         sel_rsp_t0   = op_responds(rb_opcode[mshr_wake_slot*REQ_OP_W+:REQ_OP_W]);
         sel_core_t0  = mshr_wake_slot[SLOT_W-1:RB_SLOT_BITS];
-      end else if (new_found) begin
+      end else if (new_found && !wake_hold && (!req_hold || turn_oldest)) begin
         sel_valid_t0 = 1'b1;
         sel_kind_t0  = OPK_REQ;
         sel_slot_t0  = core_slot[new_core];
@@ -588,7 +694,7 @@ module lt_tp_arb (
   assign bk_snp_ready = tp_init_done && dat_room && !pass_hold && !(aux_urgent && aux_found) &&
       !cpl_found && snp_elig;
   assign tp_wake_take = tp_init_done && dat_room && !pass_hold && !aux_urgent && !cpl_found &&
-      !snp_elig && !recover_found && wake_elig;
+      !snp_elig && !snp_fresh && !(recover_found && !wake_first) && !turn_first && wake_elig;
   assign aux_ready = sel_aux_t0;
   assign rb_sel_valid_t0 = sel_valid_t0 && (sel_kind_t0 == OPK_REQ);
 
@@ -628,7 +734,8 @@ module lt_tp_arb (
   end
 
   always @(*) begin
-    aux_taken = (sel_aux_t0 != {AUX_N{1'b0}});
+    aux_taken  = (sel_aux_t0 != {AUX_N{1'b0}});
+    turn_taken = sel_valid_t0 && (sel_kind_t0 == OPK_REQ) && !tp_wake_take && turn_oldest;
   end
 
   // Count response slots per core

@@ -156,6 +156,12 @@ localparam [15:0] SCRUB_INTERVAL_RESET = 16'h0100;
 // Starvation bound at T0 for maintenance and scrub, in cycles
 localparam T0_STARVE_BOUND = 16;
 
+// Wait at T0 after which the turn request holds snoop lookups and other requests
+// It is twice the maintenance bound because a hit returns its core's response slot about one hit
+// latency after selection, and a turn request that waits only for that slot must not hold the
+// other cores.
+localparam T0_REQ_URGENT = 2 * T0_STARVE_BOUND;
+
 // CE_THRESHOLD and CE_COUNT fields
 localparam CE_THRESHOLD_LSB = 0;
 localparam CE_THRESHOLD_W = 8;
