@@ -72,7 +72,21 @@ module lt_tagpipe_chk #(
     input logic [CORE_W-1:0] sel_core_t0,
     input logic [NUM_SLOTS-1:0] new_oldest,
     input logic [CORE_W-1:0] turn_core,
-    input logic turn_oldest
+    input logic turn_oldest,
+    input logic [LA_W-1:0] bk_snp_addr,
+    input logic bk_snp_kind,
+    input logic snp_lookup_offer,
+    input logic snp_held,
+    input logic snp_lookup_held,
+    input logic [MSHRS-1:0] cpl_elig,
+    input logic cpl_taken_t0,
+    input logic [MSHR_W-1:0] sel_mshr_t0,
+    input logic t0_open,
+    input logic turn_first,
+    input logic wake_first,
+    input logic urgent_taken,
+    input logic urgent_request,
+    input logic snoop_hold
 );
 
   // Select nothing before the init sweep ends
@@ -233,6 +247,132 @@ module lt_tagpipe_chk #(
         turn_core
     );
 
+  // Keep a snoop offer until the bank takes it
+  // The arbiter checks an offered snoop's set one cycle ahead, which holds only for a steady offer.
+  a_snoop_offer_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bk_snp_valid && !bk_snp_ready |=> bk_snp_valid && $stable(
+      bk_snp_addr
+  ) && $stable(
+      bk_snp_kind
+  ))
+  else $error("lt_tagpipe_chk: snoop offer changed before the bank took it in %m");
+
+  // Take a snoop only into a set that was free in the cycle before
+  // Completion passes are checked the same way and rank above snoops, so a snoop cannot win the
+  // first free cycle of a set from a waiting completion pass.
+  logic snoop_set_free_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snoop_set_free_q <= 1'b0;
+    end else begin
+      snoop_set_free_q <= 1'b1;
+      for (int place = 0; place < BUSY_N; place++) begin
+        if (busy_valid[place] && busy_set[place*SET_W+:SET_W] == bk_snp_addr[BANK_BITS+:SET_W])
+          snoop_set_free_q <= 1'b0;
+      end
+    end
+  end
+
+  a_snoop_set_free_before :
+  assert property (@(posedge clk) disable iff (!rst_n) bk_snp_ready |-> snoop_set_free_q)
+  else $error("lt_tagpipe_chk: snoop taken in the first free cycle of its set in %m");
+
+  // Take an eligible completion pass before any other MSHR gets two
+  // An MSHR has one completion pass per allocation and the rotation lets each other MSHR go ahead
+  // once. Urgent maintenance passes are not counted, because the maintenance starvation rule limits
+  // them. The count restarts when the pass loses its eligibility.
+  localparam int CplCountW = $clog2(MSHRS + 2);
+  logic [CplCountW-1:0] cpl_passed[MSHRS];
+
+  generate
+    for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_cpl_bound
+      wire taken = cpl_taken_t0 && sel_mshr_t0 == mshr;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cpl_passed[mshr] <= '0;
+        end else if (!cpl_elig[mshr] || taken) begin
+          cpl_passed[mshr] <= '0;
+        end else if (cpl_taken_t0 && int'(cpl_passed[mshr]) < MSHRS) begin
+          cpl_passed[mshr] <= cpl_passed[mshr] + 1'b1;
+        end
+      end
+
+      a_completion_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) int'(cpl_passed[mshr]) < MSHRS)
+      else
+        $error(
+            "lt_tagpipe_chk: completion pass of MSHR %0d eligible behind %0d other completions in %m",
+            mshr,
+            MSHRS
+        );
+    end
+  endgenerate
+
+  // Take an eligible snoop lookup behind at most one completion pass per MSHR
+  // While a lookup is eligible and not held, only completions and urgent maintenance passes rank
+  // above it, and no MSHR can be allocated. The count restarts when the lookup loses its
+  // eligibility or is held.
+  logic snoop_lookup_ready;
+  logic [CplCountW-1:0] snoop_passed;
+
+  assign snoop_lookup_ready = snp_lookup_offer && !snp_held && !snp_lookup_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snoop_passed <= '0;
+    end else if (!snoop_lookup_ready || bk_snp_ready) begin
+      snoop_passed <= '0;
+    end else if (cpl_taken_t0 && int'(snoop_passed) <= MSHRS) begin
+      snoop_passed <= snoop_passed + 1'b1;
+    end
+  end
+
+  a_snoop_lookup_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(snoop_passed) <= MSHRS)
+  else
+    $error("lt_tagpipe_chk: eligible snoop lookup behind %0d completion passes in %m", MSHRS + 1);
+
+  // Take an urgent request once eligible within one pass per MSHR and two cycles per snoop entry
+  // While the urgent turn request or wake is eligible, T0 takes only completion passes, snoop
+  // completions and their first offer cycles before it. The count restarts with each urgent wait.
+  localparam int UrgentBound = MSHRS + 2 * SNP_ENTRIES;
+  localparam int UrgentCountW = $clog2(UrgentBound + 2);
+  logic urgent_ready;
+  logic [UrgentCountW-1:0] urgent_passed;
+
+  assign urgent_ready = turn_first || wake_first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      urgent_passed <= '0;
+    end else if (!urgent_ready || urgent_taken) begin
+      urgent_passed <= '0;
+    end else if (t0_open && int'(urgent_passed) <= UrgentBound) begin
+      urgent_passed <= urgent_passed + 1'b1;
+    end
+  end
+
+  a_urgent_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(urgent_passed) <= UrgentBound)
+  else $error("lt_tagpipe_chk: eligible urgent request waited past %0d cycles in %m", UrgentBound);
+
+  // Cover the urgency cases
+  c_turn_urgent_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) turn_first && urgent_taken);
+
+  c_wake_urgent_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) wake_first && urgent_taken);
+
+  c_snoop_held_by_urgency :
+  cover property (@(posedge clk) disable iff (!rst_n) bk_snp_valid && snp_lookup_held && !snp_held);
+
+  c_snoop_let_go :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      urgent_request && !snoop_hold && bk_snp_ready && snp_lookup_offer);
+
   // Cover the interesting arbitration cases
   c_turn_held :
   cover property (@(posedge clk) disable iff (!rst_n) new_taken_t0 && !turn_oldest);
@@ -315,7 +455,21 @@ bind lt_tagpipe lt_tagpipe_chk #(
     .sel_core_t0(sel_core_t0),
     .new_oldest(u_arb.new_oldest),
     .turn_core(u_arb.turn_core),
-    .turn_oldest(u_arb.turn_oldest)
+    .turn_oldest(u_arb.turn_oldest),
+    .bk_snp_addr(bk_snp_addr),
+    .bk_snp_kind(bk_snp_kind),
+    .snp_lookup_offer(bk_snp_valid && bk_snp_kind == SNP_KIND_LOOKUP),
+    .snp_held(u_arb.snp_held),
+    .snp_lookup_held(u_arb.snp_lookup_held),
+    .cpl_elig(u_arb.cpl_elig),
+    .cpl_taken_t0(sel_valid_t0 && sel_kind_t0 == OPK_MSHR_CPL),
+    .sel_mshr_t0(sel_mshr_t0),
+    .t0_open(u_arb.tp_init_done && u_arb.dat_room && !u_arb.pass_hold),
+    .turn_first(u_arb.turn_first),
+    .wake_first(u_arb.wake_first),
+    .urgent_taken((u_arb.turn_first && u_arb.turn_taken) || (u_arb.wake_first && tp_wake_take)),
+    .urgent_request(u_arb.urgent_hold),
+    .snoop_hold(u_arb.snoop_hold)
 );
 
 /* verilator lint_on SYNCASYNCNET */
