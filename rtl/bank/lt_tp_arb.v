@@ -523,21 +523,22 @@ module lt_tp_arb (
   // Hold the passes that can keep an urgent request out
   // The turn request or the offered wake is urgent once it has waited T0_REQ_URGENT cycles. While
   // it is eligible or waits only for its set, snoop lookups, other new requests and non-urgent
-  // maintenance and scrub passes are held, and it goes ahead of recoveries and wakes (an urgent wake
-  // goes ahead of the turn request). Completions, snoop completions and internal passes still go.
-  // The hold is suspended while the request waits for anything else (response slots, a snoop probe
+  // maintenance and scrub passes are held, and in the first cycle in which it is eligible it goes
+  // ahead of every pass but an urgent maintenance pass (an urgent wake goes ahead of the turn
+  // request). Completions, snoop completions, recoveries, wakes and internal passes still go while
+  // it waits. The hold is suspended while it waits for anything else (response slots, a snoop probe
   // phase of its line, a recovery of its set), while the directory recovery queue is short of room
   // and while a maintenance pass is urgent. Those waits can need a snoop completion that a held
   // lookup keeps out of the tracker's single offer, and an L1 can stall its responses far longer
   // than a snoop may wait.
   always @(*) begin
+    wake_parked = mshr_wake_valid && (rb_state[mshr_wake_slot*RB_ST_W+:RB_ST_W] == RB_PARKED);
+    wake_snoop_wait = slot_snooped_q[mshr_wake_slot] || slot_recovering_q[mshr_wake_slot];
+    wake_rsp_wait = slot_responds[mshr_wake_slot] && !rsp_ok[mshr_wake_slot[SLOT_W-1:RB_SLOT_BITS]];
     req_urgent = (req_wait_q == REQ_URGENT);
     req_hold = req_urgent && !rec_hold && !aux_urgent && !turn_rsp_wait && !turn_snoop_wait;
     wake_urgent = (wake_wait_q == REQ_URGENT);
     wake_hold = wake_urgent && !rec_hold && !aux_urgent && !wake_rsp_wait && !wake_snoop_wait;
-    wake_parked = mshr_wake_valid && (rb_state[mshr_wake_slot*RB_ST_W+:RB_ST_W] == RB_PARKED);
-    wake_snoop_wait = slot_snooped_q[mshr_wake_slot] || slot_recovering_q[mshr_wake_slot];
-    wake_rsp_wait = slot_responds[mshr_wake_slot] && !rsp_ok[mshr_wake_slot[SLOT_W-1:RB_SLOT_BITS]];
     urgent_hold = req_hold || wake_hold;
     snoop_hold = urgent_hold;
     wake_first = wake_hold && wake_elig;
@@ -546,14 +547,15 @@ module lt_tp_arb (
 
   // Count the cycles that the turn request waits
   // Cycles with the recovery queue short of room are not counted, as for maintenance passes, and
-  // neither are cycles of an urgent hold, so that the two holds never follow each other without
-  // a pause in which snoop lookups can go.
+  // neither are cycles in which the offered wake is urgent. The wake counter likewise stops while
+  // the turn request is urgent, so that at most two urgent waits follow each other before a pause
+  // of T0_REQ_URGENT cycles in which snoop lookups can go.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_wait_q <= {REQ_WAIT_W{1'b0}};
     end else if (core_waiting == {NUM_CORES{1'b0}} || turn_taken) begin
       req_wait_q <= {REQ_WAIT_W{1'b0}};
-    end else if (!rec_hold && !req_urgent && !urgent_hold) begin
+    end else if (!rec_hold && !req_urgent && !wake_urgent) begin
       req_wait_q <= req_wait_q + 1'b1;
     end
   end
@@ -564,7 +566,7 @@ module lt_tp_arb (
       wake_wait_q <= {REQ_WAIT_W{1'b0}};
     end else if (!wake_parked || tp_wake_take) begin
       wake_wait_q <= {REQ_WAIT_W{1'b0}};
-    end else if (!rec_hold && !wake_urgent && !urgent_hold) begin
+    end else if (!rec_hold && !wake_urgent && !req_urgent) begin
       wake_wait_q <= wake_wait_q + 1'b1;
     end
   end
@@ -632,6 +634,20 @@ module lt_tp_arb (
         sel_kind_t0  = OPK_MAINT;
         sel_aux_t0   = aux_pick;
         sel_addr_t0  = aux_address(aux_pick, aux_addr);
+      end else if (wake_first) begin
+        sel_valid_t0 = 1'b1;
+        sel_kind_t0  = OPK_REQ;
+        sel_slot_t0  = mshr_wake_slot;
+        sel_addr_t0  = rb_addr[mshr_wake_slot*LA_W+:LA_W];
+        sel_rsp_t0   = op_responds(rb_opcode[mshr_wake_slot*REQ_OP_W+:REQ_OP_W]);
+        sel_core_t0  = mshr_wake_slot[SLOT_W-1:RB_SLOT_BITS];
+      end else if (turn_first) begin
+        sel_valid_t0 = 1'b1;
+        sel_kind_t0  = OPK_REQ;
+        sel_slot_t0  = core_slot[new_core];
+        sel_addr_t0  = rb_addr[core_slot[new_core]*LA_W+:LA_W];
+        sel_rsp_t0   = op_responds(rb_opcode[core_slot[new_core]*REQ_OP_W+:REQ_OP_W]);
+        sel_core_t0  = new_core;
       end else if (cpl_found) begin
         sel_valid_t0 = 1'b1;
         sel_kind_t0  = OPK_MSHR_CPL;
@@ -646,7 +662,7 @@ module lt_tp_arb (
       end else if (snp_fresh) begin
         // Hold the passes below snoops in the first cycle of a snoop offer, whose registered set
         // check is not valid yet, so that no pass of a lower rank takes the set ahead of it.
-      end else if (recover_found && !turn_first && !wake_first) begin
+      end else if (recover_found) begin
         sel_valid_t0 = 1'b1;
         sel_kind_t0  = OPK_RECOVER;
         sel_slot_t0  = recover_idx;
@@ -655,14 +671,14 @@ module lt_tp_arb (
       end else if (aux_urgent) begin
         // A waiting maintenance or scrub pass on a held set keeps new requests out until the set
         // drains, so that a stream of requests to that set cannot starve it.
-      end else if (wake_elig && !turn_first) begin
+      end else if (wake_elig) begin
         sel_valid_t0 = 1'b1;
         sel_kind_t0  = OPK_REQ;
         sel_slot_t0  = mshr_wake_slot;
         sel_addr_t0  = rb_addr[mshr_wake_slot*LA_W+:LA_W];
         sel_rsp_t0   = op_responds(rb_opcode[mshr_wake_slot*REQ_OP_W+:REQ_OP_W]);
         sel_core_t0  = mshr_wake_slot[SLOT_W-1:RB_SLOT_BITS];
-      end else if (new_found && !wake_hold && (!req_hold || turn_oldest)) begin
+      end else if (new_found && !urgent_hold) begin
         sel_valid_t0 = 1'b1;
         sel_kind_t0  = OPK_REQ;
         sel_slot_t0  = core_slot[new_core];
@@ -692,9 +708,10 @@ module lt_tp_arb (
   endfunction
 
   assign bk_snp_ready = tp_init_done && dat_room && !pass_hold && !(aux_urgent && aux_found) &&
-      !cpl_found && snp_elig;
-  assign tp_wake_take = tp_init_done && dat_room && !pass_hold && !aux_urgent && !cpl_found &&
-      !snp_elig && !snp_fresh && !(recover_found && !wake_first) && !turn_first && wake_elig;
+      !wake_first && !turn_first && !cpl_found && snp_elig;
+  assign tp_wake_take = tp_init_done && dat_room && !pass_hold && (wake_first ||
+      (!aux_urgent && !turn_first && !cpl_found && !snp_elig && !snp_fresh && !recover_found &&
+       wake_elig));
   assign aux_ready = sel_aux_t0;
   assign rb_sel_valid_t0 = sel_valid_t0 && (sel_kind_t0 == OPK_REQ);
 
