@@ -281,8 +281,9 @@ module lt_tagpipe_chk #(
 
   // Take an eligible completion pass before any other MSHR gets two
   // An MSHR has one completion pass per allocation and the rotation lets each other MSHR go ahead
-  // once. Urgent maintenance passes are not counted, because the maintenance starvation rule limits
-  // them. The count restarts when the pass loses its eligibility.
+  // once. Urgent maintenance passes and urgent requests are not counted, because the maintenance
+  // starvation rule and the urgency counters limit them. The count restarts when the pass loses its
+  // eligibility.
   localparam int CplCountW = $clog2(MSHRS + 2);
   logic [CplCountW-1:0] cpl_passed[MSHRS];
 
@@ -335,29 +336,13 @@ module lt_tagpipe_chk #(
   else
     $error("lt_tagpipe_chk: eligible snoop lookup behind %0d completion passes in %m", MSHRS + 1);
 
-  // Take an urgent request once eligible within one pass per MSHR and two cycles per snoop entry
-  // While the urgent turn request or wake is eligible, T0 takes only completion passes, snoop
-  // completions and their first offer cycles before it. The count restarts with each urgent wait.
-  localparam int UrgentBound = MSHRS + 2 * SNP_ENTRIES;
-  localparam int UrgentCountW = $clog2(UrgentBound + 2);
-  logic urgent_ready;
-  logic [UrgentCountW-1:0] urgent_passed;
-
-  assign urgent_ready = turn_first || wake_first;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      urgent_passed <= '0;
-    end else if (!urgent_ready || urgent_taken) begin
-      urgent_passed <= '0;
-    end else if (t0_open && int'(urgent_passed) <= UrgentBound) begin
-      urgent_passed <= urgent_passed + 1'b1;
-    end
-  end
-
-  a_urgent_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(urgent_passed) <= UrgentBound)
-  else $error("lt_tagpipe_chk: eligible urgent request waited past %0d cycles in %m", UrgentBound);
+  // Take an urgent request in the first cycle in which it is eligible
+  // No pass ranks above an urgent request or wake while its hold is active, because the hold is
+  // suspended while a maintenance pass is urgent.
+  a_urgent_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t0_open && (turn_first || wake_first) |-> urgent_taken)
+  else $error("lt_tagpipe_chk: eligible urgent request not taken in %m");
 
   // Cover the urgency cases
   c_turn_urgent_taken :
