@@ -109,6 +109,10 @@ def split_fields(value, width, count):
             for index in range(count)]
 
 
+# Width of the age counters of the harness
+AGE_W = 12
+
+
 # Print the content of a start state
 def summary(path, name):
     wbb = "u_l2.g_bank[0].u_bank.u_evict.u_wbb."
@@ -125,10 +129,10 @@ def summary(path, name):
     letters = "ISEM"
     states = split_fields(values["l1_state"], 2, 8)
     opened = split_fields(values["l1_open"], 1, 8)
-    ages = split_fields(values["l1_age"], 8, 8)
+    ages = split_fields(values["l1_age"], AGE_W, 8)
     view = split_fields(values["home_view"], 2, 4)
     snoop_open = split_fields(values["snoop_open"], 1, 4)
-    snoop_age = split_fields(values["snoop_age"], 8, 4)
+    snoop_age = split_fields(values["snoop_age"], AGE_W, 4)
     valid = split_fields(values[wbb + "valid_q"], 1, 8)
     sent = split_fields(values[wbb + "sent_q"], 1, 8)
     probing = split_fields(values[wbb + "probing_q"], 1, 8)

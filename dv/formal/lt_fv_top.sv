@@ -1,11 +1,16 @@
 // Proof harness for lt_l2
 
 module lt_fv_top #(
-    parameter int PROGRESS_BOUND = 48,
-    parameter int TXN_BOUND = 96,
-    parameter int SNOOP_BOUND = 180,
+    // Bounds of the chains at T0 and in the models (Formal verification, Progress bounds)
+    parameter int PROGRESS_BOUND = 550,
+    parameter int TXN_BOUND = 3613,
+    parameter int SNOOP_BOUND = 588,
+    // Bounds of the directed runs, in which core 0 reads alone against a prompt environment
+    parameter int DIRECTED_PROGRESS_BOUND = 48,
+    parameter int DIRECTED_TXN_BOUND = 96,
     parameter int MASK_SETTLE = 64,
-    // Stall count, request age and snoop age that the progress covers must reach
+    // Stall count, request age and snoop age that the progress covers must reach. They stay within
+    // reach of the start-state search, far below the bounds of the free environment.
     parameter int PROGRESS_WAIT = 36,
     parameter int TXN_WAIT = 95,
     parameter int SNOOP_WAIT = 80,
@@ -80,7 +85,9 @@ module lt_fv_top #(
   localparam int LA_W = PA_WIDTH - OFFSET_W;
   localparam int NUM_LINES = 4;
   localparam int NUM_IDS = 4;
-  localparam int AGE_W = 8;
+  localparam int AGE_W = 12;
+  localparam int PROGRESS_LIMIT = DIRECTED ? DIRECTED_PROGRESS_BOUND : PROGRESS_BOUND;
+  localparam int TXN_LIMIT = DIRECTED ? DIRECTED_TXN_BOUND : TXN_BOUND;
 
   // Three lines of set 0 and one of set 1
   localparam logic [4*LA_W-1:0] LINE_ADDR = {10'h001, 10'h008, 10'h004, 10'h000};
@@ -559,10 +566,10 @@ module lt_fv_top #(
   end
 
   always_comb begin
-    progress_ok  = stall_q < PROGRESS_BOUND;
+    progress_ok  = stall_q < PROGRESS_LIMIT;
     txn_bound_ok = 1'b1;
     for (int index = 0; index < NUM_CORES * NUM_IDS; index++) begin
-      if (l1_open[index] && l1_age[index*AGE_W+:AGE_W] >= TXN_BOUND) txn_bound_ok = 1'b0;
+      if (l1_open[index] && l1_age[index*AGE_W+:AGE_W] >= TXN_LIMIT) txn_bound_ok = 1'b0;
     end
     snoop_progress_ok = 1'b1;
     for (int line = 0; line < NUM_LINES; line++) begin
