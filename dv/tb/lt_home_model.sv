@@ -63,6 +63,7 @@ module lt_home_model
   end
 
   always @(posedge clk) begin
+    stream_enter(STREAM_HOME);
     model.connected = fab_coh_req && fab_coh_ack;
     model.fab_req_valid = fab_req_valid;
     model.fab_req_ready = fab_req_ready;
@@ -165,6 +166,7 @@ module lt_home_model
       home_busy = model.ops.size() + model.fill_q.size() + model.comp_q.size() + model.snoop_q.size();
       if (dump_now) model.dump();
     end
+    stream_leave();
   end
 
   final $display("home node: %0d snoops sent, longest FREQ wait %0d cycles", model.snoops_sent, model.freq_wait_longest);

@@ -47,6 +47,7 @@ module lt_l1_model
   lt_l1_core model;
 
   always @(posedge clk or negedge rst_n) begin
+    stream_enter(STREAM_CORE + CORE);
     if (model == null) model = new(CORE);
     if (!rst_n) begin
       model.reset_model();
@@ -104,6 +105,7 @@ module lt_l1_model
       rsp_ready <= !stalled(STALL_RSP + CORE) && !rsp_hold[CORE] && chance(rsp_ready_pct);
       prb_ready <= !stalled(STALL_PRB + CORE) && chance(prb_core_pct[CORE] >= 0 ? prb_core_pct[CORE] : prb_ready_pct);
     end
+    stream_leave();
   end
 
 endmodule

@@ -482,7 +482,7 @@ module lt_tb;
     if (!$value$plusargs("VERBOSE=%d", verbose)) verbose = 0;
     if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = 20000;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 3000000;
-    void'($urandom(seed));
+    streams_seed(seed);
     init_salt = seed;
     ref_model = new();
     $display("TEST %s seed %0d: %0d cores, %0d ways, %0d banks, %0d sets per bank, %0d MSHRs per bank, PA %0d bits",

@@ -51,18 +51,105 @@ package lt_tb_pkg;
     last_progress = cycle;
   endfunction
 
-  // Random helpers on the seeded $urandom stream
+  function automatic logic [63:0] mix64(logic [63:0] value);
+    value = value ^ (value >> 33);
+    value = value * 64'hff51afd7ed558ccd;
+    value = value ^ (value >> 33);
+    value = value * 64'hc4ceb9fe1a85ec53;
+    value = value ^ (value >> 33);
+    return value;
+  endfunction
+
+  // Random streams
+  // Every model instance draws from a stream of its own, seeded from the test seed and the stream's index, because
+  // a simulator may give every instance of a module the same per-process generator. The test thread and
+  // anything it forks draw from STREAM_MAIN.
+  localparam int STREAM_MAIN = 0;
+  localparam int STREAM_HOME = 1;
+  localparam int STREAM_NOISE = 2;
+  localparam int STREAM_CORE = 3;
+
+  // Stall channels, one each for RSP and PRB of every core and for FREQ, FSRSP and FDAT_DN
+  localparam int STALL_RSP = 0;
+  localparam int STALL_PRB = MAX_CORES;
+  localparam int STALL_FREQ = 2 * MAX_CORES;
+  localparam int STALL_SRSP = 2 * MAX_CORES + 1;
+  localparam int STALL_DN = 2 * MAX_CORES + 2;
+  localparam int STALL_CHANNELS = 2 * MAX_CORES + 3;
+
+  localparam int STREAM_STALL = STREAM_CORE + MAX_CORES;
+  localparam int NUM_STREAMS = STREAM_STALL + STALL_CHANNELS;
+  localparam logic [63:0] STREAM_GAMMA = 64'h9e3779b97f4a7c15;
+
+  localparam int STREAM_PREFIX = 8;
+
+  logic [63:0] stream_state[NUM_STREAMS];
+  int stream_now = STREAM_MAIN;
+  longint stream_draws[NUM_STREAMS];
+  logic [32*STREAM_PREFIX-1:0] stream_first[NUM_STREAMS];
+
+  function automatic void stream_seed(int stream, int unsigned value);
+    stream_state[stream] = mix64({32'(value), 32'(stream)} ^ 64'h5851f42d4c957f2d);
+  endfunction
+
+  function automatic void streams_seed(int unsigned test_seed);
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      stream_seed(stream, test_seed);
+      stream_draws[stream] = 0;
+      stream_first[stream] = '0;
+    end
+  endfunction
+
+  function automatic int unsigned draw_from(int stream);
+    logic [63:0] value;
+    stream_state[stream] = stream_state[stream] + STREAM_GAMMA;
+    value = mix64(stream_state[stream]);
+    if (stream_draws[stream] < STREAM_PREFIX) stream_first[stream][32*stream_draws[stream] +: 32] = value[63:32];
+    stream_draws[stream]++;
+    return value[63:32];
+  endfunction
+
+  // Check that no two streams began with the same draws
+  function automatic void check_streams();
+    int drawn;
+    int compared;
+    drawn = 0;
+    compared = 0;
+    for (int a = 0; a < NUM_STREAMS; a++) begin
+      if (stream_draws[a] < STREAM_PREFIX) continue;
+      drawn++;
+      for (int b = a + 1; b < NUM_STREAMS; b++) begin
+        if (stream_draws[b] < STREAM_PREFIX) continue;
+        compared++;
+        if (stream_first[a] == stream_first[b])
+          fail($sformatf("random streams %0d and %0d began with the same %0d draws", a, b, STREAM_PREFIX));
+      end
+    end
+    $display("random streams: %0d drew %0d values or more, %0d pairs compared", drawn, STREAM_PREFIX, compared);
+  endfunction
+
+  // Select the stream of a model process until it waits again
+  // A model process must leave its stream before it waits, so that no other process draws from it.
+  function automatic void stream_enter(int stream);
+    stream_now = stream;
+  endfunction
+
+  function automatic void stream_leave();
+    stream_now = STREAM_MAIN;
+  endfunction
+
+  // Random helpers on the selected stream
   function automatic int unsigned rnd(int unsigned n);
-    return (n == 0) ? 0 : ($urandom % n);
+    return (n == 0) ? 0 : (draw_from(stream_now) % n);
   endfunction
 
   function automatic bit chance(int pct);
-    return (pct >= 100) ? 1'b1 : (pct <= 0) ? 1'b0 : (($urandom % 100) < pct);
+    return (pct >= 100) ? 1'b1 : (pct <= 0) ? 1'b0 : ((draw_from(stream_now) % 100) < pct);
   endfunction
 
   function automatic logic [255:0] rnd_beat();
     logic [255:0] value;
-    for (int i = 0; i < 8; i++) value[32*i +: 32] = $urandom;
+    for (int i = 0; i < 8; i++) value[32*i +: 32] = draw_from(stream_now);
     return value;
   endfunction
 
@@ -104,15 +191,6 @@ package lt_tb_pkg;
   // Memory contents before any write
   lpoison_t dram_poison[addr_t];
   int unsigned init_salt;
-
-  function automatic logic [63:0] mix64(logic [63:0] value);
-    value = value ^ (value >> 33);
-    value = value * 64'hff51afd7ed558ccd;
-    value = value ^ (value >> 33);
-    value = value * 64'hc4ceb9fe1a85ec53;
-    value = value ^ (value >> 33);
-    return value;
-  endfunction
 
   function automatic line_t init_line(addr_t line_addr);
     line_t value;
@@ -178,16 +256,9 @@ package lt_tb_pkg;
   bit fill_hold[addr_t];
   bit comp_hold[addr_t];
 
-  // Long stretches of ready low, one channel each for RSP and PRB of every core and for FREQ, FSRSP and FDAT_DN
+  // Long stretches of ready low
   // A channel starts a stretch with a chance in a thousand per cycle, and rests at least stall_min cycles after
-  // it. Nothing is drawn from the random stream while stall_permille is zero.
-  localparam int STALL_RSP = 0;
-  localparam int STALL_PRB = MAX_CORES;
-  localparam int STALL_FREQ = 2 * MAX_CORES;
-  localparam int STALL_SRSP = 2 * MAX_CORES + 1;
-  localparam int STALL_DN = 2 * MAX_CORES + 2;
-  localparam int STALL_CHANNELS = 2 * MAX_CORES + 3;
-
+  // it. Each channel draws from its own stream, and draws nothing while stall_permille is zero.
   int stall_permille[STALL_CHANNELS] = '{default: 0};
   int stall_min = 40;
   int stall_max = 200;
@@ -211,8 +282,8 @@ package lt_tb_pkg;
       stall_left[channel]++;
       return 1'b0;
     end
-    if (stall_permille[channel] > 0 && ($urandom % 1000) < stall_permille[channel])
-      stall_left[channel] = stall_min + int'($urandom % (stall_max - stall_min + 1));
+    if (stall_permille[channel] > 0 && (draw_from(STREAM_STALL + channel) % 1000) < stall_permille[channel])
+      stall_left[channel] = stall_min + int'(draw_from(STREAM_STALL + channel) % (stall_max - stall_min + 1));
     return 1'b0;
   endfunction
 

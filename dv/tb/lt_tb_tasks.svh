@@ -1,6 +1,7 @@
 // Testbench tasks
 
   function automatic void end_test();
+    check_streams();
     if (errors == 0) begin
       $display("PASS %s seed %0d: %0d cycles, %0d reads, %0d value checks", test_name, seed, cycle, reads_done,
                ref_model.value_checks);

@@ -21,7 +21,7 @@
 
   always @(posedge clk) begin
     if (mnt_noise)
-      for (int i = 0; i < 18; i++) mnt_noise_bits[32*i +: 32] <= $urandom;
+      for (int i = 0; i < 18; i++) mnt_noise_bits[32*i +: 32] <= draw_from(STREAM_NOISE);
   end
 
   // Input buses seen by the block

@@ -197,7 +197,7 @@
       int pick;
       longint unsigned tag;
       if (kind == 0) return;
-      if (seq_seed >= 0) void'($urandom(seq_seed));
+      if (seq_seed >= 0) stream_seed(STREAM_MAIN, seq_seed);
       for (int i = 0; i < count; i++) begin
         bank = i % NUM_BANKS;
         index = (i / NUM_BANKS) % sets;
@@ -270,7 +270,7 @@
       tie_seed = 1000 + seed;
       part_pattern(1, 1, 2, count, sets, tie_seed);
       part_pattern(2, 1, 2, count, sets, tie_seed);
-      void'($urandom(seed + 17));
+      stream_seed(STREAM_MAIN, seed + 17);
       wait_idle();
       part_expect_drops_zero("epoch 1");
       part_epoch_now();
