@@ -89,7 +89,7 @@ package lt_tb_pkg;
   logic [32*STREAM_PREFIX-1:0] stream_first[NUM_STREAMS];
 
   function automatic void stream_seed(int stream, int unsigned value);
-    stream_state[stream] = mix64({32'(value), 32'(stream)} ^ 64'h5851f42d4c957f2d);
+    stream_state[stream] = mix64({value, stream} ^ 64'h5851f42d4c957f2d);
   endfunction
 
   function automatic void streams_seed(int unsigned test_seed);
