@@ -109,15 +109,26 @@ package lt_tb_pkg;
     return value[63:32];
   endfunction
 
+  function automatic string stream_name(int stream);
+    if (stream == STREAM_MAIN) return "main";
+    if (stream == STREAM_HOME) return "home";
+    if (stream == STREAM_NOISE) return "noise";
+    if (stream < STREAM_STALL) return $sformatf("core %0d", stream - STREAM_CORE);
+    return $sformatf("stall %0d", stream - STREAM_STALL);
+  endfunction
+
   // Check that no two streams began with the same draws
   function automatic void check_streams();
     int drawn;
     int compared;
+    string firsts;
     drawn = 0;
     compared = 0;
+    firsts = "";
     for (int a = 0; a < NUM_STREAMS; a++) begin
       if (stream_draws[a] < STREAM_PREFIX) continue;
       drawn++;
+      firsts = {firsts, $sformatf(", %s %h (%0d)", stream_name(a), stream_first[a][31:0], stream_draws[a])};
       for (int b = a + 1; b < NUM_STREAMS; b++) begin
         if (stream_draws[b] < STREAM_PREFIX) continue;
         compared++;
@@ -125,7 +136,8 @@ package lt_tb_pkg;
           fail($sformatf("random streams %0d and %0d began with the same %0d draws", a, b, STREAM_PREFIX));
       end
     end
-    $display("random streams: %0d drew %0d values or more, %0d pairs compared", drawn, STREAM_PREFIX, compared);
+    $display("random streams: %0d drew %0d values or more, %0d pairs compared; first draw (draws)%s", drawn,
+             STREAM_PREFIX, compared, firsts);
   endfunction
 
   // Select the stream of a model process until it waits again
