@@ -20,6 +20,14 @@ bank with its five units), ``tb_lt_mshr``, ``tb_lt_data`` (random operations
 against a model of the array) and ``tb_lt_part`` (monitors, allocation and
 counters against a model).
 
+Each model of the top-level testbench draws its random choices from a stream
+of its own: every L1 model, the home node, every ready-stall channel and the
+input noise of the maintenance tests. The test thread and the threads it
+forks share one main stream. Every stream is seeded from the test's seed and
+the stream's index, so a seed reproduces a run exactly in one simulator, and
+the models do not depend on the per-process generator of the simulator. A
+test fails when two streams begin with the same eight draws.
+
 Cover points
 ------------
 
