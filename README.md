@@ -129,11 +129,11 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | unloaded hit, request transfer to first response beat | at most 14 cycles | 13 cycles | `make test` (`perf_hit_latency`) |
-| random-address hits from four cores, L1s dropping clean lines silently | at least 0.85 of two lines per cycle | 0.882 | `make test` (`perf_random_hits`) |
+| random-address hits from four cores, L1s dropping clean lines silently | at least 0.85 of two lines per cycle | 0.881 | `make test` (`perf_random_hits`) |
 | the same with L1s that send EVICT | reported | 0.613 | `make test` (`perf_random_hits_evict`) |
-| all-miss loads, FDAT_UP cycles with a fill beat, 64-cycle home node | at least 0.80 | 0.984 | `make test` (`perf_all_miss`) |
-| the same with dirty victims | reported | 0.917 | `make test` (`perf_all_miss_dirty`) |
-| isolation, victim hit rate shared over alone (Equation 4.1 of Understanding Cache Interference, Section 4.7.2), streaming aggressor on core 3 | at least 0.98 | 1.0000 (default), 0.9823 (8 cores, 16 ways) | `make test` (`part_isolation`) |
+| all-miss loads, FDAT_UP cycles with a fill beat, 64-cycle home node | at least 0.80 | 0.981 | `make test` (`perf_all_miss`) |
+| the same with dirty victims | reported | 0.912 | `make test` (`perf_all_miss_dirty`) |
+| isolation, victim hit rate shared over alone (Equation 4.1 of Understanding Cache Interference, Section 4.7.2), streaming aggressor on core 3 | at least 0.98 | 0.9965 (default), 0.9965 (8 cores, 16 ways) | `make test` (`part_isolation`) |
 | line coverage of the shipped RTL | at least 90% | 99.6% (4,182 of 4,199 lines, 29 excluded with their reasons) | `make coverage` |
 | branch coverage of the shipped RTL | at least 90% | 98.5% (1,689 of 1,715 branch points, 10 excluded) | `make coverage` |
 | cover points of the test plan | every listed bin hit | 273 of the 287 listed bins hit. The other 14 are known misses (see Known issues) | `make coverage` |
@@ -178,7 +178,7 @@ Checks that fail or are not met:
 - At T0 a snoop pass is checked against the busy sets of the cycle itself, and a completion pass, woken replay or new request against those of the cycle before (`cpl_held_q`, `slot_held_q` in lt_tp_arb), so in the first free cycle of a set only a snoop can be taken, ahead of a waiting completion pass that ranks above it. A snoop lookup that is retried behind an MSHR on its own line then holds off the completion pass that it waits for whenever a bank wake offers it again in that cycle, and nothing limits the retries. In a simulation of the proof harness (seed 5, default chances, 1,000 steps) the completion passes of lines 0x004 and 0x000 waited from steps 260 and 268 while snoop passes took set 0 in its first free cycle at steps 265, 271, 277 and 283, and the completion pass of line 0x000 was taken at step 290 only because no snoop was offered then, so that no request finished from step 240 to step 301 and `p_progress` failed. A change that checks snoops against the registered busy sets as well, with T0 taking nothing below a snoop in the first cycle of its offer, was tried and left out: in simulations of the harness (seeds 1 to 20) it cut the longest wait of a completion pass from 59 to 23 cycles, but requests still waited up to 313 cycles and gaps without a finished request reached 80 cycles, because snoop passes rank above new requests, and the extra cycle per snoop offer makes the longest snoop chain 183 cycles, past the 180 of `p_snoop_progress`. The bank RTL was left unchanged.
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
 - `perf_random_hits_evict` (0.613) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
-- The isolation ratio at 8 cores and 16 ways is 0.9823, only just above the 0.98 target, after the pipeline timing changes (0.9947 before them).
+- The isolation ratio moves with the random streams of the models. At 8 cores and 16 ways it was 0.9823, only just above the 0.98 target, while every L1 model drew the same stream, and it is 0.9965 with a stream per model. At the default configuration it went from 1.0000 to 0.9965. Before the pipeline timing changes it was 0.9947 at 8 cores.
 - Mutant M23 in lt_csr, which drops the banks' protocol error reports, survives and is waived, the first of the two waivers allowed. No sequence at the ports reaches a bank's detector alone, because the fabric unit and the ingress pass a fill beat, COMP or probe ack on to a bank only when it matches their own open transactions, which open no earlier and close no later than the bank's. The bank reports are therefore always zero at the top level, and the fault changes no port. The assertion `a_bank_prot_quiet` checks this in every top-level test, and the proof tasks `stray` and `stray_evict` bound it (to depth 28 with every choice free and to depth 62 around one scripted dirty eviction), with no unbounded proof. It also survives `prot_edge_fabric`, `prot_edge_pack`, `prot_same_cycle` and `prot_comp_before_data`. The bank detectors are kept as a second check.
 - The partition counters stop at 2^32 - 1 and the monitors' hit counters at 65,535, but no test reaches either limit: the first needs over four billion counted requests and the second 65,536 sampled hits at one stack position within about one epoch. Their saturation lines are excluded from coverage with that reason.
 
@@ -192,7 +192,8 @@ Weaknesses found by reading or by runs:
 - `err_clean_victim_sbe` accepts one correctable entry or none for a single-bit error in a clean line that leaves as a victim or through a clean-invalidate, because the specification does not say whether the L2 copy of such a line is read. The bin `single_x_data_x_clean_x_victim_read` shows that the victim case reads it on this revision.
 - `snoop_wbb_phases` keeps a WRITE_CLEAN out of the fabric port by holding FREQ with reads of other lines of its bank queued ahead of it. The ports cannot show the entry's phase, so the test checks the snoop's answer and the line's value, and only the cover point shows which phase was met.
 - The snoop and completion row at T4 still takes the WBB release of the same cycle. Freeing an entry one cycle after its release removed that path, but let a way-disable sweep under traffic write one line back twice (`maint_reconfig_traffic`, default, seed 1), so it was taken back. The path now starts from flops of the WBB, because a COMP and a data-sent notice are taken one cycle after they reach the bank, which holds each entry one cycle longer after its COMP (`perf_all_miss_dirty` went from 0.921 to 0.917), and a release by a clean's finish pass is left out of the T4 match. A pass that releases a WBB entry at its own T4 must therefore read none of the T4 matches of the WBB. A request whose T4 pass meets an entry released in that cycle parks with an immediate wake and replays. `wbb_release_sweep` sweeps a request against that COMP over 121 cases and checks data and completion, but the ports cannot show which case meets the release in the same cycle, and no cover point counts it.
-- The maintenance tests flagged every write-back that carried the data memory already held as a second write-back, which made `maint_reconfig_traffic` (c8w8b4, seed 5) fail in the team's simulator on lines 0x105 and 0x109. In both, the line was written back, fetched again by a RD_UNIQUE for a store, and the L1's WRITE_BACK then made the line M again with the memory's data. For line 0x109 the trace showed why: core 0 stored exactly the mask and bytes that core 4 had stored in the line before its first write-back. The interface specification allows this (Line states and grants: a WRITE_BACK with data or an M ack leaves the line M), and the block's second write-back was correct. The check now flags such a write only when no WRITE_BACK, WRITE_PARTIAL or M probe ack of the line came after the request of its previous write. The L1 models of cores 0 and 4 drew the same store in this run, so the random streams of the core models are not independent in that simulator, which lowers the variety of the stores. Whether this holds for every core pair has not been checked. On the design before this revision's directory recovery and WBB timing change the same seed failed on line 0x88 (cycle 37963), which was not traced, so it is not shown that this line was the same case, and the new check passes it only if such an event came in between. With the new check the test also passes at this seed under Verilator.
+- The maintenance tests flagged every write-back that carried the data memory already held as a second write-back, which made `maint_reconfig_traffic` (c8w8b4, seed 5) fail in the team's simulator on lines 0x105 and 0x109. In both, the line was written back, fetched again by a RD_UNIQUE for a store, and the L1's WRITE_BACK then made the line M again with the memory's data. For line 0x109 the trace showed why: core 0 stored exactly the mask and bytes that core 4 had stored in the line before its first write-back. The interface specification allows this (Line states and grants: a WRITE_BACK with data or an M ack leaves the line M), and the block's second write-back was correct. The check now flags such a write only when no WRITE_BACK, WRITE_PARTIAL or M probe ack of the line came after the request of its previous write. The L1 models of cores 0 and 4 drew the same store in this run because every L1 model drew the same random stream in that simulator (see the next item). On the design before this revision's directory recovery and WBB timing change the same seed failed on line 0x88 (cycle 37963), which was not traced, so it is not shown that this line was the same case, and the new check passes it only if such an event came in between. With the new check the test also passes at this seed under Verilator.
+- The testbench used to draw from the simulator's generator of each process. The team's simulator gives every instance of a module the same stream, seeded by its own seed option and not by the reseed of the test thread, so every L1 model, and every stall channel that an L1 model advances, drew the same values. A print of the first six draws of every L1 model (`smoke_read_miss`, seeds 1 and 2) showed every pair equal at 4 and at 8 cores, and a module of eight instances showed the same. In Verilator the same print at 4 cores and the module of eight instances showed every process drawing from one shared generator, in the order in which Verilator runs them, so no two L1 models agreed there. Every model instance now draws from a stream of its own (each L1 model, the home node, each stall channel and the input noise of the maintenance tests), seeded from the test seed and the stream's index, and a test fails when two streams begin with the same eight draws. The test thread and the threads that it forks, such as the error injectors, still share one main stream, so their draws depend on the order in which the simulator runs them. `rand_shared` (small, seed 2) and `err_sbe_random` (small, seed 1) now run the same number of cycles, reads and value checks in both simulators, with the same count of draws from every stream. The change moved every random test. After it the whole top-level list passed in the team's simulator (279 passed, 0 failed) and the Verilator list passed its 15 tests, and the figures of `perf_random_hits`, `perf_all_miss`, `perf_all_miss_dirty` and `part_isolation` changed (see Measured results). `make coverage` and `make mutants` were not run after the change, so their figures are from the earlier streams. A seed that was added to the list for a fault found by random traffic now runs other traffic, so it no longer shows that the fault's case is reached.
 - The data unit's operation queue sits in a 1R1W RAM of eight rows, of which seven are used, and a flop copy of the last pushed operation (691 bits per bank) lets the head load an operation written in the cycle before, which the RAM cannot return. Only the fields read beside the head stay in flops.
 - The equivalence job names a read past the end of the 1R1W macro wrapper's row select, and treats unknown values of the reference as free for it. The equivalence proofs of `make pnr` run without the checker's glitch check on clocks and resets (reason in `tools/README.rst`).
 - The payload flips of the error tests found a request's row in the request buffer by comparing the bytes it writes with each row, so a request that writes few bytes could take the row of an older request. `err_accept_random` (c2w8b1, seed 8) met that once COMPs were taken one cycle later: it flipped word 2 in the row of a waiting WRITE_PARTIAL to line 0x36, taking it for the row of a new one to line 0x43, and failed although the block logged the error for the row's real owner. A flip now also requires the slot's line address to match.
