@@ -193,7 +193,7 @@ Weaknesses found by reading or by runs:
 - `snoop_wbb_phases` keeps a WRITE_CLEAN out of the fabric port by holding FREQ with reads of other lines of its bank queued ahead of it. The ports cannot show the entry's phase, so the test checks the snoop's answer and the line's value, and only the cover point shows which phase was met.
 - The snoop and completion row at T4 still takes the WBB release of the same cycle. Freeing an entry one cycle after its release removed that path, but let a way-disable sweep under traffic write one line back twice (`maint_reconfig_traffic`, default, seed 1), so it was taken back. The path now starts from flops of the WBB, because a COMP and a data-sent notice are taken one cycle after they reach the bank, which holds each entry one cycle longer after its COMP (`perf_all_miss_dirty` went from 0.921 to 0.917), and a release by a clean's finish pass is left out of the T4 match. A pass that releases a WBB entry at its own T4 must therefore read none of the T4 matches of the WBB. A request whose T4 pass meets an entry released in that cycle parks with an immediate wake and replays. `wbb_release_sweep` sweeps a request against that COMP over 121 cases and checks data and completion, but the ports cannot show which case meets the release in the same cycle, and no cover point counts it.
 - The maintenance tests flagged every write-back that carried the data memory already held as a second write-back, which made `maint_reconfig_traffic` (c8w8b4, seed 5) fail in the team's simulator on lines 0x105 and 0x109. In both, the line was written back, fetched again by a RD_UNIQUE for a store, and the L1's WRITE_BACK then made the line M again with the memory's data. For line 0x109 the trace showed why: core 0 stored exactly the mask and bytes that core 4 had stored in the line before its first write-back. The interface specification allows this (Line states and grants: a WRITE_BACK with data or an M ack leaves the line M), and the block's second write-back was correct. The check now flags such a write only when no WRITE_BACK, WRITE_PARTIAL or M probe ack of the line came after the request of its previous write. The L1 models of cores 0 and 4 drew the same store in this run because every L1 model drew the same random stream in that simulator (see the next item). On the design before this revision's directory recovery and WBB timing change the same seed failed on line 0x88 (cycle 37963), which was not traced, so it is not shown that this line was the same case, and the new check passes it only if such an event came in between. With the new check the test also passes at this seed under Verilator.
-- The testbench used to draw from the simulator's generator of each process. The team's simulator gives every instance of a module the same stream, seeded by its own seed option and not by the reseed of the test thread, so every L1 model, and every stall channel that an L1 model advances, drew the same values. A print of the first six draws of every L1 model (`smoke_read_miss`, seeds 1 and 2) showed every pair equal at 4 and at 8 cores, and a module of eight instances showed the same. In Verilator the same print at 4 cores and the module of eight instances showed every process drawing from one shared generator, in the order in which Verilator runs them, so no two L1 models agreed there. Every model instance now draws from a stream of its own (each L1 model, the home node, each stall channel and the input noise of the maintenance tests), seeded from the test seed and the stream's index, and a test fails when two streams begin with the same eight draws. The test thread and the threads that it forks, such as the error injectors, still share one main stream, so their draws depend on the order in which the simulator runs them. `rand_shared` (small, seed 2) and `err_sbe_random` (small, seed 1) now run the same number of cycles, reads and value checks in both simulators, with the same count of draws from every stream. The change moved every random test. After it the whole top-level list passed in the team's simulator (279 passed, 0 failed) and the Verilator list passed its 15 tests, and the figures of `perf_random_hits`, `perf_all_miss`, `perf_all_miss_dirty` and `part_isolation` changed (see Measured results). `make coverage` and `make mutants` were not run after the change, so their figures are from the earlier streams. A seed that was added to the list for a fault found by random traffic now runs other traffic, so it no longer shows that the fault's case is reached.
+- The testbench used to draw from the simulator's generator of each process. The team's simulator gives every instance of a module the same stream, seeded by its own seed option and not by the reseed of the test thread, so every L1 model, and every stall channel that an L1 model advances, drew the same values. A print of the first six draws of every L1 model (`smoke_read_miss`, seeds 1 and 2) showed every pair equal at 4 and at 8 cores, and a module of eight instances showed the same. In Verilator the same print at 4 cores and the module of eight instances showed every process drawing from one shared generator, in the order in which Verilator runs them, so no two L1 models agreed there. Every model instance now draws from a stream of its own (each L1 model, the home node, each stall channel and the input noise of the maintenance tests), seeded from the test seed and the stream's index, and a test fails when two streams begin with the same eight draws. The test thread and the threads that it forks, such as the error injectors, still share one main stream, so their draws depend on the order in which the simulator runs them. `rand_shared` (small, seed 2) and `err_sbe_random` (small, seed 1) now run the same number of cycles, reads and value checks in both simulators, with the same count of draws from every stream. The change moved every random test. After it the whole top-level list passed twice in the team's simulator (279 passed, 0 failed), with the same cycles, reads and value checks on every line in both runs, and the Verilator list passed its 15 tests, and the figures of `perf_random_hits`, `perf_all_miss`, `perf_all_miss_dirty` and `part_isolation` changed (see Measured results). `make coverage` and `make mutants` were not run after the change, so their figures are from the earlier streams. A seed that was added to the list for a fault found by random traffic now runs other traffic, so it no longer shows that the fault's case is reached.
 - The data unit's operation queue sits in a 1R1W RAM of eight rows, of which seven are used, and a flop copy of the last pushed operation (691 bits per bank) lets the head load an operation written in the cycle before, which the RAM cannot return. Only the fields read beside the head stay in flops.
 - The equivalence job names a read past the end of the 1R1W macro wrapper's row select, and treats unknown values of the reference as free for it. The equivalence proofs of `make pnr` run without the checker's glitch check on clocks and resets (reason in `tools/README.rst`).
 - The payload flips of the error tests found a request's row in the request buffer by comparing the bytes it writes with each row, so a request that writes few bytes could take the row of an older request. `err_accept_random` (c2w8b1, seed 8) met that once COMPs were taken one cycle later: it flipped word 2 in the row of a waiting WRITE_PARTIAL to line 0x36, taking it for the row of a new one to line 0x43, and failed although the block logged the error for the row's real owner. A flip now also requires the slot's line address to match.
