@@ -372,21 +372,19 @@ observes only the ports.
      - ``a_probe_legal``
    * - ``p_progress``
      - while any accepted request is open, some request gets its last
-       response transfer at least every 48 cycles. A deadlock fails it 48
-       cycles after the last response. With a prompt home node the first
-       miss after reset takes 32 cycles, so the bound has room for one miss
-       behind another. Outside the ``progress`` environment the design
-       exceeds it, which is a known failure (see `Progress bounds`_)
+       response transfer at least every 550 cycles (`Progress bounds`_). In
+       the ``progress`` environment the bound is 48 cycles. With a prompt
+       home node the first miss after reset takes 32 cycles there, so the
+       bound has room for one miss behind another
      - ``a_progress``, at the bound of the specification
    * - ``p_txn_bound``
-     - every accepted request gets its last response transfer within 96
-       cycles. No bound follows from the rules of the present design (see
-       `Progress bounds`_), so this one is kept and fails as a known issue
+     - every accepted request gets its last response transfer within 3,613
+       cycles (`Progress bounds`_), and within 96 cycles in the
+       ``progress`` environment
      - ``a_progress``, at the bound of the specification
    * - ``p_snoop_progress``
-     - every snoop is answered, data included, within 180 cycles of its
-       valid, the longest chain of `Progress bounds`_ under the rank order
-       of T0
+     - every snoop is answered, data included, within 588 cycles of its
+       valid (`Progress bounds`_)
      - ``a_snoop_progress``, at the bound of the specification
    * - ``p_way_mask``
      - every miss allocates a way of the requester's effective way mask, as
@@ -438,210 +436,184 @@ and from the duties of the L1s and the home node at the proof configuration.
 The bounds of the specification (2,000 and 500 cycles) are far past any depth
 that the prover reaches.
 
-Every wait inside the bank ends at the T0 arbiter of ``lt_tp_arb``. It starts
-at most one pass per cycle and takes the first of these that is eligible: a
-maintenance or scrub pass that has waited 4 cycles, an MSHR completion pass
-(rotating over the MSHRs), a snoop lookup or snoop completion, a recovery, a
-woken replay, a new request, and any other maintenance pass. Among new
-requests it takes the oldest eligible request of the first core at or after
-the core pointer that has one, and the turn stays with the first core that
-has a new request until that core's oldest new request is taken (`Unit
-interfaces`, "New-request order at T0"). A candidate is eligible only while
-no pass of its set is in T1 to T5 or in the data pipe, and its line is in no
-snoop probe phase. In the traces, passes on one set start 6 to 10 cycles
-apart, so a pass holds its set for at most 10 cycles.
+Every wait inside the bank ends at the T0 arbiter, whose rank, registered
+checks and urgency rule are given in Unit interfaces, T0 arbitration. The
+chains below use these facts of the arbiter:
 
-The eligibility checks do not see a freed set in the same cycle. Completion
-passes, woken replays and new requests are checked against the busy list of
-the cycle before (``cpl_held_q`` and ``slot_held_q``), and a snoop pass
-against the busy list of the cycle itself (``snp_held``). In the first cycle
-in which a set is free, only a snoop can be taken on it, and it goes ahead of
-a completion pass that ranks above it. A snoop lookup that is retried behind
-an MSHR on its own line waits for that MSHR's completion pass. Each
-bank-wide snoop wake (a completion at T4, a probe ack, a WBB release) offers
-it again, and when the offer meets the first free cycle of the set, the
-retried lookup holds off the very completion it waits for. The arbiter puts
-no limit on the number of such retries. A simulation of the harness from
-reset (seed 5, default chances of ``lt_fv_stim.py``, 1,000 steps) shows it,
-in steps counted from reset:
+* an eligible urgent request or wake is taken in that cycle
+  (``a_urgent_first``), and its hold keeps snoop lookups, other new requests
+  and maintenance passes out of the bank while it is eligible or waits only
+  for its set;
+* a counter stops while the other request is urgent, so at most one urgent
+  wake goes ahead of a turn request, and at most two urgent waits follow
+  each other before snoop lookups have ``T0_REQ_URGENT`` free cycles;
+* a completion pass goes ahead of everything but the ranks 1 and 2, and an
+  MSHR has one completion pass per allocation;
+* a snoop checked one cycle ahead never takes the first free cycle of a set
+  from a completion pass or an urgent request.
 
-.. list-table:: Completion passes held off by retried snoop lookups (seed 5)
+The harness has 2 cores with 4 transaction IDs each, so ``R`` = 4 buffer
+slots per core, ``M`` = 2 MSHRs, four lines (three of them in set 0), no
+maintenance, scrub or error, and so no pass of rank 1 or 8. Its L1s ack a
+probe within 3 cycles and hold a ready low for at most 2 cycles, and its home
+node holds a ready low for at most 2 cycles, sends a fill or COMP within 3
+cycles of the request, and follows home-node duties 9 and 10.
+
+.. list-table:: Links of the chains at the proof configuration
    :header-rows: 1
-   :widths: 16 84
-
-   * - Step
-     - Event
-   * - 240
-     - the last request before the stall finishes. Five requests are open,
-       and the L1s add more until all eight transaction IDs are open
-   * - 253, 259
-     - snoop lookups of lines 0x004 and 0x008 take set 0
-   * - 260
-     - the MSHR of line 0x004 asks for its completion pass
-   * - 265, 271
-     - retried lookups of the snoop of line 0x004 take set 0, each in the
-       first cycle in which it is free
-   * - 268
-     - the MSHR of line 0x000 asks for its completion pass
-   * - 277, 283
-     - the snoop completion of line 0x008 and another retried lookup of line
-       0x004 take set 0 in the same way
-   * - 289
-     - 48 cycles without a finished request, so ``p_progress`` fails here
-   * - 290
-     - no snoop is offered in the cycle that set 0 frees, and the completion
-       pass of line 0x000 is taken
-   * - 301
-     - the next request finishes, 61 cycles after the last one. The
-       completion pass of line 0x004 follows at step 306, after the probe
-       phase of the snoop of its line
-
-Yosys checks every assertion of the harness while it replays the witness,
-and this run fails ``p_progress`` at step 289. The environment is the one of
-the proof tasks, so ``p_progress`` (48 cycles) is exceeded by a legal trace,
-and its bound does not hold outside the ``progress`` environment, where core
-0 reads alone and there are no snoops. It stays a known failure of the state
-tasks (see `Known failures`_).
-
-The wait of a request has no bound that follows from these rules, because
-the passes that rank above new requests come from the other requests of both
-L1s and from the snoops that their fills allow. The table gives each link of
-the longest chain and what bounds it.
-
-.. list-table:: Chain of a request at the proof configuration
-   :header-rows: 1
-   :widths: 40 60
+   :widths: 14 66 20
 
    * - Link
      - Bound
-   * - port to request buffer
-     - a buffer slot per transaction ID (4 per core) and the ingress queue,
-       3 cycles
-   * - older new requests of its own core
-     - age order at T0, at most 3
-   * - turns of the other core
-     - the core rotation, at most one before each of the 4 takes of its own
-       core
-   * - completion passes ahead of it
-     - one per MSHR allocation, but each request of either L1 that is taken
-       meanwhile can allocate one
-   * - snoop passes ahead of it
-     - home-node duty 9, at most two snoops of a line between two fills, but
-       every fill of another request allows two more, and each snoop takes a
-       lookup, its retries and a completion pass
-   * - woken replays ahead of it
-     - one per park of another request, and the replay queue keeps the line
-       order and reserves a free MSHR for its oldest waiter
-   * - its own park and replay
-     - the line order of the replay queue and the MSHR reservation
-   * - its probes, FREQ and fill
-     - L1 duties 1 and 2 (acks within 3 cycles in the harness), home-node
-       duty 10 and the fill latency of the home model
-   * - its completion pass
-     - rank above snoops, which the check one cycle ahead undoes in the first
-       free cycle, so no bound
-   * - its response
-     - L1 duty 2, ready held low for at most 2 cycles
+     - Cycles
+   * - ``H``
+     - a pass holds its set (T1 to T5, the data pipe and the registered
+       check). Passes on one set start 6 to 10 cycles apart in the traces
+     - 10
+   * - ``U``
+     - cycles before a request is urgent, ``T0_REQ_URGENT``
+     - 32
+   * - ``P``
+     - an active hold: the pass in flight on its set, after which the urgent
+       request goes first
+     - 10
+   * - ``Zr``
+     - response slots of its core: first beat 13 cycles after selection,
+       then the second beat, each with ready low for 2 cycles
+     - 18
+   * - ``Zs``
+     - a snoop probe phase of its line: probe and ack 5, tracker offer 2,
+       first offer cycle 1, the completion pass behind the set in use and
+       the other MSHR ((1 + ``M``) x ``H``), T0 to T4 4
+     - 42
+   * - ``Q``
+     - one urgent wait: an active hold before and after each suspension, and
+       one suspension of each kind (3 x ``P`` + ``Zr`` + ``Zs``)
+     - 90
+   * - ``T``
+     - one turn of a new request or one wake: ``U``, one urgent wait of the
+       other request and its own (``U`` + 2 x ``Q``)
+     - 212
+   * - ``Lm``
+     - an MSHR from allocation to the T4 of its completion pass: probes 5,
+       FREQ 2, fill 5, the completion pass behind the set in use, the other
+       MSHR and two urgent requests (4 x ``H``), a snoop probe phase of its
+       line (``Zs``), T0 to T4 4
+     - 98
 
-Simulations of the harness show waits past the 8-bit age of the harness.
-With seed 11 and a snoop chance of 0.3 (600 steps), a WRITE_PARTIAL of core
-0 to line 0x008 accepted at step 35 got its ack at step 332, 297 cycles
-later. It waited in the request buffer from step 38 to step 268, while 49
-passes took the bank: 16 snoop lookups and 7 snoop completions, 9 completion
-passes, and 17 passes of older requests of its core, of woken replays and of
-the other core's turns. It then parked behind the MSHR of its line at step
-273, was woken and replayed at step 291, and its MSHR's completion pass and
-ack followed. The request was eligible in 15 of the cycles in which T0 took
-another pass. The table lists every pass that T0 took while it waited.
+A request of the harness waits behind at most its core's three older
+requests and the other core's turns between them, and a parked request
+behind the other wakes of the replay queue, which offers one wake at a time.
 
-.. list-table:: Passes ahead of the WRITE_PARTIAL of seed 11
-   :header-rows: 1
-   :widths: 14 86
-
-   * - Steps
-     - Passes
-   * - 46 to 64
-     - replays of core 0 (46, 63) and core 1 (47), completion passes of
-       MSHR 1 (53) and MSHR 0 (64), a new request of core 1 (57)
-   * - 72 to 109
-     - snoop lookups of 0x008 (72) and 0x004 (78, 84, 96, 109), the snoop
-       completion of 0x008 (90), a completion pass of MSHR 1 (103)
-   * - 112 to 147
-     - new requests of core 1 (112, 126) and older requests of core 0 (119,
-       133), a snoop lookup and completion of 0x001 (121, 137), completion
-       passes (140, 147)
-   * - 157 to 210
-     - a replay of core 1 (157), snoop lookups of 0x001, 0x008, 0x004 and
-       0x000 (159, 167, 173, 179), snoop completions (176, 192, 201), new
-       requests of core 1 (183, 186) and an older request of core 0 (190),
-       completion passes (200, 208), a replay of core 0 (210)
-   * - 218 to 263
-     - a new request of core 1 (218), snoop lookups of 0x001, 0x008 and
-       0x000 (219, 224, 225, 231, 249, 261), an older request of core 0
-       (232), completion passes (238, 239), snoop completions (248, 263), a
-       replay of core 0 (255)
-   * - 268
-     - the WRITE_PARTIAL With the default chances, seeds 2 and 5 reached 168 and 181
-cycles in 1,000 steps. ``p_txn_bound`` therefore keeps its bound of 96
-cycles and stays a known failure, which the tasks of start states ``c``,
-``e`` and ``g`` show (see `Results`_).
-
-The wait of a snoop is bounded by the longer chain below, with two gaps
-that are described below the table. A snoop never waits for a request,
-because snoop passes rank above recoveries, replays and new requests at T0
-and the snoop tracker takes no MSHR. Ahead of a snoop at T0 are only the pass
-in flight on its set, the completion passes of the MSHRs, and snoops of other
-lines of its set. A new completion pass on its set needs an MSHR that a
-request pass on that set allocated, and that pass ranks below the snoop, so
-at most ``MSHRS_PER_BANK`` completion passes go first. On its own line the
-snoop waits only for a probe phase or a completion pass of an MSHR that needs
-nothing more from the fabric (section Snoops of the interface specification),
-which the probe acks of the L1s end (L1 duties 1 and 2). Home-node duty 9
-keeps the snoops of a line down to two between fills, and duty 5 drains the
-answer. The table gives the longest chain at the proof configuration with the
-latencies of the harness models (a probe ack within 3 cycles of the probe,
-ready held low for at most 2 cycles).
-
-.. list-table:: Longest snoop wait at the proof configuration
+.. list-table:: Request chain, ``TXN_BOUND``
    :header-rows: 1
    :widths: 76 24
 
-   * - Step
+   * - Link
      - Cycles
-   * - FSNP transfer to the bank (tracker entry and send register)
-     - 2
-   * - the pass in flight on the set
-     - 10
-   * - two MSHR completion passes
-     - 20
-   * - snoops of the two other lines of set 0, each a lookup pass, a probe
-       phase of up to 12 cycles and a completion pass
-     - 64
-   * - its own lookup, retried behind the probe phase of an MSHR on its line,
-       that MSHR's completion pass, and the wake back to the tracker
-     - 25
-   * - its own lookup pass, probe phase and completion pass
-     - 32
-   * - two completion passes ahead of its completion pass
-     - 20
-   * - the answer and two data beats, with the home node's stalls
-     - 7
-   * - total, ``SNOOP_BOUND``
-     - 180
+   * - port to request buffer
+     - 3
+   * - T0 as a new request, 2 x ``R`` turns of ``T``
+     - 1,696
+   * - T0 to T4
+     - 4
+   * - a park behind an MSHR of its line (``Lm``), a WBB entry (COMP within
+       10 cycles) or an older request in an MSHR
+     - 98
+   * - its wake, 2 x ``R`` wakes of ``T``
+     - 1,696
+   * - its own MSHR, ``Lm``
+     - 98
+   * - its response, ``Zr``
+     - 18
+   * - total
+     - 3,613
 
-A snoop in its probe phase now holds only its own line, so other snoops of
-the set no longer wait for it in that phase. The row of the other snoops
-still stands, because their lookups, retries and completion passes take the
-set ahead of the MSHR completion pass that the waiting snoop needs, in the
-first free cycle as shown above. That also leaves the retry row without a
-strict bound, since the MSHR's completion pass can be held off by retried
-lookups for as long as wakes keep coming, so 180 cycles is the longest chain
-under the rank order and not a proved limit. The longest snoop waits seen in
-simulations of the harness were 99 cycles (seed 5, default chances, 1,000
-steps), 92 cycles (seed 25, the chances of state ``e``, 400 steps) and 82
-cycles (seed 11, snoop chance 0.3, 600 steps). The cover ``c_snoop_wait``
-reaches 80 cycles from state ``e``, so ``p_snoop_progress`` is checked over
-waits up to 80 cycles and is vacuous from 81 to 179.
+While requests are open, the buffer has a turn request or a wake that is
+taken within ``T``. It hits and finishes within ``Zr``, allocates an MSHR
+and finishes within ``Lm`` + ``Zr``, or parks. A park behind an MSHR ends
+with that MSHR's request finishing within ``Lm`` + ``Zr``, and a park behind
+a WBB entry ends within 10 cycles and is followed by the wake within ``T``.
+``PROGRESS_BOUND`` is therefore 2 x ``T`` + 10 + ``Lm`` + ``Zr`` = 550
+cycles.
+
+.. list-table:: Snoop chain, ``SNOOP_BOUND``
+   :header-rows: 1
+   :widths: 76 24
+
+   * - Link
+     - Cycles
+   * - FSNP transfer to the tracker and its offer register
+     - 2
+   * - lookup: two urgent waits (2 x ``Q``), the set in use and the
+       completion passes ((1 + ``M``) x ``H``), first offer cycle 1
+     - 211
+   * - lookup retried behind an MSHR of its line (``Lm``), then a second
+       lookup wait
+     - 309
+   * - probe phase, probe and ack
+     - 5
+   * - completion pass: two urgent requests, the set in use and the
+       completion passes ((3 + ``M``) x ``H``), first offer cycle 1
+     - 51
+   * - T0 to T4
+     - 4
+   * - the answer and two data beats, with the home node's stalls
+     - 6
+   * - total
+     - 588
+
+The chains count one suspension of each kind per urgent wait. A suspension
+can repeat when a completion of the request's core takes its response slot
+again or a lookup of its line is taken during the suspension, and each
+repeat adds at most ``P`` and its wait, which the table does not count. The
+snoop chain exceeds the specification's 500 cycles even at the proof
+configuration. At the default configuration (12 MSHRs, 4 cores) the same
+links with a 64-cycle home node give about 13,900 cycles for a request and
+1,550 for a snoop, so the argument does not show the specification's bounds
+there (see `Known failures`_). The testbench checks those bounds in every
+top-level test.
+
+Simulations of the harness from reset (``lt_fv_stim.py``, 1,000 steps,
+seeds 1 to 30) at the default chances and at a snoop chance of 0.3 gave the
+longest waits below, in steps counted from reset. Yosys checked every
+assertion of the harness while it replayed each witness, and none failed in
+the 60 runs.
+
+.. list-table:: Longest waits in simulations of the harness
+   :header-rows: 1
+   :widths: 28 12 30 30
+
+   * - Wait
+     - Bound
+     - Default chances
+     - Snoop chance 0.3
+   * - request, accepted to its last response transfer
+     - 3,613
+     - 258 (seed 25, steps 490 to 748)
+     - 341 (seed 18, steps 524 to 865)
+   * - snoop, valid to its answer
+     - 588
+     - 112 (seed 5, steps 551 to 663)
+     - 133 (seed 15, steps 787 to 920)
+   * - cycles without a finished request
+     - 550
+     - 76 (seed 4, to step 278)
+     - 72 (seed 19, to step 866)
+
+The longest request wait is longer than before the present arbiter (297
+cycles at seed 11 and a snoop chance of 0.3 in 600 steps). The chains allow
+each turn ``T0_REQ_URGENT`` cycles before its hold, but the traces of these
+runs were not analysed.
+
+The covers ``c_txn_wait`` (95), ``c_progress_wait`` (36) and
+``c_snoop_wait`` (80) stay where the start-state search of states ``c`` and
+``e`` needs them. The bounds are far past the proof depths, so
+``p_txn_bound``, ``p_progress`` and ``p_snoop_progress`` are checked in the
+proofs only up to those cover values and are vacuous above them. The
+directed ``progress`` task keeps its own bounds of 48 and 96 cycles
+(``DIRECTED_PROGRESS_BOUND``, ``DIRECTED_TXN_BOUND``), because core 0 reads
+alone there against a prompt environment without snoops.
 
 Runs
 ----
@@ -752,15 +724,15 @@ its state, so the property is checked over the case and past it.
      - ``p_snoop_answer``, ``p_snoop_progress``
    * - ``c_txn_wait``
      - an open request reaches age ``TXN_WAIT`` (95), one cycle below the
-       bound of ``p_txn_bound``
+       bound of ``p_txn_bound`` in the ``progress`` environment
      - ``p_txn_bound``
    * - ``c_progress_wait``
      - ``PROGRESS_WAIT`` (36) cycles pass without a finished request while
        requests are open
      - ``p_progress``
    * - ``c_snoop_wait``
-     - an open snoop reaches age ``SNOOP_WAIT`` (80). This is below the
-       bound of 180 (see `Progress bounds`_)
+     - an open snoop reaches age ``SNOOP_WAIT`` (80). This is far below the
+       bound of 588 (see `Progress bounds`_)
      - ``p_snoop_progress``
 
    * - ``c_free_victim_alloc``
@@ -832,8 +804,9 @@ Results
 -------
 
 Every result is a bounded model check unless the table says it was proved.
-The figures were measured on the RTL of this revision with the present
-harness, models and start states, in one run of ``run_formal.sh`` at the
+The figures were measured on the RTL before the present T0 arbiter, with
+the harness bounds of that RTL (48, 96 and 180 cycles) and its models and
+start states, in one run of ``run_formal.sh`` at the
 full depths for the tasks of the start states (``FORMAL_TASKS``, two prover
 runs at once, ``FORMAL_TIMEOUT=3000``) and with sby from the task file, on a
 staged copy of the same sources, for the tasks from reset. ``bmc``,
@@ -1068,7 +1041,8 @@ later than the simulation shows it after the prefix (for example
 shorter than the CI depth of its cover task.
 
 ``make formal-ci`` passed in the last clean-clone run of CI on the design
-with the directory recovery and the WBB's one-cycle COMP, in 2,403 s on a
+with the directory recovery and the WBB's one-cycle COMP, before the present
+T0 arbiter, in 2,403 s on a
 machine shared with a layout run: progress to 52, bmc, alloc and stray to
 20, the start-state tasks to 12 to 16, every start-state cover reached but
 ``c_snoop_on_write_back``, and ``p_txn_bound`` failing in step 0 of states
@@ -1191,29 +1165,22 @@ revision's RTL.
 Known failures
 --------------
 
-``run_formal.sh`` lists two failures of the present design as known issues
-of the ``state_*`` tasks, which it reports without failing ``make formal``.
-Every other failure fails the run.
+``run_formal.sh`` still lists ``p_txn_bound`` and ``p_progress`` of the
+``state_*`` tasks as known failures, which it reports without failing ``make
+formal``. Both failed at the harness bounds before this revision (96 and 48
+cycles), which simulations of the harness exceeded. The bounds now follow
+from the chains of `Progress bounds`_ (3,613 and 550 cycles), and no
+simulation of the harness exceeds them, but no proof has been run on them
+yet. Every other failure fails the run.
 
-* ``p_txn_bound`` (96 cycles). No bound follows from the design's rules at
-  the proof configuration, and simulations of the harness show waits of 297
-  cycles (see `Progress bounds`_). States ``c``, ``e`` and ``g`` hold
-  requests that are already older than 96 cycles, so their tasks fail the
-  property in step 0, and state ``e`` is found for such a request.
-* ``p_progress`` (48 cycles) in the environment of the state tasks. A
-  simulation of the harness goes 60 cycles without a finished request,
-  because retried snoop lookups hold off two completion passes (see
-  `Progress bounds`_). Every state task of the last run held it to its
-  depth, but a state found on changed RTL can reach the stall. In the
-  ``progress`` environment, with core 0 alone and no snoops, it held through
-  step 57 of that task in the last run, which timed out in step 58.
+The chains of `Progress bounds`_ do not meet the specification's bounds. The
+snoop chain is 588 cycles at the proof configuration, against 500, and at
+the default configuration the chains are far longer than 2,000 and 500
+cycles. The testbench's checker uses the bounds of the specification.
 
-The testbench's checker uses the bounds of the specification (2,000 and 500
-cycles).
-
-``p_snoop_progress`` holds its bound of 180 cycles from every state, but its
-cover reaches 80 cycles (see `Progress bounds`_), so it is vacuous between 81
-and 179 cycles.
+``p_txn_bound``, ``p_progress`` and ``p_snoop_progress`` are checked in the
+proofs only up to their covers (95, 36 and 80 cycles) and are vacuous above
+them.
 
 ``c_snoop_on_write_back`` is not reached from state ``b`` (see `Covers`_),
 and ``run_formal.sh`` lists it as a known miss, which it reports without

@@ -698,11 +698,124 @@ Otherwise lt_tagpipe hides the entry from the snoop decision, which then runs
 on the tag-array rows, and withdraws the WRITE_CLEAN if it has not been
 offered to the fabric port yet.
 
+T0 arbitration
+--------------
+
+T0 takes at most one pass per cycle, the first eligible one in the order of
+the table. A pass checked against the busy sets of the cycle before is also
+compared with the pass that enters T1 in the cycle of selection, and it waits
+one cycle after it is first offered, because its registered check is not
+valid yet.
+
+.. list-table:: Rank at T0
+   :header-rows: 1
+   :widths: 8 60 32
+
+   * - Rank
+     - Pass
+     - Busy sets checked
+   * - 1
+     - a maintenance or scrub pass that has waited ``T0_STARVE_BOUND`` / 4
+       cycles
+     - of the cycle itself
+   * - 2
+     - an urgent wake, then an urgent turn request, in the first cycle in
+       which it is eligible
+     - of the cycle before
+   * - 3
+     - an MSHR completion pass, rotating over the MSHRs
+     - of the cycle before
+   * - 4
+     - a snoop lookup or snoop completion
+     - of the cycle before
+   * - 5
+     - a request-buffer recovery
+     - of the cycle before
+   * - 6
+     - a woken replay
+     - of the cycle before
+   * - 7
+     - a new request (see `New-request order at T0`_)
+     - of the cycle before
+   * - 8
+     - any other maintenance, scrub or internal pass
+     - of the cycle itself
+
+Snoops are checked like completion passes, so in the first cycle in which a
+set is free neither can be taken, and in the next one the rank decides. A
+snoop checked against the busy sets of the cycle itself would win that cycle
+from a waiting completion pass, and a snoop lookup retried behind an MSHR of
+its own line could then hold off the completion pass that it waits for
+without limit. The snoop tracker holds its offer until the bank takes it. In
+the first cycle of an offer T0 takes nothing that ranks below snoops, so that
+no request takes the set ahead of the snoop.
+
+The turn request (the oldest request in RB_NEW of the core whose turn it
+is) and the wake that the replay queue offers each count the cycles that
+they wait. A request whose count reaches ``T0_REQ_URGENT`` (32 cycles) is
+urgent until it is taken. While it is eligible or waits only for its set, its
+hold is active:
+
+* snoop lookups, every other new request and maintenance and scrub passes
+  below rank 1 are held;
+* in the first cycle in which it is eligible it is taken (rank 2).
+
+Completion passes, snoop completions, recoveries, wakes and internal passes
+still go while it waits for its set. The hold is suspended while the urgent
+request waits for anything else (response slots of its core, a snoop probe
+phase of its line, a recovery of its set), while the directory recovery
+queue is short of room, and while a maintenance or scrub pass is urgent. The
+reason is that a held lookup keeps every other snoop of the bank out of the
+tracker's single offer, and such a wait can need one of those snoop
+completions. An L1 can also stall its responses for far longer than a snoop
+may wait.
+
+Neither count advances while the recovery queue is short of room or while
+the other request is urgent. At most two urgent waits therefore follow each
+other, and then snoop lookups have ``T0_REQ_URGENT`` cycles before the next
+hold. ``T0_REQ_URGENT`` is twice ``T0_STARVE_BOUND``, because a hit returns
+its core's response slot about one hit latency after its selection, and a
+turn request that waits only for that slot must not hold the other cores.
+
+The tag pipeline checker states each rule as an assertion in every
+simulation.
+
+.. list-table:: Assertions of T0
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Assertion
+     - Rule
+   * - ``a_snoop_offer_held``
+     - a snoop offer keeps its address and kind until the bank takes it
+   * - ``a_snoop_set_free_before``
+     - a snoop is taken only into a set that was free in the cycle before
+   * - ``a_completion_bound``
+     - an eligible completion pass is taken before ``MSHRS_PER_BANK`` other
+       completion passes go. Passes of rank 1 and 2 are not counted, because
+       the maintenance rule and the urgency counters limit them
+   * - ``a_snoop_lookup_bound``
+     - an eligible snoop lookup that no hold keeps back is taken before
+       ``MSHRS_PER_BANK`` + 1 completion passes go. No MSHR can be allocated
+       meanwhile, because every pass that allocates one ranks below it
+   * - ``a_urgent_first``
+     - an urgent turn request or wake is taken in every cycle in which it is
+       eligible and T0 can take a pass
+   * - ``a_turn_oldest_first``
+     - no other new request is taken while the turn request is eligible
+
+Covers count an urgent turn request and an urgent wake that are taken
+(``c_turn_urgent_taken``, ``c_wake_urgent_taken``), a snoop lookup held by
+an urgent request (``c_snoop_held_by_urgency``) and a lookup taken while a
+hold is suspended (``c_snoop_let_go``). The chains that these rules bound
+are given in Formal verification, Progress bounds.
+
 New-request order at T0
 -----------------------
 
-T0 takes a new request only in a cycle in which no completion, snoop,
-recovery, woken replay or waiting maintenance pass is eligible. Among the new
+Apart from an urgent turn request, T0 takes a new request only in a cycle
+in which no completion, snoop, recovery, woken replay or waiting maintenance
+pass is eligible. Among the new
 requests it takes the oldest eligible request of the first core at or after
 the core pointer that has one. The turn belongs to the first core at or after
 the pointer with a request in RB_NEW, and the pointer moves past that core

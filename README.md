@@ -131,8 +131,8 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | unloaded hit, request transfer to first response beat | at most 14 cycles | 13 cycles | `make test` (`perf_hit_latency`) |
 | random-address hits from four cores, L1s dropping clean lines silently | at least 0.85 of two lines per cycle | 0.882 | `make test` (`perf_random_hits`) |
 | the same with L1s that send EVICT | reported | 0.613 | `make test` (`perf_random_hits_evict`) |
-| all-miss loads, FDAT_UP cycles with a fill beat, 64-cycle home node | at least 0.80 | 0.984 | `make test` (`perf_all_miss`) |
-| the same with dirty victims | reported | 0.917 | `make test` (`perf_all_miss_dirty`) |
+| all-miss loads, FDAT_UP cycles with a fill beat, 64-cycle home node | at least 0.80 | 0.991 | `make test` (`perf_all_miss`) |
+| the same with dirty victims | reported | 0.914 | `make test` (`perf_all_miss_dirty`) |
 | isolation, victim hit rate shared over alone (Equation 4.1 of Understanding Cache Interference, Section 4.7.2), streaming aggressor on core 3 | at least 0.98 | 1.0000 (default), 0.9823 (8 cores, 16 ways) | `make test` (`part_isolation`) |
 | line coverage of the shipped RTL | at least 90% | 99.6% (4,182 of 4,199 lines, 29 excluded with their reasons) | `make coverage` |
 | branch coverage of the shipped RTL | at least 90% | 98.5% (1,689 of 1,715 branch points, 10 excluded) | `make coverage` |
@@ -144,7 +144,7 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | message model | no error, under 5 minutes | 2,044,756 states, 7,878,058 rules fired in 185 s, no error | `make model` |
 | pipeline model, clean run (2 ways) | no error, under 5 minutes | 1,381,194 states, 3,658,969 rules fired in 61 s, no error | `make model` |
 | pipeline model, snoop run (2 ways, 3 lines, per-line snoop hold) | no error, under 5 minutes | 1,544,590 states, 4,331,160 rules fired in 180 s, no error | `make model` |
-| proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank | bounded, with the depth stated and every cover reached | `make formal` depths on the RTL before this revision's directory recovery and WBB timing change, start states found by search: bmc 28, stray 28, stray_evict 62, r3_copy fails at step 57 as required, states a, b, c, d, e and g 18, 18, 16, 16, 18 and 16, state_alloc 20, and every cover of the start states reached but `c_snoop_on_write_back`, a known miss. progress (59) and alloc (31) timed out after 50 minutes in steps 58 and 28 on a machine at a load of 40 to 50. `p_txn_bound` and `p_progress` fail as known issues of the state tasks, and `p_snoop_progress` is vacuous above 80 cycles. abc pdr proved `p_fill_ready`, `p_config_write` and `p_connect` on the RTL before this revision. `make formal-ci` passed in the last clean-clone CI run on this revision's design (progress 52, bmc, alloc and stray 20, the start-state tasks 12 to 16, every start-state cover reached but `c_snoop_on_write_back`, and `p_txn_bound` failing in step 0 of states c, e and g as a known issue) (see Known issues) | `make formal`, `make formal-ci` |
+| proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank | bounded, with the depth stated and every cover reached | `make formal` depths on the RTL before this revision's directory recovery and WBB timing change, start states found by search: bmc 28, stray 28, stray_evict 62, r3_copy fails at step 57 as required, states a, b, c, d, e and g 18, 18, 16, 16, 18 and 16, state_alloc 20, and every cover of the start states reached but `c_snoop_on_write_back`, a known miss. progress (59) and alloc (31) timed out after 50 minutes in steps 58 and 28 on a machine at a load of 40 to 50. `p_txn_bound` and `p_progress`, at the harness bounds of that RTL (96 and 48 cycles), fail as known issues of the state tasks, and `p_snoop_progress` is vacuous above 80 cycles. abc pdr proved `p_fill_ready`, `p_config_write` and `p_connect` on the RTL before this revision. `make formal-ci` passed in the last clean-clone CI run on the design before the present T0 arbiter (progress 52, bmc, alloc and stray 20, the start-state tasks 12 to 16, every start-state cover reached but `c_snoop_on_write_back`, and `p_txn_bound` failing in step 0 of states c, e and g as a known issue) (see Known issues) | `make formal`, `make formal-ci` |
 | deliberate test bugs (mutants) | every row killed, at most two waived | 31 of 33 killed, M23 and M33 waived (see Known issues). M30 left the table because its line is gone | `make mutants` (all 33 rows) |
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with two checker threads. With two threads the count of states before an error changes from run to run.
@@ -174,8 +174,10 @@ Checks that fail or are not met:
 
 - `make pnr` has not passed on this revision. Run as one `make pnr` on the RTL with the directory recovery, the setting of the tenth attempt left 97 router DRC violations (eleventh attempt), 94 of them on V4 and M4 between nets of the utility monitor and obstructions, so the V4 obstruction over the macro pins is not enough. The router left DRC violations at the pins of the first shadow-tag macro of the utility monitor in the fourth to eighth attempts (34 to 425), where the wires to the pins reached over the macro's own M4 supply rails. With V4 kept off the macros' pins the ninth and tenth attempts routed clean, with setup met at both corners, the proofs and the gate-level tests passed, but hold after routing missed by 8.0 ps at BC with a hold margin of 10 ps (ninth) and by 0.3 ps at one input at WC with 30 ps (tenth, the configuration of this revision). Neither ran as one `make pnr`: each took the earlier attempt's design from the stage it changed. The third attempt, on an earlier state of this revision without the payload's check bits, passed every step. The V4 obstruction stops every via onto a macro pin, which only the shadow-tag macro needs. The router's check is the only DRC check of the layout, and neither LVS nor an analysis of the power grid has been run. The fake macros have one timing view, which the flow reads at both corners. The layout covers one bank, so wires between four banks and the cluster units are measured nowhere. The hold uncertainty of the layout is 10 ps, against 50 ps for setup, because hold compares launch and capture on the same edge.
 - 14 of the 287 cover points of the test plan are not hit by the coverage list (`make coverage`), so the test plan's rule that every listed bin is hit is not met. Five need a SNP_SHARED of a line that this L2 holds in S. The home model now follows home-node duty 9, which sends SNP_SHARED only for a line the home node lists this L2 as owning, so four of them (`snp_shared_x_tag_x_s` of `cg_snoop_lookup` and the three S rows of SNP_SHARED in `cg_snoop_tag`) can no longer be reached by a home node that follows its duties, and the fifth (`snp_shared_x_mshr_s_copy_x_s`) needs such a snoop to meet the refetch of a probing hit's clean line, which no test times. The test plan keeps these bins until it is decided whether they leave it. Nine more were hit by the list before the directory recovery, the WBB's one-cycle COMP and the home model's duty 9 changed its timing and random streams, and are not hit in the last clean-clone run: a RD_UNIQUE on a rebuilt directory entry of an M line (which `dir_dbe_rebuilt_requests` ordered before the recovery existed), a SNP_SHARED of an E line with one holder, six error bins of given finders (tag and directory errors found first by a completion pass, a data error found by a probing hit or a victim read, a PLRU double-bit error found by the scrubber) and a full probe queue. Each is listed in `dv/coverage/cover_points_known.list` with its reason, and `make coverage` reports them as known misses without failing, the way the runner treats a known failure.
-- The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`) on the RTL before this revision. pdr on the others and k-induction with Yices at depth 20 gave no answer within their 30-minute budgets, and neither was tried again on this revision. From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from start states, which is sound as a bounded check of the traces through those states and says nothing of other traces. The proof script now finds each start state by simulating the harness until the covers of that state are reached (Formal verification, Start states), so the states follow RTL changes, but a change that makes a cover rarer than its state's search can find fails the proof step until the state's options are chosen again. Two proof-harness bounds are known failures of the state tasks, because simulations of the harness itself exceed them: `p_progress` (48 cycles), which a run goes 60 cycles past without a finished request (seed 5, steps 240 to 301), and `p_txn_bound` (96 cycles), where a WRITE_PARTIAL of core 0 waited 297 cycles (seed 11, snoop chance 0.3, accepted at step 35, acked at step 332, behind 49 passes of which 23 were snoop passes). No bound for a request's wait follows from the design's rules at the proof configuration (Formal verification, Progress bounds, lists the chain and the passes of that trace by step). `p_snoop_progress` holds at 180 cycles, but its cover reaches 80 cycles, so it is vacuous from 81 to 179. The longest snoop wait seen in a simulation was 99 cycles. `c_snoop_on_write_back` (a snoop of a WRITE_BACK waiting on FREQ) is not reached from any start state: no simulation of this revision showed one, and the prover did not add one from state b, so `p_snoop_answer`, `p_fabric_legal` and `p_snoop_progress` are vacuous for that race. `r3_copy`, `stray_evict` and the allocation state now run only in `make formal`, to keep `make formal-ci` short, and `make formal-ci` passed in the last clean-clone CI run on this revision's design. In the last run of the full depths, `progress` and `alloc` timed out after 50 minutes (bounded through steps 57 and 27) on a heavily loaded machine, so `make formal` did not pass.
-- At T0 a snoop pass is checked against the busy sets of the cycle itself, and a completion pass, woken replay or new request against those of the cycle before (`cpl_held_q`, `slot_held_q` in lt_tp_arb), so in the first free cycle of a set only a snoop can be taken, ahead of a waiting completion pass that ranks above it. A snoop lookup that is retried behind an MSHR on its own line then holds off the completion pass that it waits for whenever a bank wake offers it again in that cycle, and nothing limits the retries. In a simulation of the proof harness (seed 5, default chances, 1,000 steps) the completion passes of lines 0x004 and 0x000 waited from steps 260 and 268 while snoop passes took set 0 in its first free cycle at steps 265, 271, 277 and 283, and the completion pass of line 0x000 was taken at step 290 only because no snoop was offered then, so that no request finished from step 240 to step 301 and `p_progress` failed. A change that checks snoops against the registered busy sets as well, with T0 taking nothing below a snoop in the first cycle of its offer, was tried and left out: in simulations of the harness (seeds 1 to 20) it cut the longest wait of a completion pass from 59 to 23 cycles, but requests still waited up to 313 cycles and gaps without a finished request reached 80 cycles, because snoop passes rank above new requests, and the extra cycle per snoop offer makes the longest snoop chain 183 cycles, past the 180 of `p_snoop_progress`. The bank RTL was left unchanged.
+- The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`) on the RTL before this revision. pdr on the others and k-induction with Yices at depth 20 gave no answer within their 30-minute budgets, and neither was tried again on this revision. From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from start states, which is sound as a bounded check of the traces through those states and says nothing of other traces. The proof script now finds each start state by simulating the harness until the covers of that state are reached (Formal verification, Start states), so the states follow RTL changes, but a change that makes a cover rarer than its state's search can find fails the proof step until the state's options are chosen again. The progress bounds of the harness follow from the chains of the T0 arbiter at the proof configuration (Formal verification, Progress bounds): 550 cycles without a finished request (`p_progress`), 3,613 cycles for a request (`p_txn_bound`) and 588 for a snoop (`p_snoop_progress`), with 12-bit ages, while the directed `progress` task keeps 48 and 96 cycles. These bounds are far past the proof depths, and the covers stay at 36, 95 and 80 cycles, where the start-state search needs them, so the three properties are vacuous above those values. In simulations of the harness from reset (seeds 1 to 30 at the default chances and at a snoop chance of 0.3, 1,000 steps) the longest request wait was 341 cycles, the longest snoop wait 133 cycles and the longest stretch without a finished request 76 cycles, and no harness assertion failed. The request wait is longer than the 297 cycles seen before the present arbiter, and why was not traced. `c_snoop_on_write_back` (a snoop of a WRITE_BACK waiting on FREQ) is not reached from any start state: no simulation of this revision showed one, and the prover did not add one from state b, so `p_snoop_answer`, `p_fabric_legal` and `p_snoop_progress` are vacuous for that race. `r3_copy`, `stray_evict` and the allocation state now run only in `make formal`, to keep `make formal-ci` short, and `make formal-ci` passed in the last clean-clone CI run on the design before the present T0 arbiter. No proof has been run on the present arbiter yet. In the last run of the full depths, `progress` and `alloc` timed out after 50 minutes (bounded through steps 57 and 27) on a heavily loaded machine, so `make formal` did not pass.
+- The chains of the T0 arbiter (Formal verification, Progress bounds) give no bound within the specification's figures. At the proof configuration a snoop's chain is 588 cycles against 500, and at the default configuration the same links give about 13,900 cycles for a request and 1,550 for a snoop. The chains also count only one suspension of each kind per urgent wait, although a completion of the request's core can take its response slot again, or a lookup of its line can be taken, during a suspension. Only the measured waits meet the specification (the testbench checks 2,000 and 500 cycles in every top-level test).
+- While an urgent turn request or wake holds snoop lookups, a held lookup stays in the snoop tracker's offer register of its bank, so the other snoops of that bank, completions included, cannot be offered until the hold ends. The hold is suspended whenever the urgent request waits for anything but its set, so this delays snoops but cannot deadlock them.
+- Maintenance, scrub and internal passes are still checked against the busy sets of the cycle itself, so such a pass can take the first free cycle of a set ahead of a waiting completion pass, snoop or urgent request of higher rank. Each such pass delays them by one set hold, and none arise at the proof configuration.
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
 - `perf_random_hits_evict` (0.613) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
 - The isolation ratio at 8 cores and 16 ways is 0.9823, only just above the 0.98 target, after the pipeline timing changes (0.9947 before them).
@@ -220,7 +222,7 @@ Weaknesses found by reading or by runs:
 - A beat 0 of an M probe ack followed by another beat 0 of the same core is dropped without a report, and a beat 1 is matched to the beat 0 before it without comparing IDs, as the specification states. A broken M ack is reported only when a beat 1 comes without its beat 0, and the probe it belonged to stays open.
 - The protocol-error edge tests run their random traffic in every bank but the one they inject into, so no other request shares that bank's MSHRs, WBB entries or probe IDs while the errors come. The round under traffic is left out on one-bank configurations, and `prot_same_cycle` runs with the block idle only.
 - The coherence checker leaves out of a snoop's 500 cycles the cycles in which the core with an open request to the snooped line refuses an offered response, and those in which a core that holds the line, has an open request to it or has an unanswered probe of it refuses an offered probe (L1 duty 2). The second rule also pauses a snoop that does not need that core's probe. `stall_prb` (default, seed 1) needs it since the snoop hold became per line: a snoop there waited for another issuer's probe phase on its line and then its own probe, each behind probe-channel stalls of 200 to 330 cycles, and reached 516 counted cycles before the rule. The open request was added to the probe rule when the same test, under the home model that follows duty 9, had a probe of the snooped line wait 467 cycles behind PRB stalls of a core whose EVICT of the line was in flight, which the directory still listed.
-- While a core's oldest new request is held at T0, that core keeps its turn and its younger requests go ahead of other cores' requests. The wait of a request is bounded by the turns of the other cores and of its own core's older requests, but fairness among the other cores is only round-robin across turns.
+- While a core's oldest new request is held at T0, that core keeps its turn and its younger requests go ahead of other cores' requests until that request is urgent. The wait of a request is bounded by the turns of the other cores and of its own core's older requests, each of which the urgency hold bounds, but fairness among the other cores is only round-robin across turns.
 - The home model checks its own duties 1, 2, 9 and 10 as it runs. Duties 3 to 8 are kept by the model's structure and have no self-check named by duty. The specification gives no figure for the FREQ bound of duty 10, so the model fails a test where a FREQ request waits 2,000 cycles, the response bound, and prints the longest wait of each test. In the top-level list the longest wait was 749 cycles, in `prot_err_causes` (small), which holds FREQ ready low on purpose, and random back-pressure with the stalls of `stall_freq` stayed under 240 cycles.
 - Under duty 9 no SNP_SHARED reaches a line that this L2 holds in S, so the snoop table's SNP_SHARED case against the S copy of an upgrading MSHR, with or without a directory double-bit error, is not reached at the top level, and five cover bins of SNP_SHARED on an S line are known misses. `dir_dbe_snp_shared_lookup` and the peer-read cases of `dir_dbe_upgrade_snoop` now put a peer read ahead of the READ_UNIQUE that the home node serves without a snoop, and check that no snoop was sent and that the read came before the fill.
 - `reset_first_cycle` lists a line for this L2 while the port is disconnected, so that a snoop waits in the first connected cycle. The connect sequence of duty 8 makes the home node forget every line, so no home node that follows the duties can snoop in that cycle, and the test steps outside them on purpose.
