@@ -140,7 +140,7 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | line coverage of the shipped RTL | at least 90% | 99.6% (4,183 of 4,199 lines, 29 excluded with their reasons) | `make coverage` |
 | branch coverage of the shipped RTL | at least 90% | 98.6% (1,691 of 1,715 branch points, 10 excluded) | `make coverage` |
 | cover points of the test plan | every listed bin hit | 282 of the 287 listed bins hit. The other 5 are known misses (see Known issues) | `make coverage` |
-| clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | met: worst setup slack 91 ps, no failing endpoint | `make synth` |
+| clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | met: worst setup slack 156 ps, no failing endpoint | `make synth` |
 | layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | this revision, eleventh attempt (one `make pnr` on the RTL with the directory recovery, with the tenth attempt's setting): 97 router DRC violations on V4 and M4 between nets of the utility monitor and obstructions, so the check fails and no routed slack is measured. Tenth attempt (the layout of the RTL before the recovery, run from the clock tree on): every net routed, no router DRC violation, worst setup slack 570.2 ps (WC) and 694.3 ps (BC), worst hold slack 7.3 ps (BC) and missed at WC, -0.3 ps at one input, so the check fails. The ninth, with a hold margin of 10 ps, missed hold at BC by 8.0 ps, and the sixth to eighth left 425, 81 and 66 router DRC violations at the pins of one shadow-tag macro. Third attempt, on an earlier state of this revision before the request payload took its check bits: every step passed | `make pnr` |
 | layout netlist equal to its RTL | a proof | ninth attempt: each of the 15 units of the synthesized netlist proved equal to its RTL (`make pnr-eq-units`, 3 to 107 s each). Ninth and tenth attempts: the routed netlist proved equal to the synthesized one, 152,427 points and 71 macros at their pins (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
 | routed layout netlist from unknown start values | one top-level test passes, every control output known out of reset | ninth and tenth attempts: `smoke_read_miss` and `rand_shared` (layout configuration) pass on the routed netlist with its clock tree and hold buffers, zero delay, with no unknown control output | `make pnr-gate` |
@@ -152,16 +152,16 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with two checker threads. With two threads the count of states before an error changes from run to run.
 
-`make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output, counted from the clock at the reset synchronizer, and no timing of the asynchronous reset pins before placement). The last run, on the design of this revision, gave 1,067,438 um2 in 1,075,147 cells, of which 721 are RAM macros, with 188,530 flip-flops, and this worst setup slack per path group:
+`make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output, counted from the clock at the reset synchronizer, and no timing of the asynchronous reset pins before placement). The last run, on the design of this revision, gave 1,067,917 um2 in 1,079,877 cells, of which 721 are RAM macros, with 188,650 flip-flops, and this worst setup slack per path group:
 
 | Path group | Worst slack | Make target |
 | --- | --- | --- |
-| input to register | 92 ps | `make synth` |
-| register to register | 91 ps | `make synth` |
-| register to output | 1,193 ps | `make synth` |
-| input to output | 763 ps | `make synth` |
+| input to register | 321 ps | `make synth` |
+| register to register | 156 ps | `make synth` |
+| register to output | 1,199 ps | `make synth` |
+| input to output | 748 ps | `make synth` |
 
-The clock is met with 91 ps and a total negative slack of 0, and the worst path runs from the T4 hit way of a bank into the MSHR reservation of its directory recovery. The design before this revision met the clock with 79 ps. Three runs were made on the way: with the directory-error probes, the per-line snoop hold and the two new SECDED arrays, -41 ps with 158 failing endpoints, all from the decoded maintenance sub-operation at T4 into the directory write row; with that decode moved to T3 and the T5 write rows loaded without an enable, -67 ps with 10 failing endpoints (the data unit's queue RAM read row and WBB flags, from the T4 hit way); and with the clean's rebuild of a directory entry from its acks added, which muxes the probe acks' prior states into the directory row of a merge pass, -91 ps with 26 failing endpoints and a total of -2,040 ps, all bits of the T5 directory write row, on the path from a COMP matched in the fabric unit through the same-cycle WBB release into the T4 decision. Two more runs mended it. First, the WBB takes every COMP and data-sent notice one cycle after it reaches the bank, decoded per entry into flops, so the release by a COMP starts from those flops. That run gave -199 ps with 193 failing endpoints and a total of -11,421 ps, from the decoded internal pass at T4 through the release by a clean's finish pass into the snoop and request rows, and on into the directory and tag write rows. Then the T4 match of the WBB was made to drop only entries released from outside the pipeline, because the finish pass is the only pass that releases an entry at its own T4 and reads none of those matches, which gave 124 ps. With the directory recovery added, a run gave -17 ps with 6 failing endpoints, all in the error log, from `apb_penable` through the log pop and the tail pointer into the log's entries. The tail is now taken from the registered head and count, which is the same address, and that run gave the figures above. The request payload RAM is read at T2 and corrected at T3, and the data unit's operation queue and the shadow tags are now RAM macros, so none of them is among the 2,000 worst endpoints. The slack of a path moves by tens of picoseconds between nearly identical runs, because the estimate leaves high-fanout nets unbuffered.
+The clock is met with 156 ps and a total negative slack of 0, and the worst path runs from the fill-beat count of an MSHR into the T5 tag write row of its bank. That run was made on the design with the present T0 arbiter. The run before it, on the same design with the arbiter before it, met the clock with 91 ps, its worst path from the T4 hit way of a bank into the MSHR reservation of its directory recovery, and the design before this revision met it with 79 ps. Three runs were made on the way: with the directory-error probes, the per-line snoop hold and the two new SECDED arrays, -41 ps with 158 failing endpoints, all from the decoded maintenance sub-operation at T4 into the directory write row; with that decode moved to T3 and the T5 write rows loaded without an enable, -67 ps with 10 failing endpoints (the data unit's queue RAM read row and WBB flags, from the T4 hit way); and with the clean's rebuild of a directory entry from its acks added, which muxes the probe acks' prior states into the directory row of a merge pass, -91 ps with 26 failing endpoints and a total of -2,040 ps, all bits of the T5 directory write row, on the path from a COMP matched in the fabric unit through the same-cycle WBB release into the T4 decision. Two more runs mended it. First, the WBB takes every COMP and data-sent notice one cycle after it reaches the bank, decoded per entry into flops, so the release by a COMP starts from those flops. That run gave -199 ps with 193 failing endpoints and a total of -11,421 ps, from the decoded internal pass at T4 through the release by a clean's finish pass into the snoop and request rows, and on into the directory and tag write rows. Then the T4 match of the WBB was made to drop only entries released from outside the pipeline, because the finish pass is the only pass that releases an entry at its own T4 and reads none of those matches, which gave 124 ps. With the directory recovery added, a run gave -17 ps with 6 failing endpoints, all in the error log, from `apb_penable` through the log pop and the tail pointer into the log's entries. The tail is now taken from the registered head and count, which is the same address, and that run gave the figures above. The request payload RAM is read at T2 and corrected at T3, and the data unit's operation queue and the shadow tags are now RAM macros, so none of them is among the 2,000 worst endpoints. The slack of a path moves by tens of picoseconds between nearly identical runs, because the estimate leaves high-fanout nets unbuffered.
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
