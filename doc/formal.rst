@@ -234,7 +234,7 @@ the next seed is tried, and the script fails when none of the seeds given
 through every listed cover, the prover can follow it to each of them. In the
 runs of this revision it reached a cover that depends on the inputs of a step
 two steps later than the simulation shows it after the prefix, so every
-window is three steps shorter than the CI depth of the cover task of its
+window is at least three steps shorter than the CI depth of the cover task of its
 state. The script prints the seed and prefix taken, the step of each cover
 after it, and the content of each state before the tasks start.
 
@@ -734,6 +734,14 @@ its state, so the property is checked over the case and past it.
      - a snoop is accepted for a line whose WRITE_BACK has left the WBB and
        waits on FREQ or in the fabric unit
      - ``p_snoop_answer``, ``p_fabric_legal``, ``p_snoop_progress``
+   * - ``c_write_back_held``
+     - the home node stalls a WRITE_BACK on FREQ while it lists this L2 as
+       holding the line and has no snoop open on it or offered, so that it
+       can snoop the line in the next cycle
+     - none, state ``b`` is found for it
+   * - ``c_write_back_snoop_answered``
+     - the snoop of ``c_snoop_on_write_back`` is answered
+     - ``p_snoop_answer``, ``p_fabric_legal``, ``p_snoop_progress``
    * - ``c_write_back``
      - the home node accepts a WRITE_BACK
      - ``p_fabric_legal``, ``p_home_view``
@@ -788,12 +796,19 @@ for, and the search guarantees that the simulation reaches them. The cover
 task of state ``d`` also lists ``c_snoop_on_victim``: state ``d`` holds a
 victim in the WBB, and the prover snoops it by choices of its own, which the
 home node allows, where the random stimulus meets a victim with a snoop too
-rarely for a search to find it together with the other covers. State ``b``
-is found five steps before a WRITE_BACK, so that the prover can also snoop
-the WRITE_BACK while it waits on FREQ. It did not, within the 12 steps of
-``state_b_cover``, and no simulation of this revision showed such a snoop in
-about 2,000 steps of the stimulus of ``b``, so ``c_snoop_on_write_back`` is
-the one known miss of the cover tasks (see `Known failures`_).
+rarely for a search to find it together with the other covers.
+
+State ``b`` is found for ``c_write_back_held``, a WRITE_BACK of a victim that
+the home node stalls on FREQ while it may still snoop the line (home-node
+duties 9 and 10), and it is taken as late as the search allows, so that the
+snoop's answer falls within the depth. The prover snoops the line by choices
+of its own, and the snoop meets the WRITE_BACK on FREQ
+(``c_snoop_on_write_back``) and is answered (``c_write_back_snoop_answered``)
+within the depth of ``state_b_cover``. The random stimulus alone never met a
+waiting WRITE_BACK with a snoop in about 6,000 simulated steps with four
+settings of the stimulus, because a victim went out as WRITE_BACK only one to
+four times in 1,000 steps and the home node takes it within 2 cycles when no
+snoop of the line is open.
 
 .. list-table:: Covers of each start state
    :header-rows: 1
@@ -804,7 +819,8 @@ the one known miss of the cover tasks (see `Known failures`_).
    * - ``state_a_cover``
      - ``c_shared_by_two``, ``c_upgrade_of_shared``, ``c_snoop_answered``
    * - ``state_b_cover``
-     - ``c_write_back``, ``c_snoop_on_write_back`` (a known miss)
+     - ``c_write_back``, ``c_snoop_on_write_back``,
+       ``c_write_back_snoop_answered``
    * - ``state_c_cover``
      - ``c_masked_alloc``, ``c_victim_masked_alloc``, ``c_back_invalidate``,
        ``c_progress_wait``
@@ -1215,13 +1231,9 @@ cycles).
 cover reaches 80 cycles (see `Progress bounds`_), so it is vacuous between 81
 and 179 cycles.
 
-``c_snoop_on_write_back`` is not reached from state ``b`` (see `Covers`_),
-and ``run_formal.sh`` lists it as a known miss, which it reports without
-failing. ``p_snoop_answer``, ``p_fabric_legal`` and ``p_snoop_progress`` are
-therefore vacuous for a snoop that meets a WRITE_BACK waiting on FREQ. The
-test plan lists ``model_snp_wbb_sent`` for a snoop that finds a WBB entry
-whose WRITE_BACK has been sent. A cover that is missed and not listed still
-fails the run.
+``run_formal.sh`` can also list a cover that a start state does not reach as
+a known miss, which it reports without failing, and it lists none on this
+revision. A cover that is missed and not listed fails the run.
 
 What is left out
 ----------------

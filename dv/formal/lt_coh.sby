@@ -58,7 +58,7 @@ state_d: depth 16
 state_e: depth 18
 state_g: depth 16
 state_a_cover: depth 15
-state_b_cover: depth 12
+state_b_cover: depth 16
 state_c_cover: depth 10
 state_d_cover: depth 12
 state_e_cover: depth 15

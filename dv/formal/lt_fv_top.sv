@@ -831,6 +831,47 @@ module lt_fv_top #(
   assign cov_snoop_on_write_back = rst_n && snoop_on_write_back;
   c_snoop_on_write_back :
   cover property (@(posedge clk) cov_snoop_on_write_back);
+
+  // Find a WRITE_BACK that the home node stalls on FREQ while it may still snoop the line
+  logic write_back_held;
+
+  always_comb begin
+    write_back_held = 1'b0;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      if (fab_req_valid && !fab_req_ready && fab_req_opcode == FOP_WRITE_BACK &&
+          fab_req_addr == LINE_ADDR[line*LA_W+:LA_W] && home_view[2*line+:2] != 2'd0 &&
+          !snoop_open[line] && !fab_snp_valid)
+        write_back_held = 1'b1;
+    end
+  end
+
+  logic cov_write_back_held;
+  assign cov_write_back_held = rst_n && write_back_held;
+  c_write_back_held :
+  cover property (@(posedge clk) cov_write_back_held);
+
+  // Keep the ID of a snoop that met a waiting WRITE_BACK until its answer
+  logic race_open_q;
+  logic [7:0] race_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      race_open_q <= 1'b0;
+      race_id_q   <= '0;
+    end else if (snoop_on_write_back) begin
+      race_open_q <= 1'b1;
+      race_id_q   <= fab_snp_id;
+    end else if (fab_srsp_valid && fab_srsp_ready && fab_srsp_kind == FSRSP_SNP_RESP &&
+                 fab_srsp_id == race_id_q) begin
+      race_open_q <= 1'b0;
+    end
+  end
+
+  logic cov_write_back_snoop_answered;
+  assign cov_write_back_snoop_answered = rst_n && race_open_q && fab_srsp_valid && fab_srsp_ready &&
+      fab_srsp_kind == FSRSP_SNP_RESP && fab_srsp_id == race_id_q;
+  c_write_back_snoop_answered :
+  cover property (@(posedge clk) cov_write_back_snoop_answered);
   logic cov_back_invalidate;
   assign cov_back_invalidate = rst_n && back_invalidate;
   c_back_invalidate :

@@ -64,7 +64,7 @@ bmc product 20 pass
 stray_evict product - pass
 stray product 20 pass
 state_a_cover product 15 cover:c_shared_by_two,c_upgrade_of_shared,c_snoop_answered
-state_b_cover product 12 cover:c_write_back,c_snoop_on_write_back
+state_b_cover product 16 cover:c_write_back,c_snoop_on_write_back,c_write_back_snoop_answered
 state_c_cover product 10 cover:c_masked_alloc,c_victim_masked_alloc,c_back_invalidate,c_progress_wait
 state_d_cover product 12 cover:c_owned,c_owned_read_by_other,c_snoop_on_victim
 state_e_cover product 15 cover:c_txn_wait,c_snoop_wait
@@ -85,9 +85,8 @@ known="state_a:p_txn_bound state_b:p_txn_bound state_c:p_txn_bound state_d:p_txn
 state_g:p_txn_bound state_a:p_progress state_b:p_progress state_c:p_progress state_d:p_progress
 state_e:p_progress state_g:p_progress"
 
-# Covers that the start states of the present design do not reach, as task:cover. No simulation
-# meets a WRITE_BACK waiting on FREQ with a snoop, and the prover did not add one from state b.
-known_unreached="state_b_cover:c_snoop_on_write_back"
+# Covers that the start states of the present design do not reach, as task:cover. None at present.
+known_unreached=""
 
 # Properties each kind of task checks
 properties=$(sed -n 's/^ *\(p_[a-z_]*\) :$/\1/p' "$harness")
