@@ -856,8 +856,8 @@ staged copy of the same sources, for the tasks from reset. ``bmc``,
 ``progress`` and ``alloc`` ran on the harness before its covers were given
 the names ``cov_*``, which changes no property. The machine ran other jobs at the same time (a
 load of 40 to 50 on 8 cores), so the run times are far longer than on an
-idle machine and vary between runs. The abc pdr results are from the RTL
-before this revision, and pdr and k-induction were not run again.
+idle machine and vary between runs. The abc pdr and k-induction results
+are those of `Unbounded attempts`_.
 
 .. list-table:: ``make formal`` tasks on this revision
    :header-rows: 1
@@ -1095,40 +1095,67 @@ the CI depths of ``run_formal.sh``.
 Unbounded attempts
 ~~~~~~~~~~~~~~~~~~
 
-The attempts ran on the whole harness of ``bmc`` with every array at the
-proof sizes (4 sets, 4 ways, 2 MSHRs and 8 WBB entries), which is all the
-cutting that the proof configuration allows, and on the 13 safety
-properties of ``bmc`` without ``p_progress``, ``p_txn_bound`` and
-``p_snoop_progress``. After ``memory_map`` the design has about 38,500 state
-bits, most of them data that stays zero. The tasks ``pdr`` and ``kind`` of
-``lt_coh.sby`` hold the second and third attempt. ``run_formal.sh`` does not
-run them, and you run one with ``sby -f -d`` from ``dv/formal`` under a
-wall-clock limit such as ``timeout 1800``, because neither ends by itself.
+The attempts ran on the harness of ``bmc`` and its 13 safety properties,
+every property of ``bmc`` but ``p_progress``, ``p_txn_bound`` and
+``p_snoop_progress``. Every array is already at its proof size (4 sets, 4
+ways and 2 MSHRs per bank). The WBB keeps its 8 entries, because no parameter
+of the design reduces it, so the harness allows no further cut of the arrays.
+After ``memory_map`` the AIG has 37,505 registers. The ternary simulation of
+ABC's ``&scl`` finds 30,387 of them constant from the initial state, the data
+and check bits that stay zero, and about 6,560 registers are left once equal
+registers are merged as well.
+
+The tasks ``pdr``, ``kind`` and ``pdr_coh`` to ``pdr_bank`` of
+``lt_coh.sby`` hold the attempts. ``run_formal.sh`` does not run them, and
+you run one with ``sby -f -d`` from ``dv/formal`` under a wall-clock limit
+such as ``timeout 1200``, because none of them ends by itself. Each group task
+keeps the properties of its group, and its engine runs ``&scl`` before
+``pdr -a``, which proves or refutes each property on its own. A
+counterexample found after ``&scl`` would need a run without it to give a
+trace. The group runs of the table were made with the same Yosys and ABC
+commands on an AIG written per group from the prepared design of ``pdr``,
+and ``pdr_fab`` was also run through sby, where it proved the same three
+properties. Each attempt had 20 minutes of wall-clock time, two at a time, on
+a machine at a load of 20 to 35, on the RTL before the T0 arbiter change of
+this revision. Writing an AIG took 3.5 minutes for ``pdr`` and 9 minutes for
+``pdr_fab`` through sby at that load. Every result below that is not a proof
+is undecided, and no attempt found a counterexample.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 16 56
+   :widths: 26 30 44
 
    * - Attempt
-     - Budget
+     - Properties
      - Result
-   * - abc pdr through sby, after ``scorr``
-     - 30 min
-     - undecided. Preparing the AIG took 22 minutes at that load, and
-       ``scorr`` had not ended when the budget ran out
-   * - abc pdr on the same AIG, without ``scorr``, each property on its own
-       (``pdr -a``)
-     - 25 min
-     - ``p_fill_ready``, ``p_config_write`` and ``p_connect`` proved, in
-       frames 1, 3 and 6, within the first 6 s of the solver. The other 10
-       were undecided at frame 21, with no counterexample, when the budget
-       ran out
-   * - k-induction, smtbmc with Yices, depth 20
-     - 30 min
-     - undecided. The base case held to depth 20 in 1 min 49 s. The
-       induction step came down to length 9 and was still in the solver
-       when the budget ran out. This attempt ran with the home-node model
-       from before duties 9 and 10
+   * - ``pdr``, abc pdr without ``&scl``
+     - all 13
+     - ``p_fill_ready`` (frame 1), ``p_config_write`` and ``p_connect``
+       (frame 3) proved within 4 s of the solver's start. The other 10 were
+       undecided at frame 18 when the 20 minutes ran out
+   * - ``kind``, k-induction, smtbmc with Yices, depth 20
+     - all 13
+     - undecided. The base case held to depth 20 in 56 s. The induction step
+       came down to length 9 in 4 minutes and was still in the solver there
+       when the 20 minutes ran out
+   * - ``pdr_coh``, abc pdr after ``&scl``
+     - ``p_single_writer``, ``p_home_view``, ``p_inclusion``
+     - undecided at frames 16 and 17
+   * - ``pdr_rsp``
+     - ``p_one_response``, ``p_upgrade_ack``, ``p_probe_legal``
+     - undecided at frames 14 to 18
+   * - ``pdr_fab``
+     - ``p_fabric_legal``, ``p_snoop_answer``, ``p_connect``,
+       ``p_fill_ready``, ``p_config_write``
+     - ``p_fill_ready`` (frame 1), ``p_config_write`` and ``p_connect``
+       (frame 2) proved. ``p_fabric_legal`` and ``p_snoop_answer`` undecided
+       at frames 14 and 18
+   * - ``pdr_mask``
+     - ``p_way_mask``
+     - undecided at frame 10
+   * - ``pdr_bank``
+     - ``p_bank_prot_quiet``
+     - undecided at frame 18
 
 Depths
 ~~~~~~

@@ -25,6 +25,11 @@ state_alloc state start_f bmc_state
 state_alloc_cover state start_f cover_state
 pdr
 kind
+pdr_coh pdr_group
+pdr_rsp pdr_group
+pdr_fab pdr_group
+pdr_mask pdr_group
+pdr_bank pdr_group
 
 [options]
 bmc: mode bmc
@@ -40,6 +45,7 @@ alloc_cover: mode cover
 bmc_state: mode bmc
 pdr: mode prove
 kind: mode prove
+pdr_group: mode prove
 cover_state: mode cover
 bmc: depth 28
 progress: depth 59
@@ -83,11 +89,13 @@ bmc_state: smtbmc --keep-going yices
 cover_state: smtbmc yices
 pdr: abc --keep-going pdr
 kind: smtbmc yices
+pdr_group: abc &get; &scl; &put; --keep-going pdr
 
 [script]
 bmc: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top
 pdr: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top
 kind: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top
+pdr_group: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top
 cover: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top
 progress: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G DIRECTED=1
 r3_copy: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G DIRECTED=1
@@ -110,6 +118,12 @@ alloc: cutpoint lt_fv_top/w:u_l2.u_csr.csr_core_part_q %ci1 lt_fv_top/w:u_l2.u_p
 alloc_cover: cutpoint lt_fv_top/w:u_l2.u_csr.csr_core_part_q %ci1 lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 %u lt_fv_top/t:* %i
 pdr: chformal -remove lt_fv_top/c:p_progress lt_fv_top/c:p_txn_bound lt_fv_top/c:p_snoop_progress lt_fv_top/c:p_alloc_mask
 kind: chformal -remove lt_fv_top/c:p_progress lt_fv_top/c:p_txn_bound lt_fv_top/c:p_snoop_progress lt_fv_top/c:p_alloc_mask
+pdr_group: chformal -remove lt_fv_top/c:p_progress lt_fv_top/c:p_txn_bound lt_fv_top/c:p_snoop_progress lt_fv_top/c:p_alloc_mask
+pdr_coh: chformal -remove lt_fv_top/c:p_one_response lt_fv_top/c:p_upgrade_ack lt_fv_top/c:p_probe_legal lt_fv_top/c:p_fabric_legal lt_fv_top/c:p_snoop_answer lt_fv_top/c:p_connect lt_fv_top/c:p_fill_ready lt_fv_top/c:p_config_write lt_fv_top/c:p_way_mask lt_fv_top/c:p_bank_prot_quiet
+pdr_rsp: chformal -remove lt_fv_top/c:p_single_writer lt_fv_top/c:p_home_view lt_fv_top/c:p_inclusion lt_fv_top/c:p_fabric_legal lt_fv_top/c:p_snoop_answer lt_fv_top/c:p_connect lt_fv_top/c:p_fill_ready lt_fv_top/c:p_config_write lt_fv_top/c:p_way_mask lt_fv_top/c:p_bank_prot_quiet
+pdr_fab: chformal -remove lt_fv_top/c:p_single_writer lt_fv_top/c:p_home_view lt_fv_top/c:p_inclusion lt_fv_top/c:p_one_response lt_fv_top/c:p_upgrade_ack lt_fv_top/c:p_probe_legal lt_fv_top/c:p_way_mask lt_fv_top/c:p_bank_prot_quiet
+pdr_mask: chformal -remove lt_fv_top/c:p_single_writer lt_fv_top/c:p_home_view lt_fv_top/c:p_inclusion lt_fv_top/c:p_one_response lt_fv_top/c:p_upgrade_ack lt_fv_top/c:p_probe_legal lt_fv_top/c:p_fabric_legal lt_fv_top/c:p_snoop_answer lt_fv_top/c:p_connect lt_fv_top/c:p_fill_ready lt_fv_top/c:p_config_write lt_fv_top/c:p_bank_prot_quiet
+pdr_bank: chformal -remove lt_fv_top/c:p_single_writer lt_fv_top/c:p_home_view lt_fv_top/c:p_inclusion lt_fv_top/c:p_one_response lt_fv_top/c:p_upgrade_ack lt_fv_top/c:p_probe_legal lt_fv_top/c:p_fabric_legal lt_fv_top/c:p_snoop_answer lt_fv_top/c:p_connect lt_fv_top/c:p_fill_ready lt_fv_top/c:p_config_write lt_fv_top/c:p_way_mask
 ~state: memory_map
 ~state: opt -fast
 ~state: setundef -undriven -zero
@@ -118,6 +132,9 @@ kind: chformal -remove lt_fv_top/c:p_progress lt_fv_top/c:p_txn_bound lt_fv_top/
 pdr: techmap
 pdr: opt -fast
 pdr: setundef -zero
+pdr_group: techmap
+pdr_group: opt -fast
+pdr_group: setundef -zero
 
 [files]
 rtl ../../rtl
