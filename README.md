@@ -174,7 +174,7 @@ Checks that fail or are not met:
 
 - `make pnr` has not passed on this revision. Run as one `make pnr` on the RTL with the directory recovery, the setting of the tenth attempt left 97 router DRC violations (eleventh attempt), 94 of them on V4 and M4 between nets of the utility monitor and obstructions, so the V4 obstruction over the macro pins is not enough. The router left DRC violations at the pins of the first shadow-tag macro of the utility monitor in the fourth to eighth attempts (34 to 425), where the wires to the pins reached over the macro's own M4 supply rails. With V4 kept off the macros' pins the ninth and tenth attempts routed clean, with setup met at both corners, the proofs and the gate-level tests passed, but hold after routing missed by 8.0 ps at BC with a hold margin of 10 ps (ninth) and by 0.3 ps at one input at WC with 30 ps (tenth, the configuration of this revision). Neither ran as one `make pnr`: each took the earlier attempt's design from the stage it changed. The third attempt, on an earlier state of this revision without the payload's check bits, passed every step. The V4 obstruction stops every via onto a macro pin, which only the shadow-tag macro needs. The router's check is the only DRC check of the layout, and neither LVS nor an analysis of the power grid has been run. The fake macros have one timing view, which the flow reads at both corners. The layout covers one bank, so wires between four banks and the cluster units are measured nowhere. The hold uncertainty of the layout is 10 ps, against 50 ps for setup, because hold compares launch and capture on the same edge.
 - 14 of the 287 cover points of the test plan are not hit by the coverage list (`make coverage`), so the test plan's rule that every listed bin is hit is not met. Five need a SNP_SHARED of a line that this L2 holds in S. The home model now follows home-node duty 9, which sends SNP_SHARED only for a line the home node lists this L2 as owning, so four of them (`snp_shared_x_tag_x_s` of `cg_snoop_lookup` and the three S rows of SNP_SHARED in `cg_snoop_tag`) can no longer be reached by a home node that follows its duties, and the fifth (`snp_shared_x_mshr_s_copy_x_s`) needs such a snoop to meet the refetch of a probing hit's clean line, which no test times. The test plan keeps these bins until it is decided whether they leave it. Nine more were hit by the list before the directory recovery, the WBB's one-cycle COMP and the home model's duty 9 changed its timing and random streams, and are not hit in the last clean-clone run: a RD_UNIQUE on a rebuilt directory entry of an M line (which `dir_dbe_rebuilt_requests` ordered before the recovery existed), a SNP_SHARED of an E line with one holder, six error bins of given finders (tag and directory errors found first by a completion pass, a data error found by a probing hit or a victim read, a PLRU double-bit error found by the scrubber) and a full probe queue. Each is listed in `dv/coverage/cover_points_known.list` with its reason, and `make coverage` reports them as known misses without failing, the way the runner treats a known failure.
-- The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`) on the RTL before this revision. pdr on the others and k-induction with Yices at depth 20 gave no answer within their 30-minute budgets, and neither was tried again on this revision. From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from start states, which is sound as a bounded check of the traces through those states and says nothing of other traces. The proof script now finds each start state by simulating the harness until the covers of that state are reached (Formal verification, Start states), so the states follow RTL changes, but a change that makes a cover rarer than its state's search can find fails the proof step until the state's options are chosen again. Two proof-harness bounds are known failures of the state tasks, because simulations of the harness itself exceed them: `p_progress` (48 cycles), which a run goes 60 cycles past without a finished request (seed 5, steps 240 to 301), and `p_txn_bound` (96 cycles), where a WRITE_PARTIAL of core 0 waited 297 cycles (seed 11, snoop chance 0.3, accepted at step 35, acked at step 332, behind 49 passes of which 23 were snoop passes). No bound for a request's wait follows from the design's rules at the proof configuration (Formal verification, Progress bounds, lists the chain and the passes of that trace by step). `p_snoop_progress` holds at 180 cycles, but its cover reaches 80 cycles, so it is vacuous from 81 to 179. The longest snoop wait seen in a simulation was 99 cycles. `c_snoop_on_write_back` (a snoop of a WRITE_BACK waiting on FREQ) is not reached from any start state: no simulation of this revision showed one, and the prover did not add one from state b, so `p_snoop_answer`, `p_fabric_legal` and `p_snoop_progress` are vacuous for that race. `r3_copy`, `stray_evict` and the allocation state now run only in `make formal`, to keep `make formal-ci` short, and `make formal-ci` passed in the last clean-clone CI run on this revision's design. In the last run of the full depths, `progress` and `alloc` timed out after 50 minutes (bounded through steps 57 and 27) on a heavily loaded machine, so `make formal` did not pass.
+- The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`). pdr on the other ten, on all of them at once and in five groups with the registers that stay constant removed, and k-induction with Yices at depth 20 gave no answer within 20 minutes each and found no counterexample (Formal verification, Unbounded attempts). From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from start states, which is sound as a bounded check of the traces through those states and says nothing of other traces. The proof script now finds each start state by simulating the harness until the covers of that state are reached (Formal verification, Start states), so the states follow RTL changes, but a change that makes a cover rarer than its state's search can find fails the proof step until the state's options are chosen again. Two proof-harness bounds are known failures of the state tasks, because simulations of the harness itself exceed them: `p_progress` (48 cycles), which a run goes 60 cycles past without a finished request (seed 5, steps 240 to 301), and `p_txn_bound` (96 cycles), where a WRITE_PARTIAL of core 0 waited 297 cycles (seed 11, snoop chance 0.3, accepted at step 35, acked at step 332, behind 49 passes of which 23 were snoop passes). No bound for a request's wait follows from the design's rules at the proof configuration (Formal verification, Progress bounds, lists the chain and the passes of that trace by step). `p_snoop_progress` holds at 180 cycles, but its cover reaches 80 cycles, so it is vacuous from 81 to 179. The longest snoop wait seen in a simulation was 99 cycles. `r3_copy`, `stray_evict` and the allocation state now run only in `make formal`, to keep `make formal-ci` short, and `make formal-ci` passed in the last clean-clone CI run on this revision's design. In the last run of the full depths, `progress` and `alloc` timed out after 50 minutes (bounded through steps 57 and 27) on a heavily loaded machine, so `make formal` did not pass.
 - At T0 a snoop pass is checked against the busy sets of the cycle itself, and a completion pass, woken replay or new request against those of the cycle before (`cpl_held_q`, `slot_held_q` in lt_tp_arb), so in the first free cycle of a set only a snoop can be taken, ahead of a waiting completion pass that ranks above it. A snoop lookup that is retried behind an MSHR on its own line then holds off the completion pass that it waits for whenever a bank wake offers it again in that cycle, and nothing limits the retries. In a simulation of the proof harness (seed 5, default chances, 1,000 steps) the completion passes of lines 0x004 and 0x000 waited from steps 260 and 268 while snoop passes took set 0 in its first free cycle at steps 265, 271, 277 and 283, and the completion pass of line 0x000 was taken at step 290 only because no snoop was offered then, so that no request finished from step 240 to step 301 and `p_progress` failed. A change that checks snoops against the registered busy sets as well, with T0 taking nothing below a snoop in the first cycle of its offer, was tried and left out: in simulations of the harness (seeds 1 to 20) it cut the longest wait of a completion pass from 59 to 23 cycles, but requests still waited up to 313 cycles and gaps without a finished request reached 80 cycles, because snoop passes rank above new requests, and the extra cycle per snoop offer makes the longest snoop chain 183 cycles, past the 180 of `p_snoop_progress`. The bank RTL was left unchanged.
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
 - `perf_random_hits_evict` (0.613) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
