@@ -266,13 +266,15 @@ simulation does not have.
        WBB is empty. 6 cycles without a finished request, mask window 6,
        override on partition 1
    * - ``b``
-     - override mask 0001, snoops and stores more often. A WRITE_BACK to the
-       home node 5 to 9 steps later. Found with seed 33, prefix of 65 steps
-     - Both L1s hold nothing and have two requests open each (ages 10 to
-       36). The home node lists the L2 as E on lines 1, 2 and 3. A snoop is
-       open on line 1 (age 13), and WBB entry 0 holds line 1 with its
-       WRITE_BACK sent. 10 cycles without a finished request, mask window
-       10, override on partition 1
+     - override mask 0001, snoops at 0.05, silent drops and stores more
+       often. A WRITE_BACK that the home node stalls on FREQ while it may
+       still snoop the line, within 9 steps. Found with seed 33, prefix of
+       54 steps
+     - Both L1s hold nothing. L1 0 has one request open (age 16) and L1 1
+       two (ages 16 and 25). The home node lists the L2 as E on lines 1 and
+       3. No snoop is open. WBB entry 0 holds line 1, whose WRITE_BACK goes
+       to FREQ in the next step. 1 cycle without a finished request, mask
+       window 21, override on partition 1
    * - ``c``
      - override mask 0001, snoops at 0.15, few silent drops, stores often.
        A masked miss that evicts a valid line, a back-invalidation and 36
