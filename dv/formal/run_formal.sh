@@ -79,11 +79,9 @@ state_g product 14 pass
 state_alloc product - pass
 "
 
-# Failures of the present design that stay in as known issues, as task:property. Both progress
-# bounds of the harness are exceeded in simulations of the harness itself (see the proof document).
-known="state_a:p_txn_bound state_b:p_txn_bound state_c:p_txn_bound state_d:p_txn_bound state_e:p_txn_bound
-state_g:p_txn_bound state_a:p_progress state_b:p_progress state_c:p_progress state_d:p_progress
-state_e:p_progress state_g:p_progress"
+# Failures of the present design that stay in as known issues, as task:property. None at present:
+# the progress bounds of the free environment are past every start state's waits plus its depth.
+known=""
 
 # Covers that the start states of the present design do not reach, as task:cover. None at present.
 known_unreached=""
