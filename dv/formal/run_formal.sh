@@ -238,7 +238,7 @@ if ! python3 "$repo/dv/formal/r3_unfix.py" "$build/tree_r3"; then
   exit 1
 fi
 if ! make_states "$build/tree"; then
-  echo "formal: FAIL could not simulate the start states, see $build/states.log"
+  echo "formal: FAIL could not simulate the start states, see $build/start_*.search and $build/start_*.log"
   exit 1
 fi
 
