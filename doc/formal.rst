@@ -234,7 +234,7 @@ the next seed is tried, and the script fails when none of the seeds given
 through every listed cover, the prover can follow it to each of them. In the
 runs of this revision it reached a cover that depends on the inputs of a step
 two steps later than the simulation shows it after the prefix, so every
-window is three steps shorter than the CI depth of the cover task of its
+window is at least three steps shorter than the CI depth of the cover task of its
 state. The script prints the seed and prefix taken, the step of each cover
 after it, and the content of each state before the tasks start.
 
@@ -266,13 +266,15 @@ simulation does not have.
        WBB is empty. 6 cycles without a finished request, mask window 6,
        override on partition 1
    * - ``b``
-     - override mask 0001, snoops and stores more often. A WRITE_BACK to the
-       home node 5 to 9 steps later. Found with seed 33, prefix of 65 steps
-     - Both L1s hold nothing and have two requests open each (ages 10 to
-       36). The home node lists the L2 as E on lines 1, 2 and 3. A snoop is
-       open on line 1 (age 13), and WBB entry 0 holds line 1 with its
-       WRITE_BACK sent. 10 cycles without a finished request, mask window
-       10, override on partition 1
+     - override mask 0001, snoops at 0.05, silent drops and stores more
+       often. A WRITE_BACK that the home node stalls on FREQ while it may
+       still snoop the line, within 9 steps. Found with seed 33, prefix of
+       54 steps
+     - Both L1s hold nothing. L1 0 has one request open (age 16) and L1 1
+       two (ages 16 and 25). The home node lists the L2 as E on lines 1 and
+       3. No snoop is open. WBB entry 0 holds line 1, whose WRITE_BACK goes
+       to FREQ in the next step. 1 cycle without a finished request, mask
+       window 21, override on partition 1
    * - ``c``
      - override mask 0001, snoops at 0.15, few silent drops, stores often.
        A masked miss that evicts a valid line, a back-invalidation and 36
@@ -706,6 +708,14 @@ its state, so the property is checked over the case and past it.
      - a snoop is accepted for a line whose WRITE_BACK has left the WBB and
        waits on FREQ or in the fabric unit
      - ``p_snoop_answer``, ``p_fabric_legal``, ``p_snoop_progress``
+   * - ``c_write_back_held``
+     - the home node stalls a WRITE_BACK on FREQ while it lists this L2 as
+       holding the line and has no snoop open on it or offered, so that it
+       can snoop the line in the next cycle
+     - none, state ``b`` is found for it
+   * - ``c_write_back_snoop_answered``
+     - the snoop of ``c_snoop_on_write_back`` is answered
+     - ``p_snoop_answer``, ``p_fabric_legal``, ``p_snoop_progress``
    * - ``c_write_back``
      - the home node accepts a WRITE_BACK
      - ``p_fabric_legal``, ``p_home_view``
@@ -760,12 +770,19 @@ for, and the search guarantees that the simulation reaches them. The cover
 task of state ``d`` also lists ``c_snoop_on_victim``: state ``d`` holds a
 victim in the WBB, and the prover snoops it by choices of its own, which the
 home node allows, where the random stimulus meets a victim with a snoop too
-rarely for a search to find it together with the other covers. State ``b``
-is found five steps before a WRITE_BACK, so that the prover can also snoop
-the WRITE_BACK while it waits on FREQ. It did not, within the 12 steps of
-``state_b_cover``, and no simulation of this revision showed such a snoop in
-about 2,000 steps of the stimulus of ``b``, so ``c_snoop_on_write_back`` is
-the one known miss of the cover tasks (see `Known failures`_).
+rarely for a search to find it together with the other covers.
+
+State ``b`` is found for ``c_write_back_held``, a WRITE_BACK of a victim that
+the home node stalls on FREQ while it may still snoop the line (home-node
+duties 9 and 10), and it is taken as late as the search allows, so that the
+snoop's answer falls within the depth. The prover snoops the line by choices
+of its own, and the snoop meets the WRITE_BACK on FREQ
+(``c_snoop_on_write_back``) and is answered (``c_write_back_snoop_answered``)
+within the depth of ``state_b_cover``. The random stimulus alone never met a
+waiting WRITE_BACK with a snoop in about 6,000 simulated steps with four
+settings of the stimulus, because a victim went out as WRITE_BACK only one to
+four times in 1,000 steps and the home node takes it within 2 cycles when no
+snoop of the line is open.
 
 .. list-table:: Covers of each start state
    :header-rows: 1
@@ -776,7 +793,8 @@ the one known miss of the cover tasks (see `Known failures`_).
    * - ``state_a_cover``
      - ``c_shared_by_two``, ``c_upgrade_of_shared``, ``c_snoop_answered``
    * - ``state_b_cover``
-     - ``c_write_back``, ``c_snoop_on_write_back`` (a known miss)
+     - ``c_write_back``, ``c_snoop_on_write_back``,
+       ``c_write_back_snoop_answered``
    * - ``state_c_cover``
      - ``c_masked_alloc``, ``c_victim_masked_alloc``, ``c_back_invalidate``,
        ``c_progress_wait``
@@ -813,8 +831,8 @@ staged copy of the same sources, for the tasks from reset. ``bmc``,
 ``progress`` and ``alloc`` ran on the harness before its covers were given
 the names ``cov_*``, which changes no property. The machine ran other jobs at the same time (a
 load of 40 to 50 on 8 cores), so the run times are far longer than on an
-idle machine and vary between runs. The abc pdr results are from the RTL
-before this revision, and pdr and k-induction were not run again.
+idle machine and vary between runs. The abc pdr and k-induction results
+are those of `Unbounded attempts`_.
 
 .. list-table:: ``make formal`` tasks on this revision
    :header-rows: 1
@@ -1053,40 +1071,67 @@ the CI depths of ``run_formal.sh``.
 Unbounded attempts
 ~~~~~~~~~~~~~~~~~~
 
-The attempts ran on the whole harness of ``bmc`` with every array at the
-proof sizes (4 sets, 4 ways, 2 MSHRs and 8 WBB entries), which is all the
-cutting that the proof configuration allows, and on the 13 safety
-properties of ``bmc`` without ``p_progress``, ``p_txn_bound`` and
-``p_snoop_progress``. After ``memory_map`` the design has about 38,500 state
-bits, most of them data that stays zero. The tasks ``pdr`` and ``kind`` of
-``lt_coh.sby`` hold the second and third attempt. ``run_formal.sh`` does not
-run them, and you run one with ``sby -f -d`` from ``dv/formal`` under a
-wall-clock limit such as ``timeout 1800``, because neither ends by itself.
+The attempts ran on the harness of ``bmc`` and its 13 safety properties,
+every property of ``bmc`` but ``p_progress``, ``p_txn_bound`` and
+``p_snoop_progress``. Every array is already at its proof size (4 sets, 4
+ways and 2 MSHRs per bank). The WBB keeps its 8 entries, because no parameter
+of the design reduces it, so the harness allows no further cut of the arrays.
+After ``memory_map`` the AIG has 37,505 registers. The ternary simulation of
+ABC's ``&scl`` finds 30,387 of them constant from the initial state, the data
+and check bits that stay zero, and about 6,560 registers are left once equal
+registers are merged as well.
+
+The tasks ``pdr``, ``kind`` and ``pdr_coh`` to ``pdr_bank`` of
+``lt_coh.sby`` hold the attempts. ``run_formal.sh`` does not run them, and
+you run one with ``sby -f -d`` from ``dv/formal`` under a wall-clock limit
+such as ``timeout 1200``, because none of them ends by itself. Each group task
+keeps the properties of its group, and its engine runs ``&scl`` before
+``pdr -a``, which proves or refutes each property on its own. A
+counterexample found after ``&scl`` would need a run without it to give a
+trace. The group runs of the table were made with the same Yosys and ABC
+commands on an AIG written per group from the prepared design of ``pdr``,
+and ``pdr_fab`` was also run through sby, where it proved the same three
+properties. Each attempt had 20 minutes of wall-clock time, two at a time, on
+a machine at a load of 20 to 35, on the RTL before the T0 arbiter change of
+this revision. Writing an AIG took 3.5 minutes for ``pdr`` and 9 minutes for
+``pdr_fab`` through sby at that load. Every result below that is not a proof
+is undecided, and no attempt found a counterexample.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 16 56
+   :widths: 26 30 44
 
    * - Attempt
-     - Budget
+     - Properties
      - Result
-   * - abc pdr through sby, after ``scorr``
-     - 30 min
-     - undecided. Preparing the AIG took 22 minutes at that load, and
-       ``scorr`` had not ended when the budget ran out
-   * - abc pdr on the same AIG, without ``scorr``, each property on its own
-       (``pdr -a``)
-     - 25 min
-     - ``p_fill_ready``, ``p_config_write`` and ``p_connect`` proved, in
-       frames 1, 3 and 6, within the first 6 s of the solver. The other 10
-       were undecided at frame 21, with no counterexample, when the budget
-       ran out
-   * - k-induction, smtbmc with Yices, depth 20
-     - 30 min
-     - undecided. The base case held to depth 20 in 1 min 49 s. The
-       induction step came down to length 9 and was still in the solver
-       when the budget ran out. This attempt ran with the home-node model
-       from before duties 9 and 10
+   * - ``pdr``, abc pdr without ``&scl``
+     - all 13
+     - ``p_fill_ready`` (frame 1), ``p_config_write`` and ``p_connect``
+       (frame 3) proved within 4 s of the solver's start. The other 10 were
+       undecided at frame 18 when the 20 minutes ran out
+   * - ``kind``, k-induction, smtbmc with Yices, depth 20
+     - all 13
+     - undecided. The base case held to depth 20 in 56 s. The induction step
+       came down to length 9 in 4 minutes and was still in the solver there
+       when the 20 minutes ran out
+   * - ``pdr_coh``, abc pdr after ``&scl``
+     - ``p_single_writer``, ``p_home_view``, ``p_inclusion``
+     - undecided at frames 16 and 17
+   * - ``pdr_rsp``
+     - ``p_one_response``, ``p_upgrade_ack``, ``p_probe_legal``
+     - undecided at frames 14 to 18
+   * - ``pdr_fab``
+     - ``p_fabric_legal``, ``p_snoop_answer``, ``p_connect``,
+       ``p_fill_ready``, ``p_config_write``
+     - ``p_fill_ready`` (frame 1), ``p_config_write`` and ``p_connect``
+       (frame 2) proved. ``p_fabric_legal`` and ``p_snoop_answer`` undecided
+       at frames 14 and 18
+   * - ``pdr_mask``
+     - ``p_way_mask``
+     - undecided at frame 10
+   * - ``pdr_bank``
+     - ``p_bank_prot_quiet``
+     - undecided at frame 18
 
 Depths
 ~~~~~~
@@ -1182,13 +1227,9 @@ cycles. The testbench's checker uses the bounds of the specification.
 proofs only up to their covers (95, 36 and 80 cycles) and are vacuous above
 them.
 
-``c_snoop_on_write_back`` is not reached from state ``b`` (see `Covers`_),
-and ``run_formal.sh`` lists it as a known miss, which it reports without
-failing. ``p_snoop_answer``, ``p_fabric_legal`` and ``p_snoop_progress`` are
-therefore vacuous for a snoop that meets a WRITE_BACK waiting on FREQ. The
-test plan lists ``model_snp_wbb_sent`` for a snoop that finds a WBB entry
-whose WRITE_BACK has been sent. A cover that is missed and not listed still
-fails the run.
+``run_formal.sh`` can also list a cover that a start state does not reach as
+a known miss, which it reports without failing, and it lists none on this
+revision. A cover that is missed and not listed fails the run.
 
 What is left out
 ----------------
