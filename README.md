@@ -137,9 +137,9 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | the same with dirty victims | reported | 0.912 | `make test` (`perf_all_miss_dirty`) |
 | longest request wait and longest snoop wait with one set under a flood of snoops, of requests, and of both with RSP and PRB back-pressure, snoops counted as the snoop bound counts them | at most 2,000 and 500 cycles | snoop flood 562 and 40 (default), 476 and 40 (c8w8b4). Request flood 665 and 40 (default), 1,387 and 40 (c8w8b4). Both with back-pressure 767 and 60 (default), 1,756 and 96 (c8w8b4) | `make test` (`fair_snoop_flood`, `fair_request_flood`, `fair_flood_stalls`) |
 | isolation, victim hit rate shared over alone (Equation 4.1 of Understanding Cache Interference, Section 4.7.2), streaming aggressor on core 3 | at least 0.98 | 0.9965 (default), 0.9965 (8 cores, 16 ways) | `make test` (`part_isolation`) |
-| line coverage of the shipped RTL | at least 90% | 99.6% (4,183 of 4,199 lines, 29 excluded with their reasons) | `make coverage` |
-| branch coverage of the shipped RTL | at least 90% | 98.6% (1,691 of 1,715 branch points, 10 excluded) | `make coverage` |
-| cover points of the test plan | every listed bin hit | 282 of the 287 listed bins hit. The other 5 are known misses (see Known issues) | `make coverage` |
+| line coverage of the shipped RTL | at least 90% | 99.6% (4,242 of 4,258 lines, 29 excluded with their reasons) | `make coverage` |
+| branch coverage of the shipped RTL | at least 90% | 98.7% (1,705 of 1,728 branch points, 10 excluded) | `make coverage` |
+| cover points of the test plan | every listed bin hit | 279 of the 287 listed bins hit. The other 8 are known misses (see Known issues) | `make coverage` |
 | clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | met: worst setup slack 156 ps, no failing endpoint | `make synth` |
 | layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | this revision, eleventh attempt (one `make pnr` on the RTL with the directory recovery, with the tenth attempt's setting): 97 router DRC violations on V4 and M4 between nets of the utility monitor and obstructions, so the check fails and no routed slack is measured. Tenth attempt (the layout of the RTL before the recovery, run from the clock tree on): every net routed, no router DRC violation, worst setup slack 570.2 ps (WC) and 694.3 ps (BC), worst hold slack 7.3 ps (BC) and missed at WC, -0.3 ps at one input, so the check fails. The ninth, with a hold margin of 10 ps, missed hold at BC by 8.0 ps, and the sixth to eighth left 425, 81 and 66 router DRC violations at the pins of one shadow-tag macro. Third attempt, on an earlier state of this revision before the request payload took its check bits: every step passed | `make pnr` |
 | layout netlist equal to its RTL | a proof | ninth attempt: each of the 15 units of the synthesized netlist proved equal to its RTL (`make pnr-eq-units`, 3 to 107 s each). Ninth and tenth attempts: the routed netlist proved equal to the synthesized one, 152,427 points and 71 macros at their pins (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
@@ -176,7 +176,7 @@ Each line is a missed or unmeasured target, a waiver, a check that fails, or a w
 Checks that fail or are not met:
 
 - `make pnr` has not passed on this revision. Run as one `make pnr` on the RTL with the directory recovery, the setting of the tenth attempt left 97 router DRC violations (eleventh attempt), 94 of them on V4 and M4 between nets of the utility monitor and obstructions, so the V4 obstruction over the macro pins is not enough. The router left DRC violations at the pins of the first shadow-tag macro of the utility monitor in the fourth to eighth attempts (34 to 425), where the wires to the pins reached over the macro's own M4 supply rails. With V4 kept off the macros' pins the ninth and tenth attempts routed clean, with setup met at both corners, the proofs and the gate-level tests passed, but hold after routing missed by 8.0 ps at BC with a hold margin of 10 ps (ninth) and by 0.3 ps at one input at WC with 30 ps (tenth, the configuration of this revision). Neither ran as one `make pnr`: each took the earlier attempt's design from the stage it changed. The third attempt, on an earlier state of this revision without the payload's check bits, passed every step. The V4 obstruction stops every via onto a macro pin, which only the shadow-tag macro needs. The router's check is the only DRC check of the layout, and neither LVS nor an analysis of the power grid has been run. The fake macros have one timing view, which the flow reads at both corners. The layout covers one bank, so wires between four banks and the cluster units are measured nowhere. The hold uncertainty of the layout is 10 ps, against 50 ps for setup, because hold compares launch and capture on the same edge.
-- 5 of the 287 cover points of the test plan are not hit by the coverage list (`make coverage`), so the test plan's rule that every listed bin is hit is not met. All five need a SNP_SHARED of a line that this L2 holds in S. The home model now follows home-node duty 9, which sends SNP_SHARED only for a line the home node lists this L2 as owning, so four of them (`snp_shared_x_tag_x_s` of `cg_snoop_lookup` and the three S rows of SNP_SHARED in `cg_snoop_tag`) can no longer be reached by a home node that follows its duties, and the fifth (`snp_shared_x_mshr_s_copy_x_s`) needs such a snoop to meet the refetch of a probing hit's clean line, which no test times. The test plan keeps these bins until it is decided whether they leave it. Each is listed in `dv/coverage/cover_points_known.list` with its reason, and `make coverage` reports them as known misses without failing, the way the runner treats a known failure. Nine other bins, which the coverage list hit before the directory recovery, the WBB's one-cycle COMP and the home model's duty 9 changed its timing, are now reached by seven timed tests that hold the window open (`dv/coverage/unhit.rst`). These figures come from one `make coverage` run on this revision in a working tree, not from a clean-clone CI run.
+- 8 of the 287 cover points of the test plan are not hit by the coverage list (`make coverage`), so the test plan's rule that every listed bin is hit is not met. Five need a SNP_SHARED of a line that this L2 holds in S. The home model now follows home-node duty 9, which sends SNP_SHARED only for a line the home node lists this L2 as owning, so four of them (`snp_shared_x_tag_x_s` of `cg_snoop_lookup` and the three S rows of SNP_SHARED in `cg_snoop_tag`) can no longer be reached by a home node that follows its duties, and the fifth (`snp_shared_x_mshr_s_copy_x_s`) needs such a snoop to meet the refetch of a probing hit's clean line, which no test times. The test plan keeps these bins until it is decided whether they leave it. Each is listed in `dv/coverage/cover_points_known.list` with its reason, and `make coverage` reports them as known misses without failing, the way the runner treats a known failure. Nine other bins, which the coverage list hit before the directory recovery, the WBB's one-cycle COMP and the home model's duty 9 changed its timing, are now reached by seven timed tests that hold the window open (`dv/coverage/unhit.rst`). Three more, which random traffic hit before the present T0 arbiter and the per-instance random streams of the testbench models, were not hit in the `make coverage` run on this design: a SNP_INV whose lookup meets an MSHR reading a line held in I, a SNP_SHARED that meets the WBB entry of a dirty victim, and a full replay queue. No directed test times them yet, and they are listed as known misses with that reason.
 - The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`). pdr on the other ten, on all of them at once and in five groups with the registers that stay constant removed, and k-induction with Yices at depth 20 gave no answer within 20 minutes each and found no counterexample (Formal verification, Unbounded attempts). From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from start states, which is sound as a bounded check of the traces through those states and says nothing of other traces. The proof script now finds each start state by simulating the harness until the covers of that state are reached (Formal verification, Start states), so the states follow RTL changes, but a change that makes a cover rarer than its state's search can find fails the proof step until the state's options are chosen again. The progress bounds of the harness follow from the chains of the T0 arbiter at the proof configuration (Formal verification, Progress bounds): 550 cycles without a finished request (`p_progress`), 3,613 cycles for a request (`p_txn_bound`) and 588 for a snoop (`p_snoop_progress`), with 12-bit ages, while the directed `progress` task keeps 48 and 96 cycles. These bounds are far past the proof depths, and the covers stay at 36, 95 and 80 cycles, where the start-state search needs them, so the three properties are vacuous above those values. In simulations of the harness from reset (seeds 1 to 30 at the default chances and at a snoop chance of 0.3, 1,000 steps) the longest request wait was 341 cycles, the longest snoop wait 133 cycles and the longest stretch without a finished request 76 cycles, and no harness assertion failed. The request wait is longer than the 297 cycles seen before the present arbiter, and why was not traced. Start state b is now found at a WRITE_BACK that the home node stalls on FREQ while it may snoop the line, so `c_snoop_on_write_back` is reached from it. `r3_copy`, `stray_evict` and the allocation state now run only in `make formal`, to keep `make formal-ci` short, and `make formal-ci` passed in the last clean-clone CI run on the design before the present T0 arbiter. No proof has been run on the present arbiter yet. In the last run of the full depths, `progress` and `alloc` timed out after 50 minutes (bounded through steps 57 and 27) on a heavily loaded machine, so `make formal` did not pass.
 - The chains of the T0 arbiter (Formal verification, Progress bounds) give no bound within the specification's figures. At the proof configuration a snoop's chain is 588 cycles against 500, and at the default configuration the same links give about 13,900 cycles for a request and 1,550 for a snoop. The chains also count only one suspension of each kind per urgent wait, although a completion of the request's core can take its response slot again, or a lookup of its line can be taken, during a suspension. Only the measured waits meet the specification (the testbench checks 2,000 and 500 cycles in every top-level test).
 - While an urgent turn request or wake holds snoop lookups, a held lookup stays in the snoop tracker's offer register of its bank, so the other snoops of that bank, completions included, cannot be offered until the hold ends. The hold is suspended whenever the urgent request waits for anything but its set, so this delays snoops but cannot deadlock them.
