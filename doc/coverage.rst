@@ -188,8 +188,8 @@ configuration, every one of them passing, merged from 55 data files.
      - 189/189 (100%)
      - 83/83 (100%)
    * - ``lt_tagpipe``
-     - 1267/1280 (99.0%)
-     - 387/394 (98.2%)
+     - 1326/1339 (99.0%)
+     - 399/407 (98.0%)
    * - ``lt_dir``
      - 108/108 (100%)
      - 47/47 (100%)
@@ -213,7 +213,7 @@ configuration, every one of them passing, merged from 55 data files.
      - 70/72 (97.2%)
    * - ``lt_bank``
      - 250/250 (100%)
-     - 92/96 (95.8%)
+     - 94/96 (97.9%)
    * - ``lt_fabric``
      - 187/188 (99.5%)
      - 81/83 (97.6%)
@@ -242,17 +242,18 @@ configuration, every one of them passing, merged from 55 data files.
      - no points
      - no points
    * - Total (target 90% and 90%)
-     - 4183/4199 (99.6%)
-     - 1691/1715 (98.6%)
+     - 4242/4258 (99.6%)
+     - 1705/1728 (98.7%)
 
 The seven entries of the exclusions file remove 29 lines and 10 branch points:
 the constant functions of the SECDED include file, which the encoder and the
 decoder share, and of the parameter include file, the saturation of the 32-bit event counters, and the saturation
-of ``MAINT_STATUS.WRITEBACKS``. 282 of the 287 listed cover points were hit
-in that run. The 5 others are listed in
-``dv/coverage/cover_points_known.list`` with their reasons. Each needs a
+of ``MAINT_STATUS.WRITEBACKS``. 279 of the 287 listed cover points were hit
+in that run. The 8 others are listed in
+``dv/coverage/cover_points_known.list`` with their reasons. Five need a
 SNP_SHARED of a line this L2 holds in S, which duty 9 rules out or makes
-rare. The last clean-clone run of CI, before the seven newest timed tests
+rare, and three were hit by random traffic only before the present T0
+arbiter and the per-instance random streams of the testbench models. The last clean-clone run of CI, before the seven newest timed tests
 were added, hit 273 of them. The document Coverage holes, beside the list
 files, describes behaviour that an earlier, shorter list did not reach.
 
