@@ -39,8 +39,12 @@ export MACRO_PLACE_HALO = 10 10
 export MACRO_ROWS_HALO_X = 10
 export MACRO_ROWS_HALO_Y = 10
 
+# Keep the shadow-tag macros' pins off the M5 supply stripes, and check the built grid
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/stripe_clearance.tcl
+export POST_PDN_TCL = $(LAYOUT_DIR)/stripe_check.tcl
+
 # Timing repair
-export HOLD_SLACK_MARGIN = 30
+export HOLD_SLACK_MARGIN = 50
 export SETUP_SLACK_MARGIN = 10
 
 # Reach the macros' pins on M4 only
