@@ -117,6 +117,64 @@ repair stopped at its buffer limit with 31,741 endpoints still failing.
 The slow corner (WC) is the SS library at 0.63 V and 100 C, and the fast
 corner (BC) the FF library at 0.77 V and 25 C.
 
+Floorplan and pin access
+------------------------
+
+The flow takes its settings from ``syn/layout/config.mk`` and the hooks
+beside it. Every setting that is not the platform's default is listed here.
+
+.. list-table:: Layout settings
+   :header-rows: 1
+   :widths: 32 22 46
+
+   * - Setting
+     - Value
+     - Reason
+   * - core utilization, aspect ratio, core margin
+     - 35%, 1, 2 um
+     - at 40% the router left violations at the shadow-tag macros
+   * - placement density
+     - 0.60
+     - also the target of the macro placer
+   * - macro halo (``MACRO_PLACE_HALO``), kept in full by the macro placer
+     - 10 um on every side
+     - shadow-tag macros placed 2 um apart could not be routed
+   * - rows cut around each macro (``MACRO_ROWS_HALO_X``, ``_Y``)
+     - 10 um
+     - no cell, supply rail or rail via stands near a macro pin
+   * - shadow-tag macros moved off the M5 supply stripes after macro
+       placement (``stripe_clearance.tcl``), checked after the power grid
+       (``stripe_check.tcl``)
+     - at least 1 um from the pin column
+     - the eleventh attempt's router DRC violations
+   * - V4 kept off the signal pins of every macro before detailed routing
+       (``pin_access.tcl``)
+     - the pin and 0.1 um around it
+     - a via onto a shadow-tag pin reaches the macro's own supply rails
+   * - hold and setup margin of timing repair (``HOLD_SLACK_MARGIN``,
+       ``SETUP_SLACK_MARGIN``)
+     - 50 ps and 10 ps
+     - hold slack falls by up to 40 ps from the estimate of global routing
+       to the routed layout
+
+The shadow-tag macro (``fakeregfile_128x64``) has its pins on M4 at one
+edge, 0.024 um squares, and its M4 supply rails begin 0.024 um past their
+inner edge. The M4 end of a via dropped onto such a pin overlaps the rails
+or comes too near them, so ``pin_access.tcl`` keeps V4 off the pins and the
+router reaches them on M4 from the side. The platform's power grid runs a
+pair of M5 stripes (VSS and VDD, 0.12 um wide and 0.072 um apart) every
+5.4 um across the whole core, over the macros as well. Where a pair lies just
+outside the pin column, the router has no room for V4 between the stripes and
+the pins, and the wires to the pins must run on M4 under both stripes before
+they can leave that layer. ``stripe_clearance.tcl`` therefore moves each
+shadow-tag macro sideways, in steps of 0.048 um (the M5 pitch), by the
+shortest distance that leaves 1 um between its pins and the nearest stripe
+and keeps its halo inside the core and clear of every other macro. It stops
+the flow if no such place lies within 5.8 um. The stripe positions in that
+script are those of the platform's grid, so ``stripe_check.tcl`` measures the
+stripes of the built grid again and stops the flow if any shadow-tag macro
+has one nearer than 1 um.
+
 Running the layout
 ------------------
 
@@ -301,6 +359,19 @@ violations.
        monitor and obstructions at x = 494 um, y = 130 um to 190 um, so the
        extraction of the final report refused the layout and no routed slack
        was measured (``make pnr-flow``)
+   * - twelfth
+     - the RTL with the error log's registered tail, one ``make pnr`` from
+       scratch, with the shadow-tag macros moved at least 1 um off the M5
+       stripes and a hold margin of 50 ps
+     - every step passed: no router DRC violation, worst hold slack +11.3 ps
+       at WC and +21.9 ps at BC, setup met by +583.6 ps and +704.2 ps
+       (``make pnr``, 4,183 s)
+   * - thirteenth
+     - as the twelfth without the move of the macros, run beside it, with the
+       pins of four shadow-tag macros 0.258 um from a stripe pair
+     - every step passed: no router DRC violation, worst hold slack +39.5 ps
+       at WC and +30.8 ps at BC, setup met by +557.1 ps and +694.8 ps
+       (``make pnr``, about 4,170 s)
 
 In the sixth and seventh attempts the router's count fell from about 41,000
 after the first routing pass to 122 and 27, and rose again to 425 and 81 in
@@ -352,6 +423,42 @@ at the reset synchronizer's flops. Setup slack was +570.2 ps at WC and +694.3
 ps at BC, the routed netlist (390,638 cells) was proved equal to the
 synthesized one in 43 s, and both gate-level tests passed on it. The tenth
 attempt wrote no GDS, because its run stopped after the final report.
+
+The obstructions of the eleventh attempt's report are those of
+``pin_access.tcl``. The macro placer had put shadow-tag columns 2 and 4 in the
+rightmost column of macros, with their pins on their left edge at x =
+494.208 um, facing the core, and their right edge 12 um inside the die. The
+router dropped V4 onto 18 of their pins through the obstruction, and the M4
+ends of those vias made the metal spacing faults and shorts against the
+macros' supply rails and their own M4 shapes. The nets are the read and
+write addresses of the shadow tags, which reach all five columns, and some of
+their write data and write mask bits.
+The pins of both macros stood 0.204 um right of a pair of M5 supply stripes
+(VSS at 493.692 um to 493.812 um and VDD at 493.884 um to 494.004 um), and
+those of the three other columns, which were clean, 0.82 um and 2.18 um from
+the nearest stripe. In the sixth attempt 2 violations lay beside such a pair
+0.1 um from the pins of column 4. The twelfth attempt therefore moved the
+shadow-tag macros off the stripes after macro placement (Floorplan and pin
+access) and raised the hold margin to 50 ps, and it passed every step as one
+``make pnr`` from scratch. The thirteenth ran beside it without the move and
+routed clean as well, with the pins of four shadow-tag macros 0.258 um from a
+pair, so these two runs do not show that the move is needed. It is kept
+because it costs under 1 um of macro position and removes the one difference
+found between the failing and the clean pin columns.
+
+The hold margin of 50 ps made hold repair insert 67,054 buffers after the
+clock tree and 1,490 after global routing in the twelfth attempt (69,296 and
+4,300 in the thirteenth), against 8,784 and 8,166 with 30 ps in the tenth,
+because 52,741 endpoints had less than 50 ps of hold slack once the clock
+tree was built. The block grew to 439,195 standard cells with 56,807 um2 of cell
+area, and setup slack stayed above +550 ps at WC. The routed hold slack
+fell to +11.3 ps at WC in the twelfth attempt, 38.7 ps below the margin. That
+endpoint is the fill data register of ``u_fabric`` for ``fab_up_data[121]``,
+which is also the worst hold endpoint at BC (+21.9 ps). Its input delay counts
+from the clock at the reset synchronizer (530 ps at WC), and the capture
+flop's clock arrives on another branch of the tree, so the skew between the
+two leaves sets the slack. Every other endpoint met hold at WC by at least
+29.5 ps.
 
 The table of the release check below gives the ninth attempt's figures beside
 those of the third and second. The rest of this section describes the third
