@@ -1,8 +1,8 @@
 # Macro clearance from the supply stripes
 
 # Move each shadow-tag macro sideways until its pin column stands at least 1 um from the M5 stripes
-# of the core grid. With a stripe pair 0.2 um in front of its pins the router reached 18 of them
-# only through the V4 keep-out, because the M4 supply rails of this macro begin 0.024 um past its pins.
+# of the core grid. With a stripe pair 0.2 um in front of its pins the router dropped V4 onto 18 of
+# them through the keep-out of pin_access.tcl, and this macro's M4 rails begin 0.024 um past its pins.
 set clear_masters {fakeregfile_128x64}
 set clearance 1.0
 
