@@ -277,16 +277,18 @@ units.
 Results
 -------
 
-The layout block has not passed the release check on the design of this
-revision. The third attempt passed every step on an earlier state of it. The
-fourth to eighth, on the RTL with the request payload protected by SECDED,
-left router DRC violations. The ninth and tenth routed it clean and passed
-the proofs and the gate-level tests, but missed hold after routing, the ninth
-by 8.0 ps at BC and the tenth, with the layout configuration of this
-revision, by 0.3 ps at WC. Both took the design of an earlier attempt from
-the stage they changed. The eleventh ran the tenth's setting as one
-``make pnr`` on the RTL with the directory recovery and left 97 router DRC
-violations.
+The layout block passed the release check on the design of this revision in
+the twelfth attempt, as one ``make pnr`` from scratch. The third attempt
+passed every step on an earlier state of it. The fourth to eighth, on the RTL
+with the request payload protected by SECDED, left router DRC violations at
+the pins of a shadow-tag macro. The ninth and tenth routed it clean with V4
+kept off the macros' pins and passed the proofs and the gate-level tests, but
+missed hold after routing, the ninth by 8.0 ps at BC and the tenth by 0.3 ps
+at WC, and both took the design of an earlier attempt from the stage they
+changed. The eleventh ran the tenth's setting as one ``make pnr`` on the RTL
+with the directory recovery and left 97 router DRC violations. The twelfth
+moved the shadow-tag macros off the M5 supply stripes and raised the hold
+margin to 50 ps, and the thirteenth ran beside it without the move.
 
 .. list-table:: Layout attempts of this revision
    :header-rows: 1
@@ -460,7 +462,7 @@ flop's clock arrives on another branch of the tree, so the skew between the
 two leaves sets the slack. Every other endpoint met hold at WC by at least
 29.5 ps.
 
-The table of the release check below gives the ninth attempt's figures beside
+The table of the release check below gives the twelfth attempt's figures beside
 those of the third and second. The rest of this section describes the third
 attempt, which ran on the RTL with the shadow tags of the utility monitors
 protected by SECDED (five ``fakeregfile_128x64`` macros of 304 bits a row,
@@ -498,47 +500,47 @@ synthesis log, which it now reads, and was run again on the same log.
    :widths: 28 18 18 18 18
 
    * - Figure
-     - Ninth attempt
+     - Twelfth attempt
      - Third attempt
      - Second attempt
      - Make target
    * - cells after synthesis, of them RAM macros
-     - 331,378, 71
+     - 332,512, 71
      - 327,029, 69
      - 305,027, 53
      - ``make pnr-syn``
    * - area after synthesis
-     - 90,072 um2
+     - 90,249 um2
      - 88,955 um2
      - 85,787 um2
      - ``make pnr-syn``
    * - worst setup slack at WC, synthesis estimate before placement
-     - +443 ps, no failing endpoint
+     - +328 ps, no failing endpoint
      - +337 ps, no failing endpoint
      - +59 ps, no failing endpoint
      - ``make pnr-syn``
    * - die
-     - 514.13 um by 514.13 um
+     - 514.65 um by 514.65 um
      - 478.05 um by 478.05 um
      - 469.5 um by 469.5 um
      - ``make pnr-report``
    * - standard cells, macros, fill, decap and tap cells
-     - 382,497, 71, 540,428
+     - 439,195, 71, 538,121
      - 370,739, 69, 689,371
      - 363,207, 53, 676,679
      - ``make pnr-report``
    * - area of standard cells and of macros
-     - 51,837 um2 and 43,603 um2
+     - 56,807 um2 and 43,603 um2
      - 50,280 um2 and 43,398 um2
      - 49,259 um2 and 41,585 um2
      - ``make pnr-report``
    * - utilization of the core
-     - 36.7%
+     - 38.5%
      - 41.7%
      - 42.0%
      - ``make pnr-report``
    * - hold buffers inserted after the clock tree and after global routing
-     - 1,236 and 7,570
+     - 67,054 and 1,490
      - 1,498 and 6,804
      - 1,260 and 6,910
      - ``make pnr-flow`` (repair logs)
@@ -548,27 +550,27 @@ synthesis log, which it now reads, and was run again on the same log.
      - 3, all on M4 at one pin
      - ``make pnr-report``
    * - signal nets, unrouted nets
-     - 390,969, none unrouted
+     - 447,669, none unrouted
      - 379,143, none unrouted
      - 370,915, none unrouted
      - ``make pnr-report``
    * - worst setup slack at WC, total negative slack
-     - +583.7 ps, 0 ps
+     - +583.6 ps, 0 ps
      - +584.3 ps, 0 ps
      - +491.1 ps, 0 ps
      - ``make pnr-report``
    * - worst hold slack at WC, total negative slack
-     - +2.2 ps, 0 ps
+     - +11.3 ps, 0 ps
      - +18.2 ps, 0 ps
      - +22.9 ps, 0 ps
      - ``make pnr-report``
    * - worst setup slack at BC, total negative slack
-     - +705.1 ps, 0 ps
+     - +704.2 ps, 0 ps
      - +708.5 ps, 0 ps
      - +689.0 ps, 0 ps
      - ``make pnr-report``
    * - worst hold slack at BC, total negative slack
-     - -8.0 ps, -9.7 ps (2 endpoints)
+     - +21.9 ps, 0 ps
      - +5.8 ps, 0 ps
      - +12.1 ps, 0 ps
      - ``make pnr-report``
@@ -578,7 +580,7 @@ synthesis log, which it now reads, and was run again on the same log.
      - not run
      - ``make pnr-eq-units``
    * - routed netlist proved equal to the synthesized netlist
-     - yes, 152,427 compare points in 76 s
+     - yes, 152,887 compare points in 78 s
      - yes, 148,909 compare points in 85 s
      - not run
      - ``make pnr-eq-routed``
@@ -596,95 +598,95 @@ by the final report of the flow.
    :widths: 36 16 16 16 16
 
    * - Stage
+     - Twelfth attempt
+     - Peak memory
      - Third attempt
      - Peak memory
-     - Second attempt
-     - Peak memory
    * - netlist read-in (``1_synth``)
-     - 5 s
+     - 6 s
      - 0.6 GB
-     - 4 s
+     - 5 s
      - 0.6 GB
    * - floorplan (``2_1_floorplan``)
+     - 80 s
+     - 1.8 GB
      - 102 s
      - 1.8 GB
-     - 37 s
-     - 1.7 GB
    * - macro placement (``2_2_floorplan_macro``)
+     - 53 s
+     - 1.4 GB
      - 73 s
      - 1.4 GB
-     - 27 s
-     - 1.3 GB
    * - tap cells (``2_3_floorplan_tapcell``)
+     - 5 s
+     - 0.6 GB
      - 8 s
-     - 0.5 GB
-     - 2 s
      - 0.5 GB
    * - power grid (``2_4_floorplan_pdn``)
+     - 6 s
+     - 0.6 GB
      - 12 s
      - 0.6 GB
-     - 5 s
-     - 0.5 GB
    * - global placement without pins (``3_1_place_gp_skip_io``)
+     - 26 s
+     - 0.7 GB
      - 61 s
      - 0.7 GB
-     - 16 s
-     - 0.7 GB
    * - pin placement (``3_2_place_iop``)
+     - 7 s
+     - 0.6 GB
      - 11 s
      - 0.7 GB
-     - 3 s
-     - 0.6 GB
    * - global placement (``3_3_place_gp``)
+     - 510 s
+     - 3.2 GB
      - 603 s
      - 3.3 GB
-     - 150 s
-     - 3.1 GB
    * - repair of the placed design (``3_4_place_resized``)
+     - 138 s
+     - 2.2 GB
      - 123 s
      - 2.2 GB
-     - 41 s
-     - 2.1 GB
    * - detailed placement (``3_5_place_dp``)
+     - 190 s
+     - 2.4 GB
      - 248 s
      - 2.4 GB
-     - 42 s
-     - 2.2 GB
    * - clock tree and timing repair (``4_1_cts``)
+     - 480 s
+     - 4.0 GB
      - 519 s
      - 4.1 GB
-     - 105 s
-     - 3.5 GB
    * - global routing and timing repair (``5_1_grt``)
+     - 483 s
+     - 4.4 GB
      - 251 s
      - 4.1 GB
-     - 85 s
-     - 4.0 GB
    * - detailed routing (``5_2_route``)
+     - 615 s
+     - 6.4 GB
      - 392 s
      - 6.1 GB
-     - 142 s
-     - 5.7 GB
    * - fill cells (``5_3_fillcell``)
+     - 27 s
+     - 2.3 GB
      - 10 s
      - 2.2 GB
-     - 7 s
-     - 2.1 GB
    * - fill check (``6_1_fill``)
+     - 14 s
+     - 2.5 GB
      - 8 s
      - 2.4 GB
-     - 4 s
-     - 2.3 GB
    * - final report (``6_report``)
+     - 290 s
+     - 4.2 GB
      - 164 s
      - 4.0 GB
-     - 96 s
-     - 3.9 GB
    * - GDS merge (``6_1_merge``)
+     - 147 s
+     - 2.7 GB
      - 202 s
      - 2.6 GB
-     - 112 s
-     - 2.5 GB
 
 The stage times are printed by ``make pnr-report``.
 
@@ -773,15 +775,14 @@ edge on (``make pnr-gate``).
 Known limits
 ------------
 
-- ``make pnr`` has not passed on the design of this revision. The router
-  left DRC violations at the pins of one shadow-tag macro in the fourth to
-  eighth attempts. With V4 kept off the macros' pins the ninth and tenth
-  attempts routed clean and passed the proofs and the gate-level tests, but
-  hold after routing missed by 8.0 ps at BC with a hold margin of 10 ps, and
-  by 0.3 ps at one input at WC with 30 ps (tenth, the configuration of this
-  revision). Neither ran as one ``make pnr``: each took the earlier
-  attempt's design from the stage it changed. The third attempt, which
-  passed, had two fewer macros.
+- The move of the shadow-tag macros off the M5 stripes is not shown to be
+  needed. It follows the geometry of the eleventh attempt's violations, but
+  the thirteenth attempt routed clean without it.
+- The routed hold slack fell 38.7 ps below the hold margin at one input of
+  the fabric port in the twelfth attempt, because the estimate of global
+  routing does not carry the skew between the reset synchronizer's clock
+  leaf and the capture flop's. The margin of 50 ps costs about 68,500 hold
+  buffers.
 - The obstruction on V4 over the macros' pins is a workaround for the
   shadow-tag macro, whose M4 supply rails begin 0.024 um past the inner edge
   of its pins. It stops every via onto every macro pin, not only there.

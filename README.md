@@ -138,9 +138,9 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | branch coverage of the shipped RTL | at least 90% | 98.5% (1,689 of 1,715 branch points, 10 excluded) | `make coverage` |
 | cover points of the test plan | every listed bin hit | 273 of the 287 listed bins hit. The other 14 are known misses (see Known issues) | `make coverage` |
 | clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | met: worst setup slack 91 ps, no failing endpoint | `make synth` |
-| layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | this revision, eleventh attempt (one `make pnr` on the RTL with the directory recovery, with the tenth attempt's setting): 97 router DRC violations on V4 and M4 between nets of the utility monitor and obstructions, so the check fails and no routed slack is measured. Tenth attempt (the layout of the RTL before the recovery, run from the clock tree on): every net routed, no router DRC violation, worst setup slack 570.2 ps (WC) and 694.3 ps (BC), worst hold slack 7.3 ps (BC) and missed at WC, -0.3 ps at one input, so the check fails. The ninth, with a hold margin of 10 ps, missed hold at BC by 8.0 ps, and the sixth to eighth left 425, 81 and 66 router DRC violations at the pins of one shadow-tag macro. Third attempt, on an earlier state of this revision before the request payload took its check bits: every step passed | `make pnr` |
-| layout netlist equal to its RTL | a proof | ninth attempt: each of the 15 units of the synthesized netlist proved equal to its RTL (`make pnr-eq-units`, 3 to 107 s each). Ninth and tenth attempts: the routed netlist proved equal to the synthesized one, 152,427 points and 71 macros at their pins (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
-| routed layout netlist from unknown start values | one top-level test passes, every control output known out of reset | ninth and tenth attempts: `smoke_read_miss` and `rand_shared` (layout configuration) pass on the routed netlist with its clock tree and hold buffers, zero delay, with no unknown control output | `make pnr-gate` |
+| layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met in the twelfth attempt (one `make pnr` from scratch on the RTL with the error log's registered tail, the shadow-tag macros moved 1 um off the M5 supply stripes, a hold margin of 50 ps): every net routed, no router DRC violation, worst setup slack 583.6 ps (WC) and 704.2 ps (BC), worst hold slack 11.3 ps (WC) and 21.9 ps (BC). The eleventh, with the tenth's setting, left 97 router DRC violations at the pins of two shadow-tag macros | `make pnr` |
+| layout netlist equal to its RTL | a proof | twelfth attempt: each of the 15 units of the synthesized netlist proved equal to its RTL (`make pnr-eq-units`, 3 to 69 s each), and the routed netlist proved equal to the synthesized one, 152,887 points and 71 macros at their pins, in 78 s (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
+| routed layout netlist from unknown start values | one top-level test passes, every control output known out of reset | twelfth attempt: `smoke_read_miss` and `rand_shared` (layout configuration) pass on the routed netlist with its clock tree and hold buffers, zero delay, with no unknown control output | `make pnr-gate` |
 | message model | no error, under 5 minutes | 2,044,756 states, 7,878,058 rules fired in 185 s, no error | `make model` |
 | pipeline model, clean run (2 ways) | no error, under 5 minutes | 1,381,194 states, 3,658,969 rules fired in 61 s, no error | `make model` |
 | pipeline model, snoop run (2 ways, 3 lines, per-line snoop hold) | no error, under 5 minutes | 1,544,590 states, 4,331,160 rules fired in 180 s, no error | `make model` |
@@ -162,7 +162,7 @@ The clock is met with 91 ps and a total negative slack of 0, and the worst path 
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
-The layout block and its eleven attempts are described in `doc/layout.rst`. The ninth took 263 s of synthesis and about 1,700 s of flow on a loaded machine, on a die of 514 by 514 um with 382,497 cells and 71 macros, and its proofs about 10 minutes more, beside which the gate-level tests took about 3. The tenth ran from the clock tree to the final report in 1,002 s. The third attempt took 283 s of synthesis with the units kept as modules and 2,956 s of flow on a heavily loaded machine, on a die of 478 by 478 um with 370,739 cells and 69 macros, and its proofs and gate-level tests about 11 minutes more.
+The layout block and its attempts are described in `doc/layout.rst`. The twelfth ran as one `make pnr` from scratch in 4,183 s on a loaded machine: 308 s of synthesis, 3,226 s of flow, then the proofs and the gate-level tests. Its die is 514.65 by 514.65 um, with 439,195 standard cells and 71 macros.
 
 In the last clean-clone run of `bash .ci/run` that ran every step, on this revision before its last fixes, the four unit testbenches passed, the top-level list gave 235 passed and 0 failed with the 13 known failures not counted, the Verilator list passed its 15 tests, lint and elab passed, and 31 mutants were killed and M23 and M33 waived. It failed on three things, each fixed after it: mutant M03 survived the bank testbench (it now runs the top-level tests of the EVICT and SNP_SHARED paths on a rebuilt directory entry, which kill it), ten cover points were no longer hit (they are now known misses, and the report read again on the same data passes), and five covers of the proofs' start states were not reached (they are now known misses of the proof script, see Known issues). The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on.
 
@@ -172,7 +172,6 @@ Each line is a missed or unmeasured target, a waiver, a check that fails, or a w
 
 Checks that fail or are not met:
 
-- `make pnr` has not passed on this revision. Run as one `make pnr` on the RTL with the directory recovery, the setting of the tenth attempt left 97 router DRC violations (eleventh attempt), 94 of them on V4 and M4 between nets of the utility monitor and obstructions, so the V4 obstruction over the macro pins is not enough. The router left DRC violations at the pins of the first shadow-tag macro of the utility monitor in the fourth to eighth attempts (34 to 425), where the wires to the pins reached over the macro's own M4 supply rails. With V4 kept off the macros' pins the ninth and tenth attempts routed clean, with setup met at both corners, the proofs and the gate-level tests passed, but hold after routing missed by 8.0 ps at BC with a hold margin of 10 ps (ninth) and by 0.3 ps at one input at WC with 30 ps (tenth, the configuration of this revision). Neither ran as one `make pnr`: each took the earlier attempt's design from the stage it changed. The third attempt, on an earlier state of this revision without the payload's check bits, passed every step. The V4 obstruction stops every via onto a macro pin, which only the shadow-tag macro needs. The router's check is the only DRC check of the layout, and neither LVS nor an analysis of the power grid has been run. The fake macros have one timing view, which the flow reads at both corners. The layout covers one bank, so wires between four banks and the cluster units are measured nowhere. The hold uncertainty of the layout is 10 ps, against 50 ps for setup, because hold compares launch and capture on the same edge.
 - 14 of the 287 cover points of the test plan are not hit by the coverage list (`make coverage`), so the test plan's rule that every listed bin is hit is not met. Five need a SNP_SHARED of a line that this L2 holds in S. The home model now follows home-node duty 9, which sends SNP_SHARED only for a line the home node lists this L2 as owning, so four of them (`snp_shared_x_tag_x_s` of `cg_snoop_lookup` and the three S rows of SNP_SHARED in `cg_snoop_tag`) can no longer be reached by a home node that follows its duties, and the fifth (`snp_shared_x_mshr_s_copy_x_s`) needs such a snoop to meet the refetch of a probing hit's clean line, which no test times. The test plan keeps these bins until it is decided whether they leave it. Nine more were hit by the list before the directory recovery, the WBB's one-cycle COMP and the home model's duty 9 changed its timing and random streams, and are not hit in the last clean-clone run: a RD_UNIQUE on a rebuilt directory entry of an M line (which `dir_dbe_rebuilt_requests` ordered before the recovery existed), a SNP_SHARED of an E line with one holder, six error bins of given finders (tag and directory errors found first by a completion pass, a data error found by a probing hit or a victim read, a PLRU double-bit error found by the scrubber) and a full probe queue. Each is listed in `dv/coverage/cover_points_known.list` with its reason, and `make coverage` reports them as known misses without failing, the way the runner treats a known failure.
 - The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`) on the RTL before this revision. pdr on the others and k-induction with Yices at depth 20 gave no answer within their 30-minute budgets, and neither was tried again on this revision. From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from start states, which is sound as a bounded check of the traces through those states and says nothing of other traces. The proof script now finds each start state by simulating the harness until the covers of that state are reached (Formal verification, Start states), so the states follow RTL changes, but a change that makes a cover rarer than its state's search can find fails the proof step until the state's options are chosen again. Two proof-harness bounds are known failures of the state tasks, because simulations of the harness itself exceed them: `p_progress` (48 cycles), which a run goes 60 cycles past without a finished request (seed 5, steps 240 to 301), and `p_txn_bound` (96 cycles), where a WRITE_PARTIAL of core 0 waited 297 cycles (seed 11, snoop chance 0.3, accepted at step 35, acked at step 332, behind 49 passes of which 23 were snoop passes). No bound for a request's wait follows from the design's rules at the proof configuration (Formal verification, Progress bounds, lists the chain and the passes of that trace by step). `p_snoop_progress` holds at 180 cycles, but its cover reaches 80 cycles, so it is vacuous from 81 to 179. The longest snoop wait seen in a simulation was 99 cycles. `c_snoop_on_write_back` (a snoop of a WRITE_BACK waiting on FREQ) is not reached from any start state: no simulation of this revision showed one, and the prover did not add one from state b, so `p_snoop_answer`, `p_fabric_legal` and `p_snoop_progress` are vacuous for that race. `r3_copy`, `stray_evict` and the allocation state now run only in `make formal`, to keep `make formal-ci` short, and `make formal-ci` passed in the last clean-clone CI run on this revision's design. In the last run of the full depths, `progress` and `alloc` timed out after 50 minutes (bounded through steps 57 and 27) on a heavily loaded machine, so `make formal` did not pass.
 - At T0 a snoop pass is checked against the busy sets of the cycle itself, and a completion pass, woken replay or new request against those of the cycle before (`cpl_held_q`, `slot_held_q` in lt_tp_arb), so in the first free cycle of a set only a snoop can be taken, ahead of a waiting completion pass that ranks above it. A snoop lookup that is retried behind an MSHR on its own line then holds off the completion pass that it waits for whenever a bank wake offers it again in that cycle, and nothing limits the retries. In a simulation of the proof harness (seed 5, default chances, 1,000 steps) the completion passes of lines 0x004 and 0x000 waited from steps 260 and 268 while snoop passes took set 0 in its first free cycle at steps 265, 271, 277 and 283, and the completion pass of line 0x000 was taken at step 290 only because no snoop was offered then, so that no request finished from step 240 to step 301 and `p_progress` failed. A change that checks snoops against the registered busy sets as well, with T0 taking nothing below a snoop in the first cycle of its offer, was tried and left out: in simulations of the harness (seeds 1 to 20) it cut the longest wait of a completion pass from 59 to 23 cycles, but requests still waited up to 313 cycles and gaps without a finished request reached 80 cycles, because snoop passes rank above new requests, and the extra cycle per snoop offer makes the longest snoop chain 183 cycles, past the 180 of `p_snoop_progress`. The bank RTL was left unchanged.
@@ -186,6 +185,7 @@ Known failures of the test list: none. No line of `dv/tests/tests.list` is marke
 
 Weaknesses found by reading or by runs:
 
+- The layout passes `make pnr` with two workarounds at the shadow-tag macros (`fakeregfile_128x64`), whose M4 supply rails begin 0.024 um past their pins. V4 is kept off the signal pins of every macro before detailed routing, although only this macro needs it, and each shadow-tag macro is moved after macro placement so that its pins stand at least 1 um from the M5 supply stripes. The move follows the eleventh attempt, whose 97 router DRC violations lay at the pins of two shadow-tag macros 0.204 um from a stripe pair, but the thirteenth attempt routed clean without it with four such macros 0.258 um from a pair, so the runs do not show that it is needed. The hold margin of 50 ps makes hold repair insert about 68,500 buffers (439,195 standard cells against 382,497 in the ninth attempt), and the routed hold slack still fell 38.7 ps below it at one input (`fab_up_data[121]` into `u_fabric`, +11.3 ps at WC), whose slack is set by the skew between the reset synchronizer's clock leaf, from which input delays count, and the capture flop's. The router's check is the only DRC check of the layout, and neither LVS nor an analysis of the power grid has been run. The fake macros have one timing view, which the flow reads at both corners. The layout covers one bank, so wires between four banks and the cluster units are measured nowhere. The hold uncertainty of the layout is 10 ps, against 50 ps for setup, because hold compares launch and capture on the same edge.
 - A directory recovery keeps an MSHR of its bank from the cycle one frees until its pass, also for a double-bit error that the pass of the line itself found and probes for, in which case the recovery pass then finds nothing to do. The bank runs with one MSHR fewer for that time. The recovery queue holds eight entries per bank, and only new requests, request-buffer recoveries, maintenance and scrub passes are held while it is short of room, so a burst of errors found by completions, snoops and wakes alone could still fill it. `a_rec_never_lost` checks that this never happens, and no run has hit it. `a_rec_bound` (64 cycles) counts only cycles in which the recovery holds its MSHR or an unreserved one is free, so the wait for the first free MSHR is bounded by the MSHR lifetimes and not by this assertion. A recovery whose read of a clean line finds a data double-bit error refetches the line with READ_SHARED, like an EVICT on a rebuilt entry, as the specification's error section now states. Whether any test makes that double fault has not been checked.
 - The ten bins of requests that meet a directory entry rebuilt after a double-bit error are reached only by `dir_dbe_rebuilt_requests`, which sends each request after a miss on another line of the set has found the error and holds core 3's probe acks meanwhile, so that a directory recovery of the entry cannot end before the request arrives. On this revision the entry stays rebuilt until the request. The test has not been run against a design with that recovery, so these bins must be checked again when it lands.
 - The ack-queue bin of `cg_queue_full` counts a core as full when every transaction ID has an ack waiting in the ack queue or offered on RSP. `flow_ack_queue_full` found the oldest ack taken out of the queue's places while it waits on RSP, so with 32 IDs the queue itself held at most 31.
