@@ -132,7 +132,8 @@ beside it. Every setting that is not the platform's default is listed here.
      - Reason
    * - core utilization, aspect ratio, core margin
      - 35%, 1, 2 um
-     - at 40% the router left violations at the shadow-tag macros
+     - the router left 425 violations at a shadow-tag macro at 40% and 81
+       at 35% (sixth and seventh attempts)
    * - placement density
      - 0.60
      - also the target of the macro placer
