@@ -165,12 +165,12 @@ or comes too near them, so ``pin_access.tcl`` keeps V4 off the pins and the
 router reaches them on M4 from the side. The platform's power grid runs a
 pair of M5 stripes (VSS and VDD, 0.12 um wide and 0.072 um apart) every
 5.4 um across the whole core, over the macros as well. Where a pair lies just
-outside the pin column, the router has no room for V4 between the stripes and
-the pins, and the wires to the pins must run on M4 under both stripes before
-they can leave that layer. ``stripe_clearance.tcl`` therefore moves each
+outside the pin column, no V4 fits between the stripes and the pins, so every
+wire to a pin must change layer beyond the stripes or on M3. ``stripe_clearance.tcl`` therefore moves each
 shadow-tag macro sideways, in steps of 0.048 um (the M5 pitch), by the
 shortest distance that leaves 1 um between its pins and the nearest stripe
-and keeps its halo inside the core and clear of every other macro. It stops
+and keeps the macro inside the core and its halo clear of every other
+macro. It stops
 the flow if no such place lies within 5.8 um. The stripe positions in that
 script are those of the platform's grid, so ``stripe_check.tcl`` measures the
 stripes of the built grid again and stops the flow if any shadow-tag macro
