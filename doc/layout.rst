@@ -278,18 +278,20 @@ units.
 Results
 -------
 
-The layout block passed the release check on the design of this revision in
-the twelfth attempt, as one ``make pnr`` from scratch. The third attempt
-passed every step on an earlier state of it. The fourth to eighth, on the RTL
-with the request payload protected by SECDED, left router DRC violations at
-the pins of a shadow-tag macro. The ninth and tenth routed it clean with V4
-kept off the macros' pins and passed the proofs and the gate-level tests, but
-missed hold after routing, the ninth by 8.0 ps at BC and the tenth by 0.3 ps
-at WC, and both took the design of an earlier attempt from the stage they
-changed. The eleventh ran the tenth's setting as one ``make pnr`` on the RTL
-with the directory recovery and left 97 router DRC violations. The twelfth
-moved the shadow-tag macros off the M5 supply stripes and raised the hold
-margin to 50 ps, and the thirteenth ran beside it without the move.
+The layout block passes the release check on the release RTL. The
+fourteenth attempt ran ``make pnr`` on it from scratch, as one run, and every
+step passed. The setting of that run was first passed by the twelfth attempt,
+on the RTL before the last change of the T0 arbiter. The third attempt passed
+every step on an earlier state of this revision. The fourth to eighth, on the
+RTL with the request payload protected by SECDED, left router DRC violations
+at the pins of a shadow-tag macro. The ninth and tenth routed it clean with
+V4 kept off the macros' pins and passed the proofs and the gate-level tests,
+but missed hold after routing, the ninth by 8.0 ps at BC and the tenth by
+0.3 ps at WC, and both took the design of an earlier attempt from the stage
+they changed. The eleventh ran the tenth's setting as one ``make pnr`` on the
+RTL with the directory recovery and left 97 router DRC violations. The
+twelfth moved the shadow-tag macros off the M5 supply stripes and raised the
+hold margin to 50 ps, and the thirteenth ran beside it without the move.
 
 .. list-table:: Layout attempts of this revision
    :header-rows: 1
@@ -375,6 +377,19 @@ margin to 50 ps, and the thirteenth ran beside it without the move.
      - every step passed: no router DRC violation, worst hold slack +39.5 ps
        at WC and +30.8 ps at BC, setup met by +557.1 ps and +694.8 ps
        (``make pnr``, about 4,170 s)
+   * - fourteenth
+     - the release RTL (the T0 arbiter that takes an eligible urgent request
+       first) with the twelfth attempt's setting, one ``make pnr`` from
+       scratch
+     - every step passed: no router DRC violation, worst hold slack +31.5 ps
+       at WC and +19.2 ps at BC, setup met by +605.8 ps and +717.7 ps
+       (``make pnr``, 3,355 s). The figures are in the tables below
+   * - fifteenth
+     - as the fourteenth with a core utilization of 34% (a die of 522.08 um
+       by 522.08 um), run beside it as a spare
+     - every step passed: no router DRC violation, worst hold slack +56.6 ps
+       at WC and +35.6 ps at BC, setup met by +558.4 ps and +689.7 ps
+       (``make pnr``, 3,429 s)
 
 In the sixth and seventh attempts the router's count fell from about 41,000
 after the first routing pass to 122 and 27, and rose again to 425 and 81 in
@@ -463,8 +478,31 @@ flop's clock arrives on another branch of the tree, so the skew between the
 two leaves sets the slack. Every other endpoint met hold at WC by at least
 29.5 ps.
 
-The table of the release check below gives the twelfth attempt's figures beside
-those of the third and second. The rest of this section describes the third
+The fourteenth attempt ran the twelfth's setting on the release RTL, whose
+T0 arbiter takes an eligible urgent request first. The macro placer put the
+shadow-tag macros elsewhere than in the twelfth attempt, and the pins of
+column 3 stood 0.016 um from a stripe, so the hook moved it by -1.008 um and
+column 1 by -0.144 um, and the check after the grid found every shadow-tag
+pin column at least 1.008 um from the nearest stripe. The router ended with
+no violation (41,431 after its first pass, then 7,784, 1,494, 575, 366 and
+0). Hold repair inserted 67,187 buffers after the clock tree and 1,741 after
+global routing. The worst hold endpoint at BC is a write data pin of a request
+payload macro (+19.2 ps), and at WC a poison register of ``u_ingress``
+(+31.5 ps). Every unit proof took 4 s to 37 s, the routed netlist (153,007
+compare points) was proved equal to the synthesized one in 56 s, and
+``smoke_read_miss`` passed in 187 cycles and ``rand_shared`` in 26,137 cycles
+with 5,745 value checks on the routed netlist, every control output known.
+The whole ``make pnr`` took 3,355 s on a shared machine, beside another layout
+run: 259 s of synthesis, 2,639 s of flow and about 460 s of proofs and
+gate-level tests.
+The fifteenth attempt ran beside it on a die 7.45 um wider and taller, and
+passed every step as well. Its macro placement differed, the hook moved two
+shadow-tag macros by +0.096 um, and hold repair inserted 70,431 and 7,355
+buffers. It shows that the setting does not depend on one die size. It is not
+the release figure, because its utilization is not that of the configuration.
+
+The table of the release check below gives the fourteenth attempt's figures
+beside those of the twelfth and the third. The rest of this section describes the third
 attempt, which ran on the RTL with the shadow tags of the utility monitors
 protected by SECDED (five ``fakeregfile_128x64`` macros of 304 bits a row,
 where there were four of 208 bits) and with the data unit's operation queue in
@@ -501,94 +539,94 @@ synthesis log, which it now reads, and was run again on the same log.
    :widths: 28 18 18 18 18
 
    * - Figure
+     - Fourteenth attempt
      - Twelfth attempt
      - Third attempt
-     - Second attempt
      - Make target
    * - cells after synthesis, of them RAM macros
+     - 332,973, 71
      - 332,512, 71
      - 327,029, 69
-     - 305,027, 53
      - ``make pnr-syn``
    * - area after synthesis
+     - 90,243 um2
      - 90,249 um2
      - 88,955 um2
-     - 85,787 um2
      - ``make pnr-syn``
    * - worst setup slack at WC, synthesis estimate before placement
+     - +204 ps, no failing endpoint
      - +328 ps, no failing endpoint
      - +337 ps, no failing endpoint
-     - +59 ps, no failing endpoint
      - ``make pnr-syn``
    * - die
+     - 514.63 um by 514.63 um
      - 514.65 um by 514.65 um
      - 478.05 um by 478.05 um
-     - 469.5 um by 469.5 um
      - ``make pnr-report``
    * - standard cells, macros, fill, decap and tap cells
+     - 440,054, 71, 539,786
      - 439,195, 71, 538,121
      - 370,739, 69, 689,371
-     - 363,207, 53, 676,679
      - ``make pnr-report``
    * - area of standard cells and of macros
+     - 56,834 um2 and 43,603 um2
      - 56,807 um2 and 43,603 um2
      - 50,280 um2 and 43,398 um2
-     - 49,259 um2 and 41,585 um2
      - ``make pnr-report``
    * - utilization of the core
      - 38.5%
+     - 38.5%
      - 41.7%
-     - 42.0%
      - ``make pnr-report``
    * - hold buffers inserted after the clock tree and after global routing
+     - 67,187 and 1,741
      - 67,054 and 1,490
      - 1,498 and 6,804
-     - 1,260 and 6,910
      - ``make pnr-flow`` (repair logs)
    * - router DRC violations after detailed routing
      - 0
      - 0
-     - 3, all on M4 at one pin
+     - 0
      - ``make pnr-report``
    * - signal nets, unrouted nets
+     - 448,540, none unrouted
      - 447,669, none unrouted
      - 379,143, none unrouted
-     - 370,915, none unrouted
      - ``make pnr-report``
    * - worst setup slack at WC, total negative slack
+     - +605.8 ps, 0 ps
      - +583.6 ps, 0 ps
      - +584.3 ps, 0 ps
-     - +491.1 ps, 0 ps
      - ``make pnr-report``
    * - worst hold slack at WC, total negative slack
+     - +31.5 ps, 0 ps
      - +11.3 ps, 0 ps
      - +18.2 ps, 0 ps
-     - +22.9 ps, 0 ps
      - ``make pnr-report``
    * - worst setup slack at BC, total negative slack
+     - +717.7 ps, 0 ps
      - +704.2 ps, 0 ps
      - +708.5 ps, 0 ps
-     - +689.0 ps, 0 ps
      - ``make pnr-report``
    * - worst hold slack at BC, total negative slack
+     - +19.2 ps, 0 ps
      - +21.9 ps, 0 ps
      - +5.8 ps, 0 ps
-     - +12.1 ps, 0 ps
      - ``make pnr-report``
    * - units of the synthesized netlist proved equal to their RTL
      - 15 of 15
      - 15 of 15
-     - not run
+     - 15 of 15
      - ``make pnr-eq-units``
    * - routed netlist proved equal to the synthesized netlist
+     - yes, 153,007 compare points in 56 s
      - yes, 152,887 compare points in 78 s
      - yes, 148,909 compare points in 85 s
-     - not run
      - ``make pnr-eq-routed``
    * - top-level tests passed on the routed netlist from X
      - 2 of 2, every control output known
      - 2 of 2, every control output known
-     - not run
+     - 2 of 2, every control output known
      - ``make pnr-gate``
 
 The routed slack and the routing check are read on the extracted parasitics
@@ -599,95 +637,95 @@ by the final report of the flow.
    :widths: 36 16 16 16 16
 
    * - Stage
+     - Fourteenth attempt
+     - Peak memory
      - Twelfth attempt
      - Peak memory
-     - Third attempt
-     - Peak memory
    * - netlist read-in (``1_synth``)
-     - 6 s
-     - 0.6 GB
-     - 5 s
-     - 0.6 GB
-   * - floorplan (``2_1_floorplan``)
-     - 80 s
-     - 1.8 GB
-     - 102 s
-     - 1.8 GB
-   * - macro placement (``2_2_floorplan_macro``)
-     - 53 s
-     - 1.4 GB
-     - 73 s
-     - 1.4 GB
-   * - tap cells (``2_3_floorplan_tapcell``)
-     - 5 s
-     - 0.6 GB
-     - 8 s
-     - 0.5 GB
-   * - power grid (``2_4_floorplan_pdn``)
-     - 6 s
-     - 0.6 GB
-     - 12 s
-     - 0.6 GB
-   * - global placement without pins (``3_1_place_gp_skip_io``)
-     - 26 s
-     - 0.7 GB
-     - 61 s
-     - 0.7 GB
-   * - pin placement (``3_2_place_iop``)
      - 7 s
      - 0.6 GB
-     - 11 s
+     - 6 s
+     - 0.6 GB
+   * - floorplan (``2_1_floorplan``)
+     - 86 s
+     - 1.8 GB
+     - 80 s
+     - 1.8 GB
+   * - macro placement (``2_2_floorplan_macro``)
+     - 43 s
+     - 1.3 GB
+     - 53 s
+     - 1.4 GB
+   * - tap cells (``2_3_floorplan_tapcell``)
+     - 4 s
+     - 0.6 GB
+     - 5 s
+     - 0.6 GB
+   * - power grid (``2_4_floorplan_pdn``)
+     - 16 s
+     - 0.8 GB
+     - 6 s
+     - 0.6 GB
+   * - global placement without pins (``3_1_place_gp_skip_io``)
+     - 33 s
      - 0.7 GB
+     - 26 s
+     - 0.7 GB
+   * - pin placement (``3_2_place_iop``)
+     - 6 s
+     - 0.6 GB
+     - 7 s
+     - 0.6 GB
    * - global placement (``3_3_place_gp``)
+     - 455 s
+     - 3.2 GB
      - 510 s
      - 3.2 GB
-     - 603 s
-     - 3.3 GB
    * - repair of the placed design (``3_4_place_resized``)
+     - 103 s
+     - 2.2 GB
      - 138 s
      - 2.2 GB
-     - 123 s
-     - 2.2 GB
    * - detailed placement (``3_5_place_dp``)
+     - 168 s
+     - 2.4 GB
      - 190 s
      - 2.4 GB
-     - 248 s
-     - 2.4 GB
    * - clock tree and timing repair (``4_1_cts``)
+     - 445 s
+     - 4.0 GB
      - 480 s
      - 4.0 GB
-     - 519 s
-     - 4.1 GB
    * - global routing and timing repair (``5_1_grt``)
+     - 323 s
+     - 4.4 GB
      - 483 s
      - 4.4 GB
-     - 251 s
-     - 4.1 GB
    * - detailed routing (``5_2_route``)
+     - 414 s
+     - 6.1 GB
      - 615 s
      - 6.4 GB
-     - 392 s
-     - 6.1 GB
    * - fill cells (``5_3_fillcell``)
+     - 15 s
+     - 2.3 GB
      - 27 s
      - 2.3 GB
-     - 10 s
-     - 2.2 GB
    * - fill check (``6_1_fill``)
+     - 11 s
+     - 2.5 GB
      - 14 s
      - 2.5 GB
-     - 8 s
-     - 2.4 GB
    * - final report (``6_report``)
+     - 218 s
+     - 4.2 GB
      - 290 s
      - 4.2 GB
-     - 164 s
-     - 4.0 GB
    * - GDS merge (``6_1_merge``)
+     - 141 s
+     - 2.7 GB
      - 147 s
      - 2.7 GB
-     - 202 s
-     - 2.6 GB
 
 The stage times are printed by ``make pnr-report``.
 
@@ -782,8 +820,9 @@ Known limits
 - The routed hold slack fell 38.7 ps below the hold margin at one input of
   the fabric port in the twelfth attempt, because the estimate of global
   routing does not carry the skew between the reset synchronizer's clock
-  leaf and the capture flop's. The margin of 50 ps costs about 68,500 hold
-  buffers.
+  leaf and the capture flop's, and 30.8 ps below it at a payload macro's
+  write data pin in the fourteenth. The margin of 50 ps costs about 69,000
+  hold buffers, 15% of the standard cells.
 - The obstruction on V4 over the macros' pins is a workaround for the
   shadow-tag macro, whose M4 supply rails begin 0.024 um past the inner edge
   of its pins. It stops every via onto every macro pin, not only there.

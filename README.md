@@ -138,9 +138,9 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | branch coverage of the shipped RTL | at least 90% | 98.5% (1,689 of 1,715 branch points, 10 excluded) | `make coverage` |
 | cover points of the test plan | every listed bin hit | 273 of the 287 listed bins hit. The other 14 are known misses (see Known issues) | `make coverage` |
 | clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | met: worst setup slack 91 ps, no failing endpoint | `make synth` |
-| layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met in the twelfth attempt (one `make pnr` from scratch on the RTL with the error log's registered tail, the shadow-tag macros moved 1 um off the M5 supply stripes, a hold margin of 50 ps): every net routed, no router DRC violation, worst setup slack 583.6 ps (WC) and 704.2 ps (BC), worst hold slack 11.3 ps (WC) and 21.9 ps (BC). The eleventh, with the tenth's setting, left 97 router DRC violations at the pins of two shadow-tag macros | `make pnr` |
-| layout netlist equal to its RTL | a proof | twelfth attempt: each of the 15 units of the synthesized netlist proved equal to its RTL (`make pnr-eq-units`, 3 to 69 s each), and the routed netlist proved equal to the synthesized one, 152,887 points and 71 macros at their pins, in 78 s (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
-| routed layout netlist from unknown start values | one top-level test passes, every control output known out of reset | twelfth attempt: `smoke_read_miss` and `rand_shared` (layout configuration) pass on the routed netlist with its clock tree and hold buffers, zero delay, with no unknown control output | `make pnr-gate` |
+| layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met on the release RTL (fourteenth attempt, one `make pnr` from scratch, with the shadow-tag macros moved 1 um off the M5 supply stripes and a hold margin of 50 ps): every net routed, no router DRC violation, worst setup slack 605.8 ps (WC) and 717.7 ps (BC), worst hold slack 31.5 ps (WC) and 19.2 ps (BC). The same setting passed on the RTL before the last T0 arbiter change (twelfth) and on a die of 522 um (fifteenth). The eleventh, with the tenth's setting, left 97 router DRC violations at the pins of two shadow-tag macros | `make pnr` |
+| layout netlist equal to its RTL | a proof | fourteenth attempt: each of the 15 units of the synthesized netlist proved equal to its RTL (`make pnr-eq-units`, 4 to 37 s each), and the routed netlist proved equal to the synthesized one, 153,007 points and 71 macros at their pins, in 56 s (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
+| routed layout netlist from unknown start values | one top-level test passes, every control output known out of reset | fourteenth attempt: `smoke_read_miss` and `rand_shared` (layout configuration) pass on the routed netlist with its clock tree and hold buffers, zero delay, with no unknown control output | `make pnr-gate` |
 | message model | no error, under 5 minutes | 2,044,756 states, 7,878,058 rules fired in 185 s, no error | `make model` |
 | pipeline model, clean run (2 ways) | no error, under 5 minutes | 1,381,194 states, 3,658,969 rules fired in 61 s, no error | `make model` |
 | pipeline model, snoop run (2 ways, 3 lines, per-line snoop hold) | no error, under 5 minutes | 1,544,590 states, 4,331,160 rules fired in 180 s, no error | `make model` |
@@ -162,7 +162,7 @@ The clock is met with 91 ps and a total negative slack of 0, and the worst path 
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
-The layout block and its attempts are described in `doc/layout.rst`. The twelfth ran as one `make pnr` from scratch in 4,183 s on a loaded machine: 308 s of synthesis, 3,226 s of flow, then the proofs and the gate-level tests. Its die is 514.65 by 514.65 um, with 439,195 standard cells and 71 macros.
+The layout block and its attempts are described in `doc/layout.rst`. The fourteenth, on the release RTL, ran as one `make pnr` from scratch in 3,355 s on a shared machine beside another layout run: 259 s of synthesis, 2,639 s of flow, then the proofs and the gate-level tests. Its die is 514.63 by 514.63 um, with 440,054 standard cells and 71 macros.
 
 In the last clean-clone run of `bash .ci/run` that ran every step, on this revision before its last fixes, the four unit testbenches passed, the top-level list gave 235 passed and 0 failed with the 13 known failures not counted, the Verilator list passed its 15 tests, lint and elab passed, and 31 mutants were killed and M23 and M33 waived. It failed on three things, each fixed after it: mutant M03 survived the bank testbench (it now runs the top-level tests of the EVICT and SNP_SHARED paths on a rebuilt directory entry, which kill it), ten cover points were no longer hit (they are now known misses, and the report read again on the same data passes), and five covers of the proofs' start states were not reached (they are now known misses of the proof script, see Known issues). The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on.
 
@@ -185,7 +185,7 @@ Known failures of the test list: none. No line of `dv/tests/tests.list` is marke
 
 Weaknesses found by reading or by runs:
 
-- The layout passes `make pnr` with two workarounds at the shadow-tag macros (`fakeregfile_128x64`), whose M4 supply rails begin 0.024 um past their pins. V4 is kept off the signal pins of every macro before detailed routing, although only this macro needs it, and each shadow-tag macro is moved after macro placement so that its pins stand at least 1 um from the M5 supply stripes. The move follows the eleventh attempt, whose 97 router DRC violations lay at the pins of two shadow-tag macros 0.204 um from a stripe pair, but the thirteenth attempt routed clean without it with four such macros 0.258 um from a pair, so the runs do not show that it is needed. The hold margin of 50 ps makes hold repair insert about 68,500 buffers (439,195 standard cells against 382,497 in the ninth attempt), and the routed hold slack still fell 38.7 ps below it at one input (`fab_up_data[121]` into `u_fabric`, +11.3 ps at WC), whose slack is set by the skew between the reset synchronizer's clock leaf, from which input delays count, and the capture flop's. The router's check is the only DRC check of the layout, and neither LVS nor an analysis of the power grid has been run. The fake macros have one timing view, which the flow reads at both corners. The layout covers one bank, so wires between four banks and the cluster units are measured nowhere. The hold uncertainty of the layout is 10 ps, against 50 ps for setup, because hold compares launch and capture on the same edge.
+- The layout passes `make pnr` with two workarounds at the shadow-tag macros (`fakeregfile_128x64`), whose M4 supply rails begin 0.024 um past their pins. V4 is kept off the signal pins of every macro before detailed routing, although only this macro needs it, and each shadow-tag macro is moved after macro placement so that its pins stand at least 1 um from the M5 supply stripes. The move follows the eleventh attempt, whose 97 router DRC violations lay at the pins of two shadow-tag macros 0.204 um from a stripe pair, but the thirteenth attempt routed clean without it with four such macros 0.258 um from a pair, so the runs do not show that it is needed. The hold margin of 50 ps makes hold repair insert about 69,000 buffers (440,054 standard cells on the release RTL against 382,497 in the ninth attempt with 10 ps), and the routed hold slack still fell up to 38.7 ps below it: at one input in the twelfth attempt (`fab_up_data[121]` into `u_fabric`, +11.3 ps at WC), whose slack is set by the skew between the reset synchronizer's clock leaf, from which input delays count, and the capture flop's, and to +19.2 ps at BC at a payload macro's write data pin on the release RTL. The router's check is the only DRC check of the layout, and neither LVS nor an analysis of the power grid has been run. The fake macros have one timing view, which the flow reads at both corners. The layout covers one bank, so wires between four banks and the cluster units are measured nowhere. The hold uncertainty of the layout is 10 ps, against 50 ps for setup, because hold compares launch and capture on the same edge.
 - A directory recovery keeps an MSHR of its bank from the cycle one frees until its pass, also for a double-bit error that the pass of the line itself found and probes for, in which case the recovery pass then finds nothing to do. The bank runs with one MSHR fewer for that time. The recovery queue holds eight entries per bank, and only new requests, request-buffer recoveries, maintenance and scrub passes are held while it is short of room, so a burst of errors found by completions, snoops and wakes alone could still fill it. `a_rec_never_lost` checks that this never happens, and no run has hit it. `a_rec_bound` (64 cycles) counts only cycles in which the recovery holds its MSHR or an unreserved one is free, so the wait for the first free MSHR is bounded by the MSHR lifetimes and not by this assertion. A recovery whose read of a clean line finds a data double-bit error refetches the line with READ_SHARED, like an EVICT on a rebuilt entry, as the specification's error section now states. Whether any test makes that double fault has not been checked.
 - The ten bins of requests that meet a directory entry rebuilt after a double-bit error are reached only by `dir_dbe_rebuilt_requests`, which sends each request after a miss on another line of the set has found the error and holds core 3's probe acks meanwhile, so that a directory recovery of the entry cannot end before the request arrives. On this revision the entry stays rebuilt until the request. The test has not been run against a design with that recovery, so these bins must be checked again when it lands.
 - The ack-queue bin of `cg_queue_full` counts a core as full when every transaction ID has an ack waiting in the ack queue or offered on RSP. `flow_ack_queue_full` found the oldest ack taken out of the queue's places while it waits on RSP, so with 32 IDs the queue itself held at most 31.
