@@ -117,6 +117,65 @@ repair stopped at its buffer limit with 31,741 endpoints still failing.
 The slow corner (WC) is the SS library at 0.63 V and 100 C, and the fast
 corner (BC) the FF library at 0.77 V and 25 C.
 
+Floorplan and pin access
+------------------------
+
+The flow takes its settings from ``syn/layout/config.mk`` and the hooks
+beside it. Every setting that is not the platform's default is listed here.
+
+.. list-table:: Layout settings
+   :header-rows: 1
+   :widths: 32 22 46
+
+   * - Setting
+     - Value
+     - Reason
+   * - core utilization, aspect ratio, core margin
+     - 35%, 1, 2 um
+     - the router left 425 violations at a shadow-tag macro at 40% and 81
+       at 35% (sixth and seventh attempts)
+   * - placement density
+     - 0.60
+     - also the target of the macro placer
+   * - macro halo (``MACRO_PLACE_HALO``), kept in full by the macro placer
+     - 10 um on every side
+     - shadow-tag macros placed 2 um apart could not be routed
+   * - rows cut around each macro (``MACRO_ROWS_HALO_X``, ``_Y``)
+     - 10 um
+     - no cell, supply rail or rail via stands near a macro pin
+   * - shadow-tag macros moved off the M5 supply stripes after macro
+       placement (``stripe_clearance.tcl``), checked after the power grid
+       (``stripe_check.tcl``)
+     - at least 1 um from the pin column
+     - the eleventh attempt's router DRC violations
+   * - V4 kept off the signal pins of every macro before detailed routing
+       (``pin_access.tcl``)
+     - the pin and 0.1 um around it
+     - a via onto a shadow-tag pin reaches the macro's own supply rails
+   * - hold and setup margin of timing repair (``HOLD_SLACK_MARGIN``,
+       ``SETUP_SLACK_MARGIN``)
+     - 50 ps and 10 ps
+     - hold slack falls by up to 40 ps from the estimate of global routing
+       to the routed layout
+
+The shadow-tag macro (``fakeregfile_128x64``) has its pins on M4 at one
+edge, 0.024 um squares, and its M4 supply rails begin 0.024 um past their
+inner edge. The M4 end of a via dropped onto such a pin overlaps the rails
+or comes too near them, so ``pin_access.tcl`` keeps V4 off the pins and the
+router reaches them on M4 from the side. The platform's power grid runs a
+pair of M5 stripes (VSS and VDD, 0.12 um wide and 0.072 um apart) every
+5.4 um across the whole core, over the macros as well. Where a pair lies just
+outside the pin column, no V4 fits between the stripes and the pins, so every
+wire to a pin must change layer beyond the stripes or on M3. ``stripe_clearance.tcl`` therefore moves each
+shadow-tag macro sideways, in steps of 0.048 um (the M5 pitch), by the
+shortest distance that leaves 1 um between its pins and the nearest stripe
+and keeps the macro inside the core and its halo clear of every other
+macro. It stops
+the flow if no such place lies within 5.8 um. The stripe positions in that
+script are those of the platform's grid, so ``stripe_check.tcl`` measures the
+stripes of the built grid again and stops the flow if any shadow-tag macro
+has one nearer than 1 um.
+
 Running the layout
 ------------------
 
@@ -219,16 +278,20 @@ units.
 Results
 -------
 
-The layout block has not passed the release check on the design of this
-revision. The third attempt passed every step on an earlier state of it. The
-fourth to eighth, on the RTL with the request payload protected by SECDED,
-left router DRC violations. The ninth and tenth routed it clean and passed
-the proofs and the gate-level tests, but missed hold after routing, the ninth
-by 8.0 ps at BC and the tenth, with the layout configuration of this
-revision, by 0.3 ps at WC. Both took the design of an earlier attempt from
-the stage they changed. The eleventh ran the tenth's setting as one
-``make pnr`` on the RTL with the directory recovery and left 97 router DRC
-violations.
+The layout block passes the release check on the release RTL. The
+fourteenth attempt ran ``make pnr`` on it from scratch, as one run, and every
+step passed. The setting of that run was first passed by the twelfth attempt,
+on the RTL before the last change of the T0 arbiter. The third attempt passed
+every step on an earlier state of this revision. The fourth to eighth, on the
+RTL with the request payload protected by SECDED, left router DRC violations
+at the pins of a shadow-tag macro. The ninth and tenth routed it clean with
+V4 kept off the macros' pins and passed the proofs and the gate-level tests,
+but missed hold after routing, the ninth by 8.0 ps at BC and the tenth by
+0.3 ps at WC, and both took the design of an earlier attempt from the stage
+they changed. The eleventh ran the tenth's setting as one ``make pnr`` on the
+RTL with the directory recovery and left 97 router DRC violations. The
+twelfth moved the shadow-tag macros off the M5 supply stripes and raised the
+hold margin to 50 ps, and the thirteenth ran beside it without the move.
 
 .. list-table:: Layout attempts of this revision
    :header-rows: 1
@@ -301,6 +364,32 @@ violations.
        monitor and obstructions at x = 494 um, y = 130 um to 190 um, so the
        extraction of the final report refused the layout and no routed slack
        was measured (``make pnr-flow``)
+   * - twelfth
+     - the RTL with the error log's registered tail, one ``make pnr`` from
+       scratch, with the shadow-tag macros moved at least 1 um off the M5
+       stripes and a hold margin of 50 ps
+     - every step passed: no router DRC violation, worst hold slack +11.3 ps
+       at WC and +21.9 ps at BC, setup met by +583.6 ps and +704.2 ps
+       (``make pnr``, 4,183 s)
+   * - thirteenth
+     - as the twelfth without the move of the macros, run beside it, with the
+       pins of four shadow-tag macros 0.258 um from a stripe pair
+     - every step passed: no router DRC violation, worst hold slack +39.5 ps
+       at WC and +30.8 ps at BC, setup met by +557.1 ps and +694.8 ps
+       (``make pnr``, about 4,170 s)
+   * - fourteenth
+     - the release RTL (the T0 arbiter that takes an eligible urgent request
+       first) with the twelfth attempt's setting, one ``make pnr`` from
+       scratch
+     - every step passed: no router DRC violation, worst hold slack +31.5 ps
+       at WC and +19.2 ps at BC, setup met by +605.8 ps and +717.7 ps
+       (``make pnr``, 3,355 s). The figures are in the tables below
+   * - fifteenth
+     - as the fourteenth with a core utilization of 34% (a die of 522.08 um
+       by 522.08 um), run beside it as a spare
+     - every step passed: no router DRC violation, worst hold slack +56.6 ps
+       at WC and +35.6 ps at BC, setup met by +558.4 ps and +689.7 ps
+       (``make pnr``, 3,429 s)
 
 In the sixth and seventh attempts the router's count fell from about 41,000
 after the first routing pass to 122 and 27, and rose again to 425 and 81 in
@@ -353,8 +442,67 @@ ps at BC, the routed netlist (390,638 cells) was proved equal to the
 synthesized one in 43 s, and both gate-level tests passed on it. The tenth
 attempt wrote no GDS, because its run stopped after the final report.
 
-The table of the release check below gives the ninth attempt's figures beside
-those of the third and second. The rest of this section describes the third
+The obstructions of the eleventh attempt's report are those of
+``pin_access.tcl``. The macro placer had put shadow-tag columns 2 and 4 in the
+rightmost column of macros, with their pins on their left edge at x =
+494.208 um, facing the core, and their right edge 12 um inside the die. The
+router dropped V4 onto 18 of their pins through the obstruction, and the M4
+ends of those vias made the metal spacing faults and shorts against the
+macros' supply rails and their own M4 shapes. The nets are the read and
+write addresses of the shadow tags, which reach all five columns, and some of
+their write data and write mask bits.
+The pins of both macros stood 0.204 um right of a pair of M5 supply stripes
+(VSS at 493.692 um to 493.812 um and VDD at 493.884 um to 494.004 um), and
+those of the three other columns, which were clean, 0.82 um and 2.18 um from
+the nearest stripe. In the sixth attempt 2 violations lay beside such a pair
+0.1 um from the pins of column 4. The twelfth attempt therefore moved the
+shadow-tag macros off the stripes after macro placement (Floorplan and pin
+access) and raised the hold margin to 50 ps, and it passed every step as one
+``make pnr`` from scratch. The thirteenth ran beside it without the move and
+routed clean as well, with the pins of four shadow-tag macros 0.258 um from a
+pair, so these two runs do not show that the move is needed. It is kept
+because it costs under 1 um of macro position and removes the one difference
+found between the failing and the clean pin columns.
+
+The hold margin of 50 ps made hold repair insert 67,054 buffers after the
+clock tree and 1,490 after global routing in the twelfth attempt (69,296 and
+4,300 in the thirteenth), against 8,784 and 8,166 with 30 ps in the tenth,
+because 52,741 endpoints had less than 50 ps of hold slack once the clock
+tree was built. The block grew to 439,195 standard cells with 56,807 um2 of cell
+area, and setup slack stayed above +550 ps at WC. The routed hold slack
+fell to +11.3 ps at WC in the twelfth attempt, 38.7 ps below the margin. That
+endpoint is the fill data register of ``u_fabric`` for ``fab_up_data[121]``,
+which is also the worst hold endpoint at BC (+21.9 ps). Its input delay counts
+from the clock at the reset synchronizer (530 ps at WC), and the capture
+flop's clock arrives on another branch of the tree, so the skew between the
+two leaves sets the slack. Every other endpoint met hold at WC by at least
+29.5 ps.
+
+The fourteenth attempt ran the twelfth's setting on the release RTL, whose
+T0 arbiter takes an eligible urgent request first. The macro placer put the
+shadow-tag macros elsewhere than in the twelfth attempt, and the pins of
+column 3 stood 0.016 um from a stripe, so the hook moved it by -1.008 um and
+column 1 by -0.144 um, and the check after the grid found every shadow-tag
+pin column at least 1.008 um from the nearest stripe. The router ended with
+no violation (41,431 after its first pass, then 7,784, 1,494, 575, 366 and
+0). Hold repair inserted 67,187 buffers after the clock tree and 1,741 after
+global routing. The worst hold endpoint at BC is a write data pin of a request
+payload macro (+19.2 ps), and at WC a poison register of ``u_ingress``
+(+31.5 ps). Every unit proof took 4 s to 37 s, the routed netlist (153,007
+compare points) was proved equal to the synthesized one in 56 s, and
+``smoke_read_miss`` passed in 187 cycles and ``rand_shared`` in 26,137 cycles
+with 5,745 value checks on the routed netlist, every control output known.
+The whole ``make pnr`` took 3,355 s on a shared machine, beside another layout
+run: 259 s of synthesis, 2,639 s of flow and about 460 s of proofs and
+gate-level tests.
+The fifteenth attempt ran beside it on a die 7.45 um wider and taller, and
+passed every step as well. Its macro placement differed, the hook moved two
+shadow-tag macros by +0.096 um, and hold repair inserted 70,431 and 7,355
+buffers. It shows that the setting does not depend on one die size. It is not
+the release figure, because its utilization is not that of the configuration.
+
+The table of the release check below gives the fourteenth attempt's figures
+beside those of the twelfth and the third. The rest of this section describes the third
 attempt, which ran on the RTL with the shadow tags of the utility monitors
 protected by SECDED (five ``fakeregfile_128x64`` macros of 304 bits a row,
 where there were four of 208 bits) and with the data unit's operation queue in
@@ -391,94 +539,94 @@ synthesis log, which it now reads, and was run again on the same log.
    :widths: 28 18 18 18 18
 
    * - Figure
-     - Ninth attempt
+     - Fourteenth attempt
+     - Twelfth attempt
      - Third attempt
-     - Second attempt
      - Make target
    * - cells after synthesis, of them RAM macros
-     - 331,378, 71
+     - 332,973, 71
+     - 332,512, 71
      - 327,029, 69
-     - 305,027, 53
      - ``make pnr-syn``
    * - area after synthesis
-     - 90,072 um2
+     - 90,243 um2
+     - 90,249 um2
      - 88,955 um2
-     - 85,787 um2
      - ``make pnr-syn``
    * - worst setup slack at WC, synthesis estimate before placement
-     - +443 ps, no failing endpoint
+     - +204 ps, no failing endpoint
+     - +328 ps, no failing endpoint
      - +337 ps, no failing endpoint
-     - +59 ps, no failing endpoint
      - ``make pnr-syn``
    * - die
-     - 514.13 um by 514.13 um
+     - 514.63 um by 514.63 um
+     - 514.65 um by 514.65 um
      - 478.05 um by 478.05 um
-     - 469.5 um by 469.5 um
      - ``make pnr-report``
    * - standard cells, macros, fill, decap and tap cells
-     - 382,497, 71, 540,428
+     - 440,054, 71, 539,786
+     - 439,195, 71, 538,121
      - 370,739, 69, 689,371
-     - 363,207, 53, 676,679
      - ``make pnr-report``
    * - area of standard cells and of macros
-     - 51,837 um2 and 43,603 um2
+     - 56,834 um2 and 43,603 um2
+     - 56,807 um2 and 43,603 um2
      - 50,280 um2 and 43,398 um2
-     - 49,259 um2 and 41,585 um2
      - ``make pnr-report``
    * - utilization of the core
-     - 36.7%
+     - 38.5%
+     - 38.5%
      - 41.7%
-     - 42.0%
      - ``make pnr-report``
    * - hold buffers inserted after the clock tree and after global routing
-     - 1,236 and 7,570
+     - 67,187 and 1,741
+     - 67,054 and 1,490
      - 1,498 and 6,804
-     - 1,260 and 6,910
      - ``make pnr-flow`` (repair logs)
    * - router DRC violations after detailed routing
      - 0
      - 0
-     - 3, all on M4 at one pin
+     - 0
      - ``make pnr-report``
    * - signal nets, unrouted nets
-     - 390,969, none unrouted
+     - 448,540, none unrouted
+     - 447,669, none unrouted
      - 379,143, none unrouted
-     - 370,915, none unrouted
      - ``make pnr-report``
    * - worst setup slack at WC, total negative slack
-     - +583.7 ps, 0 ps
+     - +605.8 ps, 0 ps
+     - +583.6 ps, 0 ps
      - +584.3 ps, 0 ps
-     - +491.1 ps, 0 ps
      - ``make pnr-report``
    * - worst hold slack at WC, total negative slack
-     - +2.2 ps, 0 ps
+     - +31.5 ps, 0 ps
+     - +11.3 ps, 0 ps
      - +18.2 ps, 0 ps
-     - +22.9 ps, 0 ps
      - ``make pnr-report``
    * - worst setup slack at BC, total negative slack
-     - +705.1 ps, 0 ps
+     - +717.7 ps, 0 ps
+     - +704.2 ps, 0 ps
      - +708.5 ps, 0 ps
-     - +689.0 ps, 0 ps
      - ``make pnr-report``
    * - worst hold slack at BC, total negative slack
-     - -8.0 ps, -9.7 ps (2 endpoints)
+     - +19.2 ps, 0 ps
+     - +21.9 ps, 0 ps
      - +5.8 ps, 0 ps
-     - +12.1 ps, 0 ps
      - ``make pnr-report``
    * - units of the synthesized netlist proved equal to their RTL
      - 15 of 15
      - 15 of 15
-     - not run
+     - 15 of 15
      - ``make pnr-eq-units``
    * - routed netlist proved equal to the synthesized netlist
-     - yes, 152,427 compare points in 76 s
+     - yes, 153,007 compare points in 56 s
+     - yes, 152,887 compare points in 78 s
      - yes, 148,909 compare points in 85 s
-     - not run
      - ``make pnr-eq-routed``
    * - top-level tests passed on the routed netlist from X
      - 2 of 2, every control output known
      - 2 of 2, every control output known
-     - not run
+     - 2 of 2, every control output known
      - ``make pnr-gate``
 
 The routed slack and the routing check are read on the extracted parasitics
@@ -489,95 +637,95 @@ by the final report of the flow.
    :widths: 36 16 16 16 16
 
    * - Stage
-     - Third attempt
+     - Fourteenth attempt
      - Peak memory
-     - Second attempt
+     - Twelfth attempt
      - Peak memory
    * - netlist read-in (``1_synth``)
-     - 5 s
+     - 7 s
      - 0.6 GB
-     - 4 s
+     - 6 s
      - 0.6 GB
    * - floorplan (``2_1_floorplan``)
-     - 102 s
+     - 86 s
      - 1.8 GB
-     - 37 s
-     - 1.7 GB
+     - 80 s
+     - 1.8 GB
    * - macro placement (``2_2_floorplan_macro``)
-     - 73 s
-     - 1.4 GB
-     - 27 s
+     - 43 s
      - 1.3 GB
+     - 53 s
+     - 1.4 GB
    * - tap cells (``2_3_floorplan_tapcell``)
-     - 8 s
-     - 0.5 GB
-     - 2 s
-     - 0.5 GB
-   * - power grid (``2_4_floorplan_pdn``)
-     - 12 s
+     - 4 s
      - 0.6 GB
      - 5 s
-     - 0.5 GB
-   * - global placement without pins (``3_1_place_gp_skip_io``)
-     - 61 s
-     - 0.7 GB
+     - 0.6 GB
+   * - power grid (``2_4_floorplan_pdn``)
      - 16 s
+     - 0.8 GB
+     - 6 s
+     - 0.6 GB
+   * - global placement without pins (``3_1_place_gp_skip_io``)
+     - 33 s
+     - 0.7 GB
+     - 26 s
      - 0.7 GB
    * - pin placement (``3_2_place_iop``)
-     - 11 s
-     - 0.7 GB
-     - 3 s
+     - 6 s
+     - 0.6 GB
+     - 7 s
      - 0.6 GB
    * - global placement (``3_3_place_gp``)
-     - 603 s
-     - 3.3 GB
-     - 150 s
-     - 3.1 GB
+     - 455 s
+     - 3.2 GB
+     - 510 s
+     - 3.2 GB
    * - repair of the placed design (``3_4_place_resized``)
-     - 123 s
+     - 103 s
      - 2.2 GB
-     - 41 s
-     - 2.1 GB
+     - 138 s
+     - 2.2 GB
    * - detailed placement (``3_5_place_dp``)
-     - 248 s
+     - 168 s
      - 2.4 GB
-     - 42 s
-     - 2.2 GB
+     - 190 s
+     - 2.4 GB
    * - clock tree and timing repair (``4_1_cts``)
-     - 519 s
-     - 4.1 GB
-     - 105 s
-     - 3.5 GB
+     - 445 s
+     - 4.0 GB
+     - 480 s
+     - 4.0 GB
    * - global routing and timing repair (``5_1_grt``)
-     - 251 s
-     - 4.1 GB
-     - 85 s
-     - 4.0 GB
+     - 323 s
+     - 4.4 GB
+     - 483 s
+     - 4.4 GB
    * - detailed routing (``5_2_route``)
-     - 392 s
+     - 414 s
      - 6.1 GB
-     - 142 s
-     - 5.7 GB
+     - 615 s
+     - 6.4 GB
    * - fill cells (``5_3_fillcell``)
-     - 10 s
-     - 2.2 GB
-     - 7 s
-     - 2.1 GB
-   * - fill check (``6_1_fill``)
-     - 8 s
-     - 2.4 GB
-     - 4 s
+     - 15 s
      - 2.3 GB
-   * - final report (``6_report``)
-     - 164 s
-     - 4.0 GB
-     - 96 s
-     - 3.9 GB
-   * - GDS merge (``6_1_merge``)
-     - 202 s
-     - 2.6 GB
-     - 112 s
+     - 27 s
+     - 2.3 GB
+   * - fill check (``6_1_fill``)
+     - 11 s
      - 2.5 GB
+     - 14 s
+     - 2.5 GB
+   * - final report (``6_report``)
+     - 218 s
+     - 4.2 GB
+     - 290 s
+     - 4.2 GB
+   * - GDS merge (``6_1_merge``)
+     - 141 s
+     - 2.7 GB
+     - 147 s
+     - 2.7 GB
 
 The stage times are printed by ``make pnr-report``.
 
@@ -666,15 +814,15 @@ edge on (``make pnr-gate``).
 Known limits
 ------------
 
-- ``make pnr`` has not passed on the design of this revision. The router
-  left DRC violations at the pins of one shadow-tag macro in the fourth to
-  eighth attempts. With V4 kept off the macros' pins the ninth and tenth
-  attempts routed clean and passed the proofs and the gate-level tests, but
-  hold after routing missed by 8.0 ps at BC with a hold margin of 10 ps, and
-  by 0.3 ps at one input at WC with 30 ps (tenth, the configuration of this
-  revision). Neither ran as one ``make pnr``: each took the earlier
-  attempt's design from the stage it changed. The third attempt, which
-  passed, had two fewer macros.
+- The move of the shadow-tag macros off the M5 stripes is not shown to be
+  needed. It follows the geometry of the eleventh attempt's violations, but
+  the thirteenth attempt routed clean without it.
+- The routed hold slack fell 38.7 ps below the hold margin at one input of
+  the fabric port in the twelfth attempt, because the estimate of global
+  routing does not carry the skew between the reset synchronizer's clock
+  leaf and the capture flop's, and 30.8 ps below it at a payload macro's
+  write data pin in the fourteenth. The margin of 50 ps costs about 69,000
+  hold buffers, 15% of the standard cells.
 - The obstruction on V4 over the macros' pins is a workaround for the
   shadow-tag macro, whose M4 supply rails begin 0.024 um past the inner edge
   of its pins. It stops every via onto every macro pin, not only there.
