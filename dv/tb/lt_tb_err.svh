@@ -636,6 +636,8 @@
     virtual function void l1_writeback(addr_t a, bit open);
       if (!wb_open.exists(a)) wb_open[a] = 0;
       wb_open[a] += open ? 1 : -1;
+      // Count a WRITE_BACK acked before the log is polled as an M write, because its data can land after the error
+      if (!open) m_last[a] = cycle;
       dirty_last[a] = cycle;
     endfunction
 

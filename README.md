@@ -219,7 +219,7 @@ Weaknesses found by reading or by runs:
 - The allocation of an epoch sums the hit counters over 18 cycles while monitor events keep arriving, so a test that predicts the exact masks must stop traffic before the epoch ends. `part_umon_drops` needs the monitor queue to overflow under hits from four cores, which the specification does not require.
 - The count model of `part_counters` predicts hits only while every L2 line is E or M and every mask holds every way, so the counters are checked exactly only under those conditions.
 - `err_accept_random` learns the poison of a data double-bit error from the error log, because the testbench does not track whether the L2 copy is dirty. It accepts either outcome for a word that a store or an L1 copy may have replaced (reported as poison outcomes left open), does not check L1 hits, keeps at most one open error per set, and treats an error whose word changes and then stays unlogged for 2,000 cycles as rewritten. `err_accept_multi` runs the same traffic with up to three open errors per set, in different code words and never in the tag and directory entries of one way, and checks every L1 hit. It also requires a data double-bit error to be logged as recovered when the line's L2 copy is clean for sure, that is filled from the fabric before the injection and given no WRITE_BACK, M probe ack or WRITE_PARTIAL since. That holds for few errors (0 to 19 per run), and for every other line the poison is still learned from the log. Both tests keep the 2,000-cycle rule.
-- The error tests accept either poison outcome for a poisoned word once an L1 has sent M data without poison on that word (WRITE_BACK or probe ack), or while a WRITE_BACK of the line is open at the log entry, because the L1's copy may predate the poisoning. An L1 granted E without data on such an older copy may also give back the value saved when the word was poisoned, unpoisoned, since its copy can predate a store still open at that grant. The unpoisoned outcome then takes the word's value from any write that was live without the poisoning, in either order of overlapping writes, so it is as loose as the check of a read at that time.
+- The error tests accept either poison outcome for a poisoned word once an L1 has sent M data without poison on that word (WRITE_BACK or probe ack), or while a WRITE_BACK of the line is open at any time from the injection to the testbench's poll of the error log, because the L1's copy may predate the poisoning. The poll can come several cycles after the block writes the entry. `err_accept_random` (c2w8b1, seed 25) failed on the present T0 arbiter before the per-instance random streams: a scrub pass poisoned word 4 of line 0x27 and logged it, the WRITE_BACK of the only holder then replaced the word with its unpoisoned data and was acked, and the model, which counted only a WRITE_BACK still open at its poll, expected poison in the later reads. The block was right by the specification, and the model now also counts a WRITE_BACK acked before the poll. An L1 granted E without data on such an older copy may also give back the value saved when the word was poisoned, unpoisoned, since its copy can predate a store still open at that grant. The unpoisoned outcome then takes the word's value from any write that was live without the poisoning, in either order of overlapping writes, so it is as loose as the check of a read at that time.
 - `err_dbe_clean_scrub_probe` holds a probe ack while the scrubber sweeps the line's set and way, but the scrubber and the hit do not both log the word there, so only `err_dbe_clean_scrub_window`, which times the read against the scrub pass, reproduced the double entry before the data unit's fix. The hold is kept under the 2,000 cycles that the coherence checker allows a request.
 - The older helper `flip_data_word` flips the two bits of a double-bit error in separate cycles, so the hardware can see two single-bit errors instead. The newer error tests flip both bits at once.
 - The coherence checker takes the grant of a fill beat that the block drops as a protocol error, so `prot_err_causes` and `prot_edge_fabric` repeat the real grant in their injected beats, and inject beats only into reads whose grant they know, never into reads of the random traffic.
