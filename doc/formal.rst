@@ -259,12 +259,12 @@ simulation does not have.
    * - ``a``
      - override mask 0011, each L1 sends only RD_SHARED and UPGRADE, snoops
        at 0.15. Both L1s in S on one line, an UPGRADE of it and a snoop
-       answer within 12 steps. Found with seed 13, prefix of 69 steps
-     - L1 0 and L1 1 hold line 3 in S, with three requests open each (ages
-       15 to 54). The home node lists the L2 as S on lines 0, 1 and 3 and as
-       E on line 2. Snoops are open on lines 0 (age 22) and 3 (age 2). The
-       WBB is empty. 6 cycles without a finished request, mask window 6,
-       override on partition 1
+       answer within 12 steps. Found with seed 14, prefix of 182 steps
+     - L1 0 holds line 0 in S with three requests open (ages 3, 37 and
+       118). L1 1 holds lines 0 and 3 in S with three requests open (ages 14
+       to 50). The home node lists the L2 as E on lines 0 and 3. A snoop is
+       open on line 0 (age 24). The WBB is empty. 8 cycles without a
+       finished request, mask window 0, override on partition 0
    * - ``b``
      - override mask 0001, snoops at 0.05, silent drops and stores more
        often. A WRITE_BACK that the home node stalls on FREQ while it may
@@ -278,16 +278,17 @@ simulation does not have.
    * - ``c``
      - override mask 0001, snoops at 0.15, few silent drops, stores often.
        A masked miss that evicts a valid line, a back-invalidation and 36
-       cycles without a finished request within 7 steps. Found with seed 25,
-       prefix of 128 steps
-     - L1 0 holds line 2 in S with two requests open (ages 40 and 63). L1 1
-       holds line 0 in S with three requests open (ages 89, 100 and 102).
-       The home node lists the L2 as S on lines 0 to 2 and E on line 3. No
-       snoop is open and the WBB is empty. 31 cycles without a finished
-       request, mask window 0, override on partition 1
+       cycles without a finished request within 7 steps. Found with seed 26,
+       prefix of 211 steps
+     - L1 0 holds line 2 in E with three requests open (ages 13, 54 and
+       66). L1 1 holds nothing and has four requests open (ages 17 to 128).
+       The home node lists the L2 as E on lines 1 to 3. No snoop is open and
+       the WBB is empty. 35 cycles without a finished request, mask window
+       0, override on partition 0
    * - ``d``
-     - as ``b``. An owned line and a RD_SHARED of it by the other L1 within
-       9 steps. Found with seed 32, prefix of 52 steps
+     - override mask 0001, snoops at 0.35, silent drops and stores more
+       often. An owned line and a RD_SHARED of it by the other L1 within 9
+       steps. Found with seed 32, prefix of 52 steps
      - L1 0 holds line 3 in M with two requests open (ages 26 and 31). L1 1
        holds nothing and has one request open (age 35). The home node lists
        the L2 as E on lines 0, 2 and 3. No snoop is open. WBB entry 0 holds
@@ -295,32 +296,29 @@ simulation does not have.
        without a finished request, mask window 23, override on partition 1
    * - ``e``
      - as ``c``. A request at least 95 cycles old and a snoop at least 80
-       cycles old within 12 steps. Found with seed 25, prefix of 322 steps
-     - L1 0 holds line 1 in S with three requests open (ages 16, 65 and
-       171). L1 1 holds nothing and has four requests open (ages 2, 8, 66
-       and 162). The home node lists the L2 as E on lines 0 and 2 and S on
-       lines 1 and 3. A snoop is open on line 0 (age 79). The WBB is empty.
-       17 cycles without a finished request, mask window 0, override on
-       partition 1
+       cycles old within 12 steps. Found with seed 29, prefix of 300 steps
+     - L1 0 holds line 1 in S with four requests open (ages 25 to 76). L1 1
+       holds line 1 in S with two requests open (ages 29 and 94). The home
+       node lists the L2 as S on lines 0 to 2 and E on line 3. Snoops are
+       open on lines 0 (age 45), 1 (age 4) and 2 (age 84). The WBB is
+       empty. 7 cycles without a finished request, mask window 0, override
+       on partition 1
    * - ``g``
-     - as ``b``. An owned line and a RD_UNIQUE or WRITE_PARTIAL of it by the
-       other L1 within 9 steps. Found with seed 32, prefix of 292 steps
-     - L1 0 holds nothing and has two requests open (ages 89 and 112). L1 1
-       holds line 3 in E and has three requests open (ages 23, 109 and
-       205). The home node lists the L2 as E on lines 2 and 3. A snoop is
-       open on line 2 (age 48). The WBB is empty. 10 cycles without a
-       finished request, mask window 0, override on partition 1
+     - override mask 0001, snoops and silent drops at 0.1, stores often. An
+       owned line and a RD_UNIQUE or WRITE_PARTIAL of it by the other L1
+       within 9 steps. Found with seed 32, prefix of 89 steps
+     - Both L1s hold nothing. L1 0 has two requests open (ages 22 and 63)
+       and L1 1 four (ages 2 to 36). The home node lists the L2 as E on
+       every line. A snoop is open on line 1 (age 10). The WBB is empty. 10
+       cycles without a finished request, mask window 0, override on
+       partition 1
    * - ``f``
      - seed 60, prefix of 101 steps, ``FREE_PART`` harness, no register
        writes, snoops more often and more silent drops
-     - L1 0 holds nothing and has three requests open (ages 84, 28 and 55).
-       L1 1 holds nothing and has four requests open (ages 1, 58, 15 and
-       13). The home node lists the L2 as E on lines 0, 1 and 3. Lines 0
-       and 1 of set 0 were installed by misses of core 1 and of core 0, so
-       they are valid lines of partitions 1 and 0. A read of line 2 by core
-       1 is parked for an MSHR and misses once one is free. A snoop is open
-       on line 3 (age 48). The WBB is empty. 13 cycles without a finished
-       request
+     - L1 0 holds nothing and has three requests open (ages 28, 55 and 84).
+       L1 1 holds nothing and has four requests open (ages 14 to 58). The
+       home node lists the L2 as E on lines 0 and 1. No snoop is open and
+       the WBB is empty. 30 cycles without a finished request
 
 Properties
 ----------
@@ -374,21 +372,20 @@ observes only the ports.
      - ``a_probe_legal``
    * - ``p_progress``
      - while any accepted request is open, some request gets its last
-       response transfer at least every 48 cycles. A deadlock fails it 48
-       cycles after the last response. With a prompt home node the first
-       miss after reset takes 32 cycles, so the bound has room for one miss
-       behind another. Outside the ``progress`` environment the design
-       exceeds it, which is a known failure (see `Progress bounds`_)
+       response transfer at least every 550 cycles (``PROGRESS_BOUND``), or
+       every 48 cycles in the ``progress`` and ``r3_copy`` tasks, where core
+       0 reads alone against a prompt home node and the first miss after
+       reset takes 32 cycles. A deadlock fails it that many cycles after the
+       last response. The bounds are those of `Progress bounds`_
      - ``a_progress``, at the bound of the specification
    * - ``p_txn_bound``
-     - every accepted request gets its last response transfer within 96
-       cycles. No bound follows from the rules of the present design (see
-       `Progress bounds`_), so this one is kept and fails as a known issue
+     - every accepted request gets its last response transfer within 3,613
+       cycles (``TXN_BOUND``), or within 96 cycles in the ``progress`` and
+       ``r3_copy`` tasks
      - ``a_progress``, at the bound of the specification
    * - ``p_snoop_progress``
-     - every snoop is answered, data included, within 180 cycles of its
-       valid, the longest chain of `Progress bounds`_ under the rank order
-       of T0
+     - every snoop is answered, data included, within 588 cycles of its
+       valid (``SNOOP_BOUND``)
      - ``a_snoop_progress``, at the bound of the specification
    * - ``p_way_mask``
      - every miss allocates a way of the requester's effective way mask, as
@@ -762,15 +759,15 @@ its state, so the property is checked over the case and past it.
      - ``p_snoop_answer``, ``p_snoop_progress``
    * - ``c_txn_wait``
      - an open request reaches age ``TXN_WAIT`` (95), one cycle below the
-       bound of ``p_txn_bound``
+       bound of ``p_txn_bound`` in the ``progress`` task
      - ``p_txn_bound``
    * - ``c_progress_wait``
      - ``PROGRESS_WAIT`` (36) cycles pass without a finished request while
        requests are open
      - ``p_progress``
    * - ``c_snoop_wait``
-     - an open snoop reaches age ``SNOOP_WAIT`` (80). This is below the
-       bound of 180 (see `Progress bounds`_)
+     - an open snoop reaches age ``SNOOP_WAIT`` (80), far below the bound
+       of 588 cycles
      - ``p_snoop_progress``
 
    * - ``c_free_victim_alloc``
@@ -838,8 +835,8 @@ snoop of the line is open.
 Set 0 holds at most three lines of the harness in its four ways, so no set
 of the proof is ever full. A miss evicts a valid line when its mask holds
 only ways with valid lines, which the cut masks of ``state_alloc`` allow. In
-state ``f`` lines 0 and 1 are valid in set 0, installed for partitions 1 and
-0, and the miss of line 2 by core 1 reaches its allocation in step 13.
+state ``f`` the home node lists the L2 as holding lines 0 and 1 of set 0, and
+``state_alloc_cover`` reaches a miss that evicts a valid line in step 14.
 
 The ``r3_copy`` task edits three lines of the staged copy
 (``dv/formal/r3_unfix.py``): a parked request keeps its response slot, and a
@@ -850,134 +847,177 @@ Results
 -------
 
 Every result is a bounded model check unless the table says it was proved.
-The figures were measured on the RTL of this revision with the present
-harness, models and start states, in one run of ``run_formal.sh`` at the
-full depths for the tasks of the start states (``FORMAL_TASKS``, two prover
-runs at once, ``FORMAL_TIMEOUT=3000``) and with sby from the task file, on a
-staged copy of the same sources, for the tasks from reset. ``bmc``,
-``progress`` and ``alloc`` ran on the harness before its covers were given
-the names ``cov_*``, which changes no property. The machine ran other jobs at the same time (a
-load of 40 to 50 on 8 cores), so the run times are far longer than on an
-idle machine and vary between runs. The abc pdr and k-induction results
-are those of `Unbounded attempts`_.
+The figures were measured on the RTL of this revision, with the urgency hold
+of the T0 arbiter and the progress bounds of `Progress bounds`_, and with the
+present harness, models and start states. ``make formal-ci`` ran with one
+prover run at a time (``FORMAL_JOBS=1``) and passed in 2,888 s. The full
+depths ran as ``run_formal.sh`` with ``FORMAL_TIMEOUT=2400`` in two
+invocations that found the same start states, one with two prover runs at
+once for the tasks from reset and the cover tasks, and one with
+``FORMAL_TASKS`` for the seven state tasks with one prover run.
+The three runs overlapped on a machine that also ran other jobs (a load of 17
+to 25 on 8 cores), so the run times vary between runs. The abc pdr and
+k-induction results are those of `Unbounded attempts`_.
 
-.. list-table:: ``make formal`` tasks on this revision
+.. list-table:: Tasks of ``make formal`` and ``make formal-ci`` on this revision
    :header-rows: 1
-   :widths: 18 10 12 40 20
+   :widths: 18 10 10 12 30 10 10
 
    * - Task
      - Depth
+     - CI depth
      - Engine
-     - Result
+     - Result at both depths
      - Run time
+     - CI run time
    * - ``bmc``
      - 28
+     - 20
      - Bitwuzla
      - every property bounded
-     - 1,975 s
+     - 357 s
+     - 306 s
    * - ``progress``
      - 59
+     - 52
      - Yices
-     - time-out in step 58. ``p_progress`` and ``p_txn_bound`` held in steps 0 to 57
-     - 3,019 s, stopped
+     - ``p_progress`` and ``p_txn_bound`` bounded
+     - 1,541 s
+     - 411 s
    * - ``r3_copy``
      - 58
+     - none
      - Yices
      - ``p_progress`` failed in step 57, as required
-     - 1,551 s
+     - 560 s
+     - not run
    * - ``alloc``
      - 31
+     - 20
      - Bitwuzla
-     - time-out in step 28. ``p_alloc_mask`` held in steps 0 to 27
-     - 3,019 s, stopped
+     - ``p_alloc_mask`` bounded
+     - 1,375 s
+     - 317 s
    * - ``stray``
      - 28
+     - 20
      - Bitwuzla
      - ``p_bank_prot_quiet`` bounded
-     - 782 s
+     - 422 s
+     - 302 s
    * - ``stray_evict``
      - 62
+     - none
      - Yices
      - ``p_bank_prot_quiet`` bounded
-     - 1,345 s
+     - 392 s
+     - not run
    * - ``state_a_cover``
+     - 15
      - 15
      - Yices
      - every listed cover reached
-     - 178 s
+     - 104 s
+     - 116 s
    * - ``state_b_cover``
-     - 12
+     - 16
+     - 16
      - Yices
-     - ``c_write_back`` reached, ``c_snoop_on_write_back`` not reached (the known miss)
-     - 152 s
+     - every listed cover reached
+     - 158 s
+     - 164 s
    * - ``state_c_cover``
+     - 10
      - 10
      - Yices
      - every listed cover reached
-     - 103 s
+     - 98 s
+     - 64 s
    * - ``state_d_cover``
+     - 12
      - 12
      - Yices
      - every listed cover reached
-     - 150 s
+     - 64 s
+     - 57 s
    * - ``state_e_cover``
+     - 15
      - 15
      - Yices
      - every listed cover reached
-     - 221 s
+     - 111 s
+     - 88 s
    * - ``state_g_cover``
+     - 12
      - 12
      - Yices
      - every listed cover reached
-     - 469 s
+     - 75 s
+     - 49 s
    * - ``state_alloc_cover``
      - 20
+     - none
      - Yices
      - every listed cover reached
-     - 797 s
+     - 400 s
+     - not run
    * - ``state_a``
      - 18
+     - 16
      - Yices
      - every property bounded
-     - 323 s
+     - 95 s
+     - 65 s
    * - ``state_b``
      - 18
+     - 16
      - Yices
      - every property bounded
-     - 754 s
+     - 142 s
+     - 86 s
    * - ``state_c``
      - 16
+     - 12
      - Yices
-     - every property bounded but ``p_txn_bound``, which failed in step 0, the known failure
-     - 233 s
+     - every property bounded
+     - 70 s
+     - 66 s
    * - ``state_d``
+     - 16
+     - 14
+     - Yices
+     - every property bounded
+     - 71 s
+     - 61 s
+   * - ``state_e``
+     - 18
      - 16
      - Yices
      - every property bounded
-     - 219 s
-   * - ``state_e``
-     - 18
-     - Yices
-     - every property bounded but ``p_txn_bound``, which failed in step 0, the known failure
-     - 249 s
+     - 84 s
+     - 76 s
    * - ``state_g``
      - 16
+     - 14
      - Yices
-     - every property bounded but ``p_txn_bound``, which failed in step 0, the known failure
-     - 196 s
+     - every property bounded
+     - 79 s
+     - 79 s
    * - ``state_alloc``
      - 20
+     - none
      - Yices
      - ``p_alloc_mask`` bounded
-     - 146 s
+     - 93 s
+     - not run
 
-Because ``progress`` and ``alloc`` timed out, ``make formal`` does not pass
-on this revision. The table below gives, per property, the deepest check of
-the runs above and the SVA twin that runs in the top-level tests.
+Every task of ``make formal`` passed at its full depth, with no time-out, and
+every task of ``make formal-ci`` at its CI depth. The table below gives, per property, the deepest check of the runs above
+and the SVA twin that runs in the top-level tests.
 
 .. list-table:: Results per property
    :header-rows: 1
-   :widths: 16 20 20 24 20
+   :widths: 16 22 20 24 18
 
    * - Property
      - Tasks, engine
@@ -1017,31 +1057,31 @@ the runs above and the SVA twin that runs in the top-level tests.
    * - ``p_fabric_legal``
      - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
      - 28
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16. Vacuous for a snoop that meets a WRITE_BACK waiting on FREQ
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, over a snoop that meets a waiting WRITE_BACK and its answer from ``b``
      - in part, ``a_snoop_answer_open``, ``a_write_data_after_req`` and ``a_dn_beats`` of ``lt_fabric_chk``
    * - ``p_snoop_answer``
      - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
      - 28
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16. Vacuous for a snoop that meets a WRITE_BACK waiting on FREQ
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, over a snoop that meets a waiting WRITE_BACK and its answer from ``b``
      - ``a_snoop_answer``
    * - ``p_way_mask``
      - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
      - 28, vacuous (every allocation is inside the mask window)
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, over allocations after each state's mask window
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16. Vacuous from ``b`` and ``d``, whose mask windows (21 and 23 cycles) outlast their depths
      - ``a_way_mask``
    * - ``p_connect``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices. abc pdr on the RTL before this revision
-     - proved by pdr before this revision, 28 on this revision
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices. abc pdr (``pdr``, ``pdr_fab``)
+     - proved by pdr on the RTL before the T0 arbiter change, not run again. 28 on this revision
      - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
      - ``a_connect``
    * - ``p_fill_ready``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices. abc pdr on the RTL before this revision
-     - proved by pdr before this revision, 28 on this revision
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices. abc pdr (``pdr``, ``pdr_fab``)
+     - proved by pdr on the RTL before the T0 arbiter change, not run again. 28 on this revision
      - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
      - ``a_fill_ready``
    * - ``p_config_write``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices. abc pdr on the RTL before this revision
-     - proved by pdr before this revision, 28 on this revision
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices. abc pdr (``pdr``, ``pdr_fab``)
+     - proved by pdr on the RTL before the T0 arbiter change, not run again. 28 on this revision
      - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
      - none
    * - ``p_bank_prot_quiet``
@@ -1050,49 +1090,38 @@ the runs above and the SVA twin that runs in the top-level tests.
      - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
      - ``a_bank_prot_quiet`` of ``lt_l2_chk``
    * - ``p_progress``
-     - ``progress``, Yices. The state tasks
-     - 58 in ``progress`` (time-out in step 58)
-     - bounded to the depth of each state task in this run. A simulation of the harness exceeds it (see `Progress bounds`_), so the state tasks list it as a known failure
+     - ``progress``, Yices, bound 48. ``bmc`` and the state tasks, bound 550
+     - 59 in ``progress``. Vacuous in ``bmc``, whose depth is below its bound
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, vacuous (see `Known failures`_)
      - ``a_progress``, at the bound of the specification
    * - ``p_txn_bound``
-     - as ``p_progress``
-     - 58 in ``progress`` (time-out in step 58), vacuous there because no request gets 96 cycles old
-     - fails in step 0 from ``c``, ``e`` and ``g``, whose states hold requests older than 96 cycles, the known failure. Bounded from ``a``, ``b`` and ``d``
+     - as ``p_progress``, bounds 96 and 3,613
+     - 59 in ``progress``, vacuous there because no request can get 96 cycles old within 59 steps. Vacuous in ``bmc``
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, vacuous
      - ``a_progress``, at the bound of the specification
    * - ``p_snoop_progress``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices, bound 588
      - 28, vacuous
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, vacuous above 80 cycles
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, vacuous, the cover reaches 80 cycles
      - ``a_snoop_progress``, at the bound of the specification
    * - ``p_alloc_mask``
      - ``alloc``, Bitwuzla. ``state_alloc``, Yices
-     - 28 in ``alloc`` (time-out in step 28)
+     - 31 in ``alloc``
      - ``f`` 20, with valid victims of two partitions
      - ``a_alloc_mask``
 
 The covers were reached from their states in these steps: from ``a``,
-``c_shared_by_two`` (0), ``c_snoop_answered`` (1) and
-``c_upgrade_of_shared`` (2). From ``b``, ``c_write_back`` (7), and ``c_snoop_on_write_back`` is not reached within the 12 steps of the task. From ``c``, ``c_masked_alloc`` and
-``c_victim_masked_alloc`` (2), ``c_back_invalidate`` (5) and
-``c_progress_wait`` (6). From ``d``, ``c_owned`` (0),
-``c_owned_read_by_other`` and ``c_snoop_on_victim`` (2). From ``e``, ``c_txn_wait`` (0) and
-``c_snoop_wait`` (2). From ``g``, ``c_owned`` (0) and
-``c_owned_written_by_other`` (2). From ``f`` in the environment of ``state_alloc``, ``c_snoop_answered`` (7), ``c_free_masked_alloc`` and ``c_free_victim_alloc`` (13) and ``c_snoop_on_victim`` (14). Every cover step is below the depth
-of the proof task of its state, at the full and at the CI depths. In these
-runs each cover that depends on the inputs of a step was reached two steps
-later than the simulation shows it after the prefix (for example
-``c_back_invalidate`` 3 steps after the prefix of ``c`` and in step 5 of
-``state_c_cover``), so every window of ``lt_fv_states.txt`` is three steps
-shorter than the CI depth of its cover task.
-
-``make formal-ci`` passed in the last clean-clone run of CI on the design
-with the directory recovery and the WBB's one-cycle COMP, in 2,403 s on a
-machine shared with a layout run: progress to 52, bmc, alloc and stray to
-20, the start-state tasks to 12 to 16, every start-state cover reached but
-``c_snoop_on_write_back``, and ``p_txn_bound`` failing in step 0 of states
-c, e and g as a known failure. It runs the tasks above but
-``r3_copy``, ``stray_evict``, ``state_alloc`` and ``state_alloc_cover``, at
-the CI depths of ``run_formal.sh``.
+``c_shared_by_two`` (0), ``c_upgrade_of_shared`` and ``c_snoop_answered``
+(2). From ``b``, ``c_write_back`` and ``c_snoop_on_write_back`` (2) and
+``c_write_back_snoop_answered`` (15). From ``c``, ``c_progress_wait`` (2),
+``c_masked_alloc`` and ``c_victim_masked_alloc`` (3) and
+``c_back_invalidate`` (6). From ``d``, ``c_owned`` (0),
+``c_owned_read_by_other`` and ``c_snoop_on_victim`` (2). From ``e``,
+``c_snoop_wait`` (0) and ``c_txn_wait`` (2). From ``g``, ``c_owned`` and
+``c_owned_written_by_other`` (2). From ``f`` in the environment of ``state_alloc``, ``c_free_masked_alloc`` and ``c_free_victim_alloc`` (14). Every cover
+step is below the depth of the proof task of its state, at the full and at
+the CI depths. The answer of the snoop that meets the waiting WRITE_BACK
+(step 15 from ``b``) is the last step of ``state_b`` at the CI depth of 16.
 
 Unbounded attempts
 ~~~~~~~~~~~~~~~~~~
@@ -1198,35 +1227,35 @@ revision's RTL.
      - 58 and 62, full depths only
      - 58 and 62
    * - ``state_a``
-     - 69
+     - 182
      - 2
      - 18 and 16
-     - 87 and 85
+     - 200 and 198
    * - ``state_b``
-     - 65
-     - 7
+     - 54
+     - 15
      - 18 and 16
-     - 83 and 81
+     - 72 and 70
    * - ``state_c``
-     - 128
+     - 211
      - 6
      - 16 and 12
-     - 144 and 140
+     - 227 and 223
    * - ``state_d``
      - 52
      - 2
      - 16 and 14
      - 68 and 66
    * - ``state_e``
-     - 322
+     - 300
      - 2
      - 18 and 16
-     - 340 and 338
+     - 318 and 316
    * - ``state_g``
-     - 292
+     - 89
      - 2
      - 16 and 14
-     - 308 and 306
+     - 105 and 103
    * - ``state_alloc``
      - 101
      - 13
@@ -1236,33 +1265,21 @@ revision's RTL.
 Known failures
 --------------
 
-``run_formal.sh`` lists two failures of the present design as known issues
-of the ``state_*`` tasks, which it reports without failing ``make formal``.
-Every other failure fails the run.
+``run_formal.sh`` lists no known failure and no known miss on this revision,
+so every failing property and every cover that a task does not reach fails
+the run. The script can still list either, as task and property or task and
+cover, and then reports it without failing.
 
-* ``p_txn_bound`` (96 cycles). No bound follows from the design's rules at
-  the proof configuration, and simulations of the harness show waits of 297
-  cycles (see `Progress bounds`_). States ``c``, ``e`` and ``g`` hold
-  requests that are already older than 96 cycles, so their tasks fail the
-  property in step 0, and state ``e`` is found for such a request.
-* ``p_progress`` (48 cycles) in the environment of the state tasks. A
-  simulation of the harness goes 60 cycles without a finished request,
-  because retried snoop lookups hold off two completion passes (see
-  `Progress bounds`_). Every state task of the last run held it to its
-  depth, but a state found on changed RTL can reach the stall. In the
-  ``progress`` environment, with core 0 alone and no snoops, it held through
-  step 57 of that task in the last run, which timed out in step 58.
-
-The testbench's checker uses the bounds of the specification (2,000 and 500
-cycles).
-
-``p_snoop_progress`` holds its bound of 180 cycles from every state, but its
-cover reaches 80 cycles (see `Progress bounds`_), so it is vacuous between 81
-and 179 cycles.
-
-``run_formal.sh`` can also list a cover that a start state does not reach as
-a known miss, which it reports without failing, and it lists none on this
-revision. A cover that is missed and not listed fails the run.
+The bounds of ``p_progress``, ``p_txn_bound`` and ``p_snoop_progress`` in the
+environment of the state tasks (see `Progress bounds`_) lie far past the
+longest waits that the covers reach, ``c_progress_wait`` (36 cycles without a
+finished request), ``c_txn_wait`` (a request 95 cycles old) and
+``c_snoop_wait`` (a snoop 80 cycles old), plus the depth of a state task. No
+trace of a state task can reach these bounds, so the three properties are
+vacuous in the state tasks. Only the ``progress`` task, with its bounds of 48
+and 96 cycles, checks a progress bound that the depth can reach, and only for
+core 0 reading alone. The testbench's checker uses the bounds of the
+specification (2,000 and 500 cycles).
 
 What is left out
 ----------------
