@@ -124,7 +124,7 @@ The test plan (`doc/test_plan.rst`) maps every section of the specification to i
 
 Beyond the seeds of the list, `err_accept_random` and `err_accept_multi` were run by hand, one list file per batch with `dv/run_tests.sh`, on about 450 seeds over the six configurations other than the default and on default seeds 2 to 12, while the design and the test changed during development. Every failure they found was traced. Three were faults of the block (an UPGRADE acked without data after a refetch, a stale WRITE_BACK accepted into a rebuilt directory entry, and one double-bit error logged twice), and one more (a snoop that missed an upgrading requester after a directory error) was found by c2w8b1 seed 17. The others were faults of the test's poison model. Each fault is fixed and each failing seed is in the list. The sweeps were not repeated on the final design.
 
-The protocol models (`make model`) were checked with rumur while the coherence RTL was being written, and brought up to the pipeline timing changes, the maintenance clean and the refetch after a clean-line double-bit error. They found the UPGRADE fault above and two hangs of a recovery that waits for a WBB entry, which are fixed, and they now pass. The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank, from reset and from four states recorded in simulations of the harness, in which both L1s hold lines, victims wait in the WBB for back-invalidation and snoops meet victims and waiting WRITE_BACKs. Covers show that each case a property guards is reached within the depth of its run. One task cuts the partition registers and the effective way masks to values that the prover changes in every cycle and checks each miss allocation against the mask of its partition. The results are in `doc/formal.rst`.
+The protocol models (`make model`) were checked with rumur while the coherence RTL was being written, and brought up to the pipeline timing changes, the maintenance clean and the refetch after a clean-line double-bit error. They found the UPGRADE fault above and two hangs of a recovery that waits for a WBB entry, which are fixed, and they now pass. The proofs (`make formal`) run the same RTL at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank, from reset and from seven states found by simulations of the harness, in which both L1s hold lines, victims wait in the WBB for back-invalidation and snoops meet victims and waiting WRITE_BACKs. Covers show that each case a property guards is reached within the depth of its run. One task cuts the partition registers and the effective way masks to values that the prover changes in every cycle and checks each miss allocation against the mask of its partition. The results are in `doc/formal.rst`.
 
 ## Measured results
 
@@ -147,7 +147,7 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | message model | no error, under 5 minutes | 2,044,756 states, 7,878,058 rules fired in 185 s, no error | `make model` |
 | pipeline model, clean run (2 ways) | no error, under 5 minutes | 1,381,194 states, 3,658,969 rules fired in 61 s, no error | `make model` |
 | pipeline model, snoop run (2 ways, 3 lines, per-line snoop hold) | no error, under 5 minutes | 1,544,590 states, 4,331,160 rules fired in 180 s, no error | `make model` |
-| proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank | bounded, with the depth stated and every cover reached | `make formal` depths on the RTL before this revision's directory recovery and WBB timing change, start states found by search: bmc 28, stray 28, stray_evict 62, r3_copy fails at step 57 as required, states a, b, c, d, e and g 18, 18, 16, 16, 18 and 16, state_alloc 20, and every cover of the start states reached but `c_snoop_on_write_back`, a known miss. progress (59) and alloc (31) timed out after 50 minutes in steps 58 and 28 on a machine at a load of 40 to 50. `p_txn_bound` and `p_progress`, at the harness bounds of that RTL (96 and 48 cycles), fail as known issues of the state tasks, and `p_snoop_progress` is vacuous above 80 cycles. abc pdr proved `p_fill_ready`, `p_config_write` and `p_connect` on the RTL before this revision. `make formal-ci` passed in the last clean-clone CI run on the design before the present T0 arbiter (progress 52, bmc, alloc and stray 20, the start-state tasks 12 to 16, every start-state cover reached but `c_snoop_on_write_back`, and `p_txn_bound` failing in step 0 of states c, e and g as a known issue) (see Known issues) | `make formal`, `make formal-ci` |
+| proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank | bounded, with the depth stated and every cover reached | `make formal-ci` passed on this revision's RTL with the T0 arbiter's urgency hold (2,888 s with one prover run at a time): progress 52, bmc, alloc and stray 20, the start-state tasks 12 to 16, and every start-state cover reached, including a snoop of a WRITE_BACK that waits on FREQ and its answer. `make formal` depths on the same RTL: bmc 28, progress 59, alloc 31, stray 28 and stray_evict 62 bounded, r3_copy fails at step 57 as required, every start-state cover reached, and the state tasks of a, b, c, d, e and g bounded to 18, 18, 16, 16, 18 and 16 and state_alloc to 20, every task within its time limit. `p_progress` and `p_txn_bound` are checked against a reachable bound (48 and 96 cycles) only in the progress task, where core 0 reads alone; elsewhere these and `p_snoop_progress` are vacuous (see Known issues). abc pdr proved `p_fill_ready`, `p_config_write` and `p_connect` on the RTL before the T0 arbiter change | `make formal`, `make formal-ci` |
 | deliberate test bugs (mutants) | every row killed, at most two waived | 31 of 33 killed, M23 and M33 waived (see Known issues). M30 left the table because its line is gone | `make mutants` (all 33 rows) |
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with two checker threads. With two threads the count of states before an error changes from run to run.
@@ -176,7 +176,7 @@ Each line is a missed or unmeasured target, a waiver, a check that fails, or a w
 Checks that fail or are not met:
 
 - 8 of the 287 cover points of the test plan are not hit by the coverage list (`make coverage`), so the test plan's rule that every listed bin is hit is not met. Five need a SNP_SHARED of a line that this L2 holds in S. The home model now follows home-node duty 9, which sends SNP_SHARED only for a line the home node lists this L2 as owning, so four of them (`snp_shared_x_tag_x_s` of `cg_snoop_lookup` and the three S rows of SNP_SHARED in `cg_snoop_tag`) can no longer be reached by a home node that follows its duties, and the fifth (`snp_shared_x_mshr_s_copy_x_s`) needs such a snoop to meet the refetch of a probing hit's clean line, which no test times. The test plan keeps these bins until it is decided whether they leave it. Each is listed in `dv/coverage/cover_points_known.list` with its reason, and `make coverage` reports them as known misses without failing, the way the runner treats a known failure. Nine other bins, which the coverage list hit before the directory recovery, the WBB's one-cycle COMP and the home model's duty 9 changed its timing, are now reached by seven timed tests that hold the window open (`dv/coverage/unhit.rst`). Three more, which random traffic hit before the present T0 arbiter and the per-instance random streams of the testbench models, were not hit in the `make coverage` run on this design: a SNP_INV whose lookup meets an MSHR reading a line held in I, a SNP_SHARED that meets the WBB entry of a dirty victim, and a full replay queue. No directed test times them yet, and they are listed as known misses with that reason.
-- The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`). pdr on the other ten, on all of them at once and in five groups with the registers that stay constant removed, and k-induction with Yices at depth 20 gave no answer within 20 minutes each and found no counterexample (Formal verification, Unbounded attempts). From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from start states, which is sound as a bounded check of the traces through those states and says nothing of other traces. The proof script now finds each start state by simulating the harness until the covers of that state are reached (Formal verification, Start states), so the states follow RTL changes, but a change that makes a cover rarer than its state's search can find fails the proof step until the state's options are chosen again. The progress bounds of the harness follow from the chains of the T0 arbiter at the proof configuration (Formal verification, Progress bounds): 550 cycles without a finished request (`p_progress`), 3,613 cycles for a request (`p_txn_bound`) and 588 for a snoop (`p_snoop_progress`), with 12-bit ages, while the directed `progress` task keeps 48 and 96 cycles. These bounds are far past the proof depths, and the covers stay at 36, 95 and 80 cycles, where the start-state search needs them, so the three properties are vacuous above those values. In simulations of the harness from reset (seeds 1 to 30 at the default chances and at a snoop chance of 0.3, 1,000 steps) the longest request wait was 341 cycles, the longest snoop wait 133 cycles and the longest stretch without a finished request 76 cycles, and no harness assertion failed. The request wait is longer than the 297 cycles seen before the present arbiter, and why was not traced. Start state b is now found at a WRITE_BACK that the home node stalls on FREQ while it may snoop the line, so `c_snoop_on_write_back` is reached from it. `r3_copy`, `stray_evict` and the allocation state now run only in `make formal`, to keep `make formal-ci` short, and `make formal-ci` passed in the last clean-clone CI run on the design before the present T0 arbiter. No proof has been run on the present arbiter yet. In the last run of the full depths, `progress` and `alloc` timed out after 50 minutes (bounded through steps 57 and 27) on a heavily loaded machine, so `make formal` did not pass.
+- The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`) on the RTL before the T0 arbiter change of this revision, and not again since. pdr on the other ten, on all of them at once and in five groups with the registers that stay constant removed, and k-induction with Yices at depth 20 gave no answer within 20 minutes each and found no counterexample (Formal verification, Unbounded attempts). From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from start states, which is sound as a bounded check of the traces through those states and says nothing of other traces. The proof script now finds each start state by simulating the harness until the covers of that state are reached (Formal verification, Start states), so the states follow RTL changes, but a change that makes a cover rarer than its state's search can find fails the proof step until the state's options are chosen again. The progress bounds of the free environment (550, 3,613 and 588 cycles for `p_progress`, `p_txn_bound` and `p_snoop_progress`, from the chains of the T0 arbiter) lie far past every start state's waits plus its depth, where the covers reach 36 cycles without a finished request, a request 95 cycles old and a snoop 80 cycles old, so these three properties are vacuous in `bmc` and in the state tasks. A progress bound that the depth reaches is checked only in the `progress` task, where core 0 reads alone (48 and 96 cycles, to depth 59). In simulations of the harness from reset (seeds 1 to 30 at the default chances and at a snoop chance of 0.3, 1,000 steps) the longest request wait was 341 cycles, the longest snoop wait 133 cycles and the longest stretch without a finished request 76 cycles, and no harness assertion failed. The request wait is longer than the 297 cycles seen before the present arbiter, and why was not traced. Start state b is now found at a WRITE_BACK that the home node stalls on FREQ while it may snoop the line, so `c_snoop_on_write_back` is reached from it. `r3_copy`, `stray_evict` and the allocation state run only in `make formal`, to keep `make formal-ci` short.
 - The chains of the T0 arbiter (Formal verification, Progress bounds) give no bound within the specification's figures. At the proof configuration a snoop's chain is 588 cycles against 500, and at the default configuration the same links give about 13,900 cycles for a request and 1,550 for a snoop. The chains also count only one suspension of each kind per urgent wait, although a completion of the request's core can take its response slot again, or a lookup of its line can be taken, during a suspension. Only the measured waits meet the specification (the testbench checks 2,000 and 500 cycles in every top-level test).
 - While an urgent turn request or wake holds snoop lookups, a held lookup stays in the snoop tracker's offer register of its bank, so the other snoops of that bank, completions included, cannot be offered until the hold ends. The hold is suspended whenever the urgent request waits for anything but its set, so this delays snoops but cannot deadlock them.
 - Maintenance, scrub and internal passes are still checked against the busy sets of the cycle itself, so such a pass can take the first free cycle of a set ahead of a waiting completion pass, snoop or urgent request of higher rank. Each such pass delays them by one set hold, and none arise at the proof configuration.
