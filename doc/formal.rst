@@ -850,13 +850,11 @@ Every result is a bounded model check unless the table says it was proved.
 The figures were measured on the RTL of this revision, with the urgency hold
 of the T0 arbiter and the progress bounds of `Progress bounds`_, and with the
 present harness, models and start states. ``make formal-ci`` ran with one
-prover run at a time (``FORMAL_JOBS=1``) and passed in 2,888 s. The full
-depths ran as ``run_formal.sh`` with ``FORMAL_TIMEOUT=2400`` in two
-invocations that found the same start states, one with two prover runs at
-once for the tasks from reset and the cover tasks, and one with
-``FORMAL_TASKS`` for the seven state tasks with one prover run.
-The three runs overlapped on a machine that also ran other jobs (a load of 17
-to 25 on 8 cores), so the run times vary between runs. The abc pdr and
+prover run at a time (``FORMAL_JOBS=1``) and passed in 2,888 s. ``make
+formal`` ran with two prover runs at once (``FORMAL_JOBS=2``) and
+``FORMAL_TIMEOUT=2400`` and passed in 4,032 s. The two runs overlapped on a
+machine that also ran other jobs (a load of 17 to 25 on 8 cores), so the run
+times vary between runs. The abc pdr and
 k-induction results are those of `Unbounded attempts`_.
 
 .. list-table:: Tasks of ``make formal`` and ``make formal-ci`` on this revision
@@ -966,54 +964,55 @@ k-induction results are those of `Unbounded attempts`_.
      - 16
      - Yices
      - every property bounded
-     - 95 s
+     - 94 s
      - 65 s
    * - ``state_b``
      - 18
      - 16
      - Yices
      - every property bounded
-     - 142 s
+     - 728 s
      - 86 s
    * - ``state_c``
      - 16
      - 12
      - Yices
      - every property bounded
-     - 70 s
+     - 81 s
      - 66 s
    * - ``state_d``
      - 16
      - 14
      - Yices
      - every property bounded
-     - 71 s
+     - 84 s
      - 61 s
    * - ``state_e``
      - 18
      - 16
      - Yices
      - every property bounded
-     - 84 s
+     - 102 s
      - 76 s
    * - ``state_g``
      - 16
      - 14
      - Yices
      - every property bounded
-     - 79 s
+     - 76 s
      - 79 s
    * - ``state_alloc``
      - 20
      - none
      - Yices
      - ``p_alloc_mask`` bounded
-     - 93 s
+     - 87 s
      - not run
 
 Every task of ``make formal`` passed at its full depth, with no time-out, and
-every task of ``make formal-ci`` at its CI depth. The table below gives, per property, the deepest check of the runs above
-and the SVA twin that runs in the top-level tests.
+every task of ``make formal-ci`` at its CI depth. The table below gives, per
+property, the deepest check of the runs above and the SVA twin that runs in
+the top-level tests.
 
 .. list-table:: Results per property
    :header-rows: 1
@@ -1258,7 +1257,7 @@ revision's RTL.
      - 105 and 103
    * - ``state_alloc``
      - 101
-     - 13
+     - 14
      - 20, full depths only
      - 121
 

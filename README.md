@@ -144,7 +144,7 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | message model | no error, under 5 minutes | 2,044,756 states, 7,878,058 rules fired in 185 s, no error | `make model` |
 | pipeline model, clean run (2 ways) | no error, under 5 minutes | 1,381,194 states, 3,658,969 rules fired in 61 s, no error | `make model` |
 | pipeline model, snoop run (2 ways, 3 lines, per-line snoop hold) | no error, under 5 minutes | 1,544,590 states, 4,331,160 rules fired in 180 s, no error | `make model` |
-| proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank | bounded, with the depth stated and every cover reached | `make formal-ci` passed on this revision's RTL with the T0 arbiter's urgency hold (2,888 s with one prover run at a time): progress 52, bmc, alloc and stray 20, the start-state tasks 12 to 16, and every start-state cover reached, including a snoop of a WRITE_BACK that waits on FREQ and its answer. `make formal` depths on the same RTL: bmc 28, progress 59, alloc 31, stray 28 and stray_evict 62 bounded, r3_copy fails at step 57 as required, every start-state cover reached, and the state tasks of a, b, c, d, e and g bounded to 18, 18, 16, 16, 18 and 16 and state_alloc to 20, every task within its time limit. `p_progress` and `p_txn_bound` are checked against a reachable bound (48 and 96 cycles) only in the progress task, where core 0 reads alone; elsewhere these and `p_snoop_progress` are vacuous (see Known issues). abc pdr proved `p_fill_ready`, `p_config_write` and `p_connect` on the RTL before the T0 arbiter change | `make formal`, `make formal-ci` |
+| proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank | bounded, with the depth stated and every cover reached | `make formal-ci` passed on this revision's RTL with the T0 arbiter's urgency hold (2,888 s with one prover run at a time): progress 52, bmc, alloc and stray 20, the start-state tasks 12 to 16, and every start-state cover reached, including a snoop of a WRITE_BACK that waits on FREQ and its answer. `make formal` passed on the same RTL (4,032 s with two prover runs at once and no time-out): bmc 28, progress 59, alloc 31, stray 28 and stray_evict 62 bounded, r3_copy fails at step 57 as required, every start-state cover reached, and the state tasks of a, b, c, d, e and g bounded to 18, 18, 16, 16, 18 and 16 and state_alloc to 20, every task within its time limit. `p_progress` and `p_txn_bound` are checked against a reachable bound (48 and 96 cycles) only in the progress task, where core 0 reads alone; elsewhere these and `p_snoop_progress` are vacuous (see Known issues). abc pdr proved `p_fill_ready`, `p_config_write` and `p_connect` on the RTL before the T0 arbiter change | `make formal`, `make formal-ci` |
 | deliberate test bugs (mutants) | every row killed, at most two waived | 31 of 33 killed, M23 and M33 waived (see Known issues). M30 left the table because its line is gone | `make mutants` (all 33 rows) |
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with two checker threads. With two threads the count of states before an error changes from run to run.
