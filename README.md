@@ -38,6 +38,10 @@ active-low asynchronous reset.
        fabric port: FREQ, FSNP, FSRSP, FDAT_DN, FDAT_UP, FCOH to the home node
 ```
 
+## Release
+
+This revision is Release 1.0. Its clean-clone CI run (`bash .ci/run`) passed every step, `make coverage` and the proof run of CI (`make formal-ci`) included, and `make pnr` passed every step as one run from scratch on the same RTL, constraints and layout settings. `make formal` at the full depths and `make synth` also passed on that RTL (Measured results). No known issue below is a data corruption or a hang. The features that the requirements leave for later work are not built yet (see Known issues).
+
 ## Documents
 
 | Document | Contents |
@@ -94,19 +98,19 @@ Each test group of the testbench (`dv/tests/lt_tests_<group>.svh`) is a class of
 
 CI runs `bash .ci/run` on a clean clone. It starts `make test-top-verilator`, `make coverage`, `make lint` and `make formal-ci` in the background, runs `make elab` and `make test-unit`, and then runs `make mutants` beside `make test-top`. Every log is printed. The last line, `ci: N passed, N failed`, adds up the unit testbenches, the top-level list, the mutants, the Verilator list and the coverage runs, and a step that stops without its count line (a missing tool, a failed build, a crash or a time-out) counts as one failure. Lint, elab and the proofs count through their exit status. CI aims at half an hour. These are the times of each step in the last clean-clone run, on an otherwise idle 8-core machine, each from the start of the run to the end of the step, because the steps overlap:
 
-| Step | Clean-clone run, 8 cores shared with a layout run |
+| Step | Clean-clone run, 8 cores shared with other runs |
 | --- | --- |
-| `make elab` | 17 s |
-| `make test-unit` | 29 s |
-| `make lint` | 990 s |
-| `make mutants` (33 rows) | 1,272 s |
-| `make test-top` (279 lines) | 1,878 s |
-| `make test-top-verilator` (15 tests in two configurations) | 2,003 s |
-| `make coverage` (4 unit testbenches and 44 top-level tests) | 2,287 s |
-| `make formal-ci` | 2,403 s |
-| `bash .ci/run` | 2,403 s |
+| `make elab` | 10 s |
+| `make test-unit` | 20 s |
+| `make lint` | 1,015 s |
+| `make mutants` (33 rows) | 1,115 s |
+| `make test-top` (307 lines) | 1,765 s |
+| `make test-top-verilator` (16 tests in two configurations) | 1,933 s |
+| `make coverage` (4 unit testbenches and 51 top-level tests) | 2,110 s |
+| `make formal-ci` | 2,274 s |
+| `bash .ci/run` | 2,274 s |
 
-That run shared the machine with a layout run on four threads, so its times are upper bounds, and at 2,403 s it is above the half hour that CI aims at. It ran on the design of this revision before the last fixes of its documents and lists. Every step passed except `make coverage`, whose report stopped at an exclusion that still named the SECDED encoder's own lines after its constant functions moved into a shared include file. With the exclusion moved, the report read again on the same data passes with 14 known cover-point misses (see Known issues). On an idle 8-core machine the run before this revision took 1,501 s.
+That run, on the release design before the last fixes of its documents and of the error tests' poison model, passed every step and ended with `ci: 414 passed, 0 failed`. It shared the machine with the proof runs of the full depths and with simulations, so its times are upper bounds, and at 2,274 s it is above the half hour that CI aims at. On an idle 8-core machine an earlier revision took 1,501 s.
 
 ## Verification
 
@@ -167,7 +171,7 @@ The first synthesis run of the design gave -1,831 ps. The tag, directory and PLR
 
 The layout block and its attempts are described in `doc/layout.rst`. The fourteenth, on the release RTL, ran as one `make pnr` from scratch in 3,355 s on a shared machine beside another layout run: 259 s of synthesis, 2,639 s of flow, then the proofs and the gate-level tests. Its die is 514.63 by 514.63 um, with 440,054 standard cells and 71 macros.
 
-In the last clean-clone run of `bash .ci/run` that ran every step, on this revision before its last fixes, the four unit testbenches passed, the top-level list gave 235 passed and 0 failed with the 13 known failures not counted, the Verilator list passed its 15 tests, lint and elab passed, and 31 mutants were killed and M23 and M33 waived. It failed on three things, each fixed after it: mutant M03 survived the bank testbench (it now runs the top-level tests of the EVICT and SNP_SHARED paths on a rebuilt directory entry, which kill it), ten cover points were no longer hit (they are now known misses, and the report read again on the same data passes), and five covers of the proofs' start states were not reached (they are now known misses of the proof script, see Known issues). The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on.
+In the last clean-clone run of `bash .ci/run`, on the release design before the last fixes of its documents and of the error tests' poison model, the four unit testbenches passed, the top-level list gave 307 passed and 0 failed, the Verilator list passed its 16 tests, lint and elab passed, 31 mutants were killed and M23 and M33 waived, `make coverage` passed with 279 of the 287 cover points hit and 8 known misses, and `make formal-ci` passed with every start-state cover reached. After it, the poison model of the error tests changed (the 24 lines of `err_accept_random` and `err_accept_multi` were run again and pass). The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on.
 
 ## Known issues
 
@@ -175,6 +179,7 @@ Each line is a missed or unmeasured target, a waiver, a check that fails, or a w
 
 Checks that fail or are not met:
 
+- The later work of the requirements is not built: stashing of I/O writes into a named partition, a per-partition stride prefetcher throttled by the utility counters, way power-down with retention, per-partition bandwidth regulators on the fabric port, and lending of spare capacity to the peer cluster's L2. They follow Release 1.0.
 - 8 of the 287 cover points of the test plan are not hit by the coverage list (`make coverage`), so the test plan's rule that every listed bin is hit is not met. Five need a SNP_SHARED of a line that this L2 holds in S. The home model now follows home-node duty 9, which sends SNP_SHARED only for a line the home node lists this L2 as owning, so four of them (`snp_shared_x_tag_x_s` of `cg_snoop_lookup` and the three S rows of SNP_SHARED in `cg_snoop_tag`) can no longer be reached by a home node that follows its duties, and the fifth (`snp_shared_x_mshr_s_copy_x_s`) needs such a snoop to meet the refetch of a probing hit's clean line, which no test times. The test plan keeps these bins until it is decided whether they leave it. Each is listed in `dv/coverage/cover_points_known.list` with its reason, and `make coverage` reports them as known misses without failing, the way the runner treats a known failure. Nine other bins, which the coverage list hit before the directory recovery, the WBB's one-cycle COMP and the home model's duty 9 changed its timing, are now reached by seven timed tests that hold the window open (`dv/coverage/unhit.rst`). Three more, which random traffic hit before the present T0 arbiter and the per-instance random streams of the testbench models, were not hit in the `make coverage` run on this design: a SNP_INV whose lookup meets an MSHR reading a line held in I, a SNP_SHARED that meets the WBB entry of a dirty victim, and a full replay queue. No directed test times them yet, and they are listed as known misses with that reason.
 - The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`) on the RTL before the T0 arbiter change of this revision, and not again since. pdr on the other ten, on all of them at once and in five groups with the registers that stay constant removed, and k-induction with Yices at depth 20 gave no answer within 20 minutes each and found no counterexample (Formal verification, Unbounded attempts). From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from start states, which is sound as a bounded check of the traces through those states and says nothing of other traces. The proof script now finds each start state by simulating the harness until the covers of that state are reached (Formal verification, Start states), so the states follow RTL changes, but a change that makes a cover rarer than its state's search can find fails the proof step until the state's options are chosen again. The progress bounds of the free environment (550, 3,613 and 588 cycles for `p_progress`, `p_txn_bound` and `p_snoop_progress`, from the chains of the T0 arbiter) lie far past every start state's waits plus its depth, where the covers reach 36 cycles without a finished request, a request 95 cycles old and a snoop 80 cycles old, so these three properties are vacuous in `bmc` and in the state tasks. A progress bound that the depth reaches is checked only in the `progress` task, where core 0 reads alone (48 and 96 cycles, to depth 59). In simulations of the harness from reset (seeds 1 to 30 at the default chances and at a snoop chance of 0.3, 1,000 steps) the longest request wait was 341 cycles, the longest snoop wait 133 cycles and the longest stretch without a finished request 76 cycles, and no harness assertion failed. The request wait is longer than the 297 cycles seen before the present arbiter, and why was not traced. Start state b is now found at a WRITE_BACK that the home node stalls on FREQ while it may snoop the line, so `c_snoop_on_write_back` is reached from it. `r3_copy`, `stray_evict` and the allocation state run only in `make formal`, to keep `make formal-ci` short.
 - The chains of the T0 arbiter (Formal verification, Progress bounds) give no bound within the specification's figures. At the proof configuration a snoop's chain is 588 cycles against 500, and at the default configuration the same links give about 13,900 cycles for a request and 1,550 for a snoop. The chains also count only one suspension of each kind per urgent wait, although a completion of the request's core can take its response slot again, or a lookup of its line can be taken, during a suspension. Only the measured waits meet the specification (the testbench checks 2,000 and 500 cycles in every top-level test).
