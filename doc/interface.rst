@@ -435,8 +435,10 @@ FSNP channel (home node to L2)
        entries is free
    * - ``fab_snp_type``
      - in
-     - 1
-     - ``SNP_SHARED`` 0 (keep at most S), ``SNP_INV`` 1 (keep I)
+     - 2
+     - ``SNP_SHARED`` 0 (keep at most S), ``SNP_INV`` 1 (keep I),
+       ``SNP_STASH`` 2 (bring the line into partition ``fab_snp_part``, see
+       `Stashing`_). Type 3 is never sent and is handled as ``SNP_INV``
    * - ``fab_snp_id``
      - in
      - 8
@@ -446,6 +448,10 @@ FSNP channel (home node to L2)
      - in
      - LA_W
      - line address
+   * - ``fab_snp_part``
+     - in
+     - 3
+     - partition of a ``SNP_STASH``. Ignored for the other types
 
 FSRSP channel (L2 to home node)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -485,7 +491,9 @@ FSRSP channel (L2 to home node)
      - snoop response: two beats of data follow on FDAT_DN. Zero for COMP_ACK
 
 Every snoop gets exactly one response. The snoop's data beats and its
-response transfer can come in either order. Every READ_SHARED and
+response transfer can come in either order. A ``SNP_STASH`` is answered
+with state I and no data whatever the L2 holds, so its answer reports no
+state of the line. Every READ_SHARED and
 READ_UNIQUE gets exactly one COMP_ACK, sent once the line is installed.
 
 FDAT_DN channel (L2 to home node)
@@ -853,13 +861,20 @@ The home node model of the testbench must behave as follows.
 9. It snoops this L2 only to take a permission away: SNP_SHARED only for a
    line it lists this L2 as owning, and SNP_INV only for a line it lists this
    L2 as holding. Each snoop lowers its view of this L2, so between two fills
-   of a line to this L2 at most two snoops of that line reach it.
+   of a line to this L2 at most two snoops of that line reach it. The one
+   exception is SNP_STASH (duty 11), which grants nothing and takes nothing
+   away.
 10. It takes every FREQ request in a bounded time. ``fab_req_ready`` can be
     held low while a transaction of the same line is in progress, but while a
     READ_SHARED or READ_UNIQUE of this L2 waits on FREQ, the home node starts
     no new transaction of that line, a snoop of this L2 included. A
     WRITE_BACK or WRITE_CLEAN that waits on FREQ can still meet snoops of its
     line, at most two by duty 9.
+11. It sends SNP_STASH only for a line that it does not list this L2 as
+    holding, and only after the I/O write of that line has completed at the
+    home node. It treats the READ_SHARED that may follow as a new
+    transaction. Duty 1's rule that snoops go only to listed holders does
+    not apply to SNP_STASH.
 
 Without duties 9 and 10 a home node could keep the lines of one set busy
 with snoops, or hold a read on FREQ behind snoops of its own line, without
@@ -936,6 +951,8 @@ with the outcome you must check, or the statement that the order is free.
        or being filled when the operation was accepted
    * - requests from several cores on one bank, or on one fabric channel
      - order free. Every request gets exactly one response
+   * - a stash meeting its line
+     - see `Stashing`_
 
 Snoops
 ------
@@ -1033,6 +1050,163 @@ every other operation except snoops, until the COMP arrives. At the COMP a
 line still M becomes E. A snoop in between can downgrade or invalidate it. A
 clean line needs no WRITE_CLEAN. Clean-invalidate and partition flush remove
 lines like a victim, through the WBB with WRITE_BACK for dirty lines.
+
+Internal fills
+--------------
+
+An internal fill asks a bank to bring one line into the cache for a named
+partition, with no core waiting for it. In this release every fill comes
+from a stash (see `Stashing`_). A fill is a hint until it holds an MSHR. It
+can be dropped in the fill queue or at its own T4 pass, never later, and it
+ends in exactly one of three outcomes:
+
+.. list-table:: Fill outcomes
+   :header-rows: 1
+   :widths: 14 62 24
+
+   * - Outcome
+     - When
+     - Counted in
+   * - filled
+     - its pass took an MSHR
+     - ``STASH_FILLED``
+   * - present
+     - its pass found the line in the tag array in any state, or an MSHR, a
+       WBB entry, a parked request or an open snoop of the line in its bank
+     - ``STASH_PRESENT``
+   * - dropped
+     - its partition's fill entry was full, it waited 256 cycles in the
+       queue, or its pass found no resources
+     - ``STASH_DROPPED``
+
+Each bank has a fill queue with one entry per partition, which holds a line
+address. A push that finds its partition's entry full is dropped. An entry
+that has waited ``FILL_AGE_MAX`` (256) cycles since its push without being
+selected is dropped in that cycle, so a saturated bank sheds fills instead of
+holding them. Partitions never share an entry, so one partition's fills
+cannot crowd out another's.
+
+The T0 arbiter selects a fill at the lowest rank, below new requests and
+below maintenance and scrub passes that are not urgent, round-robin over the
+partitions. A fill needs no credit and no response slot. It never makes
+another pass urgent, never holds one back, and is counted neither by the
+urgency hold nor by the starvation bounds. Its entry is freed when it is
+selected, and it is checked against busy sets like every other pass.
+
+At T4 the pass decides in this order:
+
+1. Present. A hit in any state, or a CAM match with an MSHR, a WBB entry, a
+   parked request or an open snoop of the line. Nothing else happens.
+2. Resources. The fill takes an MSHR only while more than ``FILL_RESERVE``
+   MSHRs of the bank are free, where ``FILL_RESERVE`` is a quarter of
+   ``MSHRS_PER_BANK``, at least one. An MSHR that the bank holds for a parked
+   request or a directory recovery does not count as free. While a fill of
+   another partition waits in the bank's queue, a partition that already
+   holds ``FILL_SHARE`` fill MSHRs in the bank, (``MSHRS_PER_BANK`` -
+   ``FILL_RESERVE``) / ``NUM_CORES`` and at least one, takes none, so freed
+   MSHRs go first to the partitions below their share. The fill also needs a
+   victim way in the partition's effective mask of the bank that is neither
+   locked by an MSHR nor held by a snoop, and a free WBB entry when the
+   victim needs one. Without any of these the fill is dropped. A fill never
+   parks and never enters the replay queue.
+3. Allocate. As for a miss of the named partition: the masked PLRU chooses
+   the victim in that partition's mask, the victim leaves through the WBB
+   with back-invalidation of its L1 copies, and the MSHR sends READ_SHARED.
+
+An MSHR allocated by a fill (a fill MSHR) is an ordinary MSHR with no primary
+target, and it is never dropped. Core requests that meet it merge or wait as
+they would with a miss in flight (see `Ordering and meeting requests`_). A
+WRITE_PARTIAL merges while its READ_SHARED has not been sent, which turns
+the read into READ_UNIQUE, and is acked at completion. Once the READ_SHARED
+has been sent, a store waits for the completion and then runs as a hit on
+the line as the fill left it. Reads, UPGRADEs, WRITE_BACKs and EVICTs wait
+and replay after the completion pass.
+
+The completion pass of a fill MSHR works as for a miss, for whatever
+targets the MSHR gained. It writes the tag entry with the named partition's
+ID and the state of the grant (S or E), or M when stores merged, writes the
+directory with no L1 holder, updates the PLRU as a demand fill does, acks
+the merged stores, wakes the parked requests and sends COMP_ACK. With no
+merged store it sends nothing to any core.
+
+A snoop treats a fill MSHR as an MSHR whose fabric read is outstanding.
+Errors in the victim and in the fill data follow the rules for a miss. A
+flush of a partition covers the fills of that partition in flight, because
+it covers every line being filled, and a way disable sweeps a line that a
+fill completes into the way after the sweep began.
+
+Fills are not demand accesses. They change neither ``HITS`` nor ``MISSES``
+and send nothing to the utility monitors. A victim that a fill takes from
+another partition is counted in ``EVICTED_BY_OTHERS`` and
+``EVICTED_OTHERS`` like the victim of any allocation of the named partition.
+A WRITE_PARTIAL that merges into a fill MSHR counts as a miss of its own
+partition, and later requests that find the filled line count as hits.
+
+Stashing
+--------
+
+An I/O agent's full-line write can be stashed into a partition of this
+cluster. The home node completes the write, which invalidates every cached
+copy first (this L2's by SNP_INV), and then sends this L2 a ``SNP_STASH``
+with the line address and the partition in ``fab_snp_part`` (home-node duty
+11). The I/O data reaches the L2 through the READ_SHARED of the fill, so a
+stash carries no data.
+
+The snoop tracker takes a stash into a tracker entry like any snoop, so
+``fab_snp_ready`` follows the same rule. It answers the stash on FSRSP with
+state I and no data, without a bank lookup, and frees the entry when that
+response transfers. The answer waits only for FSRSP, whose arbiter serves
+snoop responses and COMP_ACKs in turn, so a stash never waits on a bank and
+never takes an MSHR from the tracker's side. When ``STASH_CTRL.ENABLE`` is
+set for the partition, the tracker then pushes a fill into the bank of the
+line's hash. Otherwise the stash is dropped and counted in
+``STASH_DROPPED`` of its partition.
+
+A stash that names a partition the configuration lacks (``fab_snp_part``
+at or above ``NUM_CORES``) is answered I like any stash, pushes no fill, is
+counted nowhere, and sets the protocol error ``STASH_BAD_PART`` with the
+snoop ID in ``PROT_ERR_INFO.ID``.
+
+Every stash of a partition the configuration has ends in exactly one of
+``STASH_FILLED``, ``STASH_PRESENT`` and ``STASH_DROPPED`` of that partition,
+while the counters are not frozen. A fill lost by a reset is not counted,
+because the reset clears the counters.
+
+.. list-table:: A stash meeting its line
+   :header-rows: 1
+   :widths: 36 64
+
+   * - The fill's pass finds
+     - Outcome
+   * - the line in the tag array, any state
+     - present. The line, its state and its partition ID are unchanged
+   * - an MSHR of a core request, its read not yet sent or outstanding
+     - present. The MSHR's read returns the data that the home node holds
+       when it serves the read
+   * - the fill MSHR of an earlier stash of the line, of any partition
+     - present. The line is filled once, into the earlier stash's partition
+   * - a WBB entry of the line (a WRITE_BACK waiting for its COMP, or a clean
+       victim still invalidating L1 copies)
+     - present. The line is not brought back
+   * - a parked request of the line, or an open snoop of the line
+     - present
+   * - nothing
+     - filled, or dropped for want of resources
+   * - a second stash of the line to the same partition while the first
+       waits in the fill queue
+     - the second is dropped
+   * - a core request accepted before the fill's pass
+     - order free. Either the request misses first and the fill is present,
+       or the fill allocates first and the request meets the fill MSHR
+   * - a core request after the fill's pass, before its completion
+     - merges or waits as with a miss in flight (see `Internal fills`_)
+   * - a snoop after the fill's completion
+     - an ordinary snoop of a line in the tag array. The home node lists this
+       L2 as a holder from the fill on
+   * - a flush of the named partition or a way disable while the fill is in
+       flight
+     - the pass waits for the fill MSHR to complete, then cleans or removes
+       the line
 
 Errors and poison
 -----------------
@@ -1277,9 +1451,14 @@ a report, and its probe stays outstanding.
      - ``PACK_NO_ENTRY``
      - ``core_pack_id``
      - the core
+   * - ``SNP_STASH`` whose ``fab_snp_part`` is ``NUM_CORES`` or more. The
+       stash is still answered I (see `Stashing`_)
+     - ``STASH_BAD_PART``
+     - ``fab_snp_id``
+     - 0
 
-Bit 7 of ``PROT_ERR_INFO.ID`` is zero, because every ID of the table is seven
-bits wide. For example, an ack of core 2 that sends beat 0 of probe 0x25 with
+Bit 7 of ``PROT_ERR_INFO.ID`` is zero for every cause but ``STASH_BAD_PART``,
+whose snoop ID is eight bits wide. For example, an ack of core 2 that sends beat 0 of probe 0x25 with
 prior state M, then the one-beat ack of probe 0x41, then beat 1 of probe
 0x25, completes probe 0x41, and its last transfer sets ``PACK_NO_ENTRY``
 with ID 0x25 and core 2. Probe 0x25 may then never complete.
@@ -1388,6 +1567,14 @@ Each partition has four 32-bit counters, which stop at their maximum:
        partition
 
 Evictions by maintenance, way disable and error recovery are not counted.
+Internal fills count only their victims (see `Internal fills`_).
+
+Each partition also has three 32-bit stash counters, ``STASH_FILLED``,
+``STASH_PRESENT`` and ``STASH_DROPPED``, which count the outcomes of its
+stashes as `Stashing`_ gives them and stop at their maximum. Several banks
+and the snoop tracker can count one partition's outcomes in the same cycle,
+and every one of them is counted. ``COUNTER_CTRL`` clears and freezes them
+with the other partition counters.
 
 Isolation is measured as in Equation 4.1 of the reference thesis
 (Understanding Cache Interference, Section 4.7.2): the victim's hit rate,
@@ -1403,7 +1590,7 @@ control state of the block at once. The L1 models are reset with it, and the
 home node is not. The release of ``rst_n`` is synchronized inside the block.
 Registers return to their reset values, the error log and the correctable
 counts are emptied, and every MSHR, WBB entry, snoop tracker entry and queue
-is emptied. The contents of the L2 and of the L1s are lost, including dirty
+is emptied, the fill queues and fill MSHRs included. The contents of the L2 and of the L1s are lost, including dirty
 data.
 
 After the release each bank runs an init sweep that writes every tag,
@@ -1500,6 +1687,9 @@ configuration lacks read zero and ignore writes.
    * - 0x0A8
      - ``UMON_DROPS``
      - dropped monitor events
+   * - 0x0AC
+     - ``STASH_CTRL``
+     - stash enable per partition
    * - 0x100 + 4(8b + p)
      - ``EFF_MASK[b][p]``
      - effective way mask of bank b and partition p
@@ -1549,6 +1739,11 @@ configuration lacks read zero and ignore writes.
    * - 0x300 + 16b + 4g
      - ``CE_COUNT[b][g]``
      - correctable counts of ways 4g to 4g+3 of bank b
+   * - 0x400 + 16p + 4k
+     - ``STASH_COUNTER[p][k]``
+     - stash counter k of partition p: 0 ``STASH_FILLED``, 1
+       ``STASH_PRESENT``, 2 ``STASH_DROPPED``. Offset 0x400 + 16p + 12 reads
+       zero
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -1570,8 +1765,8 @@ Register fields
    * - ``VERSION``
      - VERSION
      - 31:0
-     - RO, 0x00010000
-     - major 1, minor 0
+     - RO, 0x00010001
+     - major 1, minor 1
    * - ``CONFIG``
      - CORES
      - 3:0
@@ -1702,11 +1897,16 @@ Register fields
      - 3
      - W1C, 0
      - fill beat out of order
+   * -
+     - STASH_BAD_PART
+     - 4
+     - W1C, 0
+     - stash to a partition the configuration lacks
    * - ``PROT_ERR_INFO``
      - ID
      - 7:0
      - RO, 0
-     - fabric transaction ID or probe ID of the first error
+     - fabric transaction ID, probe ID or snoop ID of the first error
    * -
      - CORE
      - 10:8
@@ -1714,7 +1914,7 @@ Register fields
      - core of a PACK error, 0 for the other causes
    * -
      - CAUSE
-     - 13:12
+     - 14:12
      - RO, 0
      - the recorded error's bit number in ``PROT_ERR_STATUS``
    * -
@@ -1724,7 +1924,7 @@ Register fields
      - set by the first error while ``PROT_ERR_STATUS`` is zero, cleared
        when ``PROT_ERR_STATUS`` returns to zero. When several errors come in
        one cycle, the first of these is recorded: fill beat, COMP, PACK of
-       the lowest core
+       the lowest core, stash
    * - ``CORE_PART[c]``
      - PART
      - 2:0
@@ -1767,6 +1967,12 @@ Register fields
      - 31:0
      - RO, 0
      - monitor events dropped, stops at its maximum
+   * - ``STASH_CTRL``
+     - ENABLE
+     - 7:0
+     - RW, 0
+     - bit p lets stashes of partition p push a fill. Bits of partitions the
+       configuration lacks read zero
    * - ``EFF_MASK[b][p]``
      - MASK
      - 15:0
@@ -1923,16 +2129,22 @@ Register fields
      - 31:0
      - RO, 0
      - see `Counters and the isolation measure`_
+   * - ``STASH_COUNTER[p][k]``
+     - COUNT
+     - 31:0
+     - RO, 0
+     - see `Counters and the isolation measure`_
    * - ``COUNTER_CTRL``
      - CLEAR
      - 0
      - W1S
-     - clears every partition counter and ``UMON_DROPS``
+     - clears every partition counter, every stash counter and
+       ``UMON_DROPS``
    * -
      - FREEZE
      - 1
      - RW, 0
-     - partition counters hold their values
+     - partition and stash counters hold their values
    * - ``CE_COUNT[b][g]``
      - COUNT0 to COUNT3
      - 7:0, 15:8, 23:16, 31:24
@@ -1969,6 +2181,10 @@ measures them.
      - fill beats on FDAT_UP in at least 80% of cycles, against a home node
        that sends the first fill beat 64 cycles after it accepts the read.
        The run with dirty victims is reported beside it
+
+These three targets hold with ``STASH_CTRL`` zero and no stash sent. The
+read latency of a stashed line, from acceptance to beat 0, is reported
+beside the unloaded hit latency and has no target of its own.
 
 Every request's response must also have fully transferred within 2,000
 cycles of its acceptance, and every snoop must be answered within 500 cycles,

@@ -832,3 +832,70 @@ passes that rank above new requests, a core gets the turn after at most
 ``NUM_CORES`` - 1 turns of the cores ahead of it, and a request becomes the
 oldest of its core after at most ``RB_SLOTS`` - 1 turns of that core. The tag
 pipeline checker asserts the first rule (``a_turn_oldest_first``).
+
+Internal fills
+--------------
+
+lt_fabric pushes each enabled stash into the fill queue of its line's bank as
+a one-cycle pulse, which the bank always takes (a push that finds its
+partition's entry full is dropped there). Each bank reports the outcome of
+every fill to lt_csr: the T4 outcome of a fill pass, and the drops in the
+queue. lt_fabric reports the stashes it drops itself. lt_csr adds every
+report of one cycle into the stash counters of its partition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 14 50
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``csr_stash_enable``
+     - to lt_fabric
+     - ``NUM_CORES``
+     - level, ``STASH_CTRL.ENABLE``
+   * - ``bk_ifill_valid``
+     - in
+     - 1
+     - pulse, a fill is pushed
+   * - ``bk_ifill_part``
+     - in
+     - ``PART_W``
+     - its partition, below ``NUM_CORES``
+   * - ``bk_ifill_addr``
+     - in
+     - ``LA_W``
+     - its line address
+   * - ``bk_ifill_evt_valid``
+     - out
+     - 1
+     - pulse, a fill pass reached T4
+   * - ``bk_ifill_evt_outcome``
+     - out
+     - ``FILL_OUT_W``
+     - ``FILL_FILLED``, ``FILL_PRESENT`` or ``FILL_DROPPED``
+   * - ``bk_ifill_evt_part``
+     - out
+     - ``PART_W``
+     - partition of that fill
+   * - ``bk_ifill_qdrop``
+     - out
+     - ``NUM_CORES``
+     - pulse per partition, a fill of that partition was dropped in the queue
+       (entry full at its push, or 256 cycles waited). A push that meets its
+       entry's age drop in the same cycle takes the freed entry, so a bit
+       counts one drop
+   * - ``fab_stash_drop_valid``
+     - from lt_fabric
+     - 1
+     - pulse, a stash of an existing partition was dropped because
+       ``STASH_CTRL.ENABLE`` is clear for it
+   * - ``fab_stash_drop_part``
+     - from lt_fabric
+     - ``PART_W``
+     - its partition
+
+lt_fabric raises protocol error cause ``PROT_STASH_BAD_PART`` on
+``fab_prot_err`` with the snoop ID beside it, and lt_csr records it after
+every other cause of the same cycle.

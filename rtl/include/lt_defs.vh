@@ -75,6 +75,12 @@ localparam [0:0] SNP_SHARED = 1'b0;
 localparam [0:0] SNP_INV = 1'b1;
 localparam SNP_ENTRIES = 8;
 
+// Fabric snoop types on the port; banks see SNP_SHARED or SNP_INV only
+localparam FSNP_TYPE_W = 2;
+localparam [FSNP_TYPE_W-1:0] FSNP_SHARED = 2'd0;
+localparam [FSNP_TYPE_W-1:0] FSNP_INV = 2'd1;
+localparam [FSNP_TYPE_W-1:0] FSNP_STASH = 2'd2;
+
 // Fabric snoop-response channel
 localparam FSRSP_ID_W = 8;
 localparam [0:0] FSRSP_SNP_RESP = 1'b0;
@@ -124,11 +130,21 @@ localparam [ERR_ARRAY_W-1:0] ARR_PAYLOAD = 3'd5;
 localparam [ERR_ARRAY_W-1:0] ARR_SHADOW = 3'd6;
 
 // Protocol error causes
-localparam PROT_ERR_W = 4;
+localparam PROT_ERR_W = 5;
 localparam PROT_FUP_NO_ENTRY = 0;
 localparam PROT_COMP_NO_ENTRY = 1;
 localparam PROT_PACK_NO_ENTRY = 2;
 localparam PROT_FUP_BAD_BEAT = 3;
+localparam PROT_STASH_BAD_PART = 4;
+
+// Internal fills: outcomes, queue age limit, stash counters
+localparam FILL_OUT_W = 2;
+localparam [FILL_OUT_W-1:0] FILL_FILLED = 2'd0;
+localparam [FILL_OUT_W-1:0] FILL_PRESENT = 2'd1;
+localparam [FILL_OUT_W-1:0] FILL_DROPPED = 2'd2;
+localparam FILL_AGE_MAX = 256;
+localparam FILL_AGE_W = 9;
+localparam STASH_CNT_KINDS = 3;
 
 // Maintenance passes into a bank
 localparam MNT_OP_W = 1;

@@ -65,3 +65,8 @@ localparam SHADOW_CODE_W = SHADOW_ENTRY_W + SHADOW_ECC_W;
 
 // Data array addressing
 localparam DATA_ADDR_W = SET_W + WAY_W;
+
+// Internal fills: MSHRs kept free of fills, and each partition's share of the rest
+localparam FILL_RESERVE = (MSHRS_PER_BANK / 4 > 0) ? MSHRS_PER_BANK / 4 : 1;
+localparam FILL_SHARE = ((MSHRS_PER_BANK - FILL_RESERVE) / NUM_CORES > 0) ?
+    (MSHRS_PER_BANK - FILL_RESERVE) / NUM_CORES : 1;

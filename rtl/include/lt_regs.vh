@@ -21,6 +21,10 @@ localparam [APB_ADDR_W-1:0] REG_PART_EPOCH = 12'h0A0;
 localparam [APB_ADDR_W-1:0] REG_PART_STATUS = 12'h0A4;
 localparam [APB_ADDR_W-1:0] REG_UMON_DROPS = 12'h0A8;
 
+// Stashing: STASH_CTRL, and counters at 0x400 + 16*part + {filled, present, dropped}
+localparam [APB_ADDR_W-1:0] REG_STASH_CTRL = 12'h0AC;
+localparam [APB_ADDR_W-1:0] REG_STASH_COUNTER_BASE = 12'h400;
+
 // Effective way masks, read only: 0x100 + 4*(bank*8 + part)
 localparam [APB_ADDR_W-1:0] REG_EFF_MASK_BASE = 12'h100;
 
@@ -49,7 +53,7 @@ localparam [APB_ADDR_W-1:0] REG_CE_COUNT_BASE = 12'h300;
 
 // Register values
 localparam [31:0] LT_ID_VALUE = 32'h4C54_4C32;
-localparam [31:0] LT_VERSION_VALUE = 32'h0001_0000;
+localparam [31:0] LT_VERSION_VALUE = 32'h0001_0001;
 
 // CTRL bits
 localparam CTRL_PART_EN = 0;
@@ -100,6 +104,10 @@ localparam [APB_ADDR_W-1:0] CNT_HITS = 12'h000;
 localparam [APB_ADDR_W-1:0] CNT_MISSES = 12'h004;
 localparam [APB_ADDR_W-1:0] CNT_EVICTED_BY_OTHERS = 12'h008;
 localparam [APB_ADDR_W-1:0] CNT_EVICTED_OTHERS = 12'h00C;
+localparam STASH_COUNTER_STRIDE = 16;
+localparam [APB_ADDR_W-1:0] CNT_STASH_FILLED = 12'h000;
+localparam [APB_ADDR_W-1:0] CNT_STASH_PRESENT = 12'h004;
+localparam [APB_ADDR_W-1:0] CNT_STASH_DROPPED = 12'h008;
 
 // CONFIG fields
 localparam CONFIG_CORES_LSB = 0;
@@ -121,7 +129,7 @@ localparam PROT_INFO_ID_W = 8;
 localparam PROT_INFO_CORE_LSB = 8;
 localparam PROT_INFO_CORE_W = 3;
 localparam PROT_INFO_CAUSE_LSB = 12;
-localparam PROT_INFO_CAUSE_W = 2;
+localparam PROT_INFO_CAUSE_W = 3;
 localparam PROT_INFO_VALID_BIT = 31;
 
 // CORE_PART, PART_OVERRIDE, PART_FLOOR fields
