@@ -44,6 +44,7 @@ module lt_l2 (
     fab_snp_type,
     fab_snp_id,
     fab_snp_addr,
+    fab_snp_part,
     fab_srsp_valid,
     fab_srsp_ready,
     fab_srsp_kind,
@@ -137,9 +138,10 @@ module lt_l2 (
   output wire [LA_W-1:0] fab_req_addr;
   input wire fab_snp_valid;
   output wire fab_snp_ready;
-  input wire fab_snp_type;
+  input wire [FSNP_TYPE_W-1:0] fab_snp_type;
   input wire [SNP_ID_W-1:0] fab_snp_id;
   input wire [LA_W-1:0] fab_snp_addr;
+  input wire [PART_W-1:0] fab_snp_part;
   output wire fab_srsp_valid;
   input wire fab_srsp_ready;
   output wire fab_srsp_kind;
@@ -312,6 +314,13 @@ module lt_l2 (
   wire [NUM_BANKS-1:0] bk_evt_evict_valid;
   wire [NUM_BANKS*PART_W-1:0] bk_evt_evict_owner;
   wire [NUM_BANKS*PART_W-1:0] bk_evt_evict_part;
+  wire [NUM_BANKS-1:0] fab_ifill_valid;
+  wire [PART_W-1:0] fab_ifill_part;
+  wire [LA_W-1:0] fab_ifill_addr;
+  wire [NUM_BANKS-1:0] bk_ifill_evt_valid;
+  wire [NUM_BANKS*FILL_OUT_W-1:0] bk_ifill_evt_outcome;
+  wire [NUM_BANKS*PART_W-1:0] bk_ifill_evt_part;
+  wire [NUM_BANKS*NUM_CORES-1:0] bk_ifill_qdrop;
 
   // Maintenance passes into the banks
   wire [NUM_BANKS-1:0] bk_mnt_valid;
@@ -797,6 +806,7 @@ module lt_l2 (
       .fab_snp_type(fab_snp_type),
       .fab_snp_id(fab_snp_id),
       .fab_snp_addr(fab_snp_addr),
+      .fab_snp_part(fab_snp_part),
       .fab_srsp_valid(fab_srsp_valid),
       .fab_srsp_ready(fab_srsp_ready),
       .fab_srsp_kind(fab_srsp_kind),
@@ -985,6 +995,13 @@ module lt_l2 (
           .bk_evt_evict_valid(bk_evt_evict_valid[bank]),
           .bk_evt_evict_owner(bk_evt_evict_owner[bank*PART_W+:PART_W]),
           .bk_evt_evict_part(bk_evt_evict_part[bank*PART_W+:PART_W]),
+          .bk_ifill_valid(fab_ifill_valid[bank]),
+          .bk_ifill_part(fab_ifill_part),
+          .bk_ifill_addr(fab_ifill_addr),
+          .bk_ifill_evt_valid(bk_ifill_evt_valid[bank]),
+          .bk_ifill_evt_outcome(bk_ifill_evt_outcome[bank*FILL_OUT_W+:FILL_OUT_W]),
+          .bk_ifill_evt_part(bk_ifill_evt_part[bank*PART_W+:PART_W]),
+          .bk_ifill_qdrop(bk_ifill_qdrop[bank*NUM_CORES+:NUM_CORES]),
           .bk_mnt_valid(bk_mnt_valid[bank]),
           .bk_mnt_ready(bk_mnt_ready[bank]),
           .bk_mnt_op(bk_mnt_op[bank*MNT_OP_W+:MNT_OP_W]),
@@ -1014,5 +1031,10 @@ module lt_l2 (
       );
     end
   endgenerate
+
+  // Stash pushes, not built yet
+  assign fab_ifill_valid = {NUM_BANKS{1'b0}};
+  assign fab_ifill_part  = {PART_W{1'b0}};
+  assign fab_ifill_addr  = {LA_W{1'b0}};
 
 endmodule

@@ -34,7 +34,8 @@ module lt_fv_home #(
     input  logic [LA_W-1:0] fab_req_addr,
     output logic            fab_snp_valid,
     input  logic            fab_snp_ready,
-    output logic            fab_snp_type,
+    output logic [FSNP_TYPE_W-1:0] fab_snp_type,
+    output logic [PART_W-1:0] fab_snp_part,
     output logic [     7:0] fab_snp_id,
     output logic [LA_W-1:0] fab_snp_addr,
     input  logic            fab_srsp_valid,
@@ -205,7 +206,8 @@ module lt_fv_home #(
   assign fab_dn_ready = pick_dn_ready || (dn_stall_q >= STALL_MAX[2:0]);
 
   assign fab_snp_valid = snp_valid_q;
-  assign fab_snp_type = snp_type_q;
+  assign fab_snp_type = {1'b0, snp_type_q};
+  assign fab_snp_part = '0;
   assign fab_snp_id = {6'd0, snp_line_q};
   assign fab_snp_addr = LINE_ADDR[snp_line_q*LA_W+:LA_W];
 

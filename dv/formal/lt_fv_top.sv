@@ -200,7 +200,8 @@ module lt_fv_top #(
   logic [LA_W-1:0] fab_req_addr;
   logic fab_snp_valid;
   logic fab_snp_ready;
-  logic fab_snp_type;
+  logic [FSNP_TYPE_W-1:0] fab_snp_type;
+  logic [PART_W-1:0] fab_snp_part;
   logic [7:0] fab_snp_id;
   logic [LA_W-1:0] fab_snp_addr;
   logic fab_srsp_valid;
@@ -279,6 +280,7 @@ module lt_fv_top #(
       .fab_snp_type(fab_snp_type),
       .fab_snp_id(fab_snp_id),
       .fab_snp_addr(fab_snp_addr),
+      .fab_snp_part(fab_snp_part),
       .fab_srsp_valid(fab_srsp_valid),
       .fab_srsp_ready(fab_srsp_ready),
       .fab_srsp_kind(fab_srsp_kind),
@@ -446,6 +448,7 @@ module lt_fv_top #(
       .fab_snp_type(fab_snp_type),
       .fab_snp_id(fab_snp_id),
       .fab_snp_addr(fab_snp_addr),
+      .fab_snp_part(fab_snp_part),
       .fab_srsp_valid(fab_srsp_valid),
       .fab_srsp_ready(fab_srsp_ready),
       .fab_srsp_kind(fab_srsp_kind),

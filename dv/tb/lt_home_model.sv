@@ -13,7 +13,8 @@ module lt_home_model
 
   output logic fab_snp_valid,
   input  logic fab_snp_ready,
-  output logic fab_snp_type,
+  output logic [FSNP_TYPE_W-1:0] fab_snp_type,
+  output logic [PART_W-1:0] fab_snp_part,
   output logic [SNP_ID_W-1:0] fab_snp_id,
   output addr_t fab_snp_addr,
 
@@ -143,7 +144,8 @@ module lt_home_model
     fab_dn_ready <= !stalled(STALL_DN) && chance(dn_ready_pct);
     if (model.snoop_q.size() > 0 && model.connected) begin
       fab_snp_valid <= 1'b1;
-      fab_snp_type <= model.snoop_q[0].snoop_type;
+      fab_snp_type <= {1'b0, model.snoop_q[0].snoop_type};
+      fab_snp_part <= '0;
       fab_snp_id <= model.snoop_q[0].snoop_id[SNP_ID_W-1:0];
       fab_snp_addr <= model.snoop_q[0].addr;
     end else begin

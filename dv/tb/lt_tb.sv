@@ -47,7 +47,8 @@ module lt_tb;
   logic [LA_W-1:0] fab_req_addr;
   logic fab_snp_valid;
   logic fab_snp_ready;
-  logic fab_snp_type;
+  logic [FSNP_TYPE_W-1:0] fab_snp_type;
+  logic [PART_W-1:0] fab_snp_part;
   logic [SNP_ID_W-1:0] fab_snp_id;
   logic [LA_W-1:0] fab_snp_addr;
   logic fab_srsp_valid;
@@ -143,6 +144,7 @@ module lt_tb;
     .fab_snp_type(fab_snp_type),
     .fab_snp_id(fab_snp_id),
     .fab_snp_addr(fab_snp_addr),
+    .fab_snp_part(fab_snp_part),
     .fab_srsp_valid(fab_srsp_valid),
     .fab_srsp_ready(fab_srsp_ready),
     .fab_srsp_kind(fab_srsp_kind),
@@ -282,6 +284,7 @@ module lt_tb;
     .fab_snp_type(fab_snp_type),
     .fab_snp_id(fab_snp_id),
     .fab_snp_addr(fab_snp_addr),
+    .fab_snp_part(fab_snp_part),
     .fab_srsp_valid(fab_srsp_valid),
     .fab_srsp_ready(fab_srsp_ready),
     .fab_srsp_kind(fab_srsp_kind),

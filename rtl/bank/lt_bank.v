@@ -97,6 +97,13 @@ module lt_bank (
     bk_evt_evict_valid,
     bk_evt_evict_owner,
     bk_evt_evict_part,
+    bk_ifill_valid,
+    bk_ifill_part,
+    bk_ifill_addr,
+    bk_ifill_evt_valid,
+    bk_ifill_evt_outcome,
+    bk_ifill_evt_part,
+    bk_ifill_qdrop,
     bk_mnt_valid,
     bk_mnt_ready,
     bk_mnt_op,
@@ -253,6 +260,14 @@ module lt_bank (
   output wire bk_evt_evict_valid;
   output wire [PART_W-1:0] bk_evt_evict_owner;
   output wire [PART_W-1:0] bk_evt_evict_part;
+
+  input wire bk_ifill_valid;
+  input wire [PART_W-1:0] bk_ifill_part;
+  input wire [LA_W-1:0] bk_ifill_addr;
+  output wire bk_ifill_evt_valid;
+  output wire [FILL_OUT_W-1:0] bk_ifill_evt_outcome;
+  output wire [PART_W-1:0] bk_ifill_evt_part;
+  output wire [NUM_CORES-1:0] bk_ifill_qdrop;
 
   input wire bk_mnt_valid;
   output wire bk_mnt_ready;
@@ -1288,5 +1303,11 @@ module lt_bank (
       .bk_err_word(bk_err_word),
       .bk_err_syndrome(bk_err_syndrome)
   );
+
+  // Internal fills, not built yet
+  assign bk_ifill_evt_valid = 1'b0;
+  assign bk_ifill_evt_outcome = FILL_DROPPED;
+  assign bk_ifill_evt_part = {PART_W{1'b0}};
+  assign bk_ifill_qdrop = {NUM_CORES{1'b0}};
 
 endmodule

@@ -73,7 +73,7 @@ module lt_fabric_chk #(
   input logic [LA_W-1:0] fab_req_addr;
   input logic fab_snp_valid;
   input logic fab_snp_ready;
-  input logic fab_snp_type;
+  input logic [FSNP_TYPE_W-1:0] fab_snp_type;
   input logic [SNP_ID_W-1:0] fab_snp_id;
   input logic [LA_W-1:0] fab_snp_addr;
   input logic fab_srsp_valid;

@@ -14,6 +14,7 @@ module lt_fabric (
     fab_snp_type,
     fab_snp_id,
     fab_snp_addr,
+    fab_snp_part,
     fab_srsp_valid,
     fab_srsp_ready,
     fab_srsp_kind,
@@ -130,9 +131,10 @@ module lt_fabric (
   output wire [LA_W-1:0] fab_req_addr;
   input wire fab_snp_valid;
   output wire fab_snp_ready;
-  input wire fab_snp_type;
+  input wire [FSNP_TYPE_W-1:0] fab_snp_type;
   input wire [SNP_ID_W-1:0] fab_snp_id;
   input wire [LA_W-1:0] fab_snp_addr;
+  input wire [PART_W-1:0] fab_snp_part;
   output wire fab_srsp_valid;
   input wire fab_srsp_ready;
   output wire fab_srsp_kind;
@@ -752,6 +754,7 @@ module lt_fabric (
       .fab_snp_type(fab_snp_type),
       .fab_snp_id(fab_snp_id),
       .fab_snp_addr(fab_snp_addr),
+      .fab_snp_part(fab_snp_part),
       .fb_snp_valid(fb_snp_valid),
       .bk_snp_ready(bk_snp_ready),
       .fb_snp_entry(fb_snp_entry),

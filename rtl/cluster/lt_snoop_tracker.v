@@ -9,6 +9,7 @@ module lt_snoop_tracker (
     fab_snp_type,
     fab_snp_id,
     fab_snp_addr,
+    fab_snp_part,
     fb_snp_valid,
     bk_snp_ready,
     fb_snp_entry,
@@ -73,9 +74,10 @@ module lt_snoop_tracker (
   input wire fb_connected;
   input wire fab_snp_valid;
   output wire fab_snp_ready;
-  input wire fab_snp_type;
+  input wire [FSNP_TYPE_W-1:0] fab_snp_type;
   input wire [SNP_ID_W-1:0] fab_snp_id;
   input wire [LA_W-1:0] fab_snp_addr;
+  input wire [PART_W-1:0] fab_snp_part;
   output wire [NUM_BANKS-1:0] fb_snp_valid;
   input wire [NUM_BANKS-1:0] bk_snp_ready;
   output wire [NUM_BANKS*SNP_ENTRY_W-1:0] fb_snp_entry;
@@ -463,7 +465,7 @@ module lt_snoop_tracker (
           fb_valid_q[slot] <= 1'b1;
           fb_phase_q[slot*PHASE_W+:PHASE_W] <= PH_SEND;
           fb_kind_q[slot] <= SNP_KIND_LOOKUP;
-          fb_type_q[slot] <= fab_snp_type;
+          fb_type_q[slot] <= fab_snp_type[0];
           fb_id_q[slot*SNP_ID_W+:SNP_ID_W] <= fab_snp_id;
           fb_bank_q[slot*BANK_W+:BANK_W] <= lt_bank_of(fab_snp_addr);
           fb_woken_q[slot] <= 1'b0;
