@@ -7,14 +7,17 @@ typedef enum int {
   K_WRITE_CLEAN,
   K_PEER_READ,
   K_PEER_WRITE,
-  K_PEER_READ_INV
+  K_PEER_READ_INV,
+  K_IO_WRITE
 } home_kind_t;
 
 typedef enum int {
   PH_HEAD,
   PH_SNOOP,
   PH_FILL,
-  PH_COMP_ACK
+  PH_COMP_ACK,
+  PH_WRITTEN,
+  PH_STASH
 } home_phase_t;
 
 typedef struct {
@@ -28,7 +31,26 @@ typedef struct {
   bit snoop_answered;
   bit snoop_with_data;
   bit snoop_state;
+  bit stash;
+  int part;
+  int ticket;
+  bit written;
 } hop_t;
+
+// I/O write with its stash, as asked by a test
+typedef struct {
+  addr_t addr;
+  int part;
+  int ticket;
+} io_req_t;
+
+// Last stash of a line: partition, snoop ID, cycles sent on FSNP and answered (-1 until then)
+typedef struct {
+  int part;
+  int id;
+  longint cycle;
+  longint answered;
+} stash_rec_t;
 
 typedef struct {
   int seq;
@@ -89,6 +111,21 @@ class lt_home_core;
   int freq_wait_longest;
   int snoops_since_fill[addr_t];
 
+  // I/O agent and stashes
+  io_req_t io_q[$];
+  int next_ticket;
+  bit io_done[int];
+  longint io_writes;
+  longint stashes_sent[MAX_CORES];
+  longint stash_answers;
+  longint stash_answer_longest;
+  longint stashes_lost;
+  longint stash_reads;
+  stash_rec_t stash_last[addr_t];
+  bit stash_unread[addr_t];
+  longint snoop_xfer[int];
+  bit stash_late[int];
+
   function string kname(int kind);
     case (kind)
       K_READ_SHARED: return "READ_SHARED";
@@ -97,6 +134,7 @@ class lt_home_core;
       K_WRITE_CLEAN: return "WRITE_CLEAN";
       K_PEER_READ: return "peer read";
       K_PEER_WRITE: return "peer write";
+      K_IO_WRITE: return "I/O write";
       default: return "peer read for ownership";
     endcase
   endfunction
@@ -162,6 +200,10 @@ class lt_home_core;
     return mem[a];
   endfunction
 
+  function bit is_peer(int kind);
+    return kind == K_PEER_READ || kind == K_PEER_WRITE || kind == K_PEER_READ_INV;
+  endfunction
+
   function void add_op(int kind, addr_t a, int txn);
     hop_t op;
     op = '{default: '0};
@@ -174,17 +216,18 @@ class lt_home_core;
     ops[next_seq] = op;
     line_q[a].push_back(next_seq);
     if (kind == K_WRITE_BACK || kind == K_WRITE_CLEAN) write_txn_seq[txn] = next_seq;
-    if (kind >= K_PEER_READ) peer_open++;
+    if (is_peer(kind)) peer_open++;
     next_seq++;
   endfunction
 
   function void finish_op(int seq);
     addr_t a;
     a = ops[seq].addr;
-    if (ops[seq].kind >= K_PEER_READ) begin
+    if (is_peer(ops[seq].kind)) begin
       peer_open--;
       peer_done++;
     end
+    if (ops[seq].kind == K_IO_WRITE) io_done[ops[seq].ticket] = 1;
     ops.delete(seq);
     if (line_q.exists(a)) begin
       foreach (line_q[a][i])
@@ -259,6 +302,138 @@ class lt_home_core;
     finish_op(seq);
   endfunction
 
+  // Queue an I/O write and stash of a line, and return its ticket
+  function int io_request(addr_t a, int part);
+    io_req_t req;
+    req.addr = a;
+    req.part = part;
+    req.ticket = next_ticket++;
+    io_q.push_back(req);
+    return req.ticket;
+  endfunction
+
+  // Write a new full line at the home node, once no cached copy is listed
+  function void io_write(int seq);
+    addr_t a;
+    line_t data;
+    a = ops[seq].addr;
+    data = rnd_line();
+    mem[a] = data;
+    mem_poison[a] = '0;
+    void'(ref_model.write(a, data, '1, '0, cycle, cycle));
+    ops[seq].written = 1;
+    ops[seq].phase = PH_WRITTEN;
+    io_writes++;
+    log_event("IO_WRITE", a, -1, ops[seq].part);
+    note($sformatf("home: I/O write of line %h done", a));
+  endfunction
+
+  // Check home-node duty 11 before a stash is sent
+  function void check_stash(int seq);
+    addr_t a;
+    a = ops[seq].addr;
+    check_start(seq, "SNP_STASH", 1);
+    if (ref_model.home_of(a) != 0)
+      duty_error(11, $sformatf("SNP_STASH of line %h, which this L2 is listed as holding", a));
+    if (!ops[seq].written) duty_error(11, $sformatf("SNP_STASH of line %h before its I/O write completed", a));
+  endfunction
+
+  function void send_stash(int seq);
+    addr_t a;
+    int id;
+    a = ops[seq].addr;
+    if (read_waits(a)) return;
+    id = alloc_snoop_id();
+    if (id < 0) return;
+    check_stash(seq);
+    ops[seq].snoop_id = id;
+    ops[seq].stash = 1;
+    ops[seq].snoop_answered = 0;
+    ops[seq].snoop_with_data = 0;
+    ops[seq].phase = PH_STASH;
+    snoop_op[id] = seq;
+    snoop_q.push_back(ops[seq]);
+    stashes_sent[ops[seq].part]++;
+    stash_last[a] = '{part: ops[seq].part, id: id, cycle: -1, answered: -1};
+    stash_unread[a] = 1;
+    log_event("SNP_STASH", a, -1, ops[seq].part);
+    note($sformatf("home: I/O write of line %h sends SNP_STASH id %0d to partition %0d", a, id, ops[seq].part));
+  endfunction
+
+  // Advance an I/O write: invalidate this L2's copy, write memory, then stash
+  function void io_step(int seq);
+    addr_t a;
+    int id;
+    a = ops[seq].addr;
+    case (ops[seq].phase)
+      PH_HEAD: begin
+        if (read_waits(a)) return;
+        if (ref_model.home_of(a) != 0) begin
+          send_snoop(seq, SNP_INV);
+          return;
+        end
+        check_start(seq, "I/O write", 1);
+        io_write(seq);
+      end
+      PH_SNOOP: begin
+        if (!ops[seq].snoop_answered) return;
+        id = ops[seq].snoop_id;
+        if (ops[seq].snoop_with_data) begin
+          if (!snoop_buf.exists(id) || snoop_buf[id].beats < 2) return;
+          mem[a] = snoop_buf[id].data;
+          mem_poison[a] = snoop_buf[id].poison;
+          snoop_buf.delete(id);
+        end
+        snoop_op.delete(id);
+        snoop_xfer.delete(id);
+        ref_model.set_home(a, 0);
+        ops[seq].snoop_id = -1;
+        io_write(seq);
+      end
+      PH_WRITTEN: send_stash(seq);
+      default: ;
+    endcase
+  endfunction
+
+  // Take the answer of a stash: state I and no data, within the snoop bound
+  function void take_stash_answer(int id, int seq);
+    addr_t a;
+    longint waited;
+    a = ops[seq].addr;
+    if (fab_srsp_state != FSRSP_STATE_I)
+      answer_error($sformatf("SNP_STASH id %0d of line %h answered S, expected I", id, a));
+    if (fab_srsp_data) answer_error($sformatf("SNP_STASH id %0d of line %h answered with data", id, a));
+    waited = snoop_xfer.exists(id) ? cycle - snoop_xfer[id] : -1;
+    if (waited < 0) answer_error($sformatf("SNP_STASH id %0d of line %h answered before it was taken", id, a));
+    if (waited > stash_answer_longest) stash_answer_longest = waited;
+    stash_answers++;
+    if (stash_last.exists(a) && stash_last[a].id == id) stash_last[a].answered = cycle;
+    log_event("STASH_RESP", a, -1, ops[seq].part);
+    note($sformatf("home: SNP_STASH id %0d of line %h answered after %0d cycles", id, a, waited));
+    snoop_op.delete(id);
+    snoop_xfer.delete(id);
+    stash_late.delete(id);
+    finish_op(seq);
+  endfunction
+
+  // Record a snoop taken on FSNP, and fail a stash left unanswered past the snoop bound
+  function void snoop_taken();
+    snoop_xfer[snoop_q[0].snoop_id] = cycle;
+    if (snoop_q[0].stash && stash_last.exists(snoop_q[0].addr) && stash_last[snoop_q[0].addr].id == snoop_q[0].snoop_id)
+      stash_last[snoop_q[0].addr].cycle = cycle;
+    void'(snoop_q.pop_front());
+  endfunction
+
+  function void check_stash_bound();
+    foreach (snoop_xfer[id])
+      if (snoop_op.exists(id) && ops.exists(snoop_op[id]) && ops[snoop_op[id]].stash && !stash_late.exists(id)
+          && cycle - snoop_xfer[id] > stash_bound) begin
+        stash_late[id] = 1;
+        fail($sformatf("SNP_STASH id %0d of line %h not answered within %0d cycles", id, ops[snoop_op[id]].addr,
+                       stash_bound));
+      end
+  endfunction
+
   // Advance the transaction at the head of one line
   function void step_line(addr_t a);
     int seq;
@@ -302,6 +477,7 @@ class lt_home_core;
         write_txn_seq.delete(ops[seq].txn);
         finish_op(seq);
       end
+      K_IO_WRITE: io_step(seq);
       default: begin
         if (ops[seq].phase == PH_HEAD) begin
           // Start no peer transaction of a line whose read waits on FREQ, and snoop only to take a permission away
@@ -356,15 +532,25 @@ class lt_home_core;
       ref_model.resync(a, value, poison);
     end
 
-    // Count open snoops as answered I without data
+    // Count open snoops as answered I without data, and stashes as lost
     seqs.delete();
-    foreach (ops[seq]) if (ops[seq].phase == PH_SNOOP) seqs.push_back(seq);
+    foreach (ops[seq]) if (ops[seq].phase == PH_SNOOP || ops[seq].phase == PH_STASH) seqs.push_back(seq);
     foreach (seqs[i]) begin
+      if (ops[seqs[i]].kind == K_IO_WRITE && ops[seqs[i]].phase == PH_STASH) begin
+        stashes_lost++;
+        finish_op(seqs[i]);
+        continue;
+      end
       ops[seqs[i]].phase = PH_HEAD;
       ops[seqs[i]].snoop_id = -1;
-      peer_finish(seqs[i]);
+      if (ops[seqs[i]].kind == K_IO_WRITE) io_write(seqs[i]);
+      else peer_finish(seqs[i]);
     end
     snoop_op.delete();
+    snoop_xfer.delete();
+    stash_late.delete();
+    stash_unread.delete();
+    foreach (stash_installs[i]) if (stash_installs[i].ack_cycle < 0) stash_installs[i].looked = 1;
     note("home: this L2 disconnected, its transactions dropped");
   endfunction
 
@@ -395,6 +581,13 @@ class lt_home_core;
           fail($sformatf("fabric txn %h reused before its fill ended", txn));
         add_op((fab_req_opcode == FOP_READ_SHARED) ? K_READ_SHARED : K_READ_UNIQUE, a, txn);
         reads_accepted++;
+        if (stash_unread.exists(a)) begin
+          if (fab_req_opcode == FOP_READ_SHARED) begin
+            stash_reads++;
+            stash_install_open(a, stash_last[a].part, next_seq - 1);
+          end
+          stash_unread.delete(a);
+        end
       end
       default: begin
         if (write_txn_seq.exists(txn)) fail($sformatf("fabric txn %h reused before its COMP", txn));
@@ -420,6 +613,7 @@ class lt_home_core;
         return;
       end
       log_event("COMP_ACK", ops[seq].addr);
+      stash_install_acked(seq);
       finish_op(seq);
       return;
     end
@@ -428,6 +622,10 @@ class lt_home_core;
       return;
     end
     seq = snoop_op[id];
+    if (ops[seq].stash) begin
+      take_stash_answer(id, seq);
+      return;
+    end
     if (ops[seq].snoop_answered) answer_error($sformatf("second response to snoop id %0d", id));
     if (ops[seq].snoop_type == SNP_INV && fab_srsp_state != FSRSP_STATE_I)
       answer_error($sformatf("SNP_INV id %0d of line %h answered S", id, ops[seq].addr));
@@ -464,6 +662,10 @@ class lt_home_core;
         answer_error($sformatf("snoop data for snoop id %0d, which is not open", id));
         return;
       end
+      if (ops[snoop_op[id]].stash) begin
+        answer_error($sformatf("snoop data for SNP_STASH id %0d", id));
+        return;
+      end
       if (ops[snoop_op[id]].snoop_answered && !ops[snoop_op[id]].snoop_with_data)
         answer_error($sformatf("snoop data for snoop id %0d, answered without data", id));
       if (ref_model.home_of(ops[snoop_op[id]].addr) != 2)
@@ -477,8 +679,8 @@ class lt_home_core;
   endfunction
 
   function void dump();
-    $display("  home node: %0d transactions open, %0d fill beats and %0d COMPs queued, %0d snoops queued",
-             ops.size(), fill_q.size(), comp_q.size(), snoop_q.size());
+    $display("  home node: %0d transactions open, %0d fill beats and %0d COMPs queued, %0d snoops queued, %0d stashes answered",
+             ops.size(), fill_q.size(), comp_q.size(), snoop_q.size(), stash_answers);
     foreach (ops[seq])
       $display("    %s line %h txn %h since cycle %0d, phase %0d, snoop %0d answered %0d", kname(ops[seq].kind),
                ops[seq].addr, ops[seq].txn, ops[seq].arrived, ops[seq].phase, ops[seq].snoop_id, ops[seq].snoop_answered);
@@ -519,6 +721,13 @@ class lt_home_core;
              peer_q[0].addr, 0);
       void'(peer_q.pop_front());
     end
+    while (io_q.size() > 0) begin
+      add_op(K_IO_WRITE, io_q[0].addr, 0);
+      ops[next_seq-1].part = io_q[0].part;
+      ops[next_seq-1].ticket = io_q[0].ticket;
+      void'(io_q.pop_front());
+    end
+    check_stash_bound();
     if (peer_pool.size() > 0 && peer_open < peer_max && chance(peer_pct))
       add_op(chance(peer_write_pct) ? K_PEER_WRITE : (chance(20) ? K_PEER_READ_INV : K_PEER_READ),
              peer_pool[rnd(peer_pool.size())], 0);

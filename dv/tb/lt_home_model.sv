@@ -95,7 +95,7 @@ module lt_home_model
       progress();
     end
     if (fab_snp_valid && fab_snp_ready) begin
-      void'(model.snoop_q.pop_front());
+      model.snoop_taken();
       progress();
     end
     if (fab_up_valid && fab_up_ready) model.up_taken(fab_up_data_valid, fab_up_comp_valid);
@@ -144,8 +144,8 @@ module lt_home_model
     fab_dn_ready <= !stalled(STALL_DN) && chance(dn_ready_pct);
     if (model.snoop_q.size() > 0 && model.connected) begin
       fab_snp_valid <= 1'b1;
-      fab_snp_type <= {1'b0, model.snoop_q[0].snoop_type};
-      fab_snp_part <= '0;
+      fab_snp_type <= model.snoop_q[0].stash ? FSNP_STASH : {1'b0, model.snoop_q[0].snoop_type};
+      fab_snp_part <= model.snoop_q[0].stash ? model.snoop_q[0].part[PART_W-1:0] : '0;
       fab_snp_id <= model.snoop_q[0].snoop_id[SNP_ID_W-1:0];
       fab_snp_addr <= model.snoop_q[0].addr;
     end else begin
@@ -171,6 +171,7 @@ module lt_home_model
     stream_leave();
   end
 
-  final $display("home node: %0d snoops sent, longest FREQ wait %0d cycles", model.snoops_sent, model.freq_wait_longest);
+  final $display("home node: %0d snoops sent, %0d I/O writes, longest FREQ wait %0d cycles", model.snoops_sent,
+                 model.io_writes, model.freq_wait_longest);
 
 endmodule

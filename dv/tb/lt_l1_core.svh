@@ -405,6 +405,7 @@ class lt_l1_core;
     set_state(s, w, (txns[t].grant == GRANT_E) ? ST_E : ST_S);
     if (txns[t].store) store_line(s, w, txns[t].store_data, txns[t].store_mask);
     ref_model.read_close(txns[t].read_id);
+    read_sent_done(t);
     reads_done++;
     free_txn(t);
   endfunction
@@ -502,7 +503,11 @@ class lt_l1_core;
     log_event("REQ", x.addr, core, int'(x.opcode));
     txns[t].sent = 1;
     txns[t].issued = cycle;
-    if (is_read(x.opcode)) txns[t].read_id = ref_model.read_open();
+    if (is_read(x.opcode)) begin
+      txns[t].read_id = ref_model.read_open();
+      if (!l1_reads_open.exists(x.addr)) l1_reads_open[x.addr] = 0;
+      l1_reads_open[x.addr]++;
+    end
     if (x.opcode == OP_WRITE_PARTIAL) begin
       ref_model.l2_store(x.addr, 1);
       txns[t].write_id = ref_model.write(x.addr, txns[t].store_data, txns[t].store_mask, txns[t].poison, cycle, OPEN);
@@ -519,8 +524,17 @@ class lt_l1_core;
                  bank_of(txns[t].addr), txns[t].sent ? "accepted" : "not yet accepted", txns[t].issued);
   endfunction
 
+  // Forget a sent read in the per-line count
+  function void read_sent_done(int t);
+    if (txns[t].sent && is_read(txns[t].opcode) && l1_reads_open.exists(txns[t].addr)) begin
+      l1_reads_open[txns[t].addr]--;
+      if (l1_reads_open[txns[t].addr] <= 0) l1_reads_open.delete(txns[t].addr);
+    end
+  endfunction
+
   function void reset_model();
     foreach (txns[t]) if (txns[t].busy && txns[t].read_id >= 0) ref_model.read_close(txns[t].read_id);
+    foreach (txns[t]) if (txns[t].busy) read_sent_done(t);
     for (int s = 0; s < L1_MAX_SETS; s++)
       for (int w = 0; w < L1_MAX_WAYS; w++) begin
         state_array[s][w] = ST_I;

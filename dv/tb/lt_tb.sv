@@ -445,6 +445,7 @@ module lt_tb;
 
 `include "lt_tb_tasks.svh"
 `include "lt_tb_err.svh"
+`include "lt_tb_stash.svh"
 
 `include "lt_tests.svh"
 `include "lt_tests_err.svh"
@@ -454,6 +455,7 @@ module lt_tb;
 `include "lt_tests_cov.svh"
 `include "lt_tests_bins.svh"
 `include "lt_tests_fair.svh"
+`include "lt_tests_stash.svh"
 
   // Run the test named by +TEST from the group that holds it
   task automatic run_test(string name);
@@ -466,6 +468,7 @@ module lt_tb;
     if (!found) run_test_cov(name, found);
     if (!found) run_test_bins(name, found);
     if (!found) run_test_fair(name, found);
+    if (!found) run_test_stash(name, found);
     if (!found) fail($sformatf("unknown test %s", name));
   endtask
 

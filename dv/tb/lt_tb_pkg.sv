@@ -78,7 +78,8 @@ package lt_tb_pkg;
   localparam int STALL_CHANNELS = 2 * MAX_CORES + 3;
 
   localparam int STREAM_STALL = STREAM_CORE + MAX_CORES;
-  localparam int NUM_STREAMS = STREAM_STALL + STALL_CHANNELS;
+  localparam int STREAM_IO = STREAM_STALL + STALL_CHANNELS;
+  localparam int NUM_STREAMS = STREAM_IO + 1;
   localparam logic [63:0] STREAM_GAMMA = 64'h9e3779b97f4a7c15;
 
   localparam int STREAM_PREFIX = 8;
@@ -114,6 +115,7 @@ package lt_tb_pkg;
     if (stream == STREAM_HOME) return "home";
     if (stream == STREAM_NOISE) return "noise";
     if (stream < STREAM_STALL) return $sformatf("core %0d", stream - STREAM_CORE);
+    if (stream == STREAM_IO) return "I/O agent";
     return $sformatf("stall %0d", stream - STREAM_STALL);
   endfunction
 
@@ -256,6 +258,7 @@ package lt_tb_pkg;
   int home_comp_delay = 8;
   int home_drop_delay = 0;
   int check_hits = 1;
+  int stash_bound = 500;
 
   // Holds that directed tests use to order events
   bit req_hold[MAX_CORES];
@@ -406,6 +409,47 @@ package lt_tb_pkg;
   // Activity counts for idle detection and the watchdog
   int l1_busy[MAX_CORES];
   int home_busy;
+
+  // Reads sent by the L1 models and not yet answered, per line
+  int l1_reads_open[addr_t];
+
+  // Lines installed by a READ_SHARED that followed their stash, checked against the partition's mask
+  typedef struct {
+    addr_t addr;
+    int part;
+    int seq;
+    longint read_cycle;
+    longint ack_cycle;
+    bit core_read;
+    bit looked;
+    int way;
+    int tag_part;
+  } stash_install_t;
+
+  stash_install_t stash_installs[$];
+
+  // Cycle of the last register write that can change an effective way mask, and whether epochs move them
+  longint mask_write_cycle = -1;
+  bit masks_dynamic;
+
+  function automatic void stash_install_open(addr_t a, int part, int seq);
+    stash_install_t entry;
+    entry = '{default: 0};
+    entry.addr = a;
+    entry.part = part;
+    entry.seq = seq;
+    entry.read_cycle = cycle;
+    entry.ack_cycle = -1;
+    entry.core_read = l1_reads_open.exists(a) && l1_reads_open[a] > 0;
+    entry.way = -1;
+    entry.tag_part = -1;
+    stash_installs.push_back(entry);
+  endfunction
+
+  function automatic void stash_install_acked(int seq);
+    foreach (stash_installs[i])
+      if (stash_installs[i].seq == seq && stash_installs[i].ack_cycle < 0) stash_installs[i].ack_cycle = cycle;
+  endfunction
 
   // Figures gathered by the models
   longint rsp_beats[MAX_CORES];

@@ -97,12 +97,44 @@
     return APB_ADDR_W'(addr);
   endfunction
 
+  // One APB access at a time, since the stash checker reads registers beside the test thread
+  semaphore apb_bus = new(1);
+
+  // Note writes that can move an effective way mask
+  longint ctrl_written;
+  longint epoch_written;
+
+  function automatic void note_mask_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
+    if (addr == REG_CTRL) ctrl_written = data;
+    if (addr == REG_PART_EPOCH) epoch_written = data;
+    if (addr == REG_CTRL || addr == REG_PART_EPOCH || addr == REG_MAINT_CMD
+        || (addr >= REG_CORE_PART_BASE && addr < REG_PART_EPOCH)
+        || (addr >= REG_WAY_ENABLE_BASE && addr < REG_WAY_ENABLE_BASE + 4 * MAX_BANKS))
+      mask_write_cycle = cycle;
+    masks_dynamic = ctrl_written[CTRL_PART_EN] && ctrl_written[CTRL_UMON_EN] && epoch_written != 32'hffff_ffff;
+  endfunction
+
+  // Count the stash installs not yet judged
+  function automatic int stash_checks_open();
+    return stash_installs.size();
+  endfunction
+
+  // Background I/O agent
+  bit io_agent_on;
+  bit io_agent_running;
+  int io_agent_pct;
+  logic [7:0] io_agent_parts;
+  longint io_agent_stashes;
+  longint stash_base[MAX_CORES];
+  bit stash_variant;
+
   // Steps that take time are static methods, so that Verilator calls them instead of copying them into
   // every test. The test classes extend this class, and other callers name it.
   class lt_tb_steps;
     // Reset the block and the L1 models, then wait for the fabric connect
     static task reset_dut(int cycles = 8);
       int waited;
+      reset_stash_view();
       in_reset = 1;
       rst_n <= 1'b0;
       ref_model.reset_l1();
@@ -121,6 +153,7 @@
 
     // Assert reset without waiting, for resets in mid-traffic
     static task pulse_reset(int cycles);
+      reset_stash_view();
       in_reset = 1;
       rst_n <= 1'b0;
       @(posedge clk);
@@ -130,6 +163,15 @@
       @(posedge clk);
       in_reset = 0;
     endtask
+
+    // Registers return to their reset values, the stash counters included
+    static function void reset_stash_view();
+      ctrl_written = 0;
+      epoch_written = 0;
+      masks_dynamic = 0;
+      mask_write_cycle = cycle;
+      for (int p = 0; p < MAX_CORES; p++) stash_base[p] = home.model.stashes_sent[p];
+    endfunction
 
     static task wait_cycles(int cycles);
       repeat (cycles) @(posedge clk);
@@ -159,6 +201,8 @@
 
     // APB access tasks
     static task apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data, output bit slverr);
+      apb_bus.get();
+      note_mask_write(addr, data);
       apb_psel <= 1'b1;
       apb_penable <= 1'b0;
       apb_pwrite <= 1'b1;
@@ -172,9 +216,11 @@
       apb_psel <= 1'b0;
       apb_penable <= 1'b0;
       @(posedge clk);
+      apb_bus.put();
     endtask
 
     static task apb_read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data, output bit slverr);
+      apb_bus.get();
       apb_psel <= 1'b1;
       apb_penable <= 1'b0;
       apb_pwrite <= 1'b0;
@@ -188,6 +234,7 @@
       apb_psel <= 1'b0;
       apb_penable <= 1'b0;
       @(posedge clk);
+      apb_bus.put();
     endtask
 
     static task reg_write(input int addr, input logic [APB_DATA_W-1:0] data);
@@ -261,5 +308,142 @@
       end
       if (!status[1]) fail($sformatf("maintenance command not done within %0d cycles", limit));
       reg_write(REG_MAINT_STATUS, 32'h2);
+    endtask
+
+    // Have the home node's I/O agent write line a and stash it into a partition
+    static task stash(addr_t a, int part, bit wait_answer = 1);
+      int ticket;
+      if (part < 0 || part >= MAX_CORES) begin
+        fail($sformatf("stash of line %h to partition %0d, which fab_snp_part cannot carry", a, part));
+        return;
+      end
+      ticket = home.model.io_request(a, part);
+      if (wait_answer) wait_stash(ticket);
+    endtask
+
+    // Wait until the stash of a ticket has been answered (or lost by a reset)
+    static task wait_stash(int ticket, int limit = 20000);
+      int waited;
+      waited = 0;
+      while (!home.model.io_done.exists(ticket) && waited < limit) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!home.model.io_done.exists(ticket)) fail($sformatf("I/O write and stash %0d not answered within %0d cycles", ticket, limit));
+    endtask
+
+    static task stash_enable(logic [7:0] mask);
+      reg_write(REG_STASH_CTRL, 32'(mask));
+    endtask
+
+    static task stash_counts(int part, output longint filled, output longint present, output longint dropped);
+      logic [31:0] value;
+      int base;
+      base = REG_STASH_COUNTER_BASE + STASH_COUNTER_STRIDE * part;
+      reg_read(base + CNT_STASH_FILLED, value);
+      filled = value;
+      reg_read(base + CNT_STASH_PRESENT, value);
+      present = value;
+      reg_read(base + CNT_STASH_DROPPED, value);
+      dropped = value;
+    endtask
+
+    // Start the background I/O agent: on percent of its idle cycles it stashes a pool line into one of parts
+    static task start_io_agent(int percent, logic [7:0] parts);
+      if (io_agent_running) stop_io_agent();
+      io_agent_pct = percent;
+      io_agent_parts = parts;
+      io_agent_on = 1;
+      io_agent_running = 1;
+      fork
+        io_agent_loop();
+      join_none
+    endtask
+
+    static task stop_io_agent();
+      io_agent_on = 0;
+      while (io_agent_running) @(posedge clk);
+    endtask
+
+    static task io_agent_loop();
+      int choices[$];
+      int core;
+      int part;
+      addr_t a;
+      bit go;
+      for (int p = 0; p < MAX_CORES; p++) if (io_agent_parts[p]) choices.push_back(p);
+      while (io_agent_on) begin
+        @(posedge clk);
+        go = 0;
+        stream_enter(STREAM_IO);
+        if (!in_reset && home.model.connected && choices.size() > 0 && chance(io_agent_pct)) begin
+          core = rnd(NUM_CORES);
+          if (pool[core].size() > 0) begin
+            a = pool[core][rnd(pool[core].size())];
+            part = choices[rnd(choices.size())];
+            go = 1;
+          end
+        end
+        stream_leave();
+        if (go) begin
+          io_agent_stashes++;
+          stash(a, part);
+        end
+      end
+      io_agent_running = 0;
+    endtask
+
+    // Take the stashes sent so far as the counters' zero, after COUNTER_CTRL.CLEAR or a reset
+    static function void stash_counters_zeroed();
+      for (int p = 0; p < MAX_CORES; p++) stash_base[p] = home.model.stashes_sent[p];
+    endfunction
+
+    // Wait until every stash has had its outcome: traffic drained, queued fills aged out, installs checked
+    static task stash_settle();
+      int waited;
+      wait_idle();
+      wait_cycles(FILL_AGE_MAX + 64);
+      wait_idle();
+      waited = 0;
+      while (stash_checks_open() > 0 && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (stash_checks_open() > 0) fail($sformatf("%0d stash installs still unchecked", stash_checks_open()));
+    endtask
+
+    // Run the I/O agent beside a random test, into every partition of the configuration
+    static task stash_traffic_start(int percent = 3);
+      stash_enable(8'((1 << NUM_CORES) - 1));
+      start_io_agent(percent, 8'((1 << NUM_CORES) - 1));
+      $display("[%0d] I/O agent started, stashing on %0d%% of its idle cycles", cycle, percent);
+    endtask
+
+    static task stash_traffic_stop();
+      stop_io_agent();
+      $display("[%0d] I/O agent stopped after %0d stashes", cycle, io_agent_stashes);
+    endtask
+
+    static task stash_traffic_check();
+      stash_settle();
+      stash_check_sums();
+      if (home.model.stash_answers == 0) fail("the I/O agent sent no stash");
+    endtask
+
+    // Check that the stash counters of every partition add up to the stashes sent to it
+    static task stash_check_sums(string when = "at the end");
+      longint filled;
+      longint present;
+      longint dropped;
+      longint sent;
+      for (int p = 0; p < NUM_CORES; p++) begin
+        stash_counts(p, filled, present, dropped);
+        sent = home.model.stashes_sent[p] - stash_base[p];
+        $display("[%0d] partition %0d stashes %s: %0d sent, %0d filled, %0d present, %0d dropped", cycle, p, when, sent,
+                 filled, present, dropped);
+        if (filled + present + dropped != sent)
+          fail($sformatf("stash counters of partition %0d add up to %0d (filled %0d, present %0d, dropped %0d), %0d stashes sent",
+                         p, filled + present + dropped, filled, present, dropped, sent));
+      end
     endtask
   endclass

@@ -111,13 +111,16 @@
       end
       peer_pool = pool[0];
       peer_pct = 5;
+      if (stash_variant) stash_traffic_start();
       wait_cycles(200);
       while (busy_total() > 0 || ops_left[0] > 0) begin
         wait_cycles(100);
         if (cycle > max_cycles) break;
         if (ops_left[0] == 0 && ops_left[NUM_CORES-1] == 0) break;
       end
+      if (stash_variant) stash_traffic_stop();
       drain();
+      if (stash_variant) stash_traffic_check();
     endtask
 
     // Evict clean and dirty victims through a one-way partition
@@ -1013,6 +1016,10 @@
         "smoke_write_back": test_smoke_write_back();
         "smoke_regs": test_smoke_regs();
         "rand_shared": test_rand_shared();
+        "rand_shared_stash": begin
+          stash_variant = 1;
+          test_rand_shared();
+        end
         "rand_private": test_rand_private();
         "review_r4_clean_dbe_hit": test_review_r4_clean_dbe_hit();
         "review_r4_clean_dbe_hit_probe": test_review_r4_clean_dbe_hit_probe();

@@ -1155,6 +1155,7 @@
       end
       peer_pool = pool[0];
       peer_pct = 4;
+      if (stash_variant) stash_traffic_start();
       one_way(1 << (NUM_CORES - 1));
       reg_write(REG_CTRL, (1 << CTRL_PART_EN) | (1 << CTRL_UMON_EN));
       reg_write(REG_SCRUB_CTRL, (1 << SCRUB_EN_BIT) | (8 << SCRUB_INTERVAL_LSB));
@@ -1189,7 +1190,9 @@
       end
       inject_stop = 1;
       while (inject_running) wait_cycles(1);
+      if (stash_variant) stash_traffic_stop();
       drain();
+      if (stash_variant) stash_traffic_check();
       injected = injections.size();
       $display("[%0d] traffic done, %0d errors injected, %0d still open", cycle, injected, open_injections());
       poll_and_match();
@@ -1282,6 +1285,14 @@
       case (name)
         "err_accept_random": test_err_accept_random();
         "err_accept_multi": test_err_accept_random(3, 1, 1);
+        "err_accept_random_stash": begin
+          stash_variant = 1;
+          test_err_accept_random();
+        end
+        "err_accept_multi_stash": begin
+          stash_variant = 1;
+          test_err_accept_random(3, 1, 1);
+        end
         "err_dbe_clean_scrub_probe": test_err_dbe_clean_scrub_probe();
         "err_dbe_clean_two_readers": test_err_dbe_clean_two_readers();
         "err_dbe_clean_scrub_window": test_err_dbe_clean_scrub_window();

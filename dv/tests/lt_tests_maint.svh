@@ -46,7 +46,7 @@
   logic mnt_up_comp_valid_bus;
   logic [FTXN_W-1:0] mnt_up_comp_txn_bus;
   logic mnt_snp_valid_bus;
-  logic mnt_snp_type_bus;
+  logic [FSNP_TYPE_W-1:0] mnt_snp_type_bus;
   logic [SNP_ID_W-1:0] mnt_snp_id_bus;
   logic [LA_W-1:0] mnt_snp_addr_bus;
 
@@ -119,7 +119,7 @@
     mnt_snp_id_bus = fab_snp_id;
     mnt_snp_addr_bus = fab_snp_addr;
     if (mnt_noise && !fab_snp_valid) begin
-      mnt_snp_type_bus = mnt_noise_bits[470];
+      mnt_snp_type_bus = {1'b0, mnt_noise_bits[470]};
       mnt_snp_id_bus = mnt_noise_bits[471 +: SNP_ID_W];
       mnt_snp_addr_bus = mnt_noise_bits[480 +: LA_W];
     end
@@ -1486,6 +1486,7 @@
       end
       peer_pool = pool[0];
       peer_pct = 5;
+      if (stash_variant) stash_traffic_start();
       k = (NUM_WAYS / NUM_CORES > 0) ? NUM_WAYS / NUM_CORES : 1;
       wait_cycles(1000);
 
@@ -1545,7 +1546,9 @@
       for (int p = 0; p < NUM_CORES; p++) reg_write(REG_PART_OVERRIDE_BASE + 4 * p, 0);
       reg_write(REG_CTRL, 0);
       while (ops_left[0] > 0 && cycle < max_cycles) wait_cycles(100);
+      if (stash_variant) stash_traffic_stop();
       drain();
+      if (stash_variant) stash_traffic_check();
 
       // Flush every partition and check that no store was lost and no line is left
       for (int p = 0; p < NUM_CORES; p++) begin
@@ -1715,6 +1718,10 @@
         "maint_flush_partition": test_maint_flush_partition();
         "maint_way_disable": test_maint_way_disable();
         "maint_reconfig_traffic": test_maint_reconfig_traffic();
+        "maint_reconfig_traffic_stash": begin
+          stash_variant = 1;
+          test_maint_reconfig_traffic();
+        end
         "maint_reset_cmd": test_maint_reset_cmd();
         "maint_ce_disable": test_maint_ce_disable();
         default: found = 0;
