@@ -255,6 +255,8 @@ class lt_home_core;
       id = (next_snoop + i) % 256;
       if (!snoop_op.exists(id) && !snoop_buf.exists(id)) begin
         next_snoop = id + 1;
+        snoop_xfer.delete(id);
+        stash_late.delete(id);
         return id;
       end
     end

@@ -47,6 +47,7 @@
   // that took the READ_SHARED instead goes into a way of its own partition's mask
   task automatic stash_judge(stash_install_t entry);
     logic [31:0] mask;
+    logic [31:0] enabled;
     string what;
     if (entry.ack_cycle < 0 || entry.way == -1) begin
       stash_installs_gone++;
@@ -72,9 +73,12 @@
     lt_tb_steps::reg_read(REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * bank_of(entry.addr) + EFF_MASK_STRIDE * entry.tag_part,
                           mask);
     what = (entry.tag_part == entry.part) ? "its stash's partition" : "the partition of the core that read it";
+
+    // A way that the error threshold has disabled since leaves every mask without a register write
+    if (!mask[entry.way]) lt_tb_steps::reg_read(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * bank_of(entry.addr), enabled);
     if (mask[entry.way]) begin
       stash_installs_checked++;
-    end else if (masks_dynamic || mask_write_cycle >= entry.read_cycle - stash_bound) begin
+    end else if (masks_dynamic || mask_write_cycle >= entry.read_cycle - stash_bound || !enabled[entry.way]) begin
       stash_installs_unjudged++;
       note($sformatf("line %h installed in way %0d outside EFF_MASK %h of partition %0d while masks were being changed",
                      entry.addr, entry.way, mask, entry.tag_part));
