@@ -125,7 +125,7 @@
       for (int p = 0; p < NUM_CORES; p++) stash(stash_line(p * lines, 200), p);
       stash_settle();
       expect_int(home.model.reads_accepted, 1, "fabric reads after one enabled stash");
-      expect_stash_counts(0, 1, 0, 0, "with partition 0 enabled");
+      expect_stash_counts(0, 1, 0, lines, "with partition 0 enabled");
       for (int p = 1; p < NUM_CORES; p++) expect_stash_counts(p, 0, 0, lines + 1, "with partition 0 enabled");
       stash_check_sums();
     endtask
