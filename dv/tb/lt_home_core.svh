@@ -122,7 +122,7 @@ class lt_home_core;
   longint stashes_lost;
   longint stash_reads;
   stash_rec_t stash_last[addr_t];
-  bit stash_unread[addr_t];
+  logic [MAX_CORES-1:0] stash_unread[addr_t];
   longint snoop_xfer[int];
   bit stash_late[int];
 
@@ -357,7 +357,8 @@ class lt_home_core;
     snoop_q.push_back(ops[seq]);
     stashes_sent[ops[seq].part]++;
     stash_last[a] = '{part: ops[seq].part, id: id, cycle: -1, answered: -1};
-    stash_unread[a] = 1;
+    if (!stash_unread.exists(a)) stash_unread[a] = '0;
+    stash_unread[a][ops[seq].part] = 1'b1;
     log_event("SNP_STASH", a, -1, ops[seq].part);
     note($sformatf("home: I/O write of line %h sends SNP_STASH id %0d to partition %0d", a, id, ops[seq].part));
   endfunction
@@ -586,7 +587,7 @@ class lt_home_core;
         if (stash_unread.exists(a)) begin
           if (fab_req_opcode == FOP_READ_SHARED) begin
             stash_reads++;
-            stash_install_open(a, stash_last[a].part, next_seq - 1);
+            stash_install_open(a, stash_unread[a], next_seq - 1);
           end
           stash_unread.delete(a);
         end

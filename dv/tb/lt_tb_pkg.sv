@@ -413,10 +413,11 @@ package lt_tb_pkg;
   // Reads sent by the L1 models and not yet answered, per line
   int l1_reads_open[addr_t];
 
-  // Lines installed by a READ_SHARED that followed their stash, checked against the partition's mask
+  // Lines installed by a READ_SHARED that followed their stashes, checked against the partition's mask
+  // A line stashed again before its fill is filled once, into the partition of any stash since its last read.
   typedef struct {
     addr_t addr;
-    int part;
+    logic [MAX_CORES-1:0] parts;
     int seq;
     longint read_cycle;
     longint ack_cycle;
@@ -432,11 +433,11 @@ package lt_tb_pkg;
   longint mask_write_cycle = -1;
   bit masks_dynamic;
 
-  function automatic void stash_install_open(addr_t a, int part, int seq);
+  function automatic void stash_install_open(addr_t a, logic [MAX_CORES-1:0] parts, int seq);
     stash_install_t entry;
     entry = '{default: 0};
     entry.addr = a;
-    entry.part = part;
+    entry.parts = parts;
     entry.seq = seq;
     entry.read_cycle = cycle;
     entry.ack_cycle = -1;

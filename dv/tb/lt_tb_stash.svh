@@ -57,11 +57,11 @@
       stash_installs_unjudged++;
       return;
     end
-    if (entry.tag_part != entry.part) begin
+    if (entry.tag_part >= MAX_CORES || !entry.parts[entry.tag_part]) begin
       stash_installs_core++;
       if (!entry.core_read) begin
-        fail($sformatf("line %h stashed into partition %0d was installed by a READ_SHARED at cycle %0d in partition %0d, with no core read of it outstanding",
-                       entry.addr, entry.part, entry.read_cycle, entry.tag_part));
+        fail($sformatf("line %h stashed into partitions %b was installed by a READ_SHARED at cycle %0d in partition %0d, with no core read of it outstanding",
+                       entry.addr, entry.parts, entry.read_cycle, entry.tag_part));
         return;
       end
     end
@@ -72,7 +72,7 @@
     end
     lt_tb_steps::reg_read(REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * bank_of(entry.addr) + EFF_MASK_STRIDE * entry.tag_part,
                           mask);
-    what = (entry.tag_part == entry.part) ? "its stash's partition" : "the partition of the core that read it";
+    what = entry.parts[entry.tag_part] ? "its stash's partition" : "the partition of the core that read it";
 
     // A way that the error threshold has disabled since leaves every mask without a register write
     if (!mask[entry.way]) lt_tb_steps::reg_read(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * bank_of(entry.addr), enabled);
