@@ -344,6 +344,7 @@ module lt_bank (
   wire [M-1:0] mshr_merge_ok;
   wire mshr_free_any;
   wire [MSHR_W-1:0] mshr_free_idx;
+  wire mshr_fill_room;
   wire [M-1:0] mshr_cpl_req;
   wire [LINE_W-1:0] mshr_cpl_data;
   wire [LINE_WORDS-1:0] mshr_cpl_poison;
@@ -644,6 +645,13 @@ module lt_bank (
       .bk_evt_evict_valid(bk_evt_evict_valid),
       .bk_evt_evict_owner(bk_evt_evict_owner),
       .bk_evt_evict_part(bk_evt_evict_part),
+      .bk_ifill_valid(bk_ifill_valid),
+      .bk_ifill_part(bk_ifill_part),
+      .bk_ifill_addr(bk_ifill_addr),
+      .bk_ifill_evt_valid(bk_ifill_evt_valid),
+      .bk_ifill_evt_outcome(bk_ifill_evt_outcome),
+      .bk_ifill_evt_part(bk_ifill_evt_part),
+      .bk_ifill_qdrop(bk_ifill_qdrop),
       .bk_mnt_valid(bk_mnt_valid),
       .bk_mnt_ready(bk_mnt_ready),
       .bk_mnt_op(bk_mnt_op),
@@ -735,6 +743,7 @@ module lt_bank (
       .mshr_merge_ok(mshr_merge_ok),
       .mshr_free_any(mshr_free_any),
       .mshr_free_idx(mshr_free_idx),
+      .mshr_fill_room(mshr_fill_room),
       .mshr_cpl_req(mshr_cpl_req),
       .mshr_cpl_data(mshr_cpl_data),
       .mshr_cpl_poison(mshr_cpl_poison),
@@ -926,6 +935,7 @@ module lt_bank (
       .mshr_merge_ok(mshr_merge_ok),
       .mshr_free_any(mshr_free_any),
       .mshr_free_idx(mshr_free_idx),
+      .mshr_fill_room(mshr_fill_room),
       .rec_wait(dr_valid),
       .rec_alloc_t4(tp_rec_alloc_t4),
       .rec_rsv(dr_rsv),
@@ -1303,11 +1313,5 @@ module lt_bank (
       .bk_err_word(bk_err_word),
       .bk_err_syndrome(bk_err_syndrome)
   );
-
-  // Internal fills, not built yet
-  assign bk_ifill_evt_valid = 1'b0;
-  assign bk_ifill_evt_outcome = FILL_DROPPED;
-  assign bk_ifill_evt_part = {PART_W{1'b0}};
-  assign bk_ifill_qdrop = {NUM_CORES{1'b0}};
 
 endmodule

@@ -17,6 +17,7 @@ module lt_mshr (
     mshr_merge_ok,
     mshr_free_any,
     mshr_free_idx,
+    mshr_fill_room,
     rec_wait,
     rec_alloc_t4,
     rec_rsv,
@@ -164,6 +165,7 @@ module lt_mshr (
   input wire rec_alloc_t4;
   output wire rec_rsv;
   output reg [MSHR_W-1:0] mshr_free_idx;
+  output wire mshr_fill_room;
 
   // Allocation at T4
   input wire tp_mshr_alloc_t4;
@@ -648,6 +650,7 @@ module lt_mshr (
       .mshr_release_idx(tp_mshr_cpl_idx_t4),
       .ev_release_pulse(ev_release_pulse),
       .mshr_free_any(mshr_free_any),
+      .mshr_fill_room(mshr_fill_room),
       .rec_wait(rec_wait),
       .rec_alloc_t4(rec_alloc_t4),
       .rec_rsv(rec_rsv),

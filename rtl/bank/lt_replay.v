@@ -22,6 +22,7 @@ module lt_replay (
     mshr_release_idx,
     ev_release_pulse,
     mshr_free_any,
+    mshr_fill_room,
     rec_wait,
     rec_alloc_t4,
     rec_rsv,
@@ -73,6 +74,7 @@ module lt_replay (
   input wire [WBB_ENTRIES-1:0] ev_release_pulse;
 
   output wire mshr_free_any;
+  output reg mshr_fill_room;
   input wire rec_wait;
   input wire rec_alloc_t4;
   output reg rec_rsv;
@@ -266,14 +268,27 @@ module lt_replay (
   end
 
   // Count reserved MSHRs
+  wire [COUNT_W-1:0] reserved_next = reserved_q + {{(COUNT_W - 1) {1'b0}}, reserve} +
+      {{(COUNT_W - 1) {1'b0}}, rec_grab} - {{(COUNT_W - 1) {1'b0}}, replay_rsv} -
+      {{(COUNT_W - 1) {1'b0}}, rec_drop};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserved_q <= {COUNT_W{1'b0}};
     end else begin
-      reserved_q <= reserved_q + {{(COUNT_W - 1) {1'b0}}, reserve} +
-          {{(COUNT_W - 1) {1'b0}}, rec_grab} - {{(COUNT_W - 1) {1'b0}}, replay_rsv} -
-          {{(COUNT_W - 1) {1'b0}}, rec_drop};
+      reserved_q <= reserved_next;
     end
+  end
+
+  // Register the room for a fill, more than FILL_RESERVE unreserved MSHRs, for the next T4
+  // The free count leaves out the MSHRs that complete in this cycle, so the flag can only be
+  // low where the exact count would allow a fill.
+  wire [COUNT_W:0] free_after = {1'b0, free_count} - {{COUNT_W{1'b0}}, tp_mshr_alloc_t4};
+  wire [COUNT_W:0] room_floor = {1'b0, reserved_next} + FILL_RESERVE[COUNT_W:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mshr_fill_room <= 1'b0;
+    else mshr_fill_room <= (free_after > room_floor);
   end
 
   always @(posedge clk or negedge rst_n) begin

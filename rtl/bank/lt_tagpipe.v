@@ -40,6 +40,13 @@ module lt_tagpipe (
     bk_evt_evict_valid,
     bk_evt_evict_owner,
     bk_evt_evict_part,
+    bk_ifill_valid,
+    bk_ifill_part,
+    bk_ifill_addr,
+    bk_ifill_evt_valid,
+    bk_ifill_evt_outcome,
+    bk_ifill_evt_part,
+    bk_ifill_qdrop,
     bk_mnt_valid,
     bk_mnt_ready,
     bk_mnt_op,
@@ -131,6 +138,7 @@ module lt_tagpipe (
     mshr_merge_ok,
     mshr_free_any,
     mshr_free_idx,
+    mshr_fill_room,
     mshr_cpl_req,
     mshr_cpl_data,
     mshr_cpl_poison,
@@ -262,6 +270,8 @@ module lt_tagpipe (
   localparam BUSY_N = PIPE_STAGES + DAT_BUSY_N;
   localparam ROW_W = NUM_WAYS * TAG_CODE_W;
   localparam [SET_W-1:0] LAST_SET = {SET_W{1'b1}};
+  localparam FILL_ENTRIES = FILL_SOURCES * NUM_CORES;
+  localparam FILL_ENTRY_W = lt_index_bits(FILL_ENTRIES);
 
   input wire clk;
   input wire rst_n;
@@ -305,6 +315,13 @@ module lt_tagpipe (
   output wire bk_evt_evict_valid;
   output wire [PART_W-1:0] bk_evt_evict_owner;
   output wire [PART_W-1:0] bk_evt_evict_part;
+  input wire bk_ifill_valid;
+  input wire [PART_W-1:0] bk_ifill_part;
+  input wire [LA_W-1:0] bk_ifill_addr;
+  output reg bk_ifill_evt_valid;
+  output reg [FILL_OUT_W-1:0] bk_ifill_evt_outcome;
+  output reg [PART_W-1:0] bk_ifill_evt_part;
+  output wire [NUM_CORES-1:0] bk_ifill_qdrop;
 
   input wire bk_mnt_valid;
   output wire bk_mnt_ready;
@@ -401,6 +418,7 @@ module lt_tagpipe (
   input wire [M-1:0] mshr_merge_ok;
   input wire mshr_free_any;
   input wire [MSHR_W-1:0] mshr_free_idx;
+  input wire mshr_fill_room;
   input wire [M-1:0] mshr_cpl_req;
   input wire [LINE_W-1:0] mshr_cpl_data;
   input wire [LINE_WORDS-1:0] mshr_cpl_poison;
@@ -579,6 +597,8 @@ module lt_tagpipe (
   wire [LA_W-1:0] sel_addr_t0;
   wire sel_rsp_t0;
   wire [CORE_W-1:0] sel_core_t0;
+  wire [FILL_ENTRY_W-1:0] sel_fill_entry_t0;
+  wire [PART_W-1:0] sel_fill_part_t0;
   wire rsp_release_valid_t4;
   wire recover_release_valid;
   wire [CORE_W-1:0] recover_release_core;
@@ -613,6 +633,7 @@ module lt_tagpipe (
   reg [LA_W-1:0] addr_t1, addr_t2, addr_t3, addr_t4, addr_t5;
   reg [CORE_W-1:0] core_t1, core_t2, core_t3, core_t4;
   reg [PART_W-1:0] part_t3;
+  reg [PART_W-1:0] fill_part_t1, fill_part_t2, fill_part_t3, fill_part_t4;
   reg rsp_t1, rsp_t2, rsp_t3, rsp_t4;
   reg replay_t1, replay_t2, replay_t3, replay_t4;
   reg [SNP_ENTRY_W-1:0] snp_entry_t1, snp_entry_t2, snp_entry_t3, snp_entry_t4;
@@ -714,6 +735,41 @@ module lt_tagpipe (
       .rb_err_syndrome_t5(tp_pay_err_syn_t5)
   );
 
+  // Internal fill queue
+  wire [FILL_ENTRIES-1:0] fill_valid;
+  wire [FILL_ENTRIES-1:0] fill_new;
+  wire [FILL_ENTRIES*LA_W-1:0] fill_addr;
+  wire [NUM_CORES-1:0] fill_block;
+  wire fill_alloc_t4;
+  wire fill_cpl_t4;
+  wire [PART_W-1:0] fill_cpl_part_t4;
+
+  lt_tp_fill #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_fill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bk_ifill_valid(bk_ifill_valid),
+      .bk_ifill_part(bk_ifill_part),
+      .bk_ifill_addr(bk_ifill_addr),
+      .bk_ifill_qdrop(bk_ifill_qdrop),
+      .fill_sel_t0(sel_valid_t0 && sel_kind_t0 == OPK_FILL),
+      .fill_sel_entry_t0(sel_fill_entry_t0),
+      .fill_alloc_t4(fill_alloc_t4),
+      .fill_alloc_part_t4(fill_part_t4),
+      .fill_cpl_t4(fill_cpl_t4),
+      .fill_cpl_part_t4(fill_cpl_part_t4),
+      .fill_valid(fill_valid),
+      .fill_new(fill_new),
+      .fill_addr(fill_addr),
+      .fill_block(fill_block)
+  );
+
   lt_tp_arb #(
       .NUM_CORES(NUM_CORES),
       .NUM_WAYS(NUM_WAYS),
@@ -760,6 +816,9 @@ module lt_tagpipe (
       .aux_line_valid(tp_mnt_recover_valid &&
                       (ev_ipass_kind == IPASS_MERGE || ev_ipass_kind == IPASS_FINISH)),
       .aux_line(ev_ipass_addr),
+      .fill_valid(fill_valid),
+      .fill_new(fill_new),
+      .fill_addr(fill_addr),
       .pass_hold(tp_pass_hold),
       .rec_hold(tp_rec_hold),
       .sel_valid_t0(sel_valid_t0),
@@ -770,6 +829,8 @@ module lt_tagpipe (
       .sel_rsp_t0(sel_rsp_t0),
       .sel_core_t0(sel_core_t0),
       .sel_aux_t0(sel_aux_t0),
+      .sel_fill_entry_t0(sel_fill_entry_t0),
+      .sel_fill_part_t0(sel_fill_part_t0),
       .rb_sel_valid_t0(rb_sel_valid_t0)
   );
 
@@ -808,6 +869,7 @@ module lt_tagpipe (
     mshr_t1 <= sel_mshr_t0;
     addr_t1 <= sel_addr_t0;
     core_t1 <= sel_core_t0;
+    fill_part_t1 <= sel_fill_part_t0;
     rsp_t1 <= sel_rsp_t0;
     replay_t1 <= tp_wake_take;
     snp_entry_t1 <= bk_snp_entry;
@@ -828,6 +890,7 @@ module lt_tagpipe (
     mshr_t2 <= mshr_t1;
     addr_t2 <= addr_t1;
     core_t2 <= core_t1;
+    fill_part_t2 <= fill_part_t1;
     rsp_t2 <= rsp_t1;
     replay_t2 <= replay_t1;
     snp_entry_t2 <= snp_entry_t1;
@@ -844,7 +907,8 @@ module lt_tagpipe (
     kind_t3 <= kind_t2;
     slot_t3 <= slot_t2;
     // Read the partition a stage early, because a slot in the pipe is never rewritten
-    part_t3 <= rb_part[slot_t2*PART_W+:PART_W];
+    part_t3 <= (kind_t2 == OPK_FILL) ? fill_part_t2 : rb_part[slot_t2*PART_W+:PART_W];
+    fill_part_t3 <= fill_part_t2;
     mshr_t3 <= mshr_t2;
     addr_t3 <= addr_t2;
     core_t3 <= core_t2;
@@ -866,6 +930,7 @@ module lt_tagpipe (
     mshr_t4 <= mshr_t3;
     addr_t4 <= addr_t3;
     core_t4 <= core_t3;
+    fill_part_t4 <= fill_part_t3;
     rsp_t4 <= rsp_t3;
     replay_t4 <= replay_t3;
     snp_entry_t4 <= snp_entry_t3;
@@ -999,6 +1064,16 @@ module lt_tagpipe (
     end
   end
 
+  // Find an open snoop probe phase of the line
+  reg snooped_t1;
+  always @(*) begin
+    snooped_t1 = 1'b0;
+    for (index = 0; index < SNP_ENTRIES; index = index + 1) begin
+      if (snp_busy_q[index] && snp_busy_addr_q[index] == addr_t1) snooped_t1 = 1'b1;
+    end
+  end
+
+  reg snooped_t2, snooped_t3, snooped_t4;
   reg [M-1:0] cam_mshr_t2, cam_mshr_t3, cam_mshr_t4;
   reg [WBB_ENTRIES-1:0] cam_wbb_t2, cam_wbb_t3, cam_wbb_t4;
   reg parked_t2, parked_t3, parked_t4;
@@ -1008,6 +1083,9 @@ module lt_tagpipe (
     cam_mshr_t2 <= mshr_cam_hit_t1;
     cam_wbb_t2  <= ev_cam_hit_t1 & ~ev_release_pulse;
     parked_t2   <= parked_t1;
+    snooped_t2  <= snooped_t1;
+    snooped_t3  <= snooped_t2;
+    snooped_t4  <= snooped_t3;
     cam_mshr_t3 <= cam_mshr_t2;
     cam_wbb_t3  <= cam_wbb_t2 & ~ev_release_pulse;
     parked_t3   <= parked_t2;
@@ -1213,6 +1291,7 @@ module lt_tagpipe (
   end
 
   // T4 decision
+  wire [FILL_OUT_W-1:0] fill_outcome_t4;
   wire snp_probing_t4;
   wire snp_done_t4;
   wire [MSHR_W-1:0] alloc_idx_t4;
@@ -1272,6 +1351,10 @@ module lt_tagpipe (
       .cam_mshr_t4(cam_mshr_t4),
       .cam_wbb_t4(cam_wbb_t4),
       .parked_t4(parked_t4),
+      .snooped_t4(snooped_t4),
+      .fill_part_t4(fill_part_t4),
+      .fill_room_t4(mshr_fill_room),
+      .fill_block_t4(fill_block),
       .mnt_sub_t4(mnt_sub_t4),
       .mnt_by_addr_t4(mnt_by_addr_t4),
       .mnt_from_maint_t4(mnt_from_maint_t4),
@@ -1404,6 +1487,8 @@ module lt_tagpipe (
       .bk_evt_valid(bk_evt_valid),
       .bk_evt_hit(bk_evt_hit),
       .bk_evt_miss(bk_evt_miss),
+      .fill_alloc_t4(fill_alloc_t4),
+      .fill_outcome_t4(fill_outcome_t4),
       .bk_mnt_res_valid(bk_mnt_res_valid),
       .bk_mnt_res_code(bk_mnt_res_code)
   );
@@ -1455,10 +1540,27 @@ module lt_tagpipe (
     end
   end
 
-  assign bk_evt_evict_valid = valid_t4 && kind_t4 == OPK_REQ && alloc_t4 &&
-      alloc_kind_t4 == MSHR_MISS && victim_state_t4 != ST_I;
+  assign bk_evt_evict_valid = valid_t4 && (kind_t4 == OPK_REQ || kind_t4 == OPK_FILL) &&
+      alloc_t4 && alloc_kind_t4 == MSHR_MISS && victim_state_t4 != ST_I;
   assign bk_evt_evict_owner = victim_owner_t4;
-  assign bk_evt_evict_part = rb_part[slot_t4*PART_W+:PART_W];
+  assign bk_evt_evict_part = (kind_t4 == OPK_FILL) ? fill_part_t4 : rb_part[slot_t4*PART_W+:PART_W];
+
+  // Report every fill pass at T5
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bk_ifill_evt_valid <= 1'b0;
+      bk_ifill_evt_outcome <= FILL_DROPPED;
+      bk_ifill_evt_part <= {PART_W{1'b0}};
+    end else begin
+      bk_ifill_evt_valid <= valid_t4 && kind_t4 == OPK_FILL;
+      bk_ifill_evt_outcome <= fill_outcome_t4;
+      bk_ifill_evt_part <= fill_part_t4;
+    end
+  end
+
+  // Count fill MSHRs from their allocation to their completion pass
+  assign fill_cpl_t4 = cpl_t4 && sh_opcode_t4 == OP_FILL;
+  assign fill_cpl_part_t4 = sh_part_t4;
 
   // Hold maintenance pending while one of its passes is in the pipeline
   assign bk_mnt_pending = bk_mnt_ready || (valid_t1 && kind_t1 == OPK_MAINT && mnt_user(
@@ -1492,7 +1594,7 @@ module lt_tagpipe (
       if (alloc_t4) begin
         sh_valid_q[alloc_idx_t4] <= 1'b1;
         sh_respond_q[alloc_idx_t4] <= (tp_mshr_alloc_opcode_t4 != OP_WRITE_PARTIAL) &&
-            (tp_mshr_alloc_opcode_t4 != OP_DIR_RECOVER) &&
+            (tp_mshr_alloc_opcode_t4 != OP_DIR_RECOVER) && (tp_mshr_alloc_opcode_t4 != OP_FILL) &&
             (tp_mshr_alloc_opcode_t4 != OP_EVICT) && (tp_mshr_alloc_opcode_t4 != OP_WRITE_BACK);
       end
     end

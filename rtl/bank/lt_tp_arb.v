@@ -36,6 +36,9 @@ module lt_tp_arb (
     aux_ready,
     aux_line_valid,
     aux_line,
+    fill_valid,
+    fill_new,
+    fill_addr,
     pass_hold,
     rec_hold,
     sel_valid_t0,
@@ -46,6 +49,8 @@ module lt_tp_arb (
     sel_rsp_t0,
     sel_core_t0,
     sel_aux_t0,
+    sel_fill_entry_t0,
+    sel_fill_part_t0,
     rb_sel_valid_t0
 );
   parameter NUM_CORES = 4;
@@ -76,6 +81,8 @@ module lt_tp_arb (
   localparam [AUX_WAIT_W-1:0] AUX_URGENT = AUX_URGENT_CYCLES[AUX_WAIT_W-1:0];
   localparam REQ_WAIT_W = lt_index_bits(T0_REQ_URGENT + 1);
   localparam [REQ_WAIT_W-1:0] REQ_URGENT = T0_REQ_URGENT[REQ_WAIT_W-1:0];
+  localparam FILL_ENTRIES = FILL_SOURCES * NUM_CORES;
+  localparam FILL_ENTRY_W = lt_index_bits(FILL_ENTRIES);
 
   input wire clk;
   input wire rst_n;
@@ -119,6 +126,9 @@ module lt_tp_arb (
   output wire [AUX_N-1:0] aux_ready;
   input wire aux_line_valid;
   input wire [LA_W-1:0] aux_line;
+  input wire [FILL_ENTRIES-1:0] fill_valid;
+  input wire [FILL_ENTRIES-1:0] fill_new;
+  input wire [FILL_ENTRIES*LA_W-1:0] fill_addr;
   input wire pass_hold;
   input wire rec_hold;
 
@@ -130,6 +140,8 @@ module lt_tp_arb (
   output reg sel_rsp_t0;
   output reg [CORE_W-1:0] sel_core_t0;
   output reg [AUX_N-1:0] sel_aux_t0;
+  output reg [FILL_ENTRY_W-1:0] sel_fill_entry_t0;
+  output reg [PART_W-1:0] sel_fill_part_t0;
   output wire rb_sel_valid_t0;
 
   reg [NUM_CORES*RSP_CNT_W-1:0] rsp_count_q;
@@ -283,6 +295,8 @@ module lt_tp_arb (
   reg [NUM_SLOTS-1:0] slot_snooped_q;
   reg [M-1:0] cpl_stable_q;
   reg [NUM_SLOTS-1:0] slot_stable_q;
+  reg [FILL_ENTRIES-1:0] fill_held_next;
+  reg [FILL_ENTRIES-1:0] fill_held_q;
   wire [SET_W-1:0] set_t1 = busy_set[SET_W-1:0];
   reg [SET_W-1:0] ahead_set;
   integer ahead;
@@ -299,6 +313,11 @@ module lt_tp_arb (
           snoop_line_busy(rb_addr[ahead*LA_W+:LA_W], snp_busy_valid, snp_busy_line);
       slot_held_next[ahead] = set_busy(ahead_set, busy_valid, busy_set) || slot_snooped_next[ahead];
       slot_recovering_next[ahead] =
+          recover_busy(ahead_set, 1'b0, {SLOT_W{1'b0}}, recover_hold, rb_addr);
+    end
+    for (ahead = 0; ahead < FILL_ENTRIES; ahead = ahead + 1) begin
+      ahead_set = set_of(fill_addr[ahead*LA_W+:LA_W]);
+      fill_held_next[ahead] = set_busy(ahead_set, busy_valid, busy_set) ||
           recover_busy(ahead_set, 1'b0, {SLOT_W{1'b0}}, recover_hold, rb_addr);
     end
   end
@@ -344,7 +363,9 @@ module lt_tp_arb (
       slot_snooped_q <= {NUM_SLOTS{1'b1}};
       cpl_stable_q <= {M{1'b0}};
       slot_stable_q <= {NUM_SLOTS{1'b0}};
+      fill_held_q <= {FILL_ENTRIES{1'b1}};
     end else begin
+      fill_held_q <= fill_held_next;
       cpl_held_q <= cpl_held_next;
       slot_held_q <= slot_held_next;
       slot_recovering_q <= slot_recovering_next;
@@ -415,6 +436,33 @@ module lt_tp_arb (
     wake_elig = mshr_wake_valid && (rb_state[mshr_wake_slot*RB_ST_W+:RB_ST_W] == RB_PARKED) &&
         !slot_held[mshr_wake_slot] && !slot_recovering[mshr_wake_slot] &&
         (!slot_responds[mshr_wake_slot] || rsp_ok[mshr_wake_slot[SLOT_W-1:RB_SLOT_BITS]]);
+  end
+
+  // Mark eligible fills, held like new requests but never by their line's snoop
+  // A fill pushed in the last cycle waits one cycle for its registered set check.
+  reg [FILL_ENTRIES-1:0] fill_elig;
+  reg [NUM_CORES-1:0] fill_part_elig;
+  reg fill_found;
+  reg [PART_W-1:0] fill_part;
+  reg [FILL_ENTRY_W-1:0] fill_entry;
+  reg [CORE_W-1:0] fill_ptr_q;
+  reg [LA_W-1:0] fill_pick_addr;
+  integer fill_source;
+  integer fill_index;
+  integer fill_number;
+
+  always @(*) begin
+    for (fill_index = 0; fill_index < FILL_ENTRIES; fill_index = fill_index + 1) begin
+      fill_elig[fill_index] = fill_valid[fill_index] && !fill_new[fill_index] &&
+          !fill_held_q[fill_index] && !rec_hold &&
+          !(busy_valid[0] && set_of(fill_addr[fill_index*LA_W+:LA_W]) == set_t1);
+    end
+    for (core = 0; core < NUM_CORES; core = core + 1) begin
+      fill_part_elig[core] = 1'b0;
+      for (fill_source = 0; fill_source < FILL_SOURCES; fill_source = fill_source + 1) begin
+        if (fill_elig[fill_source*NUM_CORES+core]) fill_part_elig[core] = 1'b1;
+      end
+    end
   end
 
   // Return the flagged slots that no older flagged slot of the same core precedes
@@ -598,6 +646,26 @@ module lt_tp_arb (
                                {{(ROTATE_W - CORE_W) {1'b0}}, core_ptr_q});
     new_core = rotate_index[CORE_W-1:0];
     new_found = (core_has != {NUM_CORES{1'b0}});
+
+    // Take the partition in turn, and within it the lowest source
+    rotate_index = rotate_pick({{(ROTATE_N - NUM_CORES) {1'b0}}, fill_part_elig},
+                               {{(ROTATE_W - CORE_W) {1'b0}}, fill_ptr_q});
+    fill_part = {PART_W{1'b0}};
+    fill_part[CORE_W-1:0] = rotate_index[CORE_W-1:0];
+    fill_found = (fill_part_elig != {NUM_CORES{1'b0}});
+    fill_entry = {FILL_ENTRY_W{1'b0}};
+    fill_pick_addr = {LA_W{1'b0}};
+    fill_number = 0;
+    for (fill_source = FILL_SOURCES - 1; fill_source >= 0; fill_source = fill_source - 1) begin
+      for (fill_index = 0; fill_index < NUM_CORES; fill_index = fill_index + 1) begin
+        if (fill_elig[fill_source*NUM_CORES+fill_index] &&
+            rotate_index[CORE_W-1:0] == fill_index[CORE_W-1:0]) begin
+          fill_number = fill_source * NUM_CORES + fill_index;
+          fill_entry = fill_number[FILL_ENTRY_W-1:0];
+          fill_pick_addr = fill_addr[fill_number*LA_W+:LA_W];
+        end
+      end
+    end
   end
 
   // Read the fields of the picked completion
@@ -621,13 +689,15 @@ module lt_tp_arb (
   // Select by priority
   always @(*) begin
     sel_valid_t0 = 1'b0;
-    sel_kind_t0  = OPK_NONE;
-    sel_slot_t0  = {SLOT_W{1'b0}};
-    sel_mshr_t0  = {MSHR_W{1'b0}};
-    sel_addr_t0  = {LA_W{1'b0}};
-    sel_rsp_t0   = 1'b0;
-    sel_core_t0  = {CORE_W{1'b0}};
-    sel_aux_t0   = {AUX_N{1'b0}};
+    sel_kind_t0 = OPK_FILL;
+    sel_slot_t0 = {SLOT_W{1'b0}};
+    sel_mshr_t0 = {MSHR_W{1'b0}};
+    sel_addr_t0 = {LA_W{1'b0}};
+    sel_rsp_t0 = 1'b0;
+    sel_core_t0 = {CORE_W{1'b0}};
+    sel_aux_t0 = {AUX_N{1'b0}};
+    sel_fill_entry_t0 = fill_entry;
+    sel_fill_part_t0 = fill_part;
     if (tp_init_done && dat_room && !pass_hold) begin
       if (aux_urgent && aux_found) begin
         sel_valid_t0 = 1'b1;
@@ -690,6 +760,10 @@ module lt_tp_arb (
         sel_kind_t0  = OPK_MAINT;
         sel_aux_t0   = aux_pick;
         sel_addr_t0  = aux_address(aux_pick, aux_addr);
+      end else if (fill_found && !urgent_hold) begin
+        sel_valid_t0 = 1'b1;
+        sel_kind_t0  = OPK_FILL;
+        sel_addr_t0  = fill_pick_addr;
       end
     end
   end
@@ -730,6 +804,16 @@ module lt_tp_arb (
         else if ({{(32 - CORE_W) {1'b0}}, turn_core} == NUM_CORES - 1) core_ptr_q <= {CORE_W{1'b0}};
         else core_ptr_q <= turn_core + 1'b1;
       end
+    end
+  end
+
+  // Move past the partition of a taken fill
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_ptr_q <= {CORE_W{1'b0}};
+    end else if (sel_valid_t0 && sel_kind_t0 == OPK_FILL) begin
+      if ({{(32 - PART_W) {1'b0}}, fill_part} == NUM_CORES - 1) fill_ptr_q <= {CORE_W{1'b0}};
+      else fill_ptr_q <= fill_part[CORE_W-1:0] + 1'b1;
     end
   end
 

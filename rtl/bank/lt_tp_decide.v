@@ -37,6 +37,10 @@ module lt_tp_decide (
     cam_mshr_t4,
     cam_wbb_t4,
     parked_t4,
+    snooped_t4,
+    fill_part_t4,
+    fill_room_t4,
+    fill_block_t4,
     mnt_sub_t4,
     mnt_by_addr_t4,
     mnt_from_maint_t4,
@@ -169,6 +173,8 @@ module lt_tp_decide (
     bk_evt_valid,
     bk_evt_hit,
     bk_evt_miss,
+    fill_alloc_t4,
+    fill_outcome_t4,
     bk_mnt_res_valid,
     bk_mnt_res_code
 );
@@ -193,6 +199,7 @@ module lt_tp_decide (
   localparam ACK_LIST_W = MERGE_MAX * (1 + CORE_W + TXN_W);
   localparam DAT_FREE_W = lt_index_bits(DQ_DEPTH + 1);
   localparam [PRB_ISSUER_W-1:0] SNP_BASE = ISSUER_SNP_BASE;
+  localparam [PRB_ISSUER_W-1:0] WBB_BASE = ISSUER_WBB_BASE;
 
   input wire valid_t4;
   input wire [OPK_W-1:0] kind_t4;
@@ -230,6 +237,10 @@ module lt_tp_decide (
   input wire [M-1:0] cam_mshr_t4;
   input wire [WBB_ENTRIES-1:0] cam_wbb_t4;
   input wire parked_t4;
+  input wire snooped_t4;
+  input wire [PART_W-1:0] fill_part_t4;
+  input wire fill_room_t4;
+  input wire [NUM_CORES-1:0] fill_block_t4;
   input wire [MNT_SUB_W-1:0] mnt_sub_t4;
   input wire mnt_by_addr_t4;
   input wire mnt_from_maint_t4;
@@ -371,6 +382,8 @@ module lt_tp_decide (
   output wire bk_evt_valid;
   output wire bk_evt_hit;
   output wire bk_evt_miss;
+  output wire fill_alloc_t4;
+  output reg [FILL_OUT_W-1:0] fill_outcome_t4;
   output wire bk_mnt_res_valid;
   output wire [MNT_RES_W-1:0] bk_mnt_res_code;
 
@@ -380,6 +393,7 @@ module lt_tp_decide (
   wire is_snp = valid_t4 && (kind_t4 == OPK_SNP_LOOKUP || kind_t4 == OPK_SNP_CPL);
   wire is_mnt = valid_t4 && (kind_t4 == OPK_MAINT);
   wire is_cs = is_cpl || is_snp;
+  wire is_fill = valid_t4 && (kind_t4 == OPK_FILL);
 
   // Select the entries of the hit, victim and completion ways
   reg [TAG_ENTRY_W-1:0] hit_tag;
@@ -506,6 +520,52 @@ module lt_tp_decide (
       end
     end
   end
+
+  // Internal fill row
+  // Every resource check reads a flag registered a cycle ahead, so the row adds little to the
+  // request row's depth.
+  wire [STATE_W-1:0] fill_victim_state = victim_tag[TAG_STATE_LSB+:STATE_W];
+  wire fill_victim_dirty = (fill_victim_state == ST_M);
+  wire fill_victim_wbb = (fill_victim_state != ST_I) && (fill_victim_dirty || victim_pres != 0);
+  reg fill_blocked;
+  reg fill_in_tag;
+  reg fill_in_mshr;
+  reg fill_in_wbb;
+  reg fill_in_parked;
+  reg fill_in_snoop;
+  reg fill_present;
+  reg fill_no_reserve;
+  reg fill_no_share;
+  reg fill_no_way;
+  reg fill_no_wbb;
+  reg fill_go;
+  integer fill_part;
+
+  always @(*) begin
+    fill_blocked = 1'b0;
+    for (fill_part = 0; fill_part < NUM_CORES; fill_part = fill_part + 1) begin
+      if (fill_part_t4 == fill_part[PART_W-1:0]) fill_blocked = fill_block_t4[fill_part];
+    end
+    fill_in_tag = hit_t4;
+    fill_in_mshr = (cam_mshr_t4 != {M{1'b0}});
+    fill_in_wbb = (cam_wbb_t4 != {WBB_ENTRIES{1'b0}});
+    fill_in_parked = parked_t4;
+    fill_in_snoop = snooped_t4;
+    fill_present = fill_in_tag || fill_in_mshr || fill_in_wbb || fill_in_parked || fill_in_snoop;
+    fill_no_reserve = !fill_room_t4 || !mshr_free_any;
+    fill_no_share = fill_blocked;
+    fill_no_way = !victim_ok_t4;
+    fill_no_wbb = fill_victim_wbb && !ev_free_any;
+    fill_go = !fill_present && !fill_no_reserve && !fill_no_share && !fill_no_way && !fill_no_wbb;
+    if (fill_present) fill_outcome_t4 = FILL_PRESENT;
+    else if (fill_go) fill_outcome_t4 = FILL_FILLED;
+    else fill_outcome_t4 = FILL_DROPPED;
+  end
+
+  assign fill_alloc_t4 = is_fill && fill_go;
+  wire fill_victim_t4 = fill_alloc_t4 && fill_victim_wbb;
+  wire [PRB_ISSUER_W-1:0] fill_wbb_issuer = WBB_BASE |
+      {{(PRB_ISSUER_W - WBB_IDX_W) {1'b0}}, ev_free_idx};
 
   // Request and recovery rows
   wire req_wr;
@@ -865,11 +925,13 @@ module lt_tp_decide (
   );
 
   // Write the corrected set back, with the decided way entry on top
-  wire way_wr = is_cs ? cs_wr : req_wr;
-  wire [WAY_W-1:0] way_wr_way = is_cs ? cs_wr_way : req_wr_way;
-  wire [TAG_ENTRY_W-1:0] way_wr_tag = is_cs ? cs_wr_tag : req_wr_tag;
+  // A fill clears its victim's way as a miss does
+  wire way_wr = is_cs ? cs_wr : (req_wr || fill_alloc_t4);
+  wire [WAY_W-1:0] way_wr_way = is_cs ? cs_wr_way : is_fill ? victim_way_t4 : req_wr_way;
+  wire [TAG_ENTRY_W-1:0] way_wr_tag = is_cs ? cs_wr_tag : is_fill ? {TAG_ENTRY_W{1'b0}} :
+      req_wr_tag;
   wire [DIR_ENTRY_W-1:0] way_wr_dir = is_cs ? {cs_wr_pres, cs_wr_excl, cs_wr_tag} :
-      {req_wr_pres, req_wr_excl, req_wr_tag};
+      is_fill ? {DIR_ENTRY_W{1'b0}} : {req_wr_pres, req_wr_excl, req_wr_tag};
 
   always @(*) begin
     tag_wr_t4 = valid_t4 && (fix_t4 || (is_mnt ? mnt_tag_wr_t4 : way_wr));
@@ -907,6 +969,20 @@ module lt_tp_decide (
     tp_park_wake_t4 = req_park_wake;
     tp_park_idx_t4 = req_park_idx;
 
+    // Fetch the line of a fill with READ_SHARED into its victim way
+    if (is_fill) begin
+      tp_mshr_alloc_t4 = fill_alloc_t4;
+      tp_mshr_alloc_kind_t4 = MSHR_MISS;
+      tp_mshr_alloc_fetch_t4 = 1'b1;
+      tp_mshr_alloc_fop_t4 = FOP_READ_SHARED;
+      tp_mshr_alloc_way_t4 = victim_way_t4;
+      tp_mshr_alloc_victim_valid_t4 = fill_victim_t4;
+      tp_mshr_alloc_probe_cores_t4 = {NUM_CORES{1'b0}};
+      tp_mshr_alloc_probe_type_t4 = PRB_INVALIDATE;
+      tp_mshr_alloc_pre_state_t4 = ST_I;
+      tp_mshr_alloc_grant_t4 = GRANT_S;
+    end
+
     // Probe every core of a rebuilt entry from the MSHR kept for the directory recovery
     if (tp_rec_alloc_t4) begin
       tp_mshr_alloc_t4 = 1'b1;
@@ -926,7 +1002,7 @@ module lt_tp_decide (
 
   // Data-pipe operation
   always @(*) begin
-    tp_dop_valid_t4 = req_dop || cs_dop || (is_mnt && mnt_dop_valid_t4);
+    tp_dop_valid_t4 = req_dop || cs_dop || (is_mnt && mnt_dop_valid_t4) || fill_victim_t4;
     tp_dop_kind_t4 = req_dop_kind;
     tp_dop_way_t4 = req_dop_way;
     tp_dop_core_t4 = core_t4;
@@ -960,6 +1036,14 @@ module lt_tp_decide (
       tp_dop_data_t4 = mshr_cpl_data;
       tp_dop_poison_t4 = mshr_cpl_poison;
       tp_dop_acks_t4 = mshr_cpl_acks;
+    end
+    if (is_fill) begin
+      tp_dop_kind_t4 = DOP_RD_VICTIM;
+      tp_dop_way_t4 = victim_way_t4;
+      tp_dop_respond_t4 = 1'b0;
+      tp_dop_ack_t4 = 1'b0;
+      tp_dop_dirty_t4 = fill_victim_dirty;
+      tp_dop_idx_t4 = {{(IDX_W - WBB_IDX_W) {1'b0}}, ev_free_idx};
     end
     if (is_mnt) begin
       tp_dop_kind_t4 = mnt_dop_kind_t4;
@@ -996,6 +1080,15 @@ module lt_tp_decide (
       tp_probe_cores_t4  = cs_probe_cores;
       tp_probe_type_t4   = cs_probe_type;
     end
+    if (is_fill) begin
+      tp_wbb_alloc_t4 = fill_victim_t4;
+      tp_wbb_alloc_dirty_t4 = fill_victim_dirty;
+      tp_wbb_alloc_probe_cores_t4 = victim_pres;
+      tp_probe_t4 = fill_victim_t4 && (victim_pres != {NUM_CORES{1'b0}});
+      tp_probe_issuer_t4 = fill_wbb_issuer;
+      tp_probe_cores_t4 = victim_pres;
+      tp_probe_type_t4 = PRB_INVALIDATE;
+    end
     if (is_mnt) begin
       tp_probe_issuer_t4 = mnt_probe_issuer_t4;
       tp_probe_cores_t4  = mnt_probe_cores_t4;
@@ -1029,12 +1122,12 @@ module lt_tp_decide (
 
   // Pass the request fields to a new MSHR
   assign tp_mshr_alloc_core_t4 = core_t4;
-  assign tp_mshr_alloc_txn_t4 = txn_t4;
+  assign tp_mshr_alloc_txn_t4 = is_fill ? {TXN_W{1'b0}} : txn_t4;
   // A WRITE_BACK on a rebuilt entry runs in its MSHR as a store of no bytes
-  assign tp_mshr_alloc_opcode_t4 = tp_rec_alloc_t4 ? OP_DIR_RECOVER :
+  assign tp_mshr_alloc_opcode_t4 = tp_rec_alloc_t4 ? OP_DIR_RECOVER : is_fill ? OP_FILL :
       req_alloc_writeback ? OP_WRITE_PARTIAL : opcode_t4;
   assign tp_mshr_alloc_slot_t4 = slot_t4;
-  assign tp_mshr_alloc_part_t4 = part_t4;
+  assign tp_mshr_alloc_part_t4 = is_fill ? fill_part_t4 : part_t4;
   assign tp_mshr_alloc_addr_t4 = tp_rec_alloc_t4 ? mnt_wbb_addr_t4 : addr_t4;
   assign tp_mshr_alloc_victim_idx_t4 = ev_free_idx;
   assign tp_mshr_alloc_data_t4 = req_data_t4;

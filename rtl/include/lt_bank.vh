@@ -1,8 +1,9 @@
 // Bank-internal encodings
 
 // Pipeline operation kinds
+// A valid pass of kind 0 is an internal fill, and an empty stage carries the same code.
 localparam OPK_W = 3;
-localparam [OPK_W-1:0] OPK_NONE = 3'd0;
+localparam [OPK_W-1:0] OPK_FILL = 3'd0;
 localparam [OPK_W-1:0] OPK_REQ = 3'd1;
 localparam [OPK_W-1:0] OPK_MSHR_CPL = 3'd2;
 localparam [OPK_W-1:0] OPK_SNP_LOOKUP = 3'd3;
@@ -18,8 +19,13 @@ localparam [IPASS_KIND_W-1:0] IPASS_MERGE = 2'd1;
 localparam [IPASS_KIND_W-1:0] IPASS_FINISH = 2'd2;
 localparam [IPASS_KIND_W-1:0] IPASS_DIR = 2'd3;
 
-// Opcode of an MSHR that recovers a directory entry for no requester
+// Opcodes of MSHRs with no requester: a directory recovery and an internal fill
 localparam [REQ_OP_W-1:0] OP_DIR_RECOVER = 3'd6;
+localparam [REQ_OP_W-1:0] OP_FILL = 3'd7;
+
+// Fill queue sources, each with one entry per partition
+localparam FILL_SOURCES = 1;
+localparam FILL_SRC_STASH = 0;
 
 // Maintenance pass kinds carried to T4 with OPK_MAINT
 localparam MNT_SUB_W = 2;
