@@ -235,6 +235,7 @@ module lt_mshr_entry (
 
   wire is_hit_probe = (kind_q == MSHR_HIT_PROBE);
   wire is_store = (opcode_q == OP_WRITE_PARTIAL);
+  wire is_fill = (opcode_q == OP_FILL);
 
   // An EVICT or a stale WRITE_BACK that met a rebuilt entry only probes, and is acked at the end.
   // A directory recovery only probes, and answers nobody.
@@ -291,7 +292,7 @@ module lt_mshr_entry (
   // An upgrade probes the other S holders only once its fill is in, so that its probe phase never
   // meets a snoop probe of the same line
   assign mshr_probe_want = valid_q && probe_defer_q && (fill_done || refetch_q);
-  assign mshr_respond = !is_store && !is_release;
+  assign mshr_respond = !is_store && !is_release && !is_fill;
   // An UPGRADE that hit S or E/M keeps the requester's copy unless a snoop or a refetch took
   // it, and a miss never has one
   assign mshr_upgrade_only = (kind_q != MSHR_MISS) && (opcode_q == OP_UPGRADE) && !snoop_inv_q &&
@@ -303,8 +304,9 @@ module lt_mshr_entry (
   assign mshr_grant = (!is_hit_probe || refetch_q) ? (exclusive ? GRANT_E : GRANT_S) :
       (grant_hint_q && !(opcode_q == OP_RD_SHARED && probe_kept_q) && exclusive);
 
-  // Allow a store merge only into a miss whose every target is a partial store
-  assign mshr_merge_ok = valid_q && !completing_q && !is_hit_probe && is_store &&
+  // Allow a store merge only into a miss whose every target is a partial store. A fill has no
+  // target of its own and takes stores until its READ_SHARED is loaded.
+  assign mshr_merge_ok = valid_q && !completing_q && !is_hit_probe && (is_store || is_fill) &&
       (store_count_q < MERGE_MAX[COUNT_W-1:0]) &&
       (!freq_loaded_q || (fop_valid_q && fop_q == FOP_READ_UNIQUE));
 

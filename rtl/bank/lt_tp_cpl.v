@@ -276,7 +276,7 @@ module lt_tp_cpl (
         if (sh_kind_t4 != MSHR_MISS && !mshr_cpl_refetched) begin
           cs_wr_pres = cpl_kept | sh_core_bit;
         end
-      end else if (sh_opcode_t4 == OP_WRITE_PARTIAL) begin
+      end else if (sh_opcode_t4 == OP_WRITE_PARTIAL || sh_opcode_t4 == OP_FILL) begin
         cs_wr_pres = {NUM_CORES{1'b0}};
         cs_wr_excl = 1'b0;
       end else if (sh_opcode_t4 == OP_EVICT || sh_opcode_t4 == OP_WRITE_BACK) begin
