@@ -140,6 +140,15 @@ module tb_bank;
   wire [PART_W-1:0] bk_evt_evict_owner;
   wire [PART_W-1:0] bk_evt_evict_part;
 
+  // Internal fills
+  reg bk_ifill_valid;
+  reg [PART_W-1:0] bk_ifill_part;
+  reg [LA_W-1:0] bk_ifill_addr;
+  wire bk_ifill_evt_valid;
+  wire [FILL_OUT_W-1:0] bk_ifill_evt_outcome;
+  wire [PART_W-1:0] bk_ifill_evt_part;
+  wire [NUM_CORES-1:0] bk_ifill_qdrop;
+
   // Maintenance and scrub passes
   reg bk_mnt_valid;
   wire bk_mnt_ready;
@@ -265,6 +274,13 @@ module tb_bank;
       .bk_evt_evict_valid(bk_evt_evict_valid),
       .bk_evt_evict_owner(bk_evt_evict_owner),
       .bk_evt_evict_part(bk_evt_evict_part),
+      .bk_ifill_valid(bk_ifill_valid),
+      .bk_ifill_part(bk_ifill_part),
+      .bk_ifill_addr(bk_ifill_addr),
+      .bk_ifill_evt_valid(bk_ifill_evt_valid),
+      .bk_ifill_evt_outcome(bk_ifill_evt_outcome),
+      .bk_ifill_evt_part(bk_ifill_evt_part),
+      .bk_ifill_qdrop(bk_ifill_qdrop),
       .bk_mnt_valid(bk_mnt_valid),
       .bk_mnt_ready(bk_mnt_ready),
       .bk_mnt_op(bk_mnt_op),
@@ -2030,6 +2046,272 @@ module tb_bank;
     return dut.u_tagpipe.u_tag_ram.mem[set][way*TAG_CODE_W+TAG_STATE_LSB+:STATE_W];
   endfunction
 
+  // Internal fills: outcome and queue-drop monitor, and the fabric read opcode per line
+  int fill_outcomes[NUM_CORES][FILL_DROPPED+1];
+  int fill_qdrops[NUM_CORES];
+  logic [FREQ_OP_W-1:0] rd_opcode_of[logic [LA_W-1:0]];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (bk_ifill_evt_valid) fill_outcomes[bk_ifill_evt_part][bk_ifill_evt_outcome]++;
+      for (int part = 0; part < NUM_CORES; part++) begin
+        if (bk_ifill_qdrop[part]) fill_qdrops[part]++;
+      end
+      if (bk_rd_valid && bk_rd_ready) rd_opcode_of[bk_rd_addr] = bk_rd_opcode;
+    end
+  end
+
+  // Push one fill for a cycle
+  task automatic push_fill(input int part, input logic [LA_W-1:0] addr);
+    bk_ifill_valid <= 1'b1;
+    bk_ifill_part  <= PART_W'(part);
+    bk_ifill_addr  <= addr;
+    @(posedge clk);
+    bk_ifill_valid <= 1'b0;
+  endtask
+
+  // Wait for a number of T4 outcomes of a partition
+  task automatic wait_fill(input int part, input int count);
+    longint start = cycle;
+    while (fill_outcomes[part][FILL_FILLED] + fill_outcomes[part][FILL_PRESENT] +
+           fill_outcomes[part][FILL_DROPPED] < count) begin
+      @(posedge clk);
+      if (cycle - start > WATCHDOG) begin
+        check(1'b0, $sformatf("fill of partition %0d timed out", part));
+        return;
+      end
+    end
+  endtask
+
+  function automatic int fill_total(input int part);
+    return fill_outcomes[part][FILL_FILLED] + fill_outcomes[part][FILL_PRESENT] +
+        fill_outcomes[part][FILL_DROPPED];
+  endfunction
+
+  function automatic logic [PART_W-1:0] way_part(input int set, input int way);
+    return dut.u_tagpipe.u_tag_ram.mem[set][way*TAG_CODE_W+TAG_PART_LSB+:PART_W];
+  endfunction
+
+  function automatic logic [NUM_CORES-1:0] way_holders(input int set, input int way);
+    return dut.u_dir.u_dir_ram.mem[set][way*DIR_CODE_W+DIR_PRES_LSB+:NUM_CORES];
+  endfunction
+
+  // Wait until no MSHR is busy and the last completion has written its tag
+  task automatic wait_mshrs_idle;
+    longint start = cycle;
+    while (dut.u_tagpipe.sh_valid_q != '0 || dut.u_mshr.mshr_valid != '0) begin
+      @(posedge clk);
+      if (cycle - start > WATCHDOG) begin
+        check(1'b0, "MSHRs still busy");
+        return;
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Fill a line into partition 1, find it present, then hit it from a core
+  task automatic test_fill_basic;
+    logic [LA_W-1:0] addr = line_in_set(1, 300);
+    int reads_before = fabric_reads;
+    int filled = fill_outcomes[1][FILL_FILLED];
+    int present = fill_outcomes[1][FILL_PRESENT];
+    int way;
+    $display("[%0d] test fill of an absent line and a second fill of it", cycle);
+    push_fill(1, addr);
+    wait_fill(1, fill_total(1) + 1);
+    check(fill_outcomes[1][FILL_FILLED] == filled + 1, "fill of an absent line takes an MSHR");
+    wait_mshrs_idle;
+    check(fabric_reads == reads_before + 1, "fill sends one fabric read");
+    check(rd_opcode_of[addr] == FOP_READ_SHARED, "fill reads with READ_SHARED");
+    way = way_of(addr);
+    check(way >= 0, "filled line in the tag array");
+    if (way >= 0) begin
+      check(way_part(1, way) == 1, "filled line carries the named partition");
+      check(way_state(1, way) == ST_E, "filled line takes the grant state");
+      check(way_holders(1, way) == '0, "filled line has no L1 holder");
+    end
+    push_fill(0, addr);
+    wait_fill(0, fill_total(0) + 1);
+    check(fill_outcomes[0][FILL_PRESENT] == 1, "fill of a cached line is present");
+    check(fabric_reads == reads_before + 1, "present fill sends nothing");
+    check(way_of(addr) == way && way_part(1, way) == 1, "present fill leaves the line as it was");
+    read_line(0, OP_RD_SHARED, 1, addr, GRANT_E);
+    check(fabric_reads == reads_before + 1, "core read of the filled line hits");
+    evict_line(0, 2, addr);
+    check(fill_outcomes[1][FILL_PRESENT] == present, "no other outcome reported");
+  endtask
+
+  // Push onto a full entry, and age an entry out while its set check is held
+  task automatic test_fill_queue_drops;
+    logic [LA_W-1:0] first = line_in_set(2, 310);
+    logic [LA_W-1:0] second = line_in_set(2, 311);
+    logic [LA_W-1:0] third = line_in_set(3, 312);
+    int drops = fill_qdrops[0];
+    int total = fill_total(0);
+    $display("[%0d] test fill queue drops: full entry and age", cycle);
+    push_fill(0, first);
+    push_fill(0, second);
+    repeat (2) @(posedge clk);
+    check(fill_qdrops[0] == drops + 1, "push onto a full entry dropped");
+    wait_fill(0, total + 1);
+    wait_mshrs_idle;
+    check(way_of(first) >= 0 && way_of(second) < 0, "the first fill was kept");
+
+    // Hold the set check so that the entry waits its whole age, and push again in its last cycle
+    force dut.u_tagpipe.u_arb.fill_held_q = '1;
+    total = fill_total(0);
+    drops = fill_qdrops[0];
+    push_fill(0, second);
+    while (dut.u_tagpipe.u_fill.age_q[0] != FILL_AGE_W'(FILL_AGE_MAX - 1)) @(posedge clk);
+    bk_ifill_valid <= 1'b1;
+    bk_ifill_part  <= PART_W'(0);
+    bk_ifill_addr  <= third;
+    @(posedge clk);
+    bk_ifill_valid <= 1'b0;
+    repeat (2) @(posedge clk);
+    check(fill_qdrops[0] == drops + 1, "aged entry dropped once");
+    check(dut.u_tagpipe.u_fill.valid_q[0] && dut.u_tagpipe.u_fill.addr_q[0] == third,
+          "push in the age-drop cycle takes the freed entry");
+    check(fill_total(0) == total, "aged fill reaches no T4 pass");
+    release dut.u_tagpipe.u_arb.fill_held_q;
+    wait_fill(0, total + 1);
+    wait_mshrs_idle;
+    check(way_of(third) >= 0 && way_of(second) < 0, "only the later fill was brought in");
+  endtask
+
+  // A store merges into a fill whose READ_SHARED is not yet loaded, and the fill serves it
+  task automatic test_fill_store_merge;
+    logic [LA_W-1:0] other = line_in_set(4, 320);
+    logic [LA_W-1:0] addr = line_in_set(5, 321);
+    logic [LINE_W-1:0] store = {16{32'h5AFE_0001}};
+    logic [LINE_W/8-1:0] mask = '0;
+    logic [LINE_W-1:0] merged;
+    int way;
+    int reads_before;
+    $display("[%0d] test a store merging into a fill before its read is sent", cycle);
+    bk_rd_ready <= 1'b0;
+    send(0, OP_RD_SHARED, 3, other, '0, '0);
+    while (!bk_rd_valid) @(posedge clk);
+    push_fill(1, addr);
+    wait_fill(1, fill_total(1) + 1);
+    mask[8+:8] = '1;
+    merged = expected_line(addr);
+    for (int byte_index = 0; byte_index < LINE_W / 8; byte_index++) begin
+      if (mask[byte_index]) merged[byte_index*8+:8] = store[byte_index*8+:8];
+    end
+    golden[addr] = merged;
+    reads_before = fabric_reads;
+    send(0, OP_WRITE_PARTIAL, 4, addr, store, mask);
+    repeat (12) @(posedge clk);
+    check(!ack_seen[0][4], "merged store waits for the fill");
+    bk_rd_ready <= 1'b1;
+    wait_rsp(0, 3);
+    wait_ack(0, 4);
+    wait_mshrs_idle;
+    check(fabric_reads == reads_before + 2, "the store shares the fill's read");
+    check(rd_opcode_of[addr] == FOP_READ_UNIQUE, "merged store turns the read into READ_UNIQUE");
+    way = way_of(addr);
+    check(way >= 0 && way_state(5, way) == ST_M, "filled line is M after a merged store");
+    if (way >= 0) check(way_part(5, way) == 1, "merged fill keeps the named partition");
+    read_line(1, OP_RD_SHARED, 5, addr, GRANT_E);
+    check(fabric_reads == reads_before + 2, "read after the merged fill hits");
+    evict_line(1, 6, addr);
+    evict_line(0, 7, other);
+  endtask
+
+  // A store and a read that meet a fill after its read is sent park and run after it
+  task automatic test_fill_parked;
+    logic [LA_W-1:0] addr = line_in_set(6, 330);
+    logic [LINE_W-1:0] store = {16{32'h5AFE_0002}};
+    logic [LINE_W/8-1:0] mask = '0;
+    logic [LINE_W-1:0] merged;
+    int reads_before = fabric_reads;
+    $display("[%0d] test a store and a read parked on a fill whose read is out", cycle);
+    fill_hold = 1'b1;
+    push_fill(0, addr);
+    while (!(rd_outstanding.exists(addr) && rd_outstanding[addr])) @(posedge clk);
+    mask[0+:8] = '1;
+    merged = expected_line(addr);
+    for (int byte_index = 0; byte_index < LINE_W / 8; byte_index++) begin
+      if (mask[byte_index]) merged[byte_index*8+:8] = store[byte_index*8+:8];
+    end
+    send(1, OP_WRITE_PARTIAL, 8, addr, store, mask);
+    send(0, OP_RD_SHARED, 9, addr, '0, '0);
+    repeat (20) @(posedge clk);
+    check(!ack_seen[1][8] && !rsp_seen[0][9], "store and read wait for the fill");
+    check(rd_opcode_of[addr] == FOP_READ_SHARED, "fill read stays READ_SHARED");
+    fill_hold = 1'b0;
+    wait_ack(1, 8);
+    golden[addr] = merged;
+    wait_rsp(0, 9);
+    check(rsp_data[0][9] == merged, "parked read sees the fill and the parked store");
+    wait_mshrs_idle;
+    check(fabric_reads == reads_before + 1, "parked requests send no read of their own");
+    evict_line(0, 10, addr);
+  endtask
+
+  // Drop fills at T4 for the share rule, the reserve and a partition with no ways
+  task automatic test_fill_resources;
+    logic [LA_W-1:0] held = line_in_set(0, 340);
+    logic [LA_W-1:0] same_a = line_in_set(7, 341);
+    logic [LA_W-1:0] same_b = line_in_set(7, 342);
+    logic [LA_W-1:0] extra = line_in_set(1, 343);
+    logic [LA_W-1:0] last = line_in_set(2, 344);
+    int dropped0 = fill_outcomes[0][FILL_DROPPED];
+    int dropped1 = fill_outcomes[1][FILL_DROPPED];
+    int filled0 = fill_outcomes[0][FILL_FILLED];
+    int filled1 = fill_outcomes[1][FILL_FILLED];
+    $display("[%0d] test fills dropped for the share, the reserve and the mask", cycle);
+    fill_hold = 1'b1;
+    push_fill(0, held);
+    wait_fill(0, fill_total(0) + 1);
+    check(fill_outcomes[0][FILL_FILLED] == filled0 + 1, "first fill of partition 0 filled");
+
+    // The second fill of partition 1 waits behind the same set while partition 0's passes
+    push_fill(0, same_a);
+    push_fill(1, same_b);
+    wait_fill(0, fill_total(0) + 1);
+    wait_fill(1, fill_total(1) + 1);
+    check(fill_outcomes[0][FILL_DROPPED] == dropped0 + 1,
+          "partition at its share drops while another partition's fill waits");
+    check(fill_outcomes[1][FILL_FILLED] == filled1 + 1, "partition below its share fills");
+
+    // Three fill MSHRs leave FILL_RESERVE free, so the next fill is dropped
+    push_fill(0, extra);
+    wait_fill(0, fill_total(0) + 1);
+    check(fill_outcomes[0][FILL_FILLED] == filled0 + 2, "fill with room above the reserve");
+    push_fill(1, last);
+    wait_fill(1, fill_total(1) + 1);
+    check(fill_outcomes[1][FILL_DROPPED] == dropped1 + 1, "fill at the reserve dropped");
+    fill_hold = 1'b0;
+    wait_mshrs_idle;
+
+    // A partition with an empty mask has no victim way
+    bk_eff_mask[NUM_WAYS+:NUM_WAYS] = '0;
+    push_fill(1, last);
+    wait_fill(1, fill_total(1) + 1);
+    check(fill_outcomes[1][FILL_DROPPED] == dropped1 + 2, "fill with no victim way dropped");
+    bk_eff_mask = '1;
+    check(way_of(last) < 0, "dropped fills leave the line out");
+  endtask
+
+  // A fill meets the line in an MSHR, a WBB entry and a parked request
+  task automatic test_fill_present_kinds;
+    logic [LA_W-1:0] missing = line_in_set(3, 350);
+    int present = fill_outcomes[0][FILL_PRESENT];
+    $display("[%0d] test fills that meet their line in flight", cycle);
+    fill_hold = 1'b1;
+    send(1, OP_RD_SHARED, 11, missing, '0, '0);
+    while (!(rd_outstanding.exists(missing) && rd_outstanding[missing])) @(posedge clk);
+    push_fill(0, missing);
+    wait_fill(0, fill_total(0) + 1);
+    check(fill_outcomes[0][FILL_PRESENT] == present + 1, "fill meeting a miss is present");
+    fill_hold = 1'b0;
+    wait_rsp(1, 11);
+    evict_line(1, 12, missing);
+    wait_mshrs_idle;
+  endtask
+
   task automatic test_way_disable;
     int wait_cycles;
     int tag_ce;
@@ -2141,6 +2423,9 @@ module tb_bank;
     bk_snp_data = '0;
     bk_snp_poison = '0;
     bk_eff_mask = '1;
+    bk_ifill_valid = 1'b0;
+    bk_ifill_part = '0;
+    bk_ifill_addr = '0;
     fill_second = 1'b0;
     for (int core = 0; core < NUM_CORES; core++) credits[core] = RB_SLOTS;
 
@@ -2185,6 +2470,12 @@ module tb_bank;
     test_way_disable;
     test_pass_starvation;
     test_payload_errors;
+    test_fill_basic;
+    test_fill_queue_drops;
+    test_fill_store_merge;
+    test_fill_parked;
+    test_fill_resources;
+    test_fill_present_kinds;
 
     repeat (20) @(posedge clk);
     if (failed != 0) $error("bank testbench saw %0d failed checks", failed);
