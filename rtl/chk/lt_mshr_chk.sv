@@ -231,6 +231,47 @@ module lt_mshr_chk (
     end
   end
 
+  // Keep which MSHRs are fills, and require each to stay valid until its completion pass
+  logic [M-1:0] model_fill;
+  int fill_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) model_fill <= '0;
+    else if (tp_mshr_alloc_t4)
+      model_fill[tp_mshr_alloc_idx_t4] <= (tp_mshr_alloc_opcode_t4 == OP_FILL);
+  end
+
+  always_comb begin
+    fill_busy = 0;
+    for (int entry = 0; entry < M; entry++)
+    fill_busy += (mshr_valid[entry] && model_fill[entry]) ? 1 : 0;
+  end
+
+  generate
+    for (genvar entry = 0; entry < M; entry++) begin : g_fill
+      a_fill_kept :
+      assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+          model_fill[entry] && model_busy[entry] |-> mshr_valid[entry])
+      else $error("lt_mshr_chk: fill MSHR %0d freed before its completion pass in %m", entry);
+    end
+  endgenerate
+
+  // Leave more than FILL_RESERVE unreserved MSHRs to a fill, and answer no core from it
+  a_fill_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      tp_mshr_alloc_t4 && tp_mshr_alloc_opcode_t4 == OP_FILL |->
+      free_count - int'(rq_reserved) > FILL_RESERVE)
+  else $error("lt_mshr_chk: fill took an MSHR of the reserve in %m");
+
+  a_fill_limit :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) fill_busy <= M - FILL_RESERVE)
+  else $error("lt_mshr_chk: %0d fill MSHRs in one bank in %m", fill_busy);
+
+  a_fill_silent :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      tp_mshr_cpl_t4 && model_fill[tp_mshr_cpl_idx_t4] |-> !mshr_cpl_respond)
+  else $error("lt_mshr_chk: fill MSHR answered a core in %m");
+
   // Allocate only a free MSHR, merge only where allowed
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n || !clocked)

@@ -20,7 +20,11 @@ module lt_tagpipe_chk #(
     parameter int TAG_ENTRY_W = 32,
     parameter int CORE_W = 2,
     parameter int SLOT_W = 4,
-    parameter int NUM_SLOTS = 16
+    parameter int NUM_SLOTS = 16,
+    parameter int PART_W = 3,
+    parameter int FILL_SOURCES = 1,
+    parameter int FILL_SHARE = 2,
+    parameter int FILL_AGE_MAX = 256
 ) (
     input logic clk,
     input logic rst_n,
@@ -86,7 +90,34 @@ module lt_tagpipe_chk #(
     input logic wake_first,
     input logic urgent_taken,
     input logic urgent_request,
-    input logic snoop_hold
+    input logic snoop_hold,
+    input logic fill_push,
+    input logic [PART_W-1:0] fill_push_part,
+    input logic [FILL_SOURCES*NUM_CORES-1:0] fill_entry_valid,
+    input logic [FILL_SOURCES*NUM_CORES-1:0] fill_entry_new,
+    input logic [FILL_SOURCES*NUM_CORES-1:0] fill_entry_taken,
+    input logic [FILL_SOURCES*NUM_CORES-1:0] fill_entry_aged,
+    input logic [FILL_SOURCES*NUM_CORES-1:0] fill_entry_rejected,
+    input logic [NUM_CORES-1:0] fill_qdrop,
+    input logic fill_evt_valid,
+    input logic [PART_W-1:0] fill_evt_part,
+    input logic [3:0] fill_stage,
+    input logic [4*PART_W-1:0] fill_stage_part,
+    input logic fill_alloc_t4,
+    input logic fill_in_tag,
+    input logic fill_in_mshr,
+    input logic fill_in_wbb,
+    input logic fill_in_parked,
+    input logic fill_in_snoop,
+    input logic fill_no_reserve,
+    input logic fill_no_share,
+    input logic fill_no_way,
+    input logic fill_no_wbb,
+    input logic tp_mshr_merge_t4,
+    input logic [MSHR_W-1:0] tp_mshr_merge_idx_t4,
+    input logic park_on_mshr_t4,
+    input logic park_store_t4,
+    input logic [MSHR_W-1:0] park_mshr_t4
 );
 
   // Select nothing before the init sweep ends
@@ -368,6 +399,182 @@ module lt_tagpipe_chk #(
   c_snoop_probing :
   cover property (@(posedge clk) disable iff (!rst_n) snp_busy != '0);
 
+  // Internal fills
+  localparam int FillEntries = FILL_SOURCES * NUM_CORES;
+  localparam int LiveMax = FILL_SOURCES + 6;
+  localparam int AgeW = $clog2(FILL_AGE_MAX + 2);
+
+  // Keep the fill MSHRs of each partition from the allocations and completion passes
+  logic [MSHRS-1:0] fill_mshr;
+  int fill_count[NUM_CORES];
+  logic [PART_W-1:0] fill_mshr_part[MSHRS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_mshr <= '0;
+      for (int part = 0; part < NUM_CORES; part++) fill_count[part] <= 0;
+    end else begin
+      if (tp_mshr_cpl_t4 && fill_mshr[tp_mshr_cpl_idx_t4]) begin
+        fill_mshr[tp_mshr_cpl_idx_t4] <= 1'b0;
+        fill_count[fill_mshr_part[tp_mshr_cpl_idx_t4]] <=
+            fill_count[fill_mshr_part[tp_mshr_cpl_idx_t4]] - 1;
+      end
+      if (tp_mshr_alloc_t4) fill_mshr[tp_mshr_alloc_idx_t4] <= fill_alloc_t4;
+      if (fill_alloc_t4) begin
+        fill_mshr_part[tp_mshr_alloc_idx_t4] <= fill_stage_part[3*PART_W+:PART_W];
+        fill_count[fill_stage_part[3*PART_W+:PART_W]] <=
+            fill_count[fill_stage_part[3*PART_W+:PART_W]] + 1 -
+            ((tp_mshr_cpl_t4 && fill_mshr[tp_mshr_cpl_idx_t4] &&
+              fill_mshr_part[tp_mshr_cpl_idx_t4] == fill_stage_part[3*PART_W+:PART_W]) ? 1 : 0);
+      end
+    end
+  end
+
+  // Follow every pushed fill of each partition until its outcome is reported
+  // A fill is live from its push until its queue drop or its T4 outcome leaves the bank. It is
+  // then in the queue, in a queue drop reported in the next cycle, in T1 to T4, or in the T5
+  // outcome register, so a partition with none of these has no live fill.
+  int live[NUM_CORES];
+  logic [NUM_CORES-1:0] fill_quiet;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int part = 0; part < NUM_CORES; part++) live[part] <= 0;
+    end else begin
+      for (int part = 0; part < NUM_CORES; part++) begin
+        live[part] <= live[part] + ((fill_push && int'(fill_push_part) == part) ? 1 : 0) -
+            (fill_qdrop[part] ? 1 : 0) - ((fill_evt_valid && int'(fill_evt_part) == part) ? 1 : 0);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int part = 0; part < NUM_CORES; part++) begin
+      fill_quiet[part] = !fill_qdrop[part] && !(fill_evt_valid && int'(fill_evt_part) == part);
+      for (int source = 0; source < FILL_SOURCES; source++) begin
+        if (fill_entry_valid[source*NUM_CORES+part]) fill_quiet[part] = 1'b0;
+      end
+      for (int stage = 0; stage < 4; stage++) begin
+        if (fill_stage[stage] && int'(fill_stage_part[stage*PART_W+:PART_W]) == part)
+          fill_quiet[part] = 1'b0;
+      end
+    end
+  end
+
+  generate
+    for (genvar part = 0; part < NUM_CORES; part++) begin : g_fill_part
+      a_fill_one_outcome :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          live[part] >= 0 && live[part] <= LiveMax && (fill_quiet[part] -> live[part] == 0))
+      else
+        $error(
+            "lt_tagpipe_chk: partition %0d has %0d fills without an outcome in %m", part, live[part]
+        );
+    end
+  endgenerate
+
+  // Count how long each queue entry has waited since its push
+  logic [AgeW-1:0] fill_waited[FillEntries];
+
+  generate
+    for (genvar entry = 0; entry < FillEntries; entry++) begin : g_fill_entry
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) fill_waited[entry] <= '0;
+        else if (fill_entry_new[entry]) fill_waited[entry] <= AgeW'(2);
+        else if (fill_entry_valid[entry] && int'(fill_waited[entry]) <= FILL_AGE_MAX)
+          fill_waited[entry] <= fill_waited[entry] + 1'b1;
+      end
+
+      a_fill_age :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fill_entry_valid[entry] && !fill_entry_new[entry] |-> int'(fill_waited[entry]) <= FILL_AGE_MAX)
+      else
+        $error("lt_tagpipe_chk: fill entry %0d older than %0d cycles in %m", entry, FILL_AGE_MAX);
+
+      a_fill_age_drop :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fill_entry_aged[entry] |-> int'(fill_waited[entry]) == FILL_AGE_MAX)
+      else $error("lt_tagpipe_chk: fill entry %0d dropped before its age in %m", entry);
+    end
+  endgenerate
+
+  // Never take a fill MSHR for a partition at its share while another partition's fill waits
+  logic fill_other_wait;
+
+  always_comb begin
+    fill_other_wait = 1'b0;
+    for (int entry = 0; entry < FillEntries; entry++) begin
+      if (fill_entry_valid[entry] && (entry % NUM_CORES) != int'(fill_stage_part[3*PART_W+:PART_W]))
+        fill_other_wait = 1'b1;
+    end
+  end
+
+  a_fill_share :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_alloc_t4 |-> !(fill_count[fill_stage_part[3*PART_W+:PART_W]] >= FILL_SHARE &&
+                          fill_other_wait))
+  else
+    $error(
+        "lt_tagpipe_chk: partition %0d took a fill MSHR beyond its share in %m",
+        fill_stage_part[3*PART_W+:PART_W]
+    );
+
+  // Cover the fill outcomes and the requests that meet a fill MSHR
+  c_fill_allocated :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_alloc_t4);
+
+  c_fill_present_tag :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_stage[3] && fill_in_tag);
+
+  c_fill_present_mshr :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_stage[3] && fill_in_mshr);
+
+  c_fill_present_wbb :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_stage[3] && fill_in_wbb);
+
+  c_fill_present_parked :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_stage[3] && fill_in_parked);
+
+  c_fill_present_snoop :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_stage[3] && fill_in_snoop);
+
+  logic fill_absent_t4;
+  assign fill_absent_t4 = fill_stage[3] &&
+      !(fill_in_tag || fill_in_mshr || fill_in_wbb || fill_in_parked || fill_in_snoop);
+
+  c_fill_drop_reserve :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_absent_t4 && fill_no_reserve);
+
+  c_fill_drop_share :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fill_absent_t4 && !fill_no_reserve && fill_no_share);
+
+  c_fill_drop_way :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fill_absent_t4 && !fill_no_reserve && !fill_no_share && fill_no_way);
+
+  c_fill_drop_wbb :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fill_absent_t4 && !fill_no_reserve && !fill_no_share && !fill_no_way && fill_no_wbb);
+
+  c_fill_age_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_entry_aged != '0);
+
+  c_fill_push_full :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_entry_rejected != '0);
+
+  c_fill_store_merged :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tp_mshr_merge_t4 && fill_mshr[tp_mshr_merge_idx_t4]);
+
+  c_fill_store_parked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      park_on_mshr_t4 && park_store_t4 && fill_mshr[park_mshr_t4]);
+
+  c_fill_read_parked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      park_on_mshr_t4 && !park_store_t4 && fill_mshr[park_mshr_t4]);
+
 endmodule
 
 bind lt_tagpipe lt_tagpipe_chk #(
@@ -387,7 +594,11 @@ bind lt_tagpipe lt_tagpipe_chk #(
     .TAG_ENTRY_W(TAG_ENTRY_W),
     .CORE_W(CORE_W),
     .SLOT_W(SLOT_W),
-    .NUM_SLOTS(NUM_SLOTS)
+    .NUM_SLOTS(NUM_SLOTS),
+    .PART_W(PART_W),
+    .FILL_SOURCES(FILL_SOURCES),
+    .FILL_SHARE(FILL_SHARE),
+    .FILL_AGE_MAX(FILL_AGE_MAX)
 ) u_lt_tagpipe_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -433,7 +644,8 @@ bind lt_tagpipe lt_tagpipe_chk #(
     .tag_wr_row_t4(tag_wr_row_t4),
     .dop_array_t4(tp_dop_valid_t4 && tp_dop_kind_t4 != DOP_ACK && tp_dop_kind_t4 != DOP_UPG_GRANT),
     .tp_dop_way_t4(tp_dop_way_t4),
-    .miss_alloc_t4(valid_t4 && kind_t4 == OPK_REQ && alloc_t4 && alloc_kind_t4 == MSHR_MISS),
+    .miss_alloc_t4(valid_t4 && (kind_t4 == OPK_REQ || kind_t4 == OPK_FILL) && alloc_t4 &&
+                   alloc_kind_t4 == MSHR_MISS),
     .alloc_way_t4(alloc_way_t4),
     .new_taken_t0(sel_valid_t0 && sel_kind_t0 == OPK_REQ && !tp_wake_take),
     .sel_slot_t0(sel_slot_t0),
@@ -454,7 +666,39 @@ bind lt_tagpipe lt_tagpipe_chk #(
     .wake_first(u_arb.wake_first),
     .urgent_taken((u_arb.turn_first && u_arb.turn_taken) || (u_arb.wake_first && tp_wake_take)),
     .urgent_request(u_arb.urgent_hold),
-    .snoop_hold(u_arb.snoop_hold)
+    .snoop_hold(u_arb.snoop_hold),
+    .fill_push(bk_ifill_valid),
+    .fill_push_part(bk_ifill_part),
+    .fill_entry_valid(u_fill.valid_q),
+    .fill_entry_new(u_fill.new_q),
+    .fill_entry_taken(u_fill.taken),
+    .fill_entry_aged(u_fill.aged),
+    .fill_entry_rejected(u_fill.pushed & ~u_fill.accept),
+    .fill_qdrop(bk_ifill_qdrop),
+    .fill_evt_valid(bk_ifill_evt_valid),
+    .fill_evt_part(bk_ifill_evt_part),
+    .fill_stage({
+      valid_t4 && kind_t4 == OPK_FILL,
+      valid_t3 && kind_t3 == OPK_FILL,
+      valid_t2 && kind_t2 == OPK_FILL,
+      valid_t1 && kind_t1 == OPK_FILL
+    }),
+    .fill_stage_part({fill_part_t4, fill_part_t3, fill_part_t2, fill_part_t1}),
+    .fill_alloc_t4(fill_alloc_t4),
+    .fill_in_tag(u_decide.fill_in_tag),
+    .fill_in_mshr(u_decide.fill_in_mshr),
+    .fill_in_wbb(u_decide.fill_in_wbb),
+    .fill_in_parked(u_decide.fill_in_parked),
+    .fill_in_snoop(u_decide.fill_in_snoop),
+    .fill_no_reserve(u_decide.fill_no_reserve),
+    .fill_no_share(u_decide.fill_no_share),
+    .fill_no_way(u_decide.fill_no_way),
+    .fill_no_wbb(u_decide.fill_no_wbb),
+    .tp_mshr_merge_t4(tp_mshr_merge_t4),
+    .tp_mshr_merge_idx_t4(tp_mshr_merge_idx_t4),
+    .park_on_mshr_t4(tp_park_t4 && tp_park_wake_t4 == WAKE_MSHR),
+    .park_store_t4(rb_opcode[slot_t4*REQ_OP_W+:REQ_OP_W] == OP_WRITE_PARTIAL),
+    .park_mshr_t4(tp_park_mshr_t4)
 );
 
 /* verilator lint_on SYNCASYNCNET */
