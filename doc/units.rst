@@ -870,7 +870,7 @@ report of one cycle into the stash counters of its partition.
    * - ``bk_ifill_evt_valid``
      - out
      - 1
-     - pulse, a fill pass reached T4
+     - pulse in the cycle after a fill pass decided at T4
    * - ``bk_ifill_evt_outcome``
      - out
      - ``FILL_OUT_W``
@@ -882,10 +882,10 @@ report of one cycle into the stash counters of its partition.
    * - ``bk_ifill_qdrop``
      - out
      - ``NUM_CORES``
-     - pulse per partition, a fill of that partition was dropped in the queue
-       (entry full at its push, or 256 cycles waited). A push that meets its
-       entry's age drop in the same cycle takes the freed entry, so a bit
-       counts one drop
+     - pulse per partition in the cycle after a fill of that partition was
+       dropped in the queue (entry full at its push, or 256 cycles waited). A
+       push that meets its entry's age drop or its selection at T0 in the same
+       cycle takes the freed entry, so a bit counts one drop
    * - ``fab_stash_drop_valid``
      - from lt_fabric
      - 1
@@ -899,3 +899,117 @@ report of one cycle into the stash counters of its partition.
 lt_fabric raises protocol error cause ``PROT_STASH_BAD_PART`` on
 ``fab_prot_err`` with the snoop ID beside it, and lt_csr records it after
 every other cause of the same cycle.
+
+Bank fill path
+--------------
+
+The fill queue (lt_tp_fill) sits in lt_tagpipe beside the request buffer. It
+has one entry per source and partition, entry ``s * NUM_CORES + p``, which
+holds a line address and an age. In this release the stash is the only
+source (``FILL_SOURCES`` is 1), and a second source adds one more row of
+entries without changing the arbiter or the T4 row. A push goes to the stash
+entry of ``bk_ifill_part``. It is dropped when that entry is full, unless the
+entry is freed in the same cycle by its selection at T0 or by its age drop,
+in which case the push takes it. The age counts from zero in the cycle after
+the push, and the entry is dropped in the cycle in which it reaches
+``FILL_AGE_MAX`` - 1, which is the 256th cycle after the push, unless it is
+selected in that cycle. ``bk_ifill_qdrop`` reports both kinds of drop one
+cycle later.
+
+The T0 arbiter (lt_tp_arb) takes a fill only when it would take nothing else:
+after new requests and after maintenance and scrub passes that are not
+urgent, and never while the urgency hold is active or the directory recovery
+queue is short of room. Every other pass is chosen as before, so with the
+queue empty the arbiter selects exactly as in Release 1.0. Partitions take
+turns from a pointer that moves past the partition of each fill taken, and
+within a partition the lowest source goes first. An entry is held while its
+set is busy in T1 to T5 or in the data pipe, or has a request-buffer
+recovery, with the same check one cycle ahead that new requests use, so an
+entry pushed in the last cycle waits one cycle. A fill is not held for a
+snoop probe phase of its line, because T4 then finds the line present. A
+fill needs no credit and no response slot, and it carries its partition
+down the pipe in place of the request buffer's, so the victim choice at T3
+uses that partition's effective mask.
+
+At T4 the fill row of lt_tp_decide decides in this order:
+
+1. Present, when the line hits in any state, or the T1 lookups found an
+   MSHR, a WBB entry, a parked request or a snoop probe phase of the line.
+2. Dropped, when any of these holds: the room flag is low or no MSHR is free
+   for a new request, the share flag of the partition is set, the PLRU found
+   no way in the mask that is neither locked nor held by a snoop, or the
+   victim needs a WBB entry and none is free.
+3. Filled otherwise. The pass clears the victim way, sends a dirty or held
+   victim to the WBB with back-invalidation of its L1 copies, and allocates
+   an MSHR of kind ``MSHR_MISS`` with opcode ``OP_FILL``, which sends
+   READ_SHARED.
+
+The resource checks read registered flags only, to keep the row shallow
+for the clock. The replay queue (lt_replay) registers the room flag every
+cycle as the free MSHR count, less an allocation at T4 in that cycle, above
+the reserved count of the next cycle plus ``FILL_RESERVE``. MSHRs kept for
+woken requests or a directory recovery are counted as reserved. The flag
+leaves out MSHRs that are freed in the same cycle, so it can only refuse a
+fill that the exact count would allow. The fill queue counts the fill MSHRs
+of each partition from their allocation to their completion pass and
+registers two flags per partition: the count is at least ``FILL_SHARE``, and
+an entry of another partition is valid. The share rule drops the fill when
+both are set. Both flags are computed from the next state, so at T4 they
+describe the cycle of the decision.
+
+A fill MSHR has no primary target. It answers no core, and a WRITE_PARTIAL
+merges into it while its READ_SHARED has not been loaded into the read
+register, which turns the read into READ_UNIQUE. Later stores merge only
+into a fill whose read is already READ_UNIQUE, as into a miss of a store.
+Every other request that meets a fill MSHR parks on it and replays after the
+completion pass. The completion pass writes the tag with the named partition
+and the install state (M after a merged store, otherwise the grant), writes
+the directory with no L1 holder, updates the PLRU, acks the merged stores
+and sends COMP_ACK. The outcome leaves the bank on ``bk_ifill_evt_*`` in the
+cycle after T4. A fill that allocates over a valid victim is reported on
+``bk_evt_evict_*`` with the named partition, and a fill raises no
+``bk_evt_valid``, so the utility monitors and the hit and miss counters do
+not see it.
+
+The bank checkers hold these properties. They run in simulation in every
+bench that binds them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Property
+     - Checker
+     - Rule
+   * - ``a_fill_one_outcome``
+     - lt_tagpipe_chk
+     - every push of a partition is reported once, as a queue drop or a T4
+       outcome, and a partition with no fill in the queue, the pipe or the
+       outcome register has none outstanding
+   * - ``a_fill_age``, ``a_fill_age_drop``
+     - lt_tagpipe_chk
+     - no entry waits more than ``FILL_AGE_MAX`` cycles, and an age drop
+       comes exactly then
+   * - ``a_fill_share``
+     - lt_tagpipe_chk
+     - no fill MSHR for a partition that holds ``FILL_SHARE`` of them while
+       an entry of another partition is valid
+   * - ``a_fill_room``, ``a_fill_limit``
+     - lt_mshr_chk
+     - a fill allocates only with more than ``FILL_RESERVE`` unreserved MSHRs
+       free, and a bank never holds more than ``MSHRS_PER_BANK`` -
+       ``FILL_RESERVE`` fill MSHRs
+   * - ``a_fill_kept``, ``a_fill_silent``
+     - lt_mshr_chk
+     - a fill MSHR stays valid until its completion pass and sends no
+       response
+   * - ``a_alloc_in_mask``
+     - lt_alloc_chk
+     - a fill allocates inside the named partition's effective mask, as any
+       miss does
+
+Cover properties in lt_tagpipe_chk show a fill allocated, a fill present for
+each kind of match, a fill dropped at T4 for each reason in the order above,
+an age drop, a push onto a full entry, a store merged into a fill MSHR, and a
+store and a read parked on one. ``c_fill_alloc`` in lt_alloc_chk shows a fill
+allocated under a mask narrower than all ways.

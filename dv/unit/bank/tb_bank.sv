@@ -2312,6 +2312,68 @@ module tb_bank;
     wait_mshrs_idle;
   endtask
 
+  // Fill the WBB with dirty victims whose COMP is held, then meet it with fills
+  task automatic test_fill_wbb_cases;
+    logic [LA_W-1:0] parked_line = line_in_set(0, 430);
+    logic [LINE_W-1:0] store = {16{32'h5AFE_0003}};
+    logic [LINE_W/8-1:0] mask = '0;
+    int present = fill_outcomes[0][FILL_PRESENT];
+    int dropped = fill_outcomes[0][FILL_DROPPED];
+    int txn = 0;
+    $display("[%0d] test fills against a full WBB", cycle);
+    mask[16+:8] = '1;
+    for (int set = 0; set < 2; set++) begin
+      for (int tag = 0; tag < NUM_WAYS; tag++) begin
+        logic [  LA_W-1:0] addr = line_in_set(set, 400 + tag);
+        logic [LINE_W-1:0] merged = expected_line(addr);
+        for (int byte_index = 0; byte_index < LINE_W / 8; byte_index++) begin
+          if (mask[byte_index]) merged[byte_index*8+:8] = store[byte_index*8+:8];
+        end
+        golden[addr] = merged;
+        send(1, OP_WRITE_PARTIAL, txn % NUM_TXN, addr, store, mask);
+        wait_ack(1, txn % NUM_TXN);
+        txn++;
+      end
+    end
+    wait_mshrs_idle;
+    repeat (4 * COMP_LATENCY) @(posedge clk);
+
+    // Evict the dirty lines with reads whose victims wait for their COMP
+    comp_hold = 1'b1;
+    txn = 0;
+    for (int set = 0; set < SETS_PER_BANK && dut.ev_free_any; set++) begin
+      for (int tag = 0; tag < NUM_WAYS && dut.ev_free_any; tag++) begin
+        read_line(0, OP_RD_SHARED, txn, line_in_set(set, 410 + tag), GRANT_E);
+        txn++;
+      end
+    end
+    repeat (4) @(posedge clk);
+    check(!dut.ev_free_any, "every WBB entry holds a victim");
+
+    // A fill of a victim in the WBB is present, a fill with a held victim is dropped
+    push_fill(0, dut.u_evict.u_wbb.addr_q[0]);
+    wait_fill(0, fill_total(0) + 1);
+    check(fill_outcomes[0][FILL_PRESENT] == present + 1, "fill meeting a WBB entry is present");
+    push_fill(0, line_in_set(0, 420));
+    wait_fill(0, fill_total(0) + 1);
+    check(fill_outcomes[0][FILL_DROPPED] == dropped + 1, "fill with no free WBB entry dropped");
+
+    // A read that parks for a WBB entry makes a fill of its line present
+    send(1, OP_RD_SHARED, 20, parked_line, '0, '0);
+    repeat (20) @(posedge clk);
+    push_fill(0, parked_line);
+    wait_fill(0, fill_total(0) + 1);
+    check(fill_outcomes[0][FILL_PRESENT] == present + 2,
+          "fill meeting a parked request is present");
+    comp_hold = 1'b0;
+    wait_rsp(1, 20);
+    evict_line(1, 21, parked_line);
+    for (int index = 0; index < txn; index++) begin
+      evict_line(0, 22, line_in_set(index / NUM_WAYS, 410 + index % NUM_WAYS));
+    end
+    wait_mshrs_idle;
+  endtask
+
   task automatic test_way_disable;
     int wait_cycles;
     int tag_ce;
@@ -2476,6 +2538,7 @@ module tb_bank;
     test_fill_parked;
     test_fill_resources;
     test_fill_present_kinds;
+    test_fill_wbb_cases;
 
     repeat (20) @(posedge clk);
     if (failed != 0) $error("bank testbench saw %0d failed checks", failed);
