@@ -91,7 +91,14 @@ module lt_fabric (
     bk_snp_wake,
     fab_prot_err,
     fab_prot_fill_id,
-    fab_prot_comp_id
+    fab_prot_comp_id,
+    fab_prot_snp_id,
+    csr_stash_enable,
+    fab_ifill_valid,
+    fab_ifill_part,
+    fab_ifill_addr,
+    fab_stash_drop_valid,
+    fab_stash_drop_part
 );
   parameter NUM_CORES = 4;
   parameter NUM_WAYS = 16;
@@ -212,6 +219,13 @@ module lt_fabric (
   output wire [PROT_ERR_W-1:0] fab_prot_err;
   output wire [FTXN_W-1:0] fab_prot_fill_id;
   output wire [FTXN_W-1:0] fab_prot_comp_id;
+  output wire [SNP_ID_W-1:0] fab_prot_snp_id;
+  input wire [NUM_CORES-1:0] csr_stash_enable;
+  output wire [NUM_BANKS-1:0] fab_ifill_valid;
+  output wire [PART_W-1:0] fab_ifill_part;
+  output wire [LA_W-1:0] fab_ifill_addr;
+  output wire fab_stash_drop_valid;
+  output wire [PART_W-1:0] fab_stash_drop_part;
 
   // Return the fabric transaction ID of a bank resource
   function automatic [FTXN_W-1:0] fb_txn_id;
@@ -504,12 +518,16 @@ module lt_fabric (
   wire [SNP_ID_W-1:0] fb_st_rsp_id;
   wire fb_st_rsp_state;
   wire fb_st_rsp_data;
+  wire fb_st_rsp_stash;
+  wire [SNP_ENTRY_W-1:0] fb_st_rsp_entry;
 
   reg fb_srsp_valid_q;
   reg fb_srsp_kind_q;
   reg [FSRSP_ID_W-1:0] fb_srsp_id_q;
   reg fb_srsp_state_q;
   reg fb_srsp_data_q;
+  reg fb_srsp_stash_q;
+  reg [SNP_ENTRY_W-1:0] fb_srsp_entry_q;
   wire fb_srsp_load = fb_connected_q && (!fb_srsp_valid_q || fab_srsp_ready);
   wire [SRSP_SRC-1:0] fb_srsp_req = {fb_st_rsp_valid, bk_compack_valid};
   wire [SRSP_SRC-1:0] fb_srsp_grant;
@@ -554,6 +572,8 @@ module lt_fabric (
       fb_srsp_id_q <= {FSRSP_ID_W{1'b0}};
       fb_srsp_state_q <= FSRSP_STATE_I;
       fb_srsp_data_q <= 1'b0;
+      fb_srsp_stash_q <= 1'b0;
+      fb_srsp_entry_q <= {SNP_ENTRY_W{1'b0}};
     end else if (fb_srsp_load) begin
       fb_srsp_valid_q <= (fb_srsp_req != {SRSP_SRC{1'b0}});
       if (fb_srsp_grant[NUM_BANKS]) begin
@@ -561,11 +581,14 @@ module lt_fabric (
         fb_srsp_id_q <= fb_st_rsp_id;
         fb_srsp_state_q <= fb_st_rsp_state;
         fb_srsp_data_q <= fb_st_rsp_data;
+        fb_srsp_stash_q <= fb_st_rsp_stash;
+        fb_srsp_entry_q <= fb_st_rsp_entry;
       end else begin
         fb_srsp_kind_q <= FSRSP_COMP_ACK;
         fb_srsp_id_q <= {1'b0, fb_compack_txn};
         fb_srsp_state_q <= FSRSP_STATE_I;
         fb_srsp_data_q <= 1'b0;
+        fb_srsp_stash_q <= 1'b0;
       end
     end else if (fab_srsp_ready) begin
       fb_srsp_valid_q <= 1'b0;
@@ -577,6 +600,9 @@ module lt_fabric (
   assign fab_srsp_id = fb_srsp_id_q;
   assign fab_srsp_state = fb_srsp_state_q;
   assign fab_srsp_data = fb_srsp_data_q;
+
+  // Tell the tracker when a stash's answer has transferred
+  wire fb_st_stash_sent = fb_srsp_valid_q && fab_srsp_ready && fb_srsp_stash_q;
 
   // Fabric transactions in flight, for steering checks
   reg [NUM_BANKS*MSHRS_PER_BANK-1:0] fb_read_open_q;
@@ -733,7 +759,9 @@ module lt_fabric (
   assign fb_comp_entry = fb_comp_entry_q;
   assign fb_data_sent_valid = fb_data_sent_valid_q;
   assign fb_data_sent_entry = fb_data_sent_entry_q;
-  assign fab_prot_err = fb_prot_err_q;
+  wire fb_stash_bad_part;
+  assign fab_prot_err = fb_prot_err_q
+      | ({{(PROT_ERR_W - 1) {1'b0}}, fb_stash_bad_part} << PROT_STASH_BAD_PART);
   assign fab_prot_fill_id = fb_prot_fill_id_q;
   assign fab_prot_comp_id = fb_prot_comp_id_q;
 
@@ -755,6 +783,7 @@ module lt_fabric (
       .fab_snp_id(fab_snp_id),
       .fab_snp_addr(fab_snp_addr),
       .fab_snp_part(fab_snp_part),
+      .csr_stash_enable(csr_stash_enable),
       .fb_snp_valid(fb_snp_valid),
       .bk_snp_ready(bk_snp_ready),
       .fb_snp_entry(fb_snp_entry),
@@ -784,12 +813,23 @@ module lt_fabric (
       .fb_st_rsp_id(fb_st_rsp_id),
       .fb_st_rsp_state(fb_st_rsp_state),
       .fb_st_rsp_data(fb_st_rsp_data),
+      .fb_st_rsp_stash(fb_st_rsp_stash),
+      .fb_st_rsp_entry(fb_st_rsp_entry),
+      .fb_st_stash_sent(fb_st_stash_sent),
+      .fb_st_stash_sent_entry(fb_srsp_entry_q),
       .fb_st_dn_valid(fb_st_dn_valid),
       .fb_st_dn_ready(fb_st_dn_ready),
       .fb_st_dn_id(fb_st_dn_id),
       .fb_st_dn_beat(fb_st_dn_beat),
       .fb_st_dn_data(fb_st_dn_data),
-      .fb_st_dn_poison(fb_st_dn_poison)
+      .fb_st_dn_poison(fb_st_dn_poison),
+      .fb_ifill_valid(fab_ifill_valid),
+      .fb_ifill_part(fab_ifill_part),
+      .fb_ifill_addr(fab_ifill_addr),
+      .fb_stash_drop_valid(fab_stash_drop_valid),
+      .fb_stash_drop_part(fab_stash_drop_part),
+      .fb_stash_bad_part(fb_stash_bad_part),
+      .fb_stash_bad_id(fab_prot_snp_id)
   );
 
 endmodule

@@ -10,6 +10,7 @@ module lt_snoop_tracker (
     fab_snp_id,
     fab_snp_addr,
     fab_snp_part,
+    csr_stash_enable,
     fb_snp_valid,
     bk_snp_ready,
     fb_snp_entry,
@@ -39,12 +40,23 @@ module lt_snoop_tracker (
     fb_st_rsp_id,
     fb_st_rsp_state,
     fb_st_rsp_data,
+    fb_st_rsp_stash,
+    fb_st_rsp_entry,
+    fb_st_stash_sent,
+    fb_st_stash_sent_entry,
     fb_st_dn_valid,
     fb_st_dn_ready,
     fb_st_dn_id,
     fb_st_dn_beat,
     fb_st_dn_data,
-    fb_st_dn_poison
+    fb_st_dn_poison,
+    fb_ifill_valid,
+    fb_ifill_part,
+    fb_ifill_addr,
+    fb_stash_drop_valid,
+    fb_stash_drop_part,
+    fb_stash_bad_part,
+    fb_stash_bad_id
 );
   parameter NUM_CORES = 4;
   parameter NUM_WAYS = 16;
@@ -78,6 +90,7 @@ module lt_snoop_tracker (
   input wire [SNP_ID_W-1:0] fab_snp_id;
   input wire [LA_W-1:0] fab_snp_addr;
   input wire [PART_W-1:0] fab_snp_part;
+  input wire [NUM_CORES-1:0] csr_stash_enable;
   output wire [NUM_BANKS-1:0] fb_snp_valid;
   input wire [NUM_BANKS-1:0] bk_snp_ready;
   output wire [NUM_BANKS*SNP_ENTRY_W-1:0] fb_snp_entry;
@@ -107,12 +120,23 @@ module lt_snoop_tracker (
   output wire [SNP_ID_W-1:0] fb_st_rsp_id;
   output wire fb_st_rsp_state;
   output wire fb_st_rsp_data;
+  output wire fb_st_rsp_stash;
+  output wire [SNP_ENTRY_W-1:0] fb_st_rsp_entry;
+  input wire fb_st_stash_sent;
+  input wire [SNP_ENTRY_W-1:0] fb_st_stash_sent_entry;
   output wire fb_st_dn_valid;
   input wire fb_st_dn_ready;
   output wire [SNP_ID_W-1:0] fb_st_dn_id;
   output wire fb_st_dn_beat;
   output wire [BEAT_W-1:0] fb_st_dn_data;
   output wire [BEAT_WORDS-1:0] fb_st_dn_poison;
+  output wire [NUM_BANKS-1:0] fb_ifill_valid;
+  output wire [PART_W-1:0] fb_ifill_part;
+  output wire [LA_W-1:0] fb_ifill_addr;
+  output wire fb_stash_drop_valid;
+  output wire [PART_W-1:0] fb_stash_drop_part;
+  output wire fb_stash_bad_part;
+  output wire [SNP_ID_W-1:0] fb_stash_bad_id;
 
   // Entry state
   reg [SNP_ENTRIES-1:0] fb_valid_q;
@@ -132,6 +156,8 @@ module lt_snoop_tracker (
   reg [SNP_ENTRIES-1:0] fb_state_q;
   reg [SNP_ENTRIES*LINE_W-1:0] fb_buf_q;
   reg [SNP_ENTRIES*LINE_WORDS-1:0] fb_buf_poison_q;
+  reg [SNP_ENTRIES-1:0] fb_stash_q;
+  reg [SNP_ENTRIES*PART_W-1:0] fb_part_q;
 
   // Allocate the lowest free entry
   reg [SNP_ENTRIES-1:0] fb_alloc;
@@ -148,6 +174,11 @@ module lt_snoop_tracker (
 
   assign fab_snp_ready = fb_connected && (fb_valid_q != {SNP_ENTRIES{1'b1}});
   wire fb_accept = fab_snp_valid && fab_snp_ready;
+
+  // Sort the new snoop: a stash, or a lookup of SNP_SHARED or SNP_INV (type 3 acts as SNP_INV)
+  wire fb_new_stash = (fab_snp_type == FSNP_STASH);
+  wire fb_new_type = (fab_snp_type == FSNP_SHARED) ? SNP_SHARED : SNP_INV;
+  wire fb_new_bad_part = fb_new_stash && ({1'b0, fab_snp_part} >= NUM_CORES[PART_W:0]);
 
   // Hold the picked entry of each bank until the bank takes it
   wire [NUM_BANKS*SNP_ENTRIES-1:0] fb_pick;
@@ -248,6 +279,8 @@ module lt_snoop_tracker (
   reg [SNP_ID_W-1:0] fb_rsp_id_q;
   reg fb_rsp_state_q;
   reg fb_rsp_data_q;
+  reg fb_rsp_stash_q;
+  reg [SNP_ENTRY_W-1:0] fb_rsp_entry_q;
   wire fb_rsp_load = !fb_rsp_valid_q || fb_st_rsp_ready;
   wire [SNP_ENTRIES-1:0] fb_rsp_grant;
 
@@ -272,15 +305,21 @@ module lt_snoop_tracker (
   reg [SNP_ID_W-1:0] fb_rsp_pick_id;
   reg fb_rsp_pick_state;
   reg fb_rsp_pick_data;
+  reg fb_rsp_pick_stash;
+  reg [SNP_ENTRY_W-1:0] fb_rsp_pick_entry;
   always @(*) begin
     fb_rsp_pick_id = {SNP_ID_W{1'b0}};
     fb_rsp_pick_state = 1'b0;
     fb_rsp_pick_data = 1'b0;
+    fb_rsp_pick_stash = 1'b0;
+    fb_rsp_pick_entry = {SNP_ENTRY_W{1'b0}};
     for (entry = 0; entry < SNP_ENTRIES; entry = entry + 1) begin
       if (fb_rsp_grant[entry]) begin
         fb_rsp_pick_id = fb_rsp_pick_id | fb_id_q[entry*SNP_ID_W+:SNP_ID_W];
         fb_rsp_pick_state = fb_rsp_pick_state | fb_state_q[entry];
         fb_rsp_pick_data = fb_rsp_pick_data | fb_with_data_q[entry];
+        fb_rsp_pick_stash = fb_rsp_pick_stash | fb_stash_q[entry];
+        fb_rsp_pick_entry = fb_rsp_pick_entry | entry[SNP_ENTRY_W-1:0];
       end
     end
   end
@@ -291,11 +330,15 @@ module lt_snoop_tracker (
       fb_rsp_id_q <= {SNP_ID_W{1'b0}};
       fb_rsp_state_q <= 1'b0;
       fb_rsp_data_q <= 1'b0;
+      fb_rsp_stash_q <= 1'b0;
+      fb_rsp_entry_q <= {SNP_ENTRY_W{1'b0}};
     end else if (fb_rsp_load) begin
       fb_rsp_valid_q <= (fb_rsp_pending_q != {SNP_ENTRIES{1'b0}});
       fb_rsp_id_q <= fb_rsp_pick_id;
       fb_rsp_state_q <= fb_rsp_pick_state;
       fb_rsp_data_q <= fb_rsp_pick_data;
+      fb_rsp_stash_q <= fb_rsp_pick_stash;
+      fb_rsp_entry_q <= fb_rsp_pick_entry;
     end
   end
 
@@ -303,6 +346,74 @@ module lt_snoop_tracker (
   assign fb_st_rsp_id = fb_rsp_id_q;
   assign fb_st_rsp_state = fb_rsp_state_q;
   assign fb_st_rsp_data = fb_rsp_data_q;
+  assign fb_st_rsp_stash = fb_rsp_stash_q;
+  assign fb_st_rsp_entry = fb_rsp_entry_q;
+
+  // Push the fill or report the drop once a stash's answer has transferred
+  reg [PART_W-1:0] fb_sent_part;
+  reg [  LA_W-1:0] fb_sent_addr;
+  reg [BANK_W-1:0] fb_sent_bank;
+  always @(*) begin
+    fb_sent_part = {PART_W{1'b0}};
+    fb_sent_addr = {LA_W{1'b0}};
+    fb_sent_bank = {BANK_W{1'b0}};
+    for (entry = 0; entry < SNP_ENTRIES; entry = entry + 1) begin
+      if (fb_st_stash_sent_entry == entry[SNP_ENTRY_W-1:0]) begin
+        fb_sent_part = fb_part_q[entry*PART_W+:PART_W];
+        fb_sent_addr = fb_addr_q[entry*LA_W+:LA_W];
+        fb_sent_bank = fb_bank_q[entry*BANK_W+:BANK_W];
+      end
+    end
+  end
+
+  reg fb_sent_enabled;
+  integer enable_part;
+  always @(*) begin
+    fb_sent_enabled = 1'b0;
+    for (enable_part = 0; enable_part < NUM_CORES; enable_part = enable_part + 1) begin
+      if (fb_sent_part == enable_part[PART_W-1:0]) fb_sent_enabled = csr_stash_enable[enable_part];
+    end
+  end
+
+  wire fb_sent_good = fb_st_stash_sent && ({1'b0, fb_sent_part} < NUM_CORES[PART_W:0]);
+
+  reg [NUM_BANKS-1:0] fb_ifill_valid_q;
+  reg [PART_W-1:0] fb_ifill_part_q;
+  reg [LA_W-1:0] fb_ifill_addr_q;
+  reg fb_stash_drop_q;
+  reg fb_stash_bad_q;
+  reg [SNP_ID_W-1:0] fb_stash_bad_id_q;
+  integer push_bank;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fb_ifill_valid_q <= {NUM_BANKS{1'b0}};
+      fb_ifill_part_q <= {PART_W{1'b0}};
+      fb_ifill_addr_q <= {LA_W{1'b0}};
+      fb_stash_drop_q <= 1'b0;
+      fb_stash_bad_q <= 1'b0;
+      fb_stash_bad_id_q <= {SNP_ID_W{1'b0}};
+    end else begin
+      for (push_bank = 0; push_bank < NUM_BANKS; push_bank = push_bank + 1) begin
+        fb_ifill_valid_q[push_bank] <= fb_sent_good && fb_sent_enabled
+            && (fb_sent_bank == push_bank[BANK_W-1:0]);
+      end
+      fb_stash_drop_q <= fb_sent_good && !fb_sent_enabled;
+      if (fb_st_stash_sent) begin
+        fb_ifill_part_q <= fb_sent_part;
+        fb_ifill_addr_q <= fb_sent_addr;
+      end
+      fb_stash_bad_q <= fb_accept && fb_new_bad_part;
+      if (fb_accept) fb_stash_bad_id_q <= fab_snp_id;
+    end
+  end
+
+  assign fb_ifill_valid = fb_ifill_valid_q;
+  assign fb_ifill_part = fb_ifill_part_q;
+  assign fb_ifill_addr = fb_ifill_addr_q;
+  assign fb_stash_drop_valid = fb_stash_drop_q;
+  assign fb_stash_drop_part = fb_ifill_part_q;
+  assign fb_stash_bad_part = fb_stash_bad_q;
+  assign fb_stash_bad_id = fb_stash_bad_id_q;
 
   // Send one entry's two data beats back to back from its buffer
   reg fb_dn_busy_q;
@@ -442,8 +553,9 @@ module lt_snoop_tracker (
 
       wire fb_new = fb_accept && fb_alloc[slot];
       wire fb_dn_done = fb_dn_last && (fb_dn_entry_q == slot[SNP_ENTRY_W-1:0]);
+      wire fb_sent_here = fb_st_stash_sent && (fb_st_stash_sent_entry == slot[SNP_ENTRY_W-1:0]);
       wire fb_release = fb_valid_q[slot] && (fb_phase == PH_ANSWER) && !fb_rsp_pending_q[slot]
-          && !fb_dn_pending_q[slot];
+          && !fb_dn_pending_q[slot] && (!fb_stash_q[slot] || fb_sent_here);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -461,21 +573,26 @@ module lt_snoop_tracker (
           fb_dn_pending_q[slot] <= 1'b0;
           fb_with_data_q[slot] <= 1'b0;
           fb_state_q[slot] <= FSRSP_STATE_I;
+          fb_stash_q[slot] <= 1'b0;
+          fb_part_q[slot*PART_W+:PART_W] <= {PART_W{1'b0}};
         end else if (fb_new) begin
+          // A stash skips the bank and owes its answer at once
           fb_valid_q[slot] <= 1'b1;
-          fb_phase_q[slot*PHASE_W+:PHASE_W] <= PH_SEND;
+          fb_phase_q[slot*PHASE_W+:PHASE_W] <= fb_new_stash ? PH_ANSWER : PH_SEND;
           fb_kind_q[slot] <= SNP_KIND_LOOKUP;
-          fb_type_q[slot] <= fab_snp_type[0];
+          fb_type_q[slot] <= fb_new_type;
           fb_id_q[slot*SNP_ID_W+:SNP_ID_W] <= fab_snp_id;
           fb_bank_q[slot*BANK_W+:BANK_W] <= lt_bank_of(fab_snp_addr);
           fb_woken_q[slot] <= 1'b0;
           fb_probed_q[slot] <= 1'b0;
           fb_l1_dirty_q[slot] <= 1'b0;
           fb_rdata_seen_q[slot] <= 1'b0;
-          fb_rsp_pending_q[slot] <= 1'b0;
+          fb_rsp_pending_q[slot] <= fb_new_stash;
           fb_dn_pending_q[slot] <= 1'b0;
           fb_with_data_q[slot] <= 1'b0;
           fb_state_q[slot] <= FSRSP_STATE_I;
+          fb_stash_q[slot] <= fb_new_stash;
+          fb_part_q[slot*PART_W+:PART_W] <= fab_snp_part;
         end else if (fb_valid_q[slot]) begin
           // Record wakes and probe completions that may beat the lookup result
           if (fb_picked) begin
