@@ -19,6 +19,7 @@ module lt_csr (
     fab_prot_err,
     fab_prot_fill_id,
     fab_prot_comp_id,
+    fab_prot_snp_id,
     ig_prot_err_valid,
     ig_prot_err_id,
     csr_core_part,
@@ -37,6 +38,8 @@ module lt_csr (
     csr_counter_clear,
     csr_counter_freeze,
     cnt_value,
+    cnt_stash_value,
+    csr_stash_enable,
     csr_scrub_en,
     csr_scrub_interval,
     csr_ce_threshold,
@@ -86,6 +89,7 @@ module lt_csr (
 
   localparam EFF_MASK_W = NUM_BANKS * NUM_CORES * NUM_WAYS;
   localparam CNT_VALUE_W = NUM_CORES * PART_CNT_KINDS * PART_CNT_W;
+  localparam STASH_VALUE_W = NUM_CORES * STASH_CNT_KINDS * PART_CNT_W;
   localparam CE_VALUE_W = NUM_BANKS * NUM_WAYS * CE_COUNT_W;
   localparam CE_GROUP_W = 2;
   localparam INDEX_REG_W = 3;
@@ -113,6 +117,7 @@ module lt_csr (
   input wire [PROT_ERR_W-1:0] fab_prot_err;
   input wire [FTXN_W-1:0] fab_prot_fill_id;
   input wire [FTXN_W-1:0] fab_prot_comp_id;
+  input wire [SNP_ID_W-1:0] fab_prot_snp_id;
   input wire [NUM_CORES-1:0] ig_prot_err_valid;
   input wire [NUM_CORES*PRB_ID_W-1:0] ig_prot_err_id;
   output wire [NUM_CORES*PART_W-1:0] csr_core_part;
@@ -131,6 +136,8 @@ module lt_csr (
   output wire csr_counter_clear;
   output wire csr_counter_freeze;
   input wire [CNT_VALUE_W-1:0] cnt_value;
+  input wire [STASH_VALUE_W-1:0] cnt_stash_value;
+  output wire [NUM_CORES-1:0] csr_stash_enable;
   output wire csr_scrub_en;
   output wire [SCRUB_INTERVAL_W-1:0] csr_scrub_interval;
   output wire [CE_THRESHOLD_W-1:0] csr_ce_threshold;
@@ -192,6 +199,7 @@ module lt_csr (
   reg [MAINT_WAY_W-1:0] csr_maint_way_q;
   reg [MAINT_BANK_W-1:0] csr_maint_bank_q;
   reg csr_counter_freeze_q;
+  reg [NUM_CORES-1:0] csr_stash_enable_q;
 
   // APB phases
   wire csr_access = apb_psel && apb_penable;
@@ -234,6 +242,7 @@ module lt_csr (
   wire csr_sel_maint_setway = (csr_addr == REG_MAINT_SETWAY);
   wire csr_sel_maint_status = (csr_addr == REG_MAINT_STATUS);
   wire csr_sel_counter_ctrl = (csr_addr == REG_COUNTER_CTRL);
+  wire csr_sel_stash_ctrl = (csr_addr == REG_STASH_CTRL);
 
   // Decode indexed registers
   wire [INDEX_REG_W-1:0] csr_index = csr_addr[INDEX_REG_W+1:2];
@@ -250,6 +259,7 @@ module lt_csr (
   wire csr_sel_way_enable = (csr_addr[APB_ADDR_W-1:4] == REG_WAY_ENABLE_BASE[APB_ADDR_W-1:4]);
   wire csr_sel_counter = (csr_addr[APB_ADDR_W-1:7] == REG_PART_COUNTER_BASE[APB_ADDR_W-1:7]);
   wire csr_sel_ce_count = (csr_addr[APB_ADDR_W-1:6] == REG_CE_COUNT_BASE[APB_ADDR_W-1:6]);
+  wire csr_sel_stash_counter = (csr_addr[APB_ADDR_W-1:7] == REG_STASH_COUNTER_BASE[APB_ADDR_W-1:7]);
 
   wire csr_mapped = csr_sel_id || csr_sel_version || csr_sel_config || csr_sel_ctrl || csr_sel_status
       || csr_sel_irq_status || csr_sel_irq_enable || csr_sel_prot_status || csr_sel_prot_info
@@ -258,7 +268,7 @@ module lt_csr (
       || csr_sel_errlog_pop || csr_sel_maint_cmd || csr_sel_maint_lo || csr_sel_maint_hi
       || csr_sel_maint_setway || csr_sel_maint_status || csr_sel_counter_ctrl || csr_sel_core_part
       || csr_sel_override || csr_sel_floor || csr_sel_eff_mask || csr_sel_way_enable
-      || csr_sel_counter || csr_sel_ce_count;
+      || csr_sel_counter || csr_sel_ce_count || csr_sel_stash_ctrl || csr_sel_stash_counter;
 
   // Bank indices that the configuration has
   wire csr_way_bank_ok = ({1'b0, csr_enable_bank} < NUM_BANKS[BANK_REG_W:0]);
@@ -340,6 +350,7 @@ module lt_csr (
       csr_rdata_next[MAINT_STATUS_WRITEBACKS_LSB+:MAINT_STATUS_WRITEBACKS_W] = mnt_writebacks;
     end
     if (csr_sel_counter_ctrl) csr_rdata_next[COUNTER_FREEZE_BIT] = csr_counter_freeze_q;
+    if (csr_sel_stash_ctrl) csr_rdata_next[STASH_ENABLE_LSB+:NUM_CORES] = csr_stash_enable_q;
 
     // Per-core and per-partition registers
     for (part = 0; part < NUM_CORES; part = part + 1) begin
@@ -361,6 +372,11 @@ module lt_csr (
         if (csr_sel_counter && (csr_counter_part == part[INDEX_REG_W-1:0])
             && (csr_counter_kind == kind[1:0]))
           csr_rdata_next = cnt_value[(part*PART_CNT_KINDS+kind)*PART_CNT_W+:PART_CNT_W];
+      end
+      for (kind = 0; kind < STASH_CNT_KINDS; kind = kind + 1) begin
+        if (csr_sel_stash_counter && (csr_counter_part == part[INDEX_REG_W-1:0])
+            && (csr_counter_kind == kind[1:0]))
+          csr_rdata_next = cnt_stash_value[(part*STASH_CNT_KINDS+kind)*PART_CNT_W+:PART_CNT_W];
       end
     end
 
@@ -419,6 +435,7 @@ module lt_csr (
       csr_maint_way_q <= {MAINT_WAY_W{1'b0}};
       csr_maint_bank_q <= {MAINT_BANK_W{1'b0}};
       csr_counter_freeze_q <= 1'b0;
+      csr_stash_enable_q <= {NUM_CORES{1'b0}};
     end else begin
       if (csr_write) begin
         if (csr_sel_ctrl) begin
@@ -444,6 +461,7 @@ module lt_csr (
           csr_maint_bank_q <= csr_wdata[MAINT_BANK_LSB+:MAINT_BANK_W];
         end
         if (csr_sel_counter_ctrl) csr_counter_freeze_q <= csr_wdata[COUNTER_FREEZE_BIT];
+        if (csr_sel_stash_ctrl) csr_stash_enable_q <= csr_wdata[STASH_ENABLE_LSB+:NUM_CORES];
         for (core = 0; core < NUM_CORES; core = core + 1) begin
           if (csr_index == core[INDEX_REG_W-1:0]) begin
             if (csr_sel_core_part && ({1'b0, csr_wdata[CORE_PART_LSB+:CORE_PART_W]} < CORE_LIMIT))
@@ -475,6 +493,7 @@ module lt_csr (
   assign csr_floor = csr_floor_q;
   assign csr_epoch_len = csr_epoch_q;
   assign csr_counter_freeze = csr_counter_freeze_q;
+  assign csr_stash_enable = csr_stash_enable_q;
   assign csr_scrub_en = csr_scrub_en_q;
   assign csr_scrub_interval = csr_scrub_interval_q;
   assign csr_ce_threshold = csr_ce_threshold_q;
@@ -521,7 +540,8 @@ module lt_csr (
     csr_irq_set[IRQ_MAINT_DONE] = mnt_done_set;
   end
 
-  // Pick the error that PROT_ERR_INFO records: a fill beat, a COMP, a PACK of the lowest core, then a bank
+  // Pick the error that PROT_ERR_INFO records: a fill beat, a COMP, a PACK of the lowest core, a bank,
+  // then a stash
   reg [PROT_INFO_ID_W-1:0] csr_info_id;
   reg [PROT_INFO_CORE_W-1:0] csr_info_core;
   reg [PROT_INFO_CAUSE_W-1:0] csr_info_cause;
@@ -529,8 +549,15 @@ module lt_csr (
     csr_info_id = {PROT_INFO_ID_W{1'b0}};
     csr_info_core = {PROT_INFO_CORE_W{1'b0}};
     csr_info_cause = {PROT_INFO_CAUSE_W{1'b0}};
+    if (fab_prot_err[PROT_STASH_BAD_PART]) begin
+      csr_info_id = fab_prot_snp_id;
+      csr_info_cause = PROT_STASH_BAD_PART[PROT_INFO_CAUSE_W-1:0];
+    end
     for (source = PROT_ERR_W - 1; source >= 0; source = source - 1) begin
-      if (csr_bank_prot[source]) csr_info_cause = source[PROT_INFO_CAUSE_W-1:0];
+      if (csr_bank_prot[source]) begin
+        csr_info_id = {PROT_INFO_ID_W{1'b0}};
+        csr_info_cause = source[PROT_INFO_CAUSE_W-1:0];
+      end
     end
     for (source = NUM_CORES - 1; source >= 0; source = source - 1) begin
       if (ig_prot_err_valid[source]) begin

@@ -214,6 +214,10 @@ localparam MAINT_STATUS_REJECTED_BIT = 2;
 localparam MAINT_STATUS_WRITEBACKS_LSB = 16;
 localparam MAINT_STATUS_WRITEBACKS_W = 16;
 
+// STASH_CTRL fields: an enable bit per partition
+localparam STASH_ENABLE_LSB = 0;
+localparam STASH_ENABLE_W = 8;
+
 // COUNTER_CTRL bits
 localparam COUNTER_CLEAR_BIT = 0;
 localparam COUNTER_FREEZE_BIT = 1;
