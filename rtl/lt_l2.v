@@ -264,6 +264,7 @@ module lt_l2 (
   wire [PROT_ERR_W-1:0] fab_prot_err;
   wire [FTXN_W-1:0] fab_prot_fill_id;
   wire [FTXN_W-1:0] fab_prot_comp_id;
+  wire [SNP_ID_W-1:0] fab_prot_snp_id;
 
   // Snoop passes
   wire [NUM_BANKS-1:0] fb_snp_valid;
@@ -321,6 +322,9 @@ module lt_l2 (
   wire [NUM_BANKS*FILL_OUT_W-1:0] bk_ifill_evt_outcome;
   wire [NUM_BANKS*PART_W-1:0] bk_ifill_evt_part;
   wire [NUM_BANKS*NUM_CORES-1:0] bk_ifill_qdrop;
+  wire fab_stash_drop_valid;
+  wire [PART_W-1:0] fab_stash_drop_part;
+  wire [NUM_CORES-1:0] csr_stash_enable;
 
   // Maintenance passes into the banks
   wire [NUM_BANKS-1:0] bk_mnt_valid;
@@ -380,6 +384,7 @@ module lt_l2 (
   wire [NUM_BANKS*MASK_W-1:0] part_eff_mask;
   wire [APB_DATA_W-1:0] umon_drops;
   wire [NUM_CORES*PART_CNT_KINDS*PART_CNT_W-1:0] cnt_value;
+  wire [NUM_CORES*STASH_CNT_KINDS*PART_CNT_W-1:0] cnt_stash_value;
   wire [ERRLOG_COUNT_W-1:0] ras_errlog_count;
   wire ras_errlog_overflow;
   wire [APB_DATA_W-1:0] ras_errlog_data0;
@@ -420,6 +425,7 @@ module lt_l2 (
       .fab_prot_err(fab_prot_err),
       .fab_prot_fill_id(fab_prot_fill_id),
       .fab_prot_comp_id(fab_prot_comp_id),
+      .fab_prot_snp_id(fab_prot_snp_id),
       .ig_prot_err_valid(ig_prot_err_valid),
       .ig_prot_err_id(ig_prot_err_id),
       .csr_core_part(csr_core_part),
@@ -438,6 +444,8 @@ module lt_l2 (
       .csr_counter_clear(csr_counter_clear),
       .csr_counter_freeze(csr_counter_freeze),
       .cnt_value(cnt_value),
+      .cnt_stash_value(cnt_stash_value),
+      .csr_stash_enable(csr_stash_enable),
       .csr_scrub_en(csr_scrub_en),
       .csr_scrub_interval(csr_scrub_interval),
       .csr_ce_threshold(csr_ce_threshold),
@@ -681,9 +689,16 @@ module lt_l2 (
       .bk_evt_evict_valid(bk_evt_evict_valid),
       .bk_evt_evict_owner(bk_evt_evict_owner),
       .bk_evt_evict_part(bk_evt_evict_part),
+      .bk_ifill_evt_valid(bk_ifill_evt_valid),
+      .bk_ifill_evt_outcome(bk_ifill_evt_outcome),
+      .bk_ifill_evt_part(bk_ifill_evt_part),
+      .bk_ifill_qdrop(bk_ifill_qdrop),
+      .fab_stash_drop_valid(fab_stash_drop_valid),
+      .fab_stash_drop_part(fab_stash_drop_part),
       .csr_counter_clear(csr_counter_clear),
       .csr_counter_freeze(csr_counter_freeze),
-      .cnt_value(cnt_value)
+      .cnt_value(cnt_value),
+      .cnt_stash_value(cnt_stash_value)
   );
 
   // Core requests and probe acks
@@ -883,7 +898,14 @@ module lt_l2 (
       .bk_snp_wake(bk_snp_wake),
       .fab_prot_err(fab_prot_err),
       .fab_prot_fill_id(fab_prot_fill_id),
-      .fab_prot_comp_id(fab_prot_comp_id)
+      .fab_prot_comp_id(fab_prot_comp_id),
+      .fab_prot_snp_id(fab_prot_snp_id),
+      .csr_stash_enable(csr_stash_enable),
+      .fab_ifill_valid(fab_ifill_valid),
+      .fab_ifill_part(fab_ifill_part),
+      .fab_ifill_addr(fab_ifill_addr),
+      .fab_stash_drop_valid(fab_stash_drop_valid),
+      .fab_stash_drop_part(fab_stash_drop_part)
   );
 
   // Banks
@@ -1031,10 +1053,5 @@ module lt_l2 (
       );
     end
   endgenerate
-
-  // Stash pushes, not built yet
-  assign fab_ifill_valid = {NUM_BANKS{1'b0}};
-  assign fab_ifill_part  = {PART_W{1'b0}};
-  assign fab_ifill_addr  = {LA_W{1'b0}};
 
 endmodule

@@ -22,6 +22,7 @@
 #define LT_REG_PART_EPOCH             0x0A0u
 #define LT_REG_PART_STATUS            0x0A4u
 #define LT_REG_UMON_DROPS             0x0A8u
+#define LT_REG_STASH_CTRL             0x0ACu
 #define LT_REG_EFF_MASK_BASE          0x100u
 
 /* Reliability */
@@ -44,6 +45,7 @@
 #define LT_REG_PART_COUNTER_BASE      0x200u
 #define LT_REG_COUNTER_CTRL           0x280u
 #define LT_REG_CE_COUNT_BASE          0x300u
+#define LT_REG_STASH_COUNTER_BASE     0x400u
 
 /* Indexed registers */
 #define LT_REG_CORE_PART(core)        (LT_REG_CORE_PART_BASE + 4u * (core))
@@ -53,6 +55,7 @@
 #define LT_REG_WAY_ENABLE(bank)       (LT_REG_WAY_ENABLE_BASE + 4u * (bank))
 #define LT_REG_PART_COUNTER(part, kind) (LT_REG_PART_COUNTER_BASE + 16u * (part) + (kind))
 #define LT_REG_CE_COUNT(bank, way)    (LT_REG_CE_COUNT_BASE + 16u * (bank) + 4u * ((way) / 4u))
+#define LT_REG_STASH_COUNTER(part, kind) (LT_REG_STASH_COUNTER_BASE + 16u * (part) + (kind))
 
 /* Counter kinds */
 #define LT_CNT_HITS                   0x0u
@@ -60,9 +63,14 @@
 #define LT_CNT_EVICTED_BY_OTHERS      0x8u
 #define LT_CNT_EVICTED_OTHERS         0xCu
 
+/* Stash counter kinds */
+#define LT_CNT_STASH_FILLED           0x0u
+#define LT_CNT_STASH_PRESENT          0x4u
+#define LT_CNT_STASH_DROPPED          0x8u
+
 /* Register values */
 #define LT_ID_VALUE                   0x4C544C32u
-#define LT_VERSION_VALUE              0x00010000u
+#define LT_VERSION_VALUE              0x00010001u
 
 /* CONFIG */
 #define LT_CONFIG_CORES_SHIFT         0
@@ -124,6 +132,8 @@
 #define LT_PROT_PACK_NO_ENTRY_MASK    (1u << LT_PROT_PACK_NO_ENTRY_SHIFT)
 #define LT_PROT_FUP_BAD_BEAT_SHIFT    3
 #define LT_PROT_FUP_BAD_BEAT_MASK     (1u << LT_PROT_FUP_BAD_BEAT_SHIFT)
+#define LT_PROT_STASH_BAD_PART_SHIFT  4
+#define LT_PROT_STASH_BAD_PART_MASK   (1u << LT_PROT_STASH_BAD_PART_SHIFT)
 
 /* PROT_ERR_INFO */
 #define LT_PROT_INFO_ID_SHIFT         0
@@ -131,7 +141,7 @@
 #define LT_PROT_INFO_CORE_SHIFT       8
 #define LT_PROT_INFO_CORE_MASK        (0x7u << LT_PROT_INFO_CORE_SHIFT)
 #define LT_PROT_INFO_CAUSE_SHIFT      12
-#define LT_PROT_INFO_CAUSE_MASK       (0x3u << LT_PROT_INFO_CAUSE_SHIFT)
+#define LT_PROT_INFO_CAUSE_MASK       (0x7u << LT_PROT_INFO_CAUSE_SHIFT)
 #define LT_PROT_INFO_VALID_SHIFT      31
 #define LT_PROT_INFO_VALID_MASK       (1u << LT_PROT_INFO_VALID_SHIFT)
 
@@ -254,6 +264,11 @@
 #define LT_MAINT_STATUS_REJECTED_MASK (1u << LT_MAINT_STATUS_REJECTED_SHIFT)
 #define LT_MAINT_STATUS_WRITEBACKS_SHIFT 16
 #define LT_MAINT_STATUS_WRITEBACKS_MASK (0xFFFFu << LT_MAINT_STATUS_WRITEBACKS_SHIFT)
+
+/* STASH_CTRL */
+#define LT_STASH_ENABLE_SHIFT         0
+#define LT_STASH_ENABLE_MASK          (0xFFu << LT_STASH_ENABLE_SHIFT)
+#define LT_STASH_ENABLE(part)         (1u << (LT_STASH_ENABLE_SHIFT + (part)))
 
 /* COUNTER_CTRL */
 #define LT_COUNTER_CLEAR_SHIFT        0
