@@ -176,6 +176,7 @@ module lt_coh_chk #(
   logic ftxn_wb[bit [7:0]];
   logic [LA_W-1:0] snoop_addr[bit [7:0]];
   logic snoop_inv[bit [7:0]];
+  logic snoop_stash[bit [7:0]];
   int snoop_age[bit [7:0]];
 
   // Register state seen on APB
@@ -250,6 +251,7 @@ module lt_coh_chk #(
       ftxn_wb.delete();
       snoop_addr.delete();
       snoop_inv.delete();
+      snoop_stash.delete();
       snoop_age.delete();
       for (int core = 0; core < NUM_CORES; core++) begin
         for (int id = 0; id < NUM_TXN; id++) begin
@@ -432,10 +434,13 @@ module lt_coh_chk #(
       end
 
       // Take snoops and their answers
+      // A stash grants nothing and takes nothing away, so its answer leaves the home view alone.
+      // Type 3 acts as SNP_INV.
       if (fab_snp_valid && fab_snp_ready) begin
-        snoop_addr[fab_snp_id] = fab_snp_addr;
-        snoop_inv[fab_snp_id]  = fab_snp_type == SNP_INV;
-        snoop_age[fab_snp_id]  = 0;
+        snoop_addr[fab_snp_id]  = fab_snp_addr;
+        snoop_inv[fab_snp_id]   = fab_snp_type != FSNP_SHARED && fab_snp_type != FSNP_STASH;
+        snoop_stash[fab_snp_id] = fab_snp_type == FSNP_STASH;
+        snoop_age[fab_snp_id]   = 0;
       end
 
       // Age the open snoops
@@ -473,12 +478,14 @@ module lt_coh_chk #(
       if (fab_srsp_valid && fab_srsp_ready && fab_srsp_kind == FSRSP_SNP_RESP && snoop_addr.exists(
               fab_srsp_id
           )) begin
-        if (snoop_inv[fab_srsp_id] && fab_srsp_state == FSRSP_STATE_S) begin
+        if ((snoop_inv[fab_srsp_id] || snoop_stash[fab_srsp_id]) && fab_srsp_state == FSRSP_STATE_S) begin
           err_snoop_answer <= 1'b1;
-          $error("lt_coh_chk: SNP_INV %0d answered S", fab_srsp_id);
+          $error("lt_coh_chk: SNP_INV or SNP_STASH %0d answered S", fab_srsp_id);
         end
-        home_view[key(0, snoop_addr[fab_srsp_id])] = fab_srsp_state ? VIEW_S : VIEW_I;
-        check_line(snoop_addr[fab_srsp_id], "a snoop answer");
+        if (!snoop_stash[fab_srsp_id]) begin
+          home_view[key(0, snoop_addr[fab_srsp_id])] = fab_srsp_state ? VIEW_S : VIEW_I;
+          check_line(snoop_addr[fab_srsp_id], "a snoop answer");
+        end
         snoop_age.delete(fab_srsp_id);
       end
 

@@ -26,6 +26,7 @@ module lt_fabric_chk #(
     fab_snp_type,
     fab_snp_id,
     fab_snp_addr,
+    fab_snp_part,
     fab_srsp_valid,
     fab_srsp_ready,
     fab_srsp_kind,
@@ -51,15 +52,27 @@ module lt_fabric_chk #(
     fb_wb_out_valid,
     fb_wb_out_pop,
     fb_wb_in_ready,
-    fb_wb_take
+    fb_wb_take,
+    fab_prot_err,
+    fab_prot_snp_id,
+    csr_stash_enable,
+    fab_ifill_valid,
+    fab_ifill_part,
+    fab_ifill_addr,
+    fab_stash_drop_valid,
+    fab_stash_drop_part
 );
   /* verilator lint_off UNUSEDPARAM */
   `include "lt_defs.vh"
   `include "lt_params.vh"
+  `include "lt_hash.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int NUM_FTXN = 1 << FTXN_W;
   localparam int NUM_SNP_ID = 1 << SNP_ID_W;
+
+  // Cycles with FSRSP ready within which a stash's tracker entry is freed
+  localparam int STASH_FREE_BOUND = (SNP_ENTRIES + 1) * (NUM_BANKS + 1) + 4;
 
   input logic clk;
   input logic rst_n;
@@ -76,6 +89,7 @@ module lt_fabric_chk #(
   input logic [FSNP_TYPE_W-1:0] fab_snp_type;
   input logic [SNP_ID_W-1:0] fab_snp_id;
   input logic [LA_W-1:0] fab_snp_addr;
+  input logic [PART_W-1:0] fab_snp_part;
   input logic fab_srsp_valid;
   input logic fab_srsp_ready;
   input logic fab_srsp_kind;
@@ -102,6 +116,14 @@ module lt_fabric_chk #(
   input logic fb_wb_out_pop;
   input logic fb_wb_in_ready;
   input logic fb_wb_take;
+  input logic [PROT_ERR_W-1:0] fab_prot_err;
+  input logic [SNP_ID_W-1:0] fab_prot_snp_id;
+  input logic [NUM_CORES-1:0] csr_stash_enable;
+  input logic [NUM_BANKS-1:0] fab_ifill_valid;
+  input logic [PART_W-1:0] fab_ifill_part;
+  input logic [LA_W-1:0] fab_ifill_addr;
+  input logic fab_stash_drop_valid;
+  input logic [PART_W-1:0] fab_stash_drop_part;
 
   logic port_up;
   logic req_sent;
@@ -193,14 +215,14 @@ module lt_fabric_chk #(
   // The home node holds its snoop until taken
   // Keep the previous cycle in flops, because Verilator flagged held payloads as changed with $stable
   logic snp_held_wait;
-  logic [$bits({fab_snp_type, fab_snp_id, fab_snp_addr})-1:0] snp_held_prev;
+  logic [$bits({fab_snp_type, fab_snp_id, fab_snp_addr, fab_snp_part})-1:0] snp_held_prev;
   always_ff @(posedge clk) begin
     snp_held_wait <= fab_snp_valid && !fab_snp_ready;
-    snp_held_prev <= {fab_snp_type, fab_snp_id, fab_snp_addr};
+    snp_held_prev <= {fab_snp_type, fab_snp_id, fab_snp_addr, fab_snp_part};
   end
 
   a_snp_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked) snp_held_wait |-> fab_snp_valid && ({fab_snp_type, fab_snp_id, fab_snp_addr}) == snp_held_prev)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) snp_held_wait |-> fab_snp_valid && ({fab_snp_type, fab_snp_id, fab_snp_addr, fab_snp_part}) == snp_held_prev)
   else $error("lt_fabric_chk: FSNP not held before ready");
 
   // FDAT_DN beats of one line back to back
@@ -267,6 +289,100 @@ module lt_fabric_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !clocked)
       fab_srsp_valid && fab_srsp_kind == FSRSP_COMP_ACK |-> !fab_srsp_state && !fab_srsp_data)
   else $error("lt_fabric_chk: COMP_ACK with state or data set");
+
+  // A stash is answered I with no data
+  logic stash_taken;
+  logic [NUM_SNP_ID-1:0] stash_open;
+  assign stash_taken = snp_taken && fab_snp_type == FSNP_STASH;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stash_open <= '0;
+    else begin
+      if (snp_taken) stash_open[fab_snp_id] <= stash_taken;
+      if (srsp_sent && fab_srsp_kind == FSRSP_SNP_RESP)
+        stash_open[fab_srsp_id[SNP_ID_W-1:0]] <= 1'b0;
+    end
+  end
+
+  a_stash_answer_i :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      srsp_sent && fab_srsp_kind == FSRSP_SNP_RESP && stash_open[fab_srsp_id[SNP_ID_W-1:0]]
+      |-> fab_srsp_state == FSRSP_STATE_I && !fab_srsp_data)
+  else $error("lt_fabric_chk: stash %0d answered with state or data", fab_srsp_id);
+
+  a_stash_no_data :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      dn_sent && fab_dn_kind == FDN_SNOOP_DATA |-> !stash_open[fab_dn_id])
+  else $error("lt_fabric_chk: snoop data sent for stash %0d", fab_dn_id);
+
+  // A stash's tracker entry is freed within the bound of cycles with FSRSP ready
+  int stash_ready_cycles[SNP_ENTRIES];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < SNP_ENTRIES; slot++) stash_ready_cycles[slot] <= 0;
+    end else begin
+      for (int slot = 0; slot < SNP_ENTRIES; slot++) begin
+        if (stash_taken && u_snoop_tracker.fb_alloc[slot]) stash_ready_cycles[slot] <= 0;
+        else if (fab_srsp_ready) stash_ready_cycles[slot] <= stash_ready_cycles[slot] + 1;
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < SNP_ENTRIES; slot++) begin : g_stash_free
+    a_stash_freed :
+    assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+        u_snoop_tracker.fb_valid_q[slot] && u_snoop_tracker.fb_stash_q[slot]
+        |-> stash_ready_cycles[slot] < STASH_FREE_BOUND)
+    else
+      $error(
+          "lt_fabric_chk: stash entry %0d held past %0d cycles of FSRSP ready",
+          slot,
+          STASH_FREE_BOUND
+      );
+  end
+
+  // A fill goes only to the line's bank, for a partition that exists and is enabled
+  logic [NUM_CORES-1:0] stash_enable_prev;
+  always_ff @(posedge clk) stash_enable_prev <= csr_stash_enable;
+
+  a_fill_push :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      fab_ifill_valid != '0 |-> $onehot(
+      fab_ifill_valid
+  ) && int'(fab_ifill_part) < NUM_CORES && stash_enable_prev[fab_ifill_part] &&
+      fab_ifill_valid[lt_bank_of(
+      fab_ifill_addr
+  )])
+  else
+    $error(
+        "lt_fabric_chk: fill push %b for partition %0d to a disabled partition or another bank",
+        fab_ifill_valid,
+        fab_ifill_part
+    );
+
+  a_stash_drop_part :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      fab_stash_drop_valid |-> int'(fab_stash_drop_part) < NUM_CORES && !stash_enable_prev[fab_stash_drop_part])
+  else $error("lt_fabric_chk: stash drop reported for partition %0d", fab_stash_drop_part);
+
+  // Every outcome belongs to an accepted stash
+  int stash_owed;
+  int stash_outcomes;
+  always_comb begin
+    stash_outcomes = int'(fab_ifill_valid != '0) + int'(fab_stash_drop_valid)
+        + int'(fab_prot_err[PROT_STASH_BAD_PART]);
+  end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stash_owed <= 0;
+    else stash_owed <= stash_owed + int'(stash_taken) - stash_outcomes;
+  end
+
+  a_stash_outcome_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) stash_outcomes <= stash_owed)
+  else $error("lt_fabric_chk: stash outcome without an accepted stash");
+
+  a_stash_owed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) stash_owed <= SNP_ENTRIES + 2)
+  else $error("lt_fabric_chk: %0d stashes accepted without an outcome", stash_owed);
 
   // Bank-side handshakes
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank

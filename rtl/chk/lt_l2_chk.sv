@@ -32,7 +32,9 @@ module lt_l2_chk #(
     umon_err_class,
     umon_err_bank,
     umon_err_way,
-    umon_err_word
+    umon_err_word,
+    bk_ifill_evt_valid,
+    bk_ifill_evt_part
 );
   /* verilator lint_off UNUSEDPARAM */
   `include "lt_defs.vh"
@@ -61,6 +63,8 @@ module lt_l2_chk #(
   input logic [BANK_W-1:0] umon_err_bank;
   input logic [WAY_W-1:0] umon_err_way;
   input logic [2:0] umon_err_word;
+  input logic [NUM_BANKS-1:0] bk_ifill_evt_valid;
+  input logic [NUM_BANKS*PART_W-1:0] bk_ifill_evt_part;
 
   // Check from the second edge on, since the design holds no known value before its first edge
   logic clocked;
@@ -119,6 +123,65 @@ module lt_l2_chk #(
         umon_err_way,
         umon_err_word
     );
+
+  // Stash counters fall only by a clear and hold while frozen
+  // The counters act on the clear and freeze that they delay alongside their reports.
+  localparam int STASH_COUNTERS = NUM_CORES * STASH_CNT_KINDS;
+  logic [STASH_COUNTERS*PART_CNT_W-1:0] stash_value;
+  logic [STASH_COUNTERS*PART_CNT_W-1:0] stash_value_prev;
+  logic stash_clear_prev;
+  logic stash_freeze_prev;
+  assign stash_value = u_counters.cnt_stash_value_q;
+  always_ff @(posedge clk) begin
+    stash_value_prev  <= stash_value;
+    stash_clear_prev  <= u_counters.cnt_stash_clear_q;
+    stash_freeze_prev <= u_counters.cnt_stash_freeze_q;
+  end
+
+  logic clocked_twice;
+  always_ff @(posedge clk or negedge l2_rst_n) begin
+    if (!l2_rst_n) clocked_twice <= 1'b0;
+    else clocked_twice <= 1'b1;
+  end
+
+  for (genvar counter = 0; counter < STASH_COUNTERS; counter++) begin : g_stash_counter
+    logic [PART_CNT_W-1:0] now_value;
+    logic [PART_CNT_W-1:0] prev_value;
+    assign now_value  = stash_value[counter*PART_CNT_W+:PART_CNT_W];
+    assign prev_value = stash_value_prev[counter*PART_CNT_W+:PART_CNT_W];
+
+    a_stash_counter_rises :
+    assert property (@(posedge clk) disable iff (!rst_n || !l2_rst_n || !clocked_twice)
+        !stash_clear_prev |-> now_value >= prev_value)
+    else
+      $error("lt_l2_chk: stash counter %0d fell from %0d to %0d", counter, prev_value, now_value);
+
+    a_stash_counter_frozen :
+    assert property (@(posedge clk) disable iff (!rst_n || !l2_rst_n || !clocked_twice)
+        stash_freeze_prev && !stash_clear_prev |-> now_value == prev_value)
+    else $error("lt_l2_chk: stash counter %0d moved while frozen", counter);
+
+    a_stash_counter_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n || !l2_rst_n || !clocked_twice)
+        stash_clear_prev |-> now_value == '0)
+    else $error("lt_l2_chk: stash counter %0d not cleared", counter);
+  end
+
+  // Two banks report outcomes of one partition in one cycle
+  logic fill_outcomes_meet;
+  always_comb begin
+    fill_outcomes_meet = 1'b0;
+    for (int first = 0; first < NUM_BANKS; first++) begin
+      for (int second = first + 1; second < NUM_BANKS; second++) begin
+        if (bk_ifill_evt_valid[first] && bk_ifill_evt_valid[second] &&
+            bk_ifill_evt_part[first*PART_W+:PART_W] == bk_ifill_evt_part[second*PART_W+:PART_W])
+          fill_outcomes_meet = 1'b1;
+      end
+    end
+  end
+
+  c_fill_outcomes_meet :
+  cover property (@(posedge clk) disable iff (!rst_n || !l2_rst_n) fill_outcomes_meet);
 
 endmodule
 

@@ -13,7 +13,32 @@ module lt_snoop_tracker_chk #(
 ) (
     clk,
     rst_n,
+    fb_connected,
+    fab_snp_valid,
     fab_snp_ready,
+    fab_snp_type,
+    fab_snp_id,
+    fab_snp_addr,
+    fab_snp_part,
+    csr_stash_enable,
+    fb_alloc,
+    fb_stash_q,
+    fb_part_q,
+    fb_addr_q,
+    fb_st_rsp_valid,
+    fb_st_rsp_state,
+    fb_st_rsp_data,
+    fb_st_rsp_stash,
+    fb_st_rsp_entry,
+    fb_st_stash_sent,
+    fb_st_stash_sent_entry,
+    fb_ifill_valid,
+    fb_ifill_part,
+    fb_ifill_addr,
+    fb_stash_drop_valid,
+    fb_stash_drop_part,
+    fb_stash_bad_part,
+    fb_stash_bad_id,
     fb_valid_q,
     fb_phase_q,
     fb_bank_q,
@@ -33,15 +58,42 @@ module lt_snoop_tracker_chk #(
   /* verilator lint_off UNUSEDPARAM */
   `include "lt_defs.vh"
   `include "lt_params.vh"
+  `include "lt_hash.vh"
   `include "lt_bank.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int PHASE_W = 3;
   localparam logic [PHASE_W-1:0] PH_WAIT_RESULT = 3'd1;
+  localparam logic [PHASE_W-1:0] PH_ANSWER = 3'd4;
 
   input logic clk;
   input logic rst_n;
+  input logic fb_connected;
+  input logic fab_snp_valid;
   input logic fab_snp_ready;
+  input logic [FSNP_TYPE_W-1:0] fab_snp_type;
+  input logic [SNP_ID_W-1:0] fab_snp_id;
+  input logic [LA_W-1:0] fab_snp_addr;
+  input logic [PART_W-1:0] fab_snp_part;
+  input logic [NUM_CORES-1:0] csr_stash_enable;
+  input logic [SNP_ENTRIES-1:0] fb_alloc;
+  input logic [SNP_ENTRIES-1:0] fb_stash_q;
+  input logic [SNP_ENTRIES*PART_W-1:0] fb_part_q;
+  input logic [SNP_ENTRIES*LA_W-1:0] fb_addr_q;
+  input logic fb_st_rsp_valid;
+  input logic fb_st_rsp_state;
+  input logic fb_st_rsp_data;
+  input logic fb_st_rsp_stash;
+  input logic [SNP_ENTRY_W-1:0] fb_st_rsp_entry;
+  input logic fb_st_stash_sent;
+  input logic [SNP_ENTRY_W-1:0] fb_st_stash_sent_entry;
+  input logic [NUM_BANKS-1:0] fb_ifill_valid;
+  input logic [PART_W-1:0] fb_ifill_part;
+  input logic [LA_W-1:0] fb_ifill_addr;
+  input logic fb_stash_drop_valid;
+  input logic [PART_W-1:0] fb_stash_drop_part;
+  input logic fb_stash_bad_part;
+  input logic [SNP_ID_W-1:0] fb_stash_bad_id;
   input logic [SNP_ENTRIES-1:0] fb_valid_q;
   input logic [SNP_ENTRIES*PHASE_W-1:0] fb_phase_q;
   input logic [SNP_ENTRIES*BANK_W-1:0] fb_bank_q;
@@ -76,6 +128,12 @@ module lt_snoop_tracker_chk #(
     assign pass_entry   = fb_snp_entry[bank*SNP_ENTRY_W+:SNP_ENTRY_W];
     assign result_entry = bk_snp_result_entry[bank*SNP_ENTRY_W+:SNP_ENTRY_W];
     assign rdata_entry  = bk_snp_rdata_entry[bank*SNP_ENTRY_W+:SNP_ENTRY_W];
+
+    // A stash never starts a bank lookup
+    a_stash_no_lookup :
+    assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+        fb_snp_valid[bank] |-> !fb_stash_q[pass_entry])
+    else $error("lt_snoop_tracker_chk: stash in entry %0d sent to bank %0d", pass_entry, bank);
 
     // A pass goes to the bank of its line and is held until taken
     a_pass_bank :
@@ -135,6 +193,125 @@ module lt_snoop_tracker_chk #(
   a_release_clean :
   assert property (@(posedge clk) disable iff (!rst_n || !clocked) (valid_prev & ~fb_valid_q & owed_prev) == '0)
   else $error("lt_snoop_tracker_chk: entry released with a response or data owed");
+
+  // Stashes
+  logic stash_taken;
+  logic stash_bad;
+  assign stash_taken = fab_snp_valid && fab_snp_ready && fab_snp_type == FSNP_STASH;
+  assign stash_bad   = int'(fab_snp_part) >= NUM_CORES;
+
+  // A stash entry only waits for its answer to transfer
+  for (genvar slot = 0; slot < SNP_ENTRIES; slot++) begin : g_stash_entry
+    a_stash_answer_phase :
+    assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+        fb_valid_q[slot] && fb_stash_q[slot] |-> fb_phase_q[slot*PHASE_W+:PHASE_W] == PH_ANSWER
+        && !fb_dn_pending_q[slot])
+    else $error("lt_snoop_tracker_chk: stash entry %0d left the answer phase", slot);
+
+    a_stash_taken_entry :
+    assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+        stash_taken && fb_alloc[slot] |=> fb_valid_q[slot] && fb_stash_q[slot] && fb_rsp_pending_q[slot]
+        && fb_part_q[slot*PART_W+:PART_W] == $past(
+        fab_snp_part
+    ) && fb_addr_q[slot*LA_W+:LA_W] == $past(
+        fab_snp_addr
+    ))
+    else $error("lt_snoop_tracker_chk: stash not held in entry %0d", slot);
+  end
+
+  // A stash is answered I with no data
+  a_stash_answer_i :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      fb_st_rsp_valid && fb_st_rsp_stash |-> !fb_st_rsp_state && !fb_st_rsp_data)
+  else $error("lt_snoop_tracker_chk: stash answered with state or data");
+
+  // The transfer of a stash's answer frees its entry
+  a_stash_sent_open :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      fb_st_stash_sent |-> fb_valid_q[fb_st_stash_sent_entry] && fb_stash_q[fb_st_stash_sent_entry]
+      && !fb_rsp_pending_q[fb_st_stash_sent_entry])
+  else
+    $error(
+        "lt_snoop_tracker_chk: stash answer sent for entry %0d that owes none",
+        fb_st_stash_sent_entry
+    );
+
+  a_stash_sent_frees :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      fb_st_stash_sent |=> !fb_valid_q[$past(
+      fb_st_stash_sent_entry
+  )])
+  else $error("lt_snoop_tracker_chk: stash entry kept after its answer");
+
+  // Each stash ends in one fill push, one drop report or one protocol error
+  logic sent_prev;
+  logic sent_good_prev;
+  logic sent_enabled_prev;
+  logic [PART_W-1:0] sent_part_prev;
+  logic [LA_W-1:0] sent_addr_prev;
+  logic bad_prev;
+  logic [SNP_ID_W-1:0] bad_id_prev;
+  always_ff @(posedge clk) begin
+    sent_prev <= fb_st_stash_sent;
+    sent_part_prev <= fb_part_q[fb_st_stash_sent_entry*PART_W+:PART_W];
+    sent_addr_prev <= fb_addr_q[fb_st_stash_sent_entry*LA_W+:LA_W];
+    sent_good_prev <= int'(fb_part_q[fb_st_stash_sent_entry*PART_W+:PART_W]) < NUM_CORES;
+    sent_enabled_prev <= csr_stash_enable[fb_part_q[fb_st_stash_sent_entry*PART_W+:PART_W]];
+    bad_prev <= stash_taken && stash_bad;
+    bad_id_prev <= fab_snp_id;
+  end
+
+  a_stash_push :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      sent_prev && sent_good_prev && sent_enabled_prev |-> $onehot(
+      fb_ifill_valid
+  ) && !fb_stash_drop_valid && fb_ifill_part == sent_part_prev && fb_ifill_addr == sent_addr_prev &&
+      fb_ifill_valid[lt_bank_of(
+      fb_ifill_addr
+  )])
+  else $error("lt_snoop_tracker_chk: enabled stash not pushed to its line's bank");
+
+  a_stash_drop :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      sent_prev && sent_good_prev && !sent_enabled_prev |-> fb_ifill_valid == '0 && fb_stash_drop_valid
+      && fb_stash_drop_part == sent_part_prev)
+  else $error("lt_snoop_tracker_chk: disabled stash not reported as dropped");
+
+  a_stash_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      !(sent_prev && sent_good_prev) |-> fb_ifill_valid == '0 && !fb_stash_drop_valid)
+  else $error("lt_snoop_tracker_chk: fill push or drop report without a stash answer");
+
+  a_stash_bad_part :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      fb_stash_bad_part == bad_prev && (!bad_prev || fb_stash_bad_id == bad_id_prev))
+  else $error("lt_snoop_tracker_chk: stash partition error not reported once with its snoop ID");
+
+  // Stash cases
+  c_stash_taken :
+  cover property (@(posedge clk) disable iff (!rst_n || !clocked) stash_taken);
+
+  c_stash_pushed :
+  cover property (@(posedge clk) disable iff (!rst_n || !clocked) fb_ifill_valid != '0);
+
+  c_stash_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n || !clocked) fb_stash_drop_valid);
+
+  c_stash_bad_part :
+  cover property (@(posedge clk) disable iff (!rst_n || !clocked) fb_stash_bad_part);
+
+  logic connected_prev;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) connected_prev <= 1'b0;
+    else connected_prev <= fb_connected;
+  end
+
+  c_stash_first_connected :
+  cover property (@(posedge clk) disable iff (!rst_n || !clocked) stash_taken && !connected_prev);
+
+  c_stash_beside_snoops :
+  cover property (@(posedge clk) disable iff (!rst_n || !clocked)
+      stash_taken && (fb_valid_q | fb_alloc) == '1 && (fb_valid_q & fb_stash_q) == '0);
 
 endmodule
 
