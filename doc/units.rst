@@ -840,8 +840,8 @@ lt_fabric pushes each enabled stash into the fill queue of its line's bank as
 a one-cycle pulse, which the bank always takes (a push that finds its
 partition's entry full is dropped there). Each bank reports the outcome of
 every fill to lt_csr: the T4 outcome of a fill pass, and the drops in the
-queue. lt_fabric reports the stashes it drops itself. lt_csr adds every
-report of one cycle into the stash counters of its partition.
+queue. lt_fabric reports the stashes it drops itself. lt_csr_counters adds
+every report of one cycle into the stash counters of its partition.
 
 .. list-table::
    :header-rows: 1
@@ -855,32 +855,34 @@ report of one cycle into the stash counters of its partition.
      - to lt_fabric
      - ``NUM_CORES``
      - level, ``STASH_CTRL.ENABLE``
-   * - ``bk_ifill_valid``
-     - in
-     - 1
-     - pulse, a fill is pushed
-   * - ``bk_ifill_part``
-     - in
+   * - ``fab_ifill_valid``
+     - from lt_fabric
+     - ``NUM_BANKS``
+     - pulse, a fill is pushed into bank *b* (bit *b*). At most one bit is
+       set. Each bank sees its own bit as ``bk_ifill_valid``
+   * - ``fab_ifill_part``
+     - from lt_fabric
      - ``PART_W``
-     - its partition, below ``NUM_CORES``
-   * - ``bk_ifill_addr``
-     - in
+     - its partition, below ``NUM_CORES``, as ``bk_ifill_part`` at every
+       bank
+   * - ``fab_ifill_addr``
+     - from lt_fabric
      - ``LA_W``
-     - its line address
+     - its line address, as ``bk_ifill_addr`` at every bank
    * - ``bk_ifill_evt_valid``
-     - out
+     - to lt_csr_counters
      - 1
      - pulse, a fill pass reached T4
    * - ``bk_ifill_evt_outcome``
-     - out
+     - to lt_csr_counters
      - ``FILL_OUT_W``
      - ``FILL_FILLED``, ``FILL_PRESENT`` or ``FILL_DROPPED``
    * - ``bk_ifill_evt_part``
-     - out
+     - to lt_csr_counters
      - ``PART_W``
      - partition of that fill
    * - ``bk_ifill_qdrop``
-     - out
+     - to lt_csr_counters
      - ``NUM_CORES``
      - pulse per partition, a fill of that partition was dropped in the queue
        (entry full at its push, or 256 cycles waited). A push that meets its
@@ -895,7 +897,60 @@ report of one cycle into the stash counters of its partition.
      - from lt_fabric
      - ``PART_W``
      - its partition
+   * - ``fab_prot_snp_id``
+     - from lt_fabric
+     - ``SNP_ID_W``
+     - snoop ID of the stash that sets ``PROT_STASH_BAD_PART`` on
+       ``fab_prot_err`` in the same cycle
 
-lt_fabric raises protocol error cause ``PROT_STASH_BAD_PART`` on
-``fab_prot_err`` with the snoop ID beside it, and lt_csr records it after
-every other cause of the same cycle.
+Stashes in the snoop tracker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The snoop tracker takes a ``SNP_STASH`` into the lowest free entry by the
+same ready rule as any snoop. The entry starts in the answer phase with its
+response owed, state I and no data, so it never offers a pass to a bank and
+never waits on one. It keeps the line address and ``fab_snp_part``. Types 0,
+1 and 3 start a bank lookup as before, and type 3 is looked up as
+``SNP_INV``.
+
+The stash's answer goes through the tracker's response register and the FSRSP
+register like any snoop response, and carries a stash flag and its entry
+number with it. An ordinary snoop frees its entry when its answer leaves the
+entry, but a stash keeps its entry until its answer transfers on FSRSP. In the
+cycle after that transfer the entry is free, and lt_fabric either pulses
+``fab_ifill_valid`` for the bank of ``lt_bank_of`` of the line (the tracker's
+own bank hash) or pulses ``fab_stash_drop_valid``. ``csr_stash_enable`` is
+sampled in the cycle of the transfer. A stash whose partition is
+``NUM_CORES`` or more sets ``PROT_STASH_BAD_PART`` on ``fab_prot_err`` with
+``fab_prot_snp_id`` in the cycle after its acceptance, and its answer then
+pushes and reports nothing. Every accepted stash therefore ends in exactly one
+push, drop report or protocol error.
+
+The tracker's response register serves its eight entries round-robin, and
+the FSRSP register serves the tracker and the COMP_ACKs of the
+``NUM_BANKS`` banks round-robin, so snoop responses and COMP_ACKs take turns.
+Ahead of a stash's answer there can be one response in the FSRSP register and
+at most eight tracker answers (the one in the response register and one from
+each other entry), each behind at most ``NUM_BANKS`` COMP_ACKs. You can
+therefore rely on this bound, which the fabric checker asserts:
+
+   A stash's tracker entry is free after at most
+   (``SNP_ENTRIES`` + 1) x (``NUM_BANKS`` + 1) + 4 cycles in which
+   ``fab_srsp_ready`` is high, counted from the cycle after its acceptance.
+   That is 49 cycles with four banks, 31 with two and 22 with one.
+
+The four cycles beyond the queue cover the two cycles after the connection in
+which the FSRSP register does not load yet, an empty response register that
+takes the answer first, and the cycle in which the entry is freed.
+
+Stash counters and protocol errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+lt_csr_counters registers every report, then registers each partition's
+step per counter (up to 2 x ``NUM_BANKS`` + 1 dropped reports in one cycle),
+and adds the step to the 32-bit counter in the third stage, stopping at the
+maximum. ``COUNTER_CTRL.CLEAR`` and ``FREEZE`` are delayed through the same
+stages, so each acts on the reports of its own cycle. A report shows in
+``STASH_COUNTER`` three cycles after its pulse. lt_csr records a
+``PROT_STASH_BAD_PART`` in ``PROT_ERR_INFO`` after every other cause of the
+same cycle, bank reports included.
