@@ -1,0 +1,1186 @@
+// Top-level tests: internal fills and stashing
+
+  // Fill read monitor
+  // A fabric read of a stashed line that no core uses is the read of a fill MSHR. It is counted from its FREQ
+  // transfer to its last fill beat, which lies inside the life of the MSHR, so the counts are lower bounds of the
+  // fill MSHRs a bank holds.
+  int fill_watch_part[addr_t];
+  bit fill_watch_demand[addr_t];
+  int fill_watch_open_part[int];
+  int fill_watch_open_bank[int];
+  bit fill_watch_check_reserve;
+  int fill_watch_fills[NUM_BANKS];
+  int fill_watch_fills_peak[NUM_BANKS];
+  int fill_watch_part_now[NUM_BANKS][MAX_CORES];
+  int fill_watch_part_peak[NUM_BANKS][MAX_CORES];
+  int fill_watch_demand_now[NUM_BANKS];
+  int fill_watch_demand_peak[NUM_BANKS];
+  int fill_watch_reads_peak[NUM_BANKS];
+  longint fill_watch_fill_reads;
+
+  // Request wait monitor
+  // A request is timed from its REQ transfer to the last transfer of its response, leaving out the cycles in
+  // which its own core refuses an offered response.
+  bit fill_watch_timing;
+  bit fill_watch_req_open[MAX_CORES][NUM_TXN];
+  longint fill_watch_req_start[MAX_CORES][NUM_TXN];
+  longint fill_watch_req_excused[MAX_CORES][NUM_TXN];
+  addr_t fill_watch_req_addr[MAX_CORES][NUM_TXN];
+  longint fill_watch_req_count;
+  longint fill_watch_req_worst;
+
+  // First connected cycle and first stash taken after a reset, and the cycle each stash was answered
+  longint fill_watch_connected = -1;
+  longint fill_watch_first_stash = -1;
+  addr_t fill_watch_stash_id[int];
+  longint fill_watch_answered[addr_t];
+
+  function automatic int fill_watch_in_flight();
+    int total;
+    total = 0;
+    for (int b = 0; b < NUM_BANKS; b++) total += fill_watch_fills[b];
+    return total;
+  endfunction
+
+  function automatic void fill_watch_clear();
+    fill_watch_fill_reads = 0;
+    fill_watch_req_count = 0;
+    fill_watch_req_worst = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      fill_watch_fills_peak[b] = fill_watch_fills[b];
+      fill_watch_demand_peak[b] = fill_watch_demand_now[b];
+      fill_watch_reads_peak[b] = fill_watch_fills[b] + fill_watch_demand_now[b];
+      for (int p = 0; p < MAX_CORES; p++) fill_watch_part_peak[b][p] = fill_watch_part_now[b][p];
+    end
+  endfunction
+
+  function automatic void fill_watch_close(int core, int txn);
+    longint taken;
+    if (!fill_watch_req_open[core][txn]) return;
+    fill_watch_req_open[core][txn] = 0;
+    taken = cycle - fill_watch_req_start[core][txn] - fill_watch_req_excused[core][txn];
+    fill_watch_req_count++;
+    if (taken > fill_watch_req_worst) fill_watch_req_worst = taken;
+    if (taken > 2000)
+      fail($sformatf("core %0d txn %0d to line %h took %0d counted cycles from acceptance to its response, above 2,000",
+                     core, txn, fill_watch_req_addr[core][txn], taken));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_watch_open_part.delete();
+      fill_watch_open_bank.delete();
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        fill_watch_fills[b] = 0;
+        fill_watch_demand_now[b] = 0;
+        for (int p = 0; p < MAX_CORES; p++) fill_watch_part_now[b][p] = 0;
+      end
+      for (int c = 0; c < MAX_CORES; c++)
+        for (int t = 0; t < NUM_TXN; t++) fill_watch_req_open[c][t] = 0;
+      fill_watch_connected = -1;
+      fill_watch_first_stash = -1;
+      fill_watch_stash_id.delete();
+    end else begin
+      if (fill_watch_connected < 0 && fab_coh_req && fab_coh_ack) fill_watch_connected = cycle;
+      if (fab_snp_valid && fab_snp_ready && fab_snp_type == FSNP_STASH) begin
+        if (fill_watch_first_stash < 0) fill_watch_first_stash = cycle;
+        fill_watch_stash_id[int'(fab_snp_id)] = fab_snp_addr;
+      end
+      if (fab_srsp_valid && fab_srsp_ready && fab_srsp_kind == FSRSP_SNP_RESP && fill_watch_stash_id.exists(int'(fab_srsp_id))) begin
+        fill_watch_answered[fill_watch_stash_id[int'(fab_srsp_id)]] = cycle;
+        fill_watch_stash_id.delete(int'(fab_srsp_id));
+      end
+
+      // Count fabric reads, fills and demand apart
+      if (fab_req_valid && fab_req_ready && (fab_req_opcode == FOP_READ_SHARED || fab_req_opcode == FOP_READ_UNIQUE)) begin
+        int txn;
+        int b;
+        txn = int'(fab_req_txn_id);
+        b = bank_of(fab_req_addr);
+        fill_watch_open_bank[txn] = b;
+        if (fill_watch_part.exists(fab_req_addr) && !fill_watch_demand.exists(fab_req_addr)) begin
+          int p;
+          p = fill_watch_part[fab_req_addr];
+          fill_watch_open_part[txn] = p;
+          fill_watch_fill_reads++;
+          fill_watch_fills[b]++;
+          fill_watch_part_now[b][p]++;
+          if (fill_watch_fills[b] > fill_watch_fills_peak[b]) fill_watch_fills_peak[b] = fill_watch_fills[b];
+          if (fill_watch_part_now[b][p] > fill_watch_part_peak[b][p]) fill_watch_part_peak[b][p] = fill_watch_part_now[b][p];
+          if (fill_watch_check_reserve && fill_watch_fills[b] > MSHRS_PER_BANK - FILL_RESERVE)
+            fail($sformatf("bank %0d has %0d fill reads in flight, above MSHRS_PER_BANK - FILL_RESERVE = %0d", b,
+                           fill_watch_fills[b], MSHRS_PER_BANK - FILL_RESERVE));
+        end else begin
+          fill_watch_open_part[txn] = -1;
+          fill_watch_demand_now[b]++;
+          if (fill_watch_demand_now[b] > fill_watch_demand_peak[b]) fill_watch_demand_peak[b] = fill_watch_demand_now[b];
+        end
+        if (fill_watch_fills[b] + fill_watch_demand_now[b] > fill_watch_reads_peak[b])
+          fill_watch_reads_peak[b] = fill_watch_fills[b] + fill_watch_demand_now[b];
+      end
+      if (fab_up_valid && fab_up_ready && fab_up_data_valid && fab_up_beat && fill_watch_open_part.exists(int'(fab_up_txn_id))) begin
+        int txn;
+        int b;
+        txn = int'(fab_up_txn_id);
+        b = fill_watch_open_bank[txn];
+        if (fill_watch_open_part[txn] >= 0) begin
+          fill_watch_fills[b]--;
+          fill_watch_part_now[b][fill_watch_open_part[txn]]--;
+        end else begin
+          fill_watch_demand_now[b]--;
+        end
+        fill_watch_open_part.delete(txn);
+        fill_watch_open_bank.delete(txn);
+      end
+
+      // Time every request of every core
+      if (fill_watch_timing) begin
+        for (int c = 0; c < NUM_CORES; c++)
+          if (core_rsp_valid[c] && !core_rsp_ready[c])
+            for (int t = 0; t < NUM_TXN; t++)
+              if (fill_watch_req_open[c][t]) fill_watch_req_excused[c][t]++;
+        for (int c = 0; c < NUM_CORES; c++) begin
+          if (core_req_valid[c] && core_req_ready[c]
+              && (core_req_opcode[c*REQ_OP_W +: REQ_OP_W] != OP_WRITE_BACK || !core_req_beat[c])) begin
+            int txn;
+            txn = int'(core_req_txn_id[c*TXN_W +: TXN_W]);
+            fill_watch_req_open[c][txn] = 1;
+            fill_watch_req_start[c][txn] = cycle;
+            fill_watch_req_excused[c][txn] = 0;
+            fill_watch_req_addr[c][txn] = core_req_addr[c*LA_W +: LA_W];
+          end
+          if (core_rsp_valid[c] && core_rsp_ready[c]) begin
+            if (core_rsp_data_valid[c] && core_rsp_beat[c]) fill_watch_close(c, int'(core_rsp_txn_id[c*TXN_W +: TXN_W]));
+            if (core_rsp_ack_valid[c]) fill_watch_close(c, int'(core_rsp_ack_txn_id[c*TXN_W +: TXN_W]));
+          end
+        end
+      end
+    end
+  end
+
+  // Tests are static methods, so that Verilator builds each as a function of its own instead of
+  // inlining every test into the one process that calls run_test
+  class lt_tests_fill extends lt_tb_steps;
+    static longint sent_base[MAX_CORES];
+    static longint demand_hits[MAX_CORES];
+    static longint demand_misses[MAX_CORES];
+
+    // Helpers
+
+    // Reset, enable stashing of every partition and start the counts of this test
+    static task fill_start();
+      reset_dut();
+      fill_mark();
+      stash_enable(8'hff);
+      $display("[%0d] stashing enabled for every partition, FILL_RESERVE %0d, FILL_SHARE %0d", cycle, FILL_RESERVE,
+               FILL_SHARE);
+    endtask
+
+    // Start the expected counts from zero, as a reset leaves them
+    static function void fill_mark();
+      for (int p = 0; p < MAX_CORES; p++) begin
+        sent_base[p] = (p < NUM_CORES) ? home.model.stashes_sent[p] : 0;
+        demand_hits[p] = 0;
+        demand_misses[p] = 0;
+      end
+    endfunction
+
+    static function addr_t fill_line(int bank, int set, int tag);
+      return make_addr(bank % NUM_BANKS, set % SETS_PER_BANK, tag);
+    endfunction
+
+    // Note a stash to a line, so the monitor knows its fill reads
+    static task fill_stash(addr_t a, int part, bit wait_answer = 1);
+      fill_watch_part[a] = part;
+      stash(a, part, wait_answer);
+    endtask
+
+    static task fill_counts(int part, output longint filled, output longint present, output longint dropped);
+      stash_counts(part, filled, present, dropped);
+    endtask
+
+    static task fill_expect(int part, longint filled, longint present, longint dropped, string what);
+      longint f;
+      longint pr;
+      longint d;
+      fill_counts(part, f, pr, d);
+      if (f != filled || pr != present || d != dropped)
+        fail($sformatf("%s: partition %0d stash counters filled %0d present %0d dropped %0d, expected %0d %0d %0d", what,
+                       part, f, pr, d, filled, present, dropped));
+    endtask
+
+    // Wait until the outcomes of a partition add up to a number
+    static task fill_wait_outcomes(int part, longint total, string what, int limit = 3000);
+      longint f;
+      longint pr;
+      longint d;
+      int waited;
+      waited = 0;
+      fill_counts(part, f, pr, d);
+      while (f + pr + d < total && waited < limit) begin
+        wait_cycles(4);
+        waited += 16;
+        fill_counts(part, f, pr, d);
+      end
+      if (f + pr + d < total)
+        fail($sformatf("%s: partition %0d has %0d stash outcomes after %0d cycles, expected %0d", what, part, f + pr + d,
+                       limit, total));
+    endtask
+
+    // Check that every stash sent ended in exactly one outcome of its partition
+    static task fill_check_sum(string what);
+      longint f;
+      longint pr;
+      longint d;
+      longint sent;
+      for (int p = 0; p < NUM_CORES; p++) begin
+        fill_counts(p, f, pr, d);
+        sent = home.model.stashes_sent[p] - sent_base[p];
+        $display("[%0d] %s: partition %0d sent %0d stashes, filled %0d, present %0d, dropped %0d", cycle, what, p, sent,
+                 f, pr, d);
+        if (f + pr + d != sent)
+          fail($sformatf("%s: partition %0d counts %0d stash outcomes for %0d stashes sent", what, p, f + pr + d, sent));
+      end
+    endtask
+
+    // Check HITS and MISSES of every partition against the counts the test expects
+    static task fill_check_demand(string what);
+      logic [31:0] value;
+      for (int p = 0; p < NUM_CORES; p++) begin
+        reg_read(REG_PART_COUNTER_BASE + PART_COUNTER_STRIDE * p + CNT_HITS, value);
+        if (value != demand_hits[p]) fail($sformatf("%s: HITS of partition %0d is %0d, expected %0d", what, p, value, demand_hits[p]));
+        reg_read(REG_PART_COUNTER_BASE + PART_COUNTER_STRIDE * p + CNT_MISSES, value);
+        if (value != demand_misses[p])
+          fail($sformatf("%s: MISSES of partition %0d is %0d, expected %0d", what, p, value, demand_misses[p]));
+      end
+    endtask
+
+    static task fill_expect_evictions(int part, longint by_others, longint others, string what);
+      logic [31:0] value;
+      reg_read(REG_PART_COUNTER_BASE + PART_COUNTER_STRIDE * part + CNT_EVICTED_BY_OTHERS, value);
+      if (value != by_others)
+        fail($sformatf("%s: EVICTED_BY_OTHERS of partition %0d is %0d, expected %0d", what, part, value, by_others));
+      reg_read(REG_PART_COUNTER_BASE + PART_COUNTER_STRIDE * part + CNT_EVICTED_OTHERS, value);
+      if (value != others)
+        fail($sformatf("%s: EVICTED_OTHERS of partition %0d is %0d, expected %0d", what, part, value, others));
+    endtask
+
+    // Read the L2 state, stored partition and way of a line; state I and way -1 when it is not in the tag array
+    static task fill_line_state(addr_t a, output int state, output int part, output int way);
+      logic [127:0] code;
+      line_way(a, way);
+      state = ST_I;
+      part = -1;
+      if (way < 0) return;
+      peek_code(ARR_TAG, bank_of(a), set_of(a), way, 0, code);
+      state = int'(code[TAG_STATE_LSB +: STATE_W]);
+      part = int'(code[TAG_PART_LSB +: PART_W]);
+    endtask
+
+    static task fill_expect_line(addr_t a, int state, int part, string what);
+      int seen_state;
+      int seen_part;
+      int way;
+      fill_line_state(a, seen_state, seen_part, way);
+      if (seen_state != state || (state != ST_I && seen_part != part))
+        fail($sformatf("%s: line %h is %s of partition %0d in the L2 (way %0d), expected %s of partition %0d", what, a,
+                       sname(seen_state), seen_part, way, sname(state), part));
+    endtask
+
+    static function int fill_reads(addr_t a, longint after = 0);
+      return count_since("READ_SHARED", a, -1, after) + count_since("READ_UNIQUE", a, -1, after);
+    endfunction
+
+    // Hold FREQ with a read of another line offered at its head, so reads queued behind it stay unsent
+    static task fill_block_freq(int core, addr_t blocker);
+      int waited;
+      freq_ready_pct = 0;
+      load(core, blocker);
+      waited = 0;
+      while (!(fab_req_valid && fab_req_addr == blocker) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!(fab_req_valid && fab_req_addr == blocker)) fail($sformatf("the read of line %h was never offered on FREQ", blocker));
+      demand_misses[core]++;
+    endtask
+
+    static task fill_release_freq();
+      freq_ready_pct = 100;
+    endtask
+
+    // Run a scrub pass in every cycle of every bank, which ranks above fills and keeps them in the fill queue
+    static task fill_scrub_flood(bit on);
+      reg_write(REG_SCRUB_CTRL, on ? ((1 << SCRUB_INTERVAL_LSB) | (1 << SCRUB_EN_BIT)) : (SCRUB_INTERVAL_RESET << SCRUB_INTERVAL_LSB));
+    endtask
+
+    static task fill_one_way(int part, int way);
+      reg_write(REG_CTRL, 1 << CTRL_PART_EN);
+      reg_write(REG_PART_OVERRIDE_BASE + PART_OVERRIDE_STRIDE * part, (1 << OVERRIDE_EN_BIT) | (1 << way));
+    endtask
+
+    // Load lines from a core and let the reference model check them
+    static task fill_read_back(addr_t lines[$], int core);
+      foreach (lines[i]) load(core, lines[i]);
+      wait_idle();
+    endtask
+
+    // Join tests
+
+    // Merge a WRITE_PARTIAL into a fill MSHR whose READ_SHARED waits behind another read on FREQ
+    static task test_fill_join_store_before();
+      addr_t line;
+      addr_t blocker;
+      int part;
+      int writer;
+      int other;
+      int reader;
+      longint start;
+      fill_start();
+      part = 1 % NUM_CORES;
+      writer = 0;
+      other = NUM_CORES - 1;
+      reader = (NUM_CORES > 2) ? 2 : 1;
+      for (int round = 0; round < 2; round++) begin
+        line = fill_line(round, 20 + round, 700 + round);
+        blocker = fill_line(round + 1, 30 + round, 710 + round);
+        $display("[%0d] round %0d: stash of line %h behind the read of line %h on FREQ", cycle, round, line, blocker);
+        fill_block_freq(other, blocker);
+        fill_stash(line, part);
+        fill_wait_outcomes(part, round + 1, "stash before the store");
+        fill_expect(part, round + 1, 0, 0, "fill MSHR allocated");
+        expect_int(fill_reads(line), 0, "fabric reads of the stashed line while FREQ is held");
+
+        // The store merges and is not acked before the fill
+        start = cycle;
+        partial(writer, line, round == 0 ? 64'h0000_0000_00ff_ff00 : 64'hff00_0000_0000_0000);
+        wait_event("REQ", line, writer, start);
+        wait_cycles(80);
+        expect_int(count_since("RSP_ACK", line, writer, start), 0, "acks of the merged store before the fill");
+        demand_misses[writer]++;
+        fill_release_freq();
+        wait_idle();
+
+        expect_int(count_events("READ_UNIQUE", line), 1, "READ_UNIQUE of the fill with a merged store");
+        expect_int(count_events("READ_SHARED", line), 0, "READ_SHARED of the fill with a merged store");
+        expect_int(count_events("RSP_ACK", line, writer), 1, "acks of the merged store");
+        expect_true(event_cycle("RSP_ACK", line, writer) > event_cycle("FILL", line), "store acked after the fill");
+        fill_expect_line(line, ST_M, part, "line after the merged store");
+        fill_expect(part, round + 1, 0, 0, "after the merged store");
+        fill_check_demand("after the merged store");
+
+        // The line holds the stored bytes over the I/O data, and later reads hit
+        load(reader, line);
+        wait_idle();
+        demand_hits[reader]++;
+        expect_int(fill_reads(line), 1, "fabric reads of the line after the read-back");
+        fill_check_demand("after the read-back");
+      end
+      fill_check_sum("fill_join_store_before");
+    endtask
+
+    // Hold a store that meets a fill MSHR whose READ_SHARED has gone out, and run it after the fill as a hit
+    static task test_fill_join_store_after();
+      addr_t line;
+      int part;
+      int writer;
+      int reader;
+      longint start;
+      fill_start();
+      part = NUM_CORES - 1;
+      writer = 0;
+      reader = 1;
+      for (int round = 0; round < 2; round++) begin
+        // Round 0 has the fill granted E, round 1 S, which the store must upgrade
+        home_grant_e = (round == 0) ? 100 : 0;
+        line = fill_line(round + 2, 40 + round, 720 + round);
+        $display("[%0d] round %0d: store behind the sent READ_SHARED of the fill of line %h, fill granted %s", cycle, round,
+                 line, round == 0 ? "E" : "S");
+        fill_hold[line] = 1;
+        start = cycle;
+        fill_stash(line, part);
+        wait_event("READ_SHARED", line, -1, start);
+        fill_wait_outcomes(part, round + 1, "stash with its read sent");
+        fill_expect(part, round + 1, 0, 0, "fill MSHR allocated");
+
+        start = cycle;
+        partial(writer, line, 64'h00ff_0000_0000_00f0);
+        wait_event("REQ", line, writer, start);
+        wait_cycles(80);
+        expect_int(count_since("RSP_ACK", line, writer, start), 0, "acks of the store before the fill");
+        expect_int(count_events("READ_UNIQUE", line), 0, "READ_UNIQUEs while the fill is held");
+        demand_misses[writer]++;
+        fill_hold.delete(line);
+        wait_idle();
+
+        expect_int(count_events("READ_SHARED", line), 1, "READ_SHARED of the fill");
+        expect_int(count_events("READ_UNIQUE", line), round, "READ_UNIQUEs of the store after the fill");
+        expect_int(count_events("RSP_ACK", line, writer), 1, "acks of the store");
+        expect_true(event_cycle("RSP_ACK", line, writer) > event_cycle("FILL", line), "store acked after the fill");
+        fill_expect_line(line, ST_M, part, "line after the store");
+        fill_check_demand("after the store");
+
+        load(reader, line);
+        wait_idle();
+        demand_hits[reader]++;
+        fill_check_demand("after the read-back");
+      end
+      home_grant_e = 50;
+      fill_expect(part, 2, 0, 0, "end of test");
+      fill_check_sum("fill_join_store_after");
+    endtask
+
+    // RD_SHARED and RD_UNIQUE that meet a fill MSHR before and after its READ_SHARED is sent
+    static task test_fill_join_read();
+      addr_t line;
+      addr_t blocker;
+      int part;
+      int reader;
+      int other;
+      bit sent;
+      bit unique_read;
+      int reads;
+      longint start;
+      fill_start();
+      part = 0;
+      other = NUM_CORES - 1;
+      for (int round = 0; round < 4; round++) begin
+        sent = round >= 2;
+        unique_read = round[0];
+        reader = 1 + (round % (NUM_CORES - 1));
+        if (reader == other && NUM_CORES > 2) reader = 1;
+        home_grant_e = (round == 1) ? 100 : (round == 3) ? 0 : 50;
+        line = fill_line(round, 50 + round, 730 + round);
+        $display("[%0d] round %0d: %s meets the fill MSHR of line %h %s its READ_SHARED is sent", cycle, round,
+                 unique_read ? "RD_UNIQUE" : "RD_SHARED", line, sent ? "after" : "before");
+        start = cycle;
+        if (sent) begin
+          fill_hold[line] = 1;
+          fill_stash(line, part);
+          wait_event("READ_SHARED", line, -1, start);
+        end else begin
+          blocker = fill_line(round + 1, 60 + round, 740 + round);
+          fill_block_freq(other, blocker);
+          fill_stash(line, part);
+        end
+        fill_wait_outcomes(part, round + 1, "stash before the read");
+        fill_expect(part, round + 1, 0, 0, "fill MSHR allocated");
+
+        // The read waits for the fill
+        start = cycle;
+        if (unique_read) store(reader, line);
+        else load(reader, line);
+        wait_event("REQ", line, reader, start);
+        wait_cycles(80);
+        expect_int(count_since("RSP_DATA", line, reader, start), 0, "responses before the fill");
+        demand_misses[reader]++;
+        if (sent) fill_hold.delete(line);
+        else fill_release_freq();
+        wait_idle();
+
+        // Only a fill granted S sends a READ_UNIQUE for the RD_UNIQUE
+        reads = (unique_read && event_value("FILL", line) == FUP_DATA_S) ? 1 : 0;
+        expect_int(count_events("READ_SHARED", line), 1, "READ_SHARED of the fill");
+        expect_int(count_events("READ_UNIQUE", line), reads, "READ_UNIQUEs after the fill");
+        expect_int(count_events("RSP_DATA", line, reader), 1, "data responses to the read");
+        expect_true(event_cycle("RSP_DATA", line, reader) > event_cycle("FILL", line), "read answered after the fill");
+        if (unique_read) expect_int(event_value("RSP_DATA", line, reader), GRANT_E, "grant of the RD_UNIQUE");
+        fill_check_demand("after the read");
+      end
+      home_grant_e = 50;
+      fill_expect(part, 4, 0, 0, "end of test");
+      fill_check_sum("fill_join_read");
+    endtask
+
+    // Present cases
+
+    // Hold a stash in the fill queue under scrub passes while a core fills the line, then let it find the line
+    static task present_tag_array(int part, int core, addr_t line, bit open_snoop);
+      longint f0;
+      longint p0;
+      longint d0;
+      longint f;
+      longint pr;
+      longint d;
+      longint start;
+      int state;
+      int line_part;
+      int way;
+      fill_counts(part, f0, p0, d0);
+      fill_scrub_flood(1);
+      wait_cycles(20);
+      start = cycle;
+      fill_stash(line, part);
+      load(core, line);
+      demand_misses[core]++;
+      wait_event("RSP_DATA", line, core, start, 240);
+      if (open_snoop) begin
+        // Keep an SNP_INV of the line in its probe phase
+        pack_hold[core] = 1;
+        peer(PEER_WRITE, line);
+        wait_event("PRB", line, core, start, 240);
+      end
+      fill_counts(part, f, pr, d);
+      if (f != f0 || pr != p0 || d != d0)
+        fail($sformatf("the scrub passes did not hold the stash of line %h in the fill queue, so the case was not reached",
+                       line));
+      fill_line_state(line, state, line_part, way);
+      if (!open_snoop && (state == ST_I || line_part != core))
+        fail($sformatf("line %h is %s of partition %0d before the stash's pass, expected the core's fill", line,
+                       sname(state), line_part));
+      fill_scrub_flood(0);
+      fill_wait_outcomes(part, f0 + p0 + d0 + 1, "stash meeting the line");
+      fill_expect(part, f0, p0 + 1, d0, open_snoop ? "stash meeting an open snoop" : "stash meeting the line in the tag array");
+      if (!open_snoop) fill_expect_line(line, state, line_part, "line after the stash found it");
+      pack_hold[core] = 0;
+      wait_idle();
+      expect_int(fill_reads(line, start), 1, "fabric reads of the line, the core's miss alone");
+    endtask
+
+    static task test_fill_present_cases();
+      addr_t line;
+      addr_t blocker;
+      addr_t victim;
+      addr_t held[$];
+      int part;
+      int other;
+      int core;
+      int way;
+      int count;
+      longint start;
+      fill_start();
+      home_grant_e = 0;
+      l1_sets = 64;
+      l1_ways = 4;
+      part = 1 % NUM_CORES;
+      core = 0;
+      other = NUM_CORES - 1;
+      count = 0;
+
+      // Line in the tag array, filled by a core while the stash waits
+      line = fill_line(0, 70, 800);
+      $display("[%0d] stash meets line %h in the tag array", cycle, line);
+      present_tag_array(part, core, line, 0);
+      count++;
+
+      // MSHR of a core miss whose read waits behind another read on FREQ
+      line = fill_line(1, 71, 801);
+      blocker = fill_line(2, 72, 802);
+      $display("[%0d] stash meets the MSHR of a core miss of line %h, read unsent", cycle, line);
+      fill_block_freq(other, blocker);
+      start = cycle;
+      load(core, line);
+      wait_event("REQ", line, core, start);
+      wait_cycles(40);
+      demand_misses[core]++;
+      fill_stash(line, part);
+      fill_wait_outcomes(part, count + 1, "stash meeting a core MSHR");
+      fill_expect(part, 0, count + 1, 0, "stash meeting a core MSHR");
+      fill_release_freq();
+      wait_idle();
+      expect_int(fill_reads(line, start), 1, "fabric reads of the line, the core's miss alone");
+      count++;
+
+      // Fill MSHR of an earlier stash of another partition
+      line = fill_line(2, 73, 803);
+      blocker = fill_line(3, 74, 804);
+      $display("[%0d] stash meets the fill MSHR of an earlier stash of line %h", cycle, line);
+      fill_block_freq(other, blocker);
+      start = cycle;
+      fill_stash(line, 0);
+      fill_wait_outcomes(0, 1, "first stash of the line");
+      fill_expect(0, 1, 0, 0, "first stash of the line");
+      fill_stash(line, part);
+      fill_wait_outcomes(part, count + 1, "second stash of the line");
+      fill_expect(part, 0, count + 1, 0, "stash meeting a fill MSHR");
+      fill_release_freq();
+      wait_idle();
+      expect_int(fill_reads(line, start), 1, "fabric reads of the line, the first fill alone");
+      fill_expect_line(line, ST_S, 0, "line filled once");
+      count++;
+
+      // WBB entry of a dirty line whose WRITE_BACK waits on FREQ for its COMP
+      victim = fill_line(3, 75, 805);
+      $display("[%0d] stash meets the WBB entry of dirty line %h", cycle, victim);
+      store(core, victim);
+      flush(core, victim);
+      wait_idle();
+      demand_misses[core]++;
+      freq_ready_pct = 0;
+      maint_line(MAINT_CLEAN_INV_ADDR, victim, 0);
+      for (int i = 0; i < 2000 && !(fab_req_valid && fab_req_addr == victim && fab_req_opcode == FOP_WRITE_BACK); i++)
+        @(posedge clk);
+      if (!(fab_req_valid && fab_req_addr == victim)) fail($sformatf("the WRITE_BACK of line %h was never offered on FREQ", victim));
+      start = cycle;
+      fill_stash(victim, part);
+      fill_wait_outcomes(part, count + 1, "stash meeting a WBB entry");
+      fill_expect(part, 0, count + 1, 0, "stash meeting a WBB entry");
+      fill_release_freq();
+      maint_wait();
+      wait_idle();
+      expect_int(fill_reads(victim, start), 0, "fabric reads of the line in the WBB");
+      expect_int(count_since("WRITE_BACK", victim, -1, start), 1, "WRITE_BACKs of the line");
+      fill_expect_line(victim, ST_I, 0, "line that left through the WBB");
+      count++;
+
+      // Request parked for want of an MSHR
+      line = fill_line(0, 76, 806);
+      $display("[%0d] stash meets a request of line %h parked for want of an MSHR", cycle, line);
+      held.delete();
+      for (int i = 0; i < MSHRS_PER_BANK; i++) begin
+        held.push_back(fill_line(0, 80 + i, 810 + i));
+        fill_hold[held[i]] = 1;
+        load(1 + i % (NUM_CORES - 1), held[i]);
+        demand_misses[1 + i % (NUM_CORES - 1)]++;
+      end
+      foreach (held[i]) wait_event("READ_SHARED", held[i]);
+      start = cycle;
+      load(core, line);
+      demand_misses[core]++;
+      wait_event("REQ", line, core, start);
+      wait_cycles(40);
+      expect_int(fill_reads(line, start), 0, "fabric reads of the parked request");
+      fill_stash(line, part);
+      fill_wait_outcomes(part, count + 1, "stash meeting a parked request");
+      fill_expect(part, 0, count + 1, 0, "stash meeting a parked request");
+      foreach (held[i]) fill_hold.delete(held[i]);
+      wait_idle();
+      expect_int(fill_reads(line, start), 1, "fabric reads of the line, the parked request alone");
+      count++;
+
+      // Open snoop of the line
+      line = fill_line(1, 77, 807);
+      $display("[%0d] stash meets an open snoop of line %h", cycle, line);
+      present_tag_array(part, core, line, 1);
+      count++;
+
+      // Read every line back from another core, then check the counters
+      fill_read_back('{fill_line(0, 70, 800), fill_line(1, 71, 801), fill_line(2, 73, 803), victim,
+                       fill_line(0, 76, 806), line}, other);
+      fill_expect(part, 0, count, 0, "end of test");
+      fill_check_sum("fill_present_cases");
+    endtask
+
+    // Resource tests
+
+    // Flood one bank with stashes while every core misses there
+    static task reserve_phase(string phase, int bank, logic [7:0] parts, int cycles, ref int next_tag);
+      longint stop_at;
+      int p;
+      fill_watch_clear();
+      for (int c = 0; c < NUM_CORES; c++) ops_left[c] = 1000000;
+      stop_at = cycle + cycles;
+      p = 0;
+      while (cycle < stop_at) begin
+        while (!parts[p % NUM_CORES]) p++;
+        fill_stash(fill_line(bank, rnd(SETS_PER_BANK), next_tag), p % NUM_CORES, 0);
+        next_tag++;
+        p++;
+        wait_cycles(1 + rnd(3));
+        if (cycle % 1000 < 4)
+          $display("[%0d] %s: %0d fill reads in flight in bank %0d, %0d at most, %0d demand reads at most", cycle, phase,
+                   fill_watch_fills[bank], bank, fill_watch_fills_peak[bank], fill_watch_demand_peak[bank]);
+      end
+      drain();
+      $display("[%0d] %s: %0d fill reads, at most %0d in flight (limit %0d), demand reads at most %0d, all reads at most %0d",
+               cycle, phase, fill_watch_fill_reads, fill_watch_fills_peak[bank], MSHRS_PER_BANK - FILL_RESERVE,
+               fill_watch_demand_peak[bank], fill_watch_reads_peak[bank]);
+      $display("[%0d] %s: %0d requests, longest %0d cycles (bound 2,000)", cycle, phase, fill_watch_req_count,
+               fill_watch_req_worst);
+      if (fill_watch_fill_reads == 0) fail($sformatf("%s: no stash was filled", phase));
+      if (fill_watch_req_count < 100) fail($sformatf("%s: only %0d core requests completed", phase, fill_watch_req_count));
+      foreach (fill_watch_req_open[c, t])
+        if (fill_watch_req_open[c][t]) fail($sformatf("%s: core %0d txn %0d has no response", phase, c, t));
+    endtask
+
+    static task test_fill_reserve();
+      int bank;
+      int next_tag;
+      addr_t sample[$];
+      fill_start();
+      log_events = 0;
+      set_backpressure(100);
+      bank = int'(seed % NUM_BANKS);
+      for (int c = 0; c < NUM_CORES; c++) begin
+        pool[c].delete();
+        for (int i = 0; i < 64; i++) begin
+          pool[c].push_back(fill_line(bank, rnd(SETS_PER_BANK), 100 + 64 * c + i));
+          fill_watch_demand[pool[c][i]] = 1;
+        end
+      end
+      load_pct = 60;
+      issue_pct = 100;
+      fill_watch_check_reserve = 1;
+      fill_watch_timing = 1;
+      next_tag = 2000;
+      reserve_phase("one partition stashing", bank, 8'h01, 6000, next_tag);
+      reserve_phase("every partition stashing", bank, 8'hff, 6000, next_tag);
+      fill_watch_check_reserve = 0;
+      fill_watch_timing = 0;
+      $display("FIGURE %s: at most %0d fill reads in flight in bank %0d (limit %0d), longest request %0d cycles",
+               test_name, fill_watch_fills_peak[bank], bank, MSHRS_PER_BANK - FILL_RESERVE, fill_watch_req_worst);
+
+      // Read some stashed lines back
+      foreach (fill_watch_part[a]) if (sample.size() < 24 && bank_of(a) == bank) sample.push_back(a);
+      fill_read_back(sample, 0);
+      fill_check_sum("fill_reserve");
+    endtask
+
+    // Flood one bank with the stashes of two partitions and check that both get fills
+    static task test_fill_share();
+      int bank;
+      int next_tag;
+      int first;
+      int second;
+      longint filled[2];
+      longint present;
+      longint dropped;
+      fill_start();
+      log_events = 0;
+      bank = int'((seed + 1) % NUM_BANKS);
+      first = 0;
+      second = NUM_CORES - 1;
+      fill_watch_check_reserve = 1;
+      fill_watch_clear();
+      next_tag = 3000;
+      for (int i = 0; i < 800; i++) begin
+        fill_stash(fill_line(bank, rnd(SETS_PER_BANK), next_tag), i[0] ? second : first, 0);
+        next_tag++;
+        wait_cycles(1 + rnd(2));
+      end
+      wait_idle();
+      fill_watch_check_reserve = 0;
+      fill_counts(first, filled[0], present, dropped);
+      fill_counts(second, filled[1], present, dropped);
+      $display("[%0d] partitions %0d and %0d: %0d and %0d filled, at most %0d and %0d fill reads in flight (FILL_SHARE %0d)",
+               cycle, first, second, filled[0], filled[1], fill_watch_part_peak[bank][first],
+               fill_watch_part_peak[bank][second], FILL_SHARE);
+      $display("FIGURE %s: partitions %0d and %0d filled %0d and %0d, at most %0d and %0d fills in flight", test_name,
+               first, second, filled[0], filled[1], fill_watch_part_peak[bank][first], fill_watch_part_peak[bank][second]);
+      if (fill_watch_part_peak[bank][first] < FILL_SHARE || fill_watch_part_peak[bank][second] < FILL_SHARE)
+        fail($sformatf("a partition never had FILL_SHARE = %0d fills in flight", FILL_SHARE));
+      if (4 * filled[0] < filled[0] + filled[1] || 4 * filled[1] < filled[0] + filled[1])
+        fail($sformatf("one partition was starved: %0d and %0d stashes filled", filled[0], filled[1]));
+      fill_check_sum("fill_share");
+    endtask
+
+    // Drop stashes that wait 256 cycles in a bank whose T0 is kept busy
+    static task test_fill_age_drop();
+      addr_t first;
+      addr_t second;
+      addr_t other;
+      addr_t after;
+      int part;
+      int part_other;
+      int bank;
+      longint pushed;
+      longint f;
+      longint pr;
+      longint d;
+      fill_start();
+      bank = 1 % NUM_BANKS;
+      part = 0;
+      part_other = NUM_CORES - 1;
+      first = fill_line(bank, 3, 900);
+      second = fill_line(bank, 4, 901);
+      other = fill_line(bank, 5, 902);
+      after = fill_line(bank, 6, 903);
+      fill_scrub_flood(1);
+      wait_cycles(40);
+
+      // A second stash of the partition finds its entry full and is dropped at once
+      fill_stash(first, part);
+      pushed = fill_watch_answered.exists(first) ? fill_watch_answered[first] : cycle;
+      fill_stash(other, part_other);
+      fill_stash(second, part);
+      fill_wait_outcomes(part, 1, "second stash of the partition");
+      fill_expect(part, 0, 0, 1, "second stash while the first waits in the queue");
+      fill_expect(part_other, 0, 0, 0, "stash of another partition waiting in its own entry");
+      if (pushed + 200 > cycle) wait_cycles(int'(pushed + 200 - cycle));
+      fill_expect(part, 0, 0, 1, "200 cycles after the push");
+      fill_expect(part_other, 0, 0, 0, "200 cycles after the push");
+
+      // The waiting stashes are dropped once 256 cycles have passed
+      fill_counts(part, f, pr, d);
+      while (d < 2 && cycle < pushed + 600) begin
+        wait_cycles(1);
+        fill_counts(part, f, pr, d);
+      end
+      // The push follows the answer, and the counter is read a few cycles after the drop
+      $display("[%0d] stash of line %h seen dropped %0d cycles after its answer", cycle, first, cycle - pushed);
+      $display("FIGURE %s: stash seen dropped %0d cycles after its answer, counter read included", test_name,
+               cycle - pushed);
+      if (cycle - pushed < FILL_AGE_MAX)
+        fail($sformatf("stash dropped %0d cycles after its answer, before %0d", cycle - pushed, FILL_AGE_MAX));
+      if (cycle - pushed > FILL_AGE_MAX + 64)
+        fail($sformatf("stash dropped %0d cycles after its answer, long after %0d", cycle - pushed, FILL_AGE_MAX));
+      fill_wait_outcomes(part_other, 1, "stash of the other partition");
+      fill_expect(part, 0, 0, 2, "after the age drop");
+      fill_expect(part_other, 0, 0, 1, "after the age drop");
+
+      // Stashes fill again once the scrub passes stop
+      fill_scrub_flood(0);
+      wait_cycles(40);
+      fill_stash(after, part);
+      fill_wait_outcomes(part, 3, "stash after the flood");
+      fill_expect(part, 1, 0, 2, "stash after the flood");
+      wait_idle();
+      expect_int(fill_reads(first) + fill_reads(second) + fill_reads(other), 0, "fabric reads of the dropped stashes");
+      expect_int(fill_reads(after), 1, "fabric reads of the filled stash");
+      fill_read_back('{first, second, other, after}, 1);
+      expect_int(fill_reads(first) + fill_reads(second) + fill_reads(other), 3, "fabric reads of the dropped lines");
+      expect_int(fill_reads(after), 1, "fabric reads of the filled line after the read-back");
+      fill_check_sum("fill_age_drop");
+    endtask
+
+    // Reset with fills in flight, a stash as soon as the port connects, then traffic
+    static task test_fill_reset();
+      addr_t lines[$];
+      addr_t early;
+      int waited;
+      int part;
+      fill_start();
+      set_backpressure(80);
+      for (int c = 0; c < NUM_CORES; c++) make_pool(c, 48, 8, 6, 100 * (c + 1));
+      for (int round = 0; round < 3; round++) begin
+        // Send stashes of every partition to every bank, holding the fills of some at the home node
+        lines.delete();
+        for (int i = 0; i < 4 * NUM_BANKS; i++) begin
+          lines.push_back(fill_line(i, 90 + i + 20 * round, 1000 + round));
+          if (i % 2 == 0) fill_hold[lines[i]] = 1;
+        end
+        for (int c = 0; c < NUM_CORES; c++) ops_left[c] = 100000;
+        foreach (lines[i]) fill_stash(lines[i], i % NUM_CORES);
+        waited = 0;
+        while (fill_watch_in_flight() < 2 && waited < 2000) begin
+          wait_cycles(1);
+          waited++;
+        end
+        $display("[%0d] round %0d: reset with %0d fill reads in flight", cycle, round, fill_watch_in_flight());
+        if (fill_watch_in_flight() < 2) fail("fewer than two fill reads in flight before the reset");
+        for (int c = 0; c < NUM_CORES; c++) begin
+          ops_left[c] = 0;
+          cmd_q[c].delete();
+        end
+        pulse_reset(4 + rnd(8));
+        foreach (lines[i]) fill_hold.delete(lines[i]);
+
+        // Stash as soon as the home node can, while the block still sweeps
+        fill_mark();
+        part = round % NUM_CORES;
+        early = fill_line(round, 120 + round, 1100 + round);
+        fill_stash(early, part, 0);
+        waited = 0;
+        while (!(fab_coh_req && fab_coh_ack) && waited < SETS_PER_BANK + 2000) begin
+          @(posedge clk);
+          waited++;
+        end
+        stash_enable(8'hff);
+        fill_wait_outcomes(part, 1, "stash at the connect");
+        $display("[%0d] connected at cycle %0d, first stash taken at cycle %0d", cycle, fill_watch_connected,
+                 fill_watch_first_stash);
+        if (fill_watch_first_stash < fill_watch_connected)
+          fail("no stash was taken after the port connected");
+        wait_idle();
+
+        // Traffic and stashes after the reset
+        for (int c = 0; c < NUM_CORES; c++) ops_left[c] = 300;
+        foreach (lines[i]) fill_stash(lines[i], (i + 1) % NUM_CORES, 0);
+        while (ops_left[0] > 0 && cycle < max_cycles) wait_cycles(100);
+        drain();
+        fill_check_sum($sformatf("round %0d", round));
+        lines.push_back(early);
+        fill_read_back(lines, round % NUM_CORES);
+      end
+    endtask
+
+    // Victim tests
+
+    // Take a dirty victim by a fill, from the L2 and from an L1 in M, and count it against both partitions
+    static task test_fill_victim_dirty();
+      addr_t victim;
+      addr_t line;
+      addr_t lines[$];
+      int part;
+      int owner;
+      longint start;
+      fill_start();
+      home_grant_e = 0;
+      part = 0;
+      owner = 1 % NUM_CORES;
+      fill_one_way(part, 0);
+      fill_one_way(owner, 0);
+      wait_cycles(100);
+      for (int round = 0; round < 2; round++) begin
+        victim = fill_line(round, 10 + round, 500 + round);
+        line = fill_line(round, 10 + round, 510 + round);
+        $display("[%0d] round %0d: stash of line %h takes dirty line %h, %s", cycle, round, line, victim,
+                 round == 0 ? "held by the L2 alone" : "M in an L1");
+        store(owner, victim);
+        if (round == 0) flush(owner, victim);
+        wait_idle();
+        demand_misses[owner]++;
+        if (round == 0) fill_expect_line(victim, ST_M, owner, "dirty line before the stash");
+        else expect_int(ref_model.l1_of(victim, owner), ST_M, "L1 state of the dirty line before the stash");
+        start = cycle;
+        fill_stash(line, part);
+        fill_wait_outcomes(part, round + 1, "stash with a dirty victim");
+        wait_idle();
+        fill_expect(part, round + 1, 0, 0, "stash with a dirty victim");
+        expect_int(count_since("WRITE_BACK", victim, -1, start), 1, "WRITE_BACKs of the victim");
+        expect_int(count_since("PRB", victim, owner, start), round, "back-invalidations of the L1 copy");
+        expect_int(fill_reads(line, start), 1, "fabric reads of the fill");
+        fill_expect_line(victim, ST_I, 0, "victim after the fill");
+        fill_expect_line(line, ST_S, part, "filled line");
+        lines.push_back(victim);
+        lines.push_back(line);
+      end
+      fill_expect_evictions(part, 0, 2, "stash partition");
+      fill_expect_evictions(owner, 2, 0, "victims' partition");
+      fill_check_demand("after the fills");
+
+      // The victims' data reached memory
+      reg_write(REG_CTRL, 0);
+      wait_cycles(100);
+      fill_read_back(lines, NUM_CORES - 1);
+      fill_check_sum("fill_victim_dirty");
+    endtask
+
+    // Take victims with a data double-bit error, dirty and clean, and one with a tag double-bit error
+    static task test_fill_victim_error();
+      addr_t victim;
+      addr_t line;
+      addr_t lines[$];
+      int part;
+      int owner;
+      int way;
+      int bank;
+      int entries;
+      longint start;
+      longint f;
+      longint pr;
+      longint d;
+      log_entry_t e;
+      fill_start();
+      part = 0;
+      owner = 1 % NUM_CORES;
+      home_grant_e = 100;
+      fill_one_way(part, 0);
+      fill_one_way(owner, 0);
+      wait_cycles(100);
+
+      // Dirty victim with a data double-bit error: the WRITE_BACK carries the word poisoned
+      bank = 0;
+      victim = fill_line(bank, 12, 520);
+      line = fill_line(bank, 12, 521);
+      $display("[%0d] stash of line %h takes dirty line %h with a data double-bit error", cycle, line, victim);
+      store(owner, victim);
+      flush(owner, victim);
+      wait_idle();
+      must_find_way(victim, way);
+      flip_code_pair(ARR_DATA, bank, set_of(victim), way, 2, 3, 60);
+      ref_model.poison_words(victim, 8'b0000_0100, cycle);
+      start = cycle;
+      fill_stash(line, part);
+      fill_wait_outcomes(part, 1, "stash with a poisoned victim");
+      wait_idle();
+      fill_expect(part, 1, 0, 0, "stash with a poisoned victim");
+      expect_int(count_since("WRITE_BACK", victim, -1, start), 1, "WRITE_BACKs of the poisoned victim");
+      errlog_collect(1);
+      expect_log(ERR_UE_POISONED, ARR_DATA, bank, set_of(victim), way, 2);
+      expect_log_empty();
+      lines.push_back(victim);
+      lines.push_back(line);
+
+      // Clean victim with a data double-bit error: it leaves without a write and is read again from memory
+      bank = 1 % NUM_BANKS;
+      victim = fill_line(bank, 13, 530);
+      line = fill_line(bank, 13, 531);
+      $display("[%0d] stash of line %h takes clean line %h with a data double-bit error", cycle, line, victim);
+      evict_mode = 1;
+      load(owner, victim);
+      wait_idle();
+      flush(owner, victim);
+      wait_idle();
+      must_find_way(victim, way);
+      flip_code_pair(ARR_DATA, bank, set_of(victim), way, 5, 9, 40);
+      start = cycle;
+      fill_stash(line, part);
+      fill_wait_outcomes(part, 2, "stash with a clean victim in error");
+      wait_idle();
+      fill_expect(part, 2, 0, 0, "stash with a clean victim in error");
+      expect_int(count_since("WRITE_BACK", victim, -1, start), 0, "WRITE_BACKs of the clean victim");
+      fill_expect_line(victim, ST_I, 0, "clean victim after the fill");
+      wait_cycles(100);
+      errlog_poll();
+      entries = 0;
+      while (take_log(ERR_UE_RECOVERED, ARR_DATA, bank, set_of(victim), way, 5, e)) entries++;
+      if (entries > 1) fail($sformatf("%0d recovered entries for one double-bit error", entries));
+      $display("[%0d] clean victim in error: %0d recovered entries", cycle, entries);
+      expect_log_empty();
+      lines.push_back(victim);
+      lines.push_back(line);
+
+      // Dirty victim with a tag double-bit error: the entry is restored from the directory copy
+      bank = 2 % NUM_BANKS;
+      victim = fill_line(bank, 14, 540);
+      line = fill_line(bank, 14, 541);
+      $display("[%0d] stash of line %h meets dirty line %h with a tag double-bit error", cycle, line, victim);
+      store(owner, victim);
+      flush(owner, victim);
+      wait_idle();
+      must_find_way(victim, way);
+      flip_code_pair(ARR_TAG, bank, set_of(victim), way, 0, TAG_STATE_LSB, TAG_TAG_LSB + 1);
+      start = cycle;
+      fill_stash(line, part);
+      fill_wait_outcomes(part, 3, "stash meeting a tag error");
+      wait_idle();
+      fill_counts(part, f, pr, d);
+      $display("[%0d] stash meeting a tag error: filled %0d, dropped %0d", cycle, f - 2, d);
+      if (pr != 0 || f + d != 3) fail($sformatf("stash meeting a tag error counted present %0d, filled %0d, dropped %0d", pr, f - 2, d));
+      expect_int(count_since("WRITE_BACK", victim, -1, start), f - 2, "WRITE_BACKs of the victim with a tag error");
+      errlog_collect(1);
+      expect_log(ERR_UE_RECOVERED, ARR_TAG, bank, set_of(victim), way, 0);
+      expect_log_empty();
+      lines.push_back(victim);
+      lines.push_back(line);
+
+      // Every line reads back as the reference model predicts
+      reg_write(REG_CTRL, 0);
+      wait_cycles(100);
+      fill_read_back(lines, NUM_CORES - 1);
+      errlog_poll();
+      expect_log_empty();
+      fill_check_sum("fill_victim_error");
+    endtask
+
+    // Flush a partition and disable a way while that partition's fills are in flight
+    static task test_fill_flush_disable();
+      addr_t dirty;
+      addr_t kept;
+      addr_t fills[$];
+      addr_t late;
+      addr_t lines[$];
+      logic [31:0] status;
+      int part;
+      int bank;
+      int way;
+      int writebacks;
+      int state;
+      int line_part;
+      int found;
+      int waited;
+      fill_start();
+      part = 1 % NUM_CORES;
+
+      // A dirty line of the partition, a line of another partition and three fills held at the home node
+      dirty = fill_line(0, 30, 600);
+      kept = fill_line(1, 31, 601);
+      store(part, dirty);
+      flush(part, dirty);
+      load(0, kept);
+      wait_idle();
+      for (int i = 0; i < 3; i++) begin
+        fills.push_back(fill_line(i, 32 + i, 602 + i));
+        fill_hold[fills[i]] = 1;
+        fill_stash(fills[i], part);
+      end
+      foreach (fills[i]) wait_event("READ_SHARED", fills[i]);
+      $display("[%0d] flush of partition %0d with three fills in flight", cycle, part);
+      reg_write(REG_MAINT_CMD, (1 << MAINT_START_BIT) | (part << MAINT_PART_LSB) | MAINT_FLUSH_PART);
+      wait_cycles(200);
+      reg_read(REG_MAINT_STATUS, status);
+      if (status[MAINT_STATUS_DONE_BIT]) fail("the flush was done before the fills it covers completed");
+      foreach (fills[i]) fill_hold.delete(fills[i]);
+      waited = 0;
+      while (!status[MAINT_STATUS_DONE_BIT] && waited < 20000) begin
+        reg_read(REG_MAINT_STATUS, status);
+        waited += 4;
+      end
+      if (!status[MAINT_STATUS_DONE_BIT]) fail("the flush was not done within 20,000 cycles");
+      writebacks = int'(status[MAINT_STATUS_WRITEBACKS_LSB +: MAINT_STATUS_WRITEBACKS_W]);
+      reg_write(REG_MAINT_STATUS, 1 << MAINT_STATUS_DONE_BIT);
+      wait_idle();
+      expect_int(writebacks, 1, "MAINT_STATUS.WRITEBACKS of the flush");
+      expect_int(count_events("WRITE_BACK", dirty), 1, "WRITE_BACKs of the partition's dirty line");
+      fill_expect(part, 3, 0, 0, "fills covered by the flush");
+      foreach (fills[i]) fill_expect_line(fills[i], ST_I, 0, "filled line after the flush");
+      fill_expect_line(dirty, ST_I, 0, "dirty line after the flush");
+      fill_line_state(kept, state, line_part, found);
+      if (found < 0) fail($sformatf("line %h of partition 0 was removed by the flush of partition %0d", kept, part));
+
+      // Disable the only way of the partition while its fill is in flight
+      bank = NUM_BANKS - 1;
+      way = NUM_WAYS - 1;
+      fill_one_way(part, way);
+      wait_cycles(100);
+      late = fill_line(bank, 36, 610);
+      fill_hold[late] = 1;
+      fill_stash(late, part);
+      wait_event("READ_SHARED", late);
+      $display("[%0d] disable of way %0d of bank %0d with the fill of line %h in flight", cycle, way, bank, late);
+      reg_write(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * bank, ((1 << NUM_WAYS) - 1) & ~(1 << way));
+      wait_cycles(100);
+      fill_hold.delete(late);
+      wait_cycles(80);
+      reg_read(REG_STATUS, status);
+      waited = 0;
+      while (status[STATUS_MAINT_BUSY] && waited < 20000) begin
+        reg_read(REG_STATUS, status);
+        waited += 4;
+      end
+      if (status[STATUS_MAINT_BUSY]) fail("the way disable sweep did not end within 20,000 cycles");
+      wait_idle();
+      fill_expect(part, 4, 0, 0, "fill covered by the way disable");
+      fill_line_state(late, state, line_part, found);
+      if (found == way) fail($sformatf("line %h is in disabled way %0d after the sweep", late, way));
+      reg_read(REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * bank + EFF_MASK_STRIDE * part, status);
+      if (status[way]) fail($sformatf("EFF_MASK[%0d][%0d] %h keeps disabled way %0d", bank, part, status, way));
+
+      // Stashes of the partition allocate only in enabled ways
+      for (int i = 0; i < 4; i++) begin
+        lines.push_back(fill_line(bank, 36, 620 + i));
+        fill_stash(lines[i], part);
+      end
+      wait_idle();
+      foreach (lines[i]) begin
+        fill_line_state(lines[i], state, line_part, found);
+        if (found == way) fail($sformatf("stashed line %h allocated in disabled way %0d", lines[i], way));
+      end
+      reg_write(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * bank, (1 << NUM_WAYS) - 1);
+      reg_write(REG_CTRL, 0);
+      wait_cycles(100);
+
+      // No line is lost
+      lines.push_back(dirty);
+      lines.push_back(kept);
+      lines.push_back(late);
+      foreach (fills[i]) lines.push_back(fills[i]);
+      fill_read_back(lines, NUM_CORES - 1);
+      fill_check_sum("fill_flush_disable");
+    endtask
+
+    // Run a test of this group, or return 0 when the name is not one of them
+    static task run(string name, output bit found);
+      found = 1;
+      case (name)
+        "fill_join_store_before": test_fill_join_store_before();
+        "fill_join_store_after": test_fill_join_store_after();
+        "fill_join_read": test_fill_join_read();
+        "fill_present_cases": test_fill_present_cases();
+        "fill_reserve": test_fill_reserve();
+        "fill_share": test_fill_share();
+        "fill_age_drop": test_fill_age_drop();
+        "fill_reset": test_fill_reset();
+        "fill_victim_dirty": test_fill_victim_dirty();
+        "fill_victim_error": test_fill_victim_error();
+        "fill_flush_disable": test_fill_flush_disable();
+        default: found = 0;
+      endcase
+    endtask
+  endclass
+
+  // Find the test in this group
+  task automatic run_test_fill(string name, output bit found);
+    lt_tests_fill::run(name, found);
+  endtask
