@@ -977,6 +977,222 @@
       wait_idle();
     endtask
 
+    // Cross a SNP_INV with this L2's read of a line that it dropped silently, once from E and once from S
+    static task test_snoop_inv_read_cross();
+      addr_t x;
+      longint start;
+      int wb;
+      int listed;
+      reset_dut();
+      evict_mode = 1;
+      for (int variant = 0; variant < 2; variant++) begin
+        home_grant_e = (variant == 0) ? 100 : 0;
+        listed = (variant == 0) ? 2 : 1;
+        x = make_addr((variant + 1) % NUM_BANKS, 31 + variant, 6);
+        load(0, x);
+        wait_idle();
+        expect_int(ref_model.home_of(x), listed, "home node view of the line");
+        flush(0, x);
+        wait_idle();
+
+        // Drop the clean line by a clean-invalidate, which sends nothing to the home node
+        start = cycle;
+        lt_tests_maint::mnt_set_addr(x);
+        lt_tests_maint::mnt_start(MAINT_CLEAN_INV_ADDR);
+        lt_tests_maint::mnt_wait_done(wb, "clean-invalidate of a clean line");
+        expect_int(wb, 0, "MAINT_STATUS.WRITEBACKS of a clean line");
+        expect_int(count_since("WRITE_BACK", x, -1, start), 0, "WRITE_BACKs of a clean line");
+        expect_int(ref_model.home_of(x), listed, "home node view after the silent drop");
+
+        // The home node serves a peer write (or a read for ownership) ahead of the L2's read, so its SNP_INV
+        // meets the read in flight
+        $display("[%0d] SNP_INV against the L2's own READ_SHARED of a line dropped from %s", cycle,
+                 variant == 0 ? "E" : "S");
+        start = cycle;
+        snoop_first[x] = (variant == 0) ? 1 : 3;
+        load(1, x);
+        wait_idle();
+        expect_int(count_since("SNP_INV", x, -1, start), 1, "SNP_INVs of the line");
+        expect_int(count_since("SNP_SHARED", x, -1, start), 0, "SNP_SHAREDs of the line");
+        expect_int(count_value("SNP_RESP", x, -1, start, 0), 1, "snoop answers I without data");
+        expect_int(count_since("READ_SHARED", x, -1, start), 1, "fabric reads of the line");
+        expect_true(event_cycle("PEER", x, -1, start) < event_cycle("FILL", x, -1, start),
+                    "peer transaction served before the fill");
+        expect_int(count_since("RSP_DATA", x, 1, start), 1, "responses to core 1");
+        load(3 % NUM_CORES, x);
+        wait_idle();
+      end
+    endtask
+
+    // Snoop a dirty victim whose WRITE_BACK waits in the WBB. FREQ ready is held low with a read of another line
+    // in the fabric port's output register, so the victim cannot be handed to the fabric port.
+    static task test_snoop_shared_victim_dirty();
+      addr_t x;
+      addr_t y;
+      addr_t z;
+      longint start;
+      int waited;
+      reset_dut();
+      home_grant_e = 100;
+      evict_mode = 1;
+      one_way(3);
+      x = make_addr(2 % NUM_BANKS, 43, 1);
+      y = make_addr(2 % NUM_BANKS, 43, 2);
+      z = make_addr(1 % NUM_BANKS, 44, 1);
+      lt_tests_err::dirty_line(x, 1);
+      expect_int(ref_model.home_of(x), 2, "home node view of the dirty line");
+
+      // Fill the fabric port's output register with a read of another line, then miss on the victim's set
+      start = cycle;
+      freq_ready_pct = 0;
+      load(2 % NUM_CORES, z);
+      waited = 0;
+      while (!(fab_req_valid && fab_req_addr == z) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      expect_true(fab_req_valid && fab_req_addr == z, "the read of another line offered on FREQ");
+      load(0, y);
+      wait_cycles(60);
+      expect_int(count_since("WRITE_BACK", x, -1, start), 0, "WRITE_BACKs while FREQ is held");
+
+      // Snoop the victim while its WRITE_BACK waits, and expect the answer without FREQ
+      $display("[%0d] SNP_SHARED of a dirty victim whose WRITE_BACK waits for FREQ", cycle);
+      peer(PEER_READ, x);
+      wait_event("SNP_RESP", x, -1, start, 1000);
+      expect_int(count_value("SNP_RESP", x, -1, start, 2), 1, "snoop answers of the dirty victim (I with data)");
+      expect_int(count_since("WRITE_BACK", x, -1, start), 0, "WRITE_BACKs before the snoop answer");
+      freq_ready_pct = 80;
+      wait_idle();
+
+      // The WRITE_BACK is cancelled, or sent and its data dropped by the home node
+      expect_int(count_since("SNP_SHARED", x, -1, start), 1, "SNP_SHAREDs of the victim");
+      if (count_since("WRITE_BACK", x, -1, start) > 0) begin
+        expect_int(count_since("WRITE_BACK", x, -1, start), 1, "WRITE_BACKs of the victim");
+        expect_int(count_value("COMP", x, -1, start, 0), 1, "COMPs of a WRITE_BACK whose data the home node dropped");
+      end
+      note($sformatf("victim WRITE_BACK %s", count_since("WRITE_BACK", x, -1, start) > 0 ? "sent and dropped" : "cancelled"));
+      expect_int(count_since("RSP_DATA", y, 0, start), 1, "responses to the miss that chose the victim");
+      expect_int(count_since("RSP_DATA", z, 2 % NUM_CORES, start), 1, "responses to the read of another line");
+      reg_write(REG_PART_OVERRIDE_BASE, 0);
+      reg_write(REG_PART_OVERRIDE_BASE + 4, 0);
+      reg_write(REG_CTRL, 0);
+      read_back('{x, y}, 3 % NUM_CORES);
+      expect_int(count_since("READ_SHARED", x, -1, start), 1, "fabric reads of the victim after the snoop");
+    endtask
+
+    // Hold the fills of every MSHR of one bank, then send every core's four requests to other lines of the bank,
+    // so that every request-buffer slot of the bank waits in the replay queue for a free MSHR
+    static task test_flow_replay_full();
+      addr_t held[$];
+      addr_t parked[$];
+      int owner[$];
+      int bank;
+      int set;
+      longint start;
+      reset_dut();
+      l1_sets = L1_MAX_SETS;
+      bank = 1 % NUM_BANKS;
+      set = 2;
+      start = cycle;
+      for (int i = 0; i < MSHRS_PER_BANK; i++) begin
+        held.push_back(make_addr(bank, set % SETS_PER_BANK, 40 + set / SETS_PER_BANK));
+        set++;
+        fill_hold[held[i]] = 1;
+        load(i % NUM_CORES, held[i]);
+      end
+      foreach (held[i]) wait_event("READ_SHARED", held[i], -1, start, 2000);
+
+      // Send RB_SLOTS reads of each core, none of which finds a free MSHR
+      $display("[%0d] %0d fills held, %0d more reads to bank %0d", cycle, held.size(), NUM_CORES * RB_SLOTS, bank);
+      for (int c = 0; c < NUM_CORES; c++)
+        for (int k = 0; k < RB_SLOTS; k++) begin
+          parked.push_back(make_addr(bank, set % SETS_PER_BANK, 40 + set / SETS_PER_BANK));
+          owner.push_back(c);
+          set++;
+          load(c, parked[parked.size() - 1]);
+        end
+      lt_tests_err::hold_cycles(300);
+      foreach (parked[i]) begin
+        expect_int(count_since("RSP_DATA", parked[i], -1, start), 0, $sformatf("responses to read %0d while every MSHR waits", i));
+        expect_int(count_since("READ_SHARED", parked[i], -1, start), 0, $sformatf("fabric reads of line %0d while every MSHR waits", i));
+      end
+
+      // Release the fills and check one response per read
+      $display("[%0d] fills released", cycle);
+      foreach (held[i]) fill_hold.delete(held[i]);
+      wait_idle();
+      foreach (held[i])
+        expect_int(count_since("RSP_DATA", held[i], i % NUM_CORES, start), 1, $sformatf("responses to held read %0d", i));
+      foreach (parked[i]) begin
+        expect_int(count_since("RSP_DATA", parked[i], owner[i], start), 1, $sformatf("responses to read %0d", i));
+        expect_int(count_since("READ_SHARED", parked[i], -1, start), 1, $sformatf("fabric reads of line %0d", i));
+      end
+      read_back('{held[0], parked[0], parked[parked.size() - 1]}, (NUM_CORES - 1));
+    endtask
+
+    // Let a WRITE_PARTIAL hit a clean line with a data double-bit error, so that it replays as a miss, with payload
+    // word 1 corrupted before its first pass and payload word 2 between its two passes. Every MSHR of the bank waits
+    // on a held fill meanwhile, so the replay waits for an MSHR before the pass that applies the store.
+    static task test_err_payload_replay();
+      addr_t x;
+      addr_t held[$];
+      int bank;
+      int set;
+      int way;
+      int pos;
+      longint start;
+      logic [127:0] code;
+      reset_dut();
+      evict_mode = 1;
+      l1_sets = L1_MAX_SETS;
+      bank = 3 % NUM_BANKS;
+      set = lt_tests_err::set_index(60);
+      x = make_addr(bank, set, 2);
+      lt_tests_err::clean_line(x, 0);
+      must_find_way(x, way);
+
+      // Take every MSHR of the bank with a read of another set whose fill is held
+      start = cycle;
+      for (int i = 0; i < MSHRS_PER_BANK; i++) begin
+        held.push_back(make_addr(bank, lt_tests_err::set_index(set + 1 + i), 3));
+        fill_hold[held[i]] = 1;
+        load(2 + i % (NUM_CORES - 2), held[i]);
+      end
+      foreach (held[i]) wait_event("READ_SHARED", held[i], -1, start, 2000);
+
+      // Flip two bits of data word 0, which the store covers in part, and one payload bit of word 1 before any pass
+      flip_code_pair(ARR_DATA, bank, set, way, 0, 5, 40);
+      $display("[%0d] WRITE_PARTIAL to a clean line with a data double-bit error, payload word 1 in error", cycle);
+      lt_tests_err::payload_request(1, OP_WRITE_PARTIAL, x, lt_tests_err::word_masks(8'h0f, 8'hff, 8'h81, 8'h00, 0),
+                                    1, 17, -1, pos);
+      errlog_collect(2, 1000);
+      expect_log(ERR_UE_RECOVERED, ARR_DATA, bank, set, way, 0);
+      expect_log(ERR_CORRECTABLE, ARR_PAYLOAD, bank, set, 0, pos);
+      expect_log_empty();
+      expect_int(count_since("RSP_ACK", x, 1, start), 0, "acks before the store is applied");
+      expect_int(count_since("READ_UNIQUE", x, -1, start), 0, "refetches while every MSHR waits");
+
+      // Flip payload word 2 between the passes, then free the MSHRs
+      flip_at(ARR_PAYLOAD, pay_bank, pay_row, (pos + 1) * PAYLOAD_WORD_CODE_W, 9, -1, code);
+      $display("[%0d] payload word 2 in error, fills released", cycle);
+      lt_tests_err::hold_cycles(100);
+      foreach (held[i]) fill_hold.delete(held[i]);
+      wait_idle();
+
+      // The applying pass logs only the word that went bad since the first pass
+      expect_int(lt_tests_err::count_value_since("RSP_ACK", x, 1, start, OP_WRITE_PARTIAL), 1, "acks of the store");
+      expect_int(count_since("READ_UNIQUE", x, -1, start), 1, "refetches of the line");
+      errlog_collect(1);
+      wait_cycles(200);
+      errlog_poll();
+      expect_log(ERR_CORRECTABLE, ARR_PAYLOAD, bank, set, 0, pos + 1);
+      expect_log_empty();
+      read_back('{x}, 2 % NUM_CORES);
+      errlog_poll();
+      expect_log_empty();
+    endtask
+
     // Run a test of this group, or return 0 when the name is not one of them
     static task run(string name, output bit found);
       found = 1;
@@ -998,6 +1214,10 @@
         "snoop_shared_one_holder": test_snoop_shared_one_holder();
         "flow_probe_queue_full": test_flow_probe_queue_full();
         "dir_dbe_rebuilt_unique_m": test_dir_dbe_rebuilt_unique_m();
+        "snoop_inv_read_cross": test_snoop_inv_read_cross();
+        "snoop_shared_victim_dirty": test_snoop_shared_victim_dirty();
+        "flow_replay_full": test_flow_replay_full();
+        "err_payload_replay": test_err_payload_replay();
         default: found = 0;
       endcase
     endtask
