@@ -248,14 +248,17 @@ configuration, every one of them passing, merged from 55 data files.
 The seven entries of the exclusions file remove 29 lines and 10 branch points:
 the constant functions of the SECDED include file, which the encoder and the
 decoder share, and of the parameter include file, the saturation of the 32-bit event counters, and the saturation
-of ``MAINT_STATUS.WRITEBACKS``. 279 of the 287 listed cover points were hit
-in that run. The 8 others are listed in
-``dv/coverage/cover_points_known.list`` with their reasons. Five need a
-SNP_SHARED of a line this L2 holds in S, which duty 9 rules out or makes
-rare, and three were hit by random traffic only before the present T0
-arbiter and the per-instance random streams of the testbench models. The last clean-clone run of CI, before the seven newest timed tests
-were added, hit 273 of them. The document Coverage holes, beside the list
-files, describes behaviour that an earlier, shorter list did not reach.
+of ``MAINT_STATUS.WRITEBACKS``. 279 of the 287 cover points then listed were
+hit in that run, and the 8 others were known misses. Since that run, the five
+bins of a SNP_SHARED on a line that this L2 holds in S have left the list,
+because home-node duty 9 rules them out (Test plan, Bins left out). The three
+bins that random traffic hit only before the present T0 arbiter and the
+per-instance random streams of the testbench models (a SNP_INV that meets the
+L2's own read of a line held in I, a SNP_SHARED that meets the WBB entry of a
+dirty victim, and a full replay queue) are now aimed at by timed tests, and a
+Verilator run with coverage of those three tests alone hit all three. The list
+holds 282 bins and no known miss. The document Coverage holes, beside the
+list files, describes behaviour that an earlier, shorter list did not reach.
 
 The one-bank branches of the bank hash are not reached, because the list has
 no one-bank configuration. In that run, on eight cores shared with other

@@ -301,7 +301,7 @@ WRITE_BACK that is cancelled from one already handed to the fabric port.
    * - a WBB entry evicting the line
      - ``model_snp_victim_probe``, ``model_snp_wbb_sent``,
        ``review_r2_snoop_slow_victim``, ``err_recover_wbb_snoops``,
-       ``snoop_wbb_phases``
+       ``snoop_wbb_phases``, ``snoop_shared_victim_dirty``
    * - a clean in flight
      - ``model_clean_snp_unsent``, ``model_clean_snp_sent``,
        ``snoop_wbb_phases``
@@ -313,7 +313,8 @@ WRITE_BACK that is cancelled from one already handed to the fabric port.
    * - an MSHR holding data
      - ``review_r2_snoop_dirty_collect``
    * - an MSHR with its read outstanding, or nothing
-     - ``rand_shared``, ``tb_bank/test_snoops``, ``snoop_shared_read_cross``
+     - ``rand_shared``, ``tb_bank/test_snoops``, ``snoop_shared_read_cross``,
+       ``snoop_inv_read_cross``
 
 ``snoop_wbb_phases`` sends each snoop type into three phases of a clean by
 address of a line that core 0 holds in M: while the downgrade probe of the
@@ -330,9 +331,22 @@ READ_SHARED of the line. The SNP_SHARED then meets the MSHR with its read
 outstanding and must be answered I without data. ``snoop_shared_one_holder``
 shares an E line between two cores and lets one of them evict it, so that the
 SNP_SHARED finds the line E in the tag array with one core listed in S. It
-must send no probe, answer S without data and leave the line S. These tests
-send SNP_SHARED only for lines that the home node lists this L2 as owning, as
-home-node duty 9 requires.
+must send no probe, answer S without data and leave the line S.
+
+``snoop_inv_read_cross`` drops a clean line silently in the same way, once
+from E and once from S, and lets the home node serve a peer write or a peer
+read for ownership before the L2's own READ_SHARED of the line. The SNP_INV
+meets the MSHR with its read outstanding and must be answered I without data,
+and the fill must come after the peer transaction. ``snoop_shared_victim_dirty``
+is the requirements' corner case of a fabric snoop to a line being evicted,
+with the eviction held before the fabric port. FREQ ready is held low with a
+read of another line in the fabric port's output register, and a miss in a
+one-way partition then evicts an M line that no L1 holds, so its WRITE_BACK
+waits in the WBB entry. A SNP_SHARED of the line must be answered I with data
+while FREQ is still held. The WRITE_BACK is then either cancelled or sent, and
+in that case the home node drops its data and says so in its COMP. These
+tests send SNP_SHARED only for lines that the home node lists this L2 as
+owning, as home-node duty 9 requires.
 
 Maintenance cleans
 ~~~~~~~~~~~~~~~~~~
@@ -401,8 +415,8 @@ set of bins of ``cg_ecc_error::x_kind_array_line_finder``.
        ``err_dbe_clean_two_readers``, ``err_irq``
    * - SBE and DBE in a request payload word, found by the pass that applies
        the data
-     - ``err_payload_sbe``, ``err_payload_dbe``, ``err_accept_random``,
-       ``err_accept_multi``
+     - ``err_payload_sbe``, ``err_payload_dbe``, ``err_payload_replay``,
+       ``err_accept_random``, ``err_accept_multi``
    * - SBE and DBE in a shadow-tag entry, and errors in a row that no access
        has written
      - ``err_shadow_ecc``, ``err_accept_random``, ``err_accept_multi``
@@ -505,6 +519,14 @@ to the fabric only as the WRITE_CLEAN of an L1's M data, which must carry the
 stored value (``MAINT_STATUS.WRITEBACKS`` is 1, or 0 for S holders). The
 holders are left in S, and the entry lists exactly them, checked by the same
 read and store as above.
+
+``err_payload_replay`` sends a WRITE_PARTIAL to a clean line with a
+double-bit error in a data word that the store covers in part, while every
+MSHR of the bank waits on a held fill. Payload word 1 is corrupted before the
+store's first pass and word 2 after that pass, while the replay waits for an
+MSHR. The first pass must log the data error as recovered and word 1 as
+correctable, the pass that applies the store must log word 2 alone, and the
+store must be acked once and read back with its data.
 
 The request payload and shadow-tag rows have no bins in ``cg_ecc_error``.
 Their tests match every event in the log against the flip that caused it.
@@ -625,7 +647,11 @@ and one more waits on FSNP. ``flow_probe_queue_full`` holds core 0's PRB
 ready low while core 1 reads ten lines of four banks that core 0 holds in M,
 so the probe queue of core 0 fills. No read may complete before its probe is
 taken, and each line must then be downgraded once, with core 0's M data
-going to core 1.
+going to core 1. ``flow_replay_full`` holds the fills of every MSHR of one
+bank and then sends four reads from each core to other lines of that bank, so
+that every request-buffer slot of the bank waits in the replay queue for a
+free MSHR. No parked read may be answered or reach FREQ while the fills are
+held, and each read must get one response once they are released.
 
 Bins left out
 -------------
@@ -664,6 +690,16 @@ not in the list.
      - by definition
    * - ``cg_snoop_tag``: S with ``exclusive``
      - as for ``cg_req_lookup``
+   * - ``cg_snoop_lookup``: ``snp_shared_x_tag_x_s`` and
+       ``snp_shared_x_mshr_s_copy_x_s``. ``cg_snoop_tag``: SNP_SHARED on S
+       with ``none``, ``one`` and ``several``
+     - home-node duty 9 sends SNP_SHARED only for a line that the home node
+       lists this L2 as owning, and a line that this L2 holds in S is listed S,
+       because it was filled with DATA_S or lowered by an earlier SNP_SHARED.
+       The refetch of a probing hit's clean line, which the snoop table also
+       answers by the S-copy row, counts here only in S, and the block keeps
+       that line in E while it refetches. The RTL keeps these rows of the
+       snoop table for a home node that does not follow duty 9
    * - ``cg_snoop_wbb``: ``victim_clean``
      - a clean victim leaves the WBB in the cycle its last probe ack arrives
        unless its own data read is still in the data pipe, and that window
