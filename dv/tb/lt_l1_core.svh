@@ -253,6 +253,13 @@ class lt_l1_core;
     bit half;
     if (find_way(a) >= 0 || line_out(a, 0) || line_out(a, 1) || free_txns() < 1) return 0;
     half = (mask[31:0] == '0);
+
+    // Keep only the beat that goes out, since a WRITE_PARTIAL carries one beat and the model records what was sent
+    if (mask[31:0] != '0 && mask[63:32] != '0) begin
+      $display("[%0d] core %0d: WRITE_PARTIAL mask %h of line %h has bytes in both beats, only beat 0 is sent", cycle,
+               core, mask, a);
+      mask[63:32] = '0;
+    end
     t = new_txn(OP_WRITE_PARTIAL, a);
     txns[t].store_data = data;
     txns[t].store_mask = mask;
