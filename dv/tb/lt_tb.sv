@@ -428,8 +428,11 @@ module lt_tb;
     return total;
   endfunction
 
+  // Time only the stretches with work outstanding, so a long register-only phase does not count against the
+  // first request after it
   always @(posedge clk) begin
     if (dump_now) dump_now = 0;
+    if (busy_total() == 0) last_progress = cycle;
     if (wd_fired == 0 && rst_n && busy_total() > 0 && cycle - last_progress > watchdog_limit) begin
       fail($sformatf("watchdog: no transfer for %0d cycles with work outstanding", watchdog_limit));
       dump_now = 1;
