@@ -183,7 +183,10 @@
       n = 0;
       for (int p = 0; p < NUM_CORES; p++) stash(stash_line(n++), p);
       stash_settle();
-      for (int p = 0; p < NUM_CORES; p++) expect_stash_counts(p, 1, 0, 0, "before the freeze");
+      for (int p = 0; p < NUM_CORES; p++) begin
+        expect_stash_counts(p, 1, 0, 0, "before the freeze");
+        reg_expect(REG_STASH_COUNTER_BASE + STASH_COUNTER_STRIDE * p + 12, 0);
+      end
 
       // Frozen: fills and drops happen, nothing is counted
       reg_write(REG_COUNTER_CTRL, 1 << COUNTER_FREEZE_BIT);
@@ -204,6 +207,9 @@
       reg_write(REG_COUNTER_CTRL, 1 << COUNTER_CLEAR_BIT);
       stash_counters_zeroed();
       for (int p = 0; p < MAX_CORES; p++) expect_stash_counts(p, 0, 0, 0, "after CLEAR");
+
+      // Check the fourth word of each partition's block, which reads zero
+      for (int p = 0; p < MAX_CORES; p++) reg_expect(REG_STASH_COUNTER_BASE + STASH_COUNTER_STRIDE * p + 12, 0);
       stash_enable(all_parts());
       for (int p = 0; p < NUM_CORES; p++) stash(stash_line(n++), p);
       stash_settle();
