@@ -50,6 +50,7 @@ module lt_home_model
 
   lt_home_core model;
   int drop_wait;
+  bit ack_rising;
 
   initial begin
     model = new();
@@ -131,7 +132,10 @@ module lt_home_model
       end
     end else if (fab_coh_req && !fab_coh_ack) begin
       if (model.ack_delay == 0) model.ack_delay = 1 + rnd(8);
-      else if (--model.ack_delay == 0) fab_coh_ack <= 1'b1;
+      else if (--model.ack_delay == 0) begin
+        fab_coh_ack <= 1'b1;
+        ack_rising = 1;
+      end
     end else begin
       model.ack_delay = 0;
     end
@@ -139,10 +143,12 @@ module lt_home_model
     model.step();
 
     // Drive the next cycle
+    // With snoop_at_connect a queued snoop is offered together with the rising fab_coh_ack, so it can transfer in
+    // the first connected cycle. The home node never lowers the ack while fab_coh_req is high.
     fab_req_ready <= !stalled(STALL_FREQ) && model.connected && chance(freq_ready_pct);
     fab_srsp_ready <= !stalled(STALL_SRSP) && chance(srsp_ready_pct);
     fab_dn_ready <= !stalled(STALL_DN) && chance(dn_ready_pct);
-    if (model.snoop_q.size() > 0 && model.connected) begin
+    if (model.snoop_q.size() > 0 && (model.connected || (snoop_at_connect && ack_rising))) begin
       fab_snp_valid <= 1'b1;
       fab_snp_type <= model.snoop_q[0].stash ? FSNP_STASH : {1'b0, model.snoop_q[0].snoop_type};
       fab_snp_part <= model.snoop_q[0].stash ? model.snoop_q[0].part[PART_W-1:0] : '0;
@@ -168,6 +174,7 @@ module lt_home_model
       home_busy = model.ops.size() + model.fill_q.size() + model.comp_q.size() + model.snoop_q.size();
       if (dump_now) model.dump();
     end
+    ack_rising = 0;
     stream_leave();
   end
 

@@ -527,8 +527,8 @@ class lt_l1_core;
              core, outstanding, req_q.size(), pack_q.size(), cmd_q[core].size());
     foreach (txns[t])
       if (txns[t].busy)
-        $display("    txn %0d %s line %h bank %0d %s at cycle %0d", t, opname(txns[t].opcode), txns[t].addr,
-                 bank_of(txns[t].addr), txns[t].sent ? "accepted" : "not yet accepted", txns[t].issued);
+        $display("    txn %0d %s line %h bank %0d %s", t, opname(txns[t].opcode), txns[t].addr, bank_of(txns[t].addr),
+                 txns[t].sent ? $sformatf("accepted at cycle %0d", txns[t].issued) : "not yet accepted");
   endfunction
 
   // Forget a sent read in the per-line count

@@ -259,6 +259,7 @@ package lt_tb_pkg;
   int home_drop_delay = 0;
   int check_hits = 1;
   int stash_bound = 500;
+  bit snoop_at_connect;
 
   // Holds that directed tests use to order events
   bit req_hold[MAX_CORES];
