@@ -982,6 +982,9 @@ set is busy in T1 to T5 or in the data pipe, or has a request-buffer
 recovery, with the same check one cycle ahead that new requests use, so an
 entry pushed in the last cycle waits one cycle. A fill is not held for a
 snoop probe phase of its line, because T4 then finds the line present. A
+snoop that waits in the tracker to retry holds nothing in the bank, so a fill
+can allocate meanwhile, and the retried snoop then meets a fill MSHR whose
+fabric read is outstanding. A
 fill needs no credit and no response slot, and it carries its partition
 down the pipe in place of the request buffer's, so the victim choice at T3
 uses that partition's effective mask.

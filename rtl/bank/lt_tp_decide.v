@@ -522,8 +522,8 @@ module lt_tp_decide (
   end
 
   // Internal fill row
-  // Every resource check reads a flag registered a cycle ahead, so the row adds little to the
-  // request row's depth.
+  // The resource checks read flops and flags registered a cycle ahead, so the row adds little
+  // to the depth of the request row.
   wire [STATE_W-1:0] fill_victim_state = victim_tag[TAG_STATE_LSB+:STATE_W];
   wire fill_victim_dirty = (fill_victim_state == ST_M);
   wire fill_victim_wbb = (fill_victim_state != ST_I) && (fill_victim_dirty || victim_pres != 0);
