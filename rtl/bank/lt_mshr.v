@@ -608,6 +608,8 @@ module lt_mshr (
       .mshr_addr(mshr_addr),
       .mshr_compack_push(tp_mshr_cpl_t4 && mshr_cpl_compack),
       .mshr_compack_push_idx(tp_mshr_cpl_idx_t4),
+      .mshr_merge(tp_mshr_merge_t4),
+      .mshr_merge_idx(tp_mshr_merge_idx_t4),
       .mshr_freq_load(freq_load),
       .mshr_freq_sent(freq_sent),
       .bk_rd_valid(bk_rd_valid),

@@ -8,6 +8,8 @@ module lt_mshr_fabric (
     mshr_addr,
     mshr_compack_push,
     mshr_compack_push_idx,
+    mshr_merge,
+    mshr_merge_idx,
     mshr_freq_load,
     mshr_freq_sent,
     bk_rd_valid,
@@ -41,6 +43,8 @@ module lt_mshr_fabric (
   input wire [M*LA_W-1:0] mshr_addr;
   input wire mshr_compack_push;
   input wire [MSHR_W-1:0] mshr_compack_push_idx;
+  input wire mshr_merge;
+  input wire [MSHR_W-1:0] mshr_merge_idx;
   output wire [M-1:0] mshr_freq_load;
   output wire [M-1:0] mshr_freq_sent;
 
@@ -130,6 +134,10 @@ module lt_mshr_fabric (
   );
 
   // Load the read register
+  // A store that merges into a fill in the cycle its READ_SHARED is loaded turns the loaded read
+  // into READ_UNIQUE, because the entry promotes its read for every merge before the load.
+  wire rd_merged = mshr_merge && (mshr_merge_idx == rd_grant_idx);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bk_rd_valid  <= 1'b0;
@@ -139,7 +147,7 @@ module lt_mshr_fabric (
     end else if (rd_free) begin
       bk_rd_valid <= rd_load;
       if (rd_load) begin
-        bk_rd_opcode <= rd_grant_fop;
+        bk_rd_opcode <= rd_merged ? FOP_READ_UNIQUE : rd_grant_fop;
         bk_rd_mshr   <= rd_grant_idx;
         bk_rd_addr   <= rd_grant_addr;
       end

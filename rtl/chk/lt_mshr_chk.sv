@@ -256,6 +256,23 @@ module lt_mshr_chk (
     end
   endgenerate
 
+  // Read with READ_UNIQUE for an MSHR that a store merged into
+  logic [M-1:0] model_merged;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_merged <= '0;
+    end else begin
+      if (tp_mshr_alloc_t4) model_merged[tp_mshr_alloc_idx_t4] <= 1'b0;
+      if (tp_mshr_merge_t4) model_merged[tp_mshr_merge_idx_t4] <= 1'b1;
+    end
+  end
+
+  a_merged_read_unique :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      rd_fire && model_merged[bk_rd_mshr] |-> bk_rd_opcode == FOP_READ_UNIQUE)
+  else $error("lt_mshr_chk: READ_SHARED sent for an MSHR with a merged store in %m");
+
   // Leave more than FILL_RESERVE unreserved MSHRs to a fill, and answer no core from it
   a_fill_room :
   assert property (@(posedge clk) disable iff (!rst_n || !clocked)

@@ -674,6 +674,49 @@ module tb_lt_mshr;
     step(3);
   endtask
 
+  // Fill MSHRs: no target, a store merged in the cycle its read is loaded, and a bare fill
+  task automatic test_fill_mshr();
+    logic [LINE_W-1:0] line;
+    logic [LINE_W-1:0] fill_line;
+    logic [LINE_WORDS-1:0] poison;
+    logic [LINE_W-1:0] store_data = random_line();
+    logic [LINE_BYTES-1:0] store_mask = {$urandom, $urandom};
+    logic [LA_W-1:0] addr = 38'h3456;
+    int waited;
+    $display("tb_lt_mshr: test_fill_mshr");
+    alloc(2, MSHR_MISS, 1'b1, FOP_READ_SHARED, 0, 0, OP_FILL, addr, 1, 1'b0, 0, '0, ST_I, GRANT_S);
+    check(mshr_merge_ok[2], "a fill accepts a store before its read is loaded");
+    check(!mshr_respond[2], "a fill sends no data response");
+    check(dut.entry_freq_pending[2] && !bk_rd_valid, "the fill's read is loaded in this cycle");
+    merge(2, 1, 7, store_data, store_mask, '0);
+    expect_read(2, FOP_READ_UNIQUE, addr, 4, waited);
+    check(waited == 0, "the read loaded with the merge is the one sent");
+    fill_line = random_line();
+    poison = '0;
+    fill(2, 0, FUP_DATA_E, fill_line[BEAT_W-1:0]);
+    fill(2, 1, FUP_DATA_E, fill_line[LINE_W-1:BEAT_W]);
+    line = fill_line;
+    apply_store(line, poison, store_data, store_mask, '0);
+    complete(2);
+    check(got_data == line && got_state == ST_M && !got_respond,
+          "a fill with a merged store installs M and answers no core");
+    check(got_ack_valid == 4'b0001 && got_ack_core[CORE_W-1:0] == 1 && got_ack_txn[TXN_W-1:0] == 7,
+          "the merged store is acknowledged at completion");
+    check(got_compack, "a fill sends COMP_ACK");
+    step(3);
+
+    // A fill whose read has left takes no store
+    alloc(2, MSHR_MISS, 1'b1, FOP_READ_SHARED, 0, 0, OP_FILL, addr + 1, 1, 1'b0, 0, '0, ST_I,
+          GRANT_S);
+    expect_read(2, FOP_READ_SHARED, addr + 1, 4, waited);
+    check(!mshr_merge_ok[2], "a fill refuses stores once its READ_SHARED is loaded");
+    fill_and_complete(2, FUP_DATA_S, line);
+    check(got_data == line && got_state == ST_S && got_grant == GRANT_S && !got_respond,
+          "a bare fill installs the grant state and answers no core");
+    check(got_ack_valid == '0 && got_compack, "a bare fill acks nothing and sends COMP_ACK");
+    step(3);
+  endtask
+
   // Fill beats out of order, for no MSHR, and interleaved between two MSHRs
   task automatic test_fill_errors();
     logic [LINE_W-1:0] line_a;
@@ -1284,6 +1327,7 @@ module tb_lt_mshr;
     step(2);
     test_miss_read();
     test_store_merge();
+    test_fill_mshr();
     test_fill_errors();
     test_hit_probe();
     test_upgrade();
