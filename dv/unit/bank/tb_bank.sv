@@ -2374,6 +2374,31 @@ module tb_bank;
     wait_mshrs_idle;
   endtask
 
+  // A fill of a line in a snoop's probe phase is present, and the snoop then ends as before
+  task automatic test_fill_snoop_probe;
+    logic [LA_W-1:0] addr = line_in_set(4, 440);
+    int present = fill_outcomes[1][FILL_PRESENT];
+    int reads_before;
+    $display("[%0d] test a fill meeting a snoop probe phase of its line", cycle);
+    read_line(0, OP_RD_SHARED, 23, addr, GRANT_E);
+    reads_before = fabric_reads;
+    snp_l1_seen[5] = 1'b0;
+    snp_done_seen[5] = 1'b0;
+    snp_rdata_seen[5] = 1'b0;
+    snoop_pass(5, SNP_KIND_LOOKUP, SNP_INV, addr);
+    check(snp_result_code[5] == SNP_RES_PROBING, "SNP_INV of a held line probes its holder");
+    push_fill(1, addr);
+    wait_fill(1, fill_total(1) + 1);
+    check(fill_outcomes[1][FILL_PRESENT] == present + 1,
+          "fill meeting a snoop probe phase is present");
+    while (!snp_done_seen[5]) @(posedge clk);
+    snoop_pass(5, SNP_KIND_COMPLETE, SNP_INV, addr);
+    check(snp_result_code[5] == SNP_RES_DONE && snp_result_state[5] == FSRSP_STATE_I,
+          "snoop completes after the fill");
+    wait_mshrs_idle;
+    check(fabric_reads == reads_before && way_of(addr) < 0, "the present fill brought nothing in");
+  endtask
+
   task automatic test_way_disable;
     int wait_cycles;
     int tag_ce;
@@ -2539,6 +2564,7 @@ module tb_bank;
     test_fill_resources;
     test_fill_present_kinds;
     test_fill_wbb_cases;
+    test_fill_snoop_probe;
 
     repeat (20) @(posedge clk);
     if (failed != 0) $error("bank testbench saw %0d failed checks", failed);
