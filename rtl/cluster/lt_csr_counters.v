@@ -231,17 +231,17 @@ module lt_csr_counters (
 
   // Register each counter's step, so the adder starts from flops
   // Counter kind k of a partition counts outcome code k, since FILL_FILLED, FILL_PRESENT and
-  // FILL_DROPPED follow the register order.
+  // FILL_DROPPED follow the register order. A clear or freeze zeroes the step of the reports of its
+  // own cycle, and a clear also zeroes the counters at once, so a stash counter reads zero as soon
+  // as a partition counter does after a clear.
   reg [NUM_CORES*STASH_CNT_KINDS*STASH_STEP_W-1:0] cnt_stash_step_q;
-  reg cnt_stash_clear_q;
-  reg cnt_stash_freeze_q;
   integer stash_part;
   integer stash_kind;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_stash_step_q   <= {NUM_CORES * STASH_CNT_KINDS * STASH_STEP_W{1'b0}};
-      cnt_stash_clear_q  <= 1'b0;
-      cnt_stash_freeze_q <= 1'b0;
+      cnt_stash_step_q <= {NUM_CORES * STASH_CNT_KINDS * STASH_STEP_W{1'b0}};
+    end else if (cnt_clear_q || cnt_freeze_q) begin
+      cnt_stash_step_q <= {NUM_CORES * STASH_CNT_KINDS * STASH_STEP_W{1'b0}};
     end else begin
       for (stash_part = 0; stash_part < NUM_CORES; stash_part = stash_part + 1) begin
         for (stash_kind = 0; stash_kind < STASH_CNT_KINDS; stash_kind = stash_kind + 1) begin
@@ -260,20 +260,17 @@ module lt_csr_counters (
           );
         end
       end
-      cnt_stash_clear_q  <= cnt_clear_q;
-      cnt_stash_freeze_q <= cnt_freeze_q;
     end
   end
 
-  // Update the stash counters, with a clear over a freeze over counting
-  // The clear and freeze are delayed like the reports, so each acts on the reports of its own cycle.
+  // Update the stash counters, with a clear over counting
   reg [STASH_BLOCK_W-1:0] cnt_stash_value_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_stash_value_q <= {STASH_BLOCK_W{1'b0}};
-    end else if (cnt_stash_clear_q) begin
+    end else if (cnt_clear_q) begin
       cnt_stash_value_q <= {STASH_BLOCK_W{1'b0}};
-    end else if (!cnt_stash_freeze_q) begin
+    end else begin
       for (counter = 0; counter < NUM_CORES * STASH_CNT_KINDS; counter = counter + 1) begin
         cnt_stash_value_q[counter*PART_CNT_W+:PART_CNT_W] <= stash_add(
             cnt_stash_value_q[counter*PART_CNT_W+:PART_CNT_W],
