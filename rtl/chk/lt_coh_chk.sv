@@ -551,11 +551,16 @@ module lt_coh_chk #(
     wire [WAY_W-1:0] alloc_way_t4 = g_bank[bank].u_bank.tp_mshr_alloc_way_t4;
     wire [CORE_W-1:0] alloc_core_t4 = g_bank[bank].u_bank.tp_mshr_alloc_core_t4;
     wire [TXN_W-1:0] alloc_txn_t4 = g_bank[bank].u_bank.tp_mshr_alloc_txn_t4;
-    wire [PART_W-1:0] alloc_part = txn_part[alloc_core_t4][alloc_txn_t4];
+
+    // Take an internal fill's partition from the fill itself, since it has no core request
+    wire alloc_fill_t4 = g_bank[bank].u_bank.tp_mshr_alloc_opcode_t4 == OP_FILL;
+    wire [PART_W-1:0] alloc_fill_part_t4 = g_bank[bank].u_bank.tp_mshr_alloc_part_t4;
+    wire [PART_W-1:0] alloc_part = alloc_fill_t4 ? alloc_fill_part_t4 : txn_part[alloc_core_t4][alloc_txn_t4];
+    wire [PART_W-1:0] alloc_reg_part = alloc_fill_t4 ? alloc_fill_part_t4 : core_part[alloc_core_t4];
 
     always_comb begin
-      way_mask_miss[bank] = alloc_t4 && alloc_kind_t4 == MSHR_MISS && !mask_of(
-          bank, int'(core_part[alloc_core_t4])) [alloc_way_t4] && since_config >= MASK_SETTLE;
+      way_mask_miss[bank] = alloc_t4 && alloc_kind_t4 == MSHR_MISS &&
+          !mask_of(bank, int'(alloc_reg_part)) [alloc_way_t4] && since_config >= MASK_SETTLE;
     end
 
     always_comb begin

@@ -125,23 +125,29 @@ module lt_l2_chk #(
     );
 
   // Stash counters fall only by a clear and hold while frozen
-  // The counters act on the clear and freeze that they delay alongside their reports.
+  // A clear zeroes the counters one cycle after its registered pulse, and a freeze zeroes the step
+  // one cycle after its registered level, which reaches the counters a cycle later.
   localparam int STASH_COUNTERS = NUM_CORES * STASH_CNT_KINDS;
   logic [STASH_COUNTERS*PART_CNT_W-1:0] stash_value;
   logic [STASH_COUNTERS*PART_CNT_W-1:0] stash_value_prev;
   logic stash_clear_prev;
   logic stash_freeze_prev;
-  assign stash_value = u_counters.cnt_stash_value_q;
-  always_ff @(posedge clk) begin
-    stash_value_prev  <= stash_value;
-    stash_clear_prev  <= u_counters.cnt_stash_clear_q;
-    stash_freeze_prev <= u_counters.cnt_stash_freeze_q;
-  end
-
+  logic stash_freeze_prev2;
   logic clocked_twice;
+  assign stash_value = u_counters.cnt_stash_value_q;
+  always_ff @(posedge clk) stash_value_prev <= stash_value;
   always_ff @(posedge clk or negedge l2_rst_n) begin
-    if (!l2_rst_n) clocked_twice <= 1'b0;
-    else clocked_twice <= 1'b1;
+    if (!l2_rst_n) begin
+      stash_clear_prev <= 1'b0;
+      stash_freeze_prev <= 1'b0;
+      stash_freeze_prev2 <= 1'b0;
+      clocked_twice <= 1'b0;
+    end else begin
+      stash_clear_prev <= u_counters.cnt_clear_q;
+      stash_freeze_prev <= u_counters.cnt_freeze_q;
+      stash_freeze_prev2 <= stash_freeze_prev;
+      clocked_twice <= 1'b1;
+    end
   end
 
   for (genvar counter = 0; counter < STASH_COUNTERS; counter++) begin : g_stash_counter
@@ -158,7 +164,7 @@ module lt_l2_chk #(
 
     a_stash_counter_frozen :
     assert property (@(posedge clk) disable iff (!rst_n || !l2_rst_n || !clocked_twice)
-        stash_freeze_prev && !stash_clear_prev |-> now_value == prev_value)
+        stash_freeze_prev2 && !stash_clear_prev |-> now_value == prev_value)
     else $error("lt_l2_chk: stash counter %0d moved while frozen", counter);
 
     a_stash_counter_cleared :
