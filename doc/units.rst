@@ -949,9 +949,12 @@ Stash counters and protocol errors
 lt_csr_counters registers every report, then registers each partition's
 step per counter (up to 2 x ``NUM_BANKS`` + 1 dropped reports in one cycle),
 and adds the step to the 32-bit counter in the third stage, stopping at the
-maximum. ``COUNTER_CTRL.CLEAR`` and ``FREEZE`` are delayed through the same
-stages, so each acts on the reports of its own cycle. A report shows in
-``STASH_COUNTER`` three cycles after its pulse. lt_csr records a
+maximum. A report shows in ``STASH_COUNTER`` three cycles after its pulse.
+``COUNTER_CTRL.CLEAR`` and ``FREEZE`` zero the steps of the reports of their
+own cycle, so each acts on the reports of its own cycle, and a clear also
+zeroes the stash counters two cycles after the write, as it does the
+partition counters. A read that follows the clearing write therefore reads
+zero. lt_csr records a
 ``PROT_STASH_BAD_PART`` in ``PROT_ERR_INFO`` after every other cause of the
 same cycle, bank reports included.
 
