@@ -214,12 +214,11 @@
       longint f;
       longint pr;
       longint d;
-      int waited;
-      waited = 0;
+      longint start;
+      start = cycle;
       fill_counts(part, f, pr, d);
-      while (f + pr + d < total && waited < limit) begin
+      while (f + pr + d < total && cycle < start + limit) begin
         wait_cycles(4);
-        waited += 16;
         fill_counts(part, f, pr, d);
       end
       if (f + pr + d < total)
@@ -865,22 +864,25 @@
         pulse_reset(4 + rnd(8));
         foreach (lines[i]) fill_hold.delete(lines[i]);
 
-        // Stash as soon as the home node can, while the block still sweeps
+        // Queue a stash while the block sweeps, so the home node sends it as soon as the port connects
+        // The APB write completes in the first cycle after the sweep, before the port can connect.
         fill_mark();
         part = round % NUM_CORES;
         early = fill_line(round, 120 + round, 1100 + round);
         fill_stash(early, part, 0);
+        stash_enable(8'hff);
         waited = 0;
         while (!(fab_coh_req && fab_coh_ack) && waited < SETS_PER_BANK + 2000) begin
           @(posedge clk);
           waited++;
         end
-        stash_enable(8'hff);
         fill_wait_outcomes(part, 1, "stash at the connect");
+        fill_expect(part, 1, 0, 0, "stash taken as the port connected");
         $display("[%0d] connected at cycle %0d, first stash taken at cycle %0d", cycle, fill_watch_connected,
                  fill_watch_first_stash);
-        if (fill_watch_first_stash < fill_watch_connected)
-          fail("no stash was taken after the port connected");
+        $display("FIGURE %s: round %0d, first stash taken %0d cycles after the port connected", test_name, round,
+                 fill_watch_first_stash - fill_watch_connected);
+        if (fill_watch_first_stash < fill_watch_connected) fail("no stash was taken after the port connected");
         wait_idle();
 
         // Traffic and stashes after the reset
@@ -1132,8 +1134,7 @@
       if (status[STATUS_MAINT_BUSY]) fail("the way disable sweep did not end within 20,000 cycles");
       wait_idle();
       fill_expect(part, 4, 0, 0, "fill covered by the way disable");
-      fill_line_state(late, state, line_part, found);
-      if (found == way) fail($sformatf("line %h is in disabled way %0d after the sweep", late, way));
+      fill_expect_line(late, ST_I, 0, "line filled into the way under its disable sweep");
       reg_read(REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * bank + EFF_MASK_STRIDE * part, status);
       if (status[way]) fail($sformatf("EFF_MASK[%0d][%0d] %h keeps disabled way %0d", bank, part, status, way));
 
