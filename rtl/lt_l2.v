@@ -44,6 +44,7 @@ module lt_l2 (
     fab_snp_type,
     fab_snp_id,
     fab_snp_addr,
+    fab_snp_part,
     fab_srsp_valid,
     fab_srsp_ready,
     fab_srsp_kind,
@@ -137,9 +138,10 @@ module lt_l2 (
   output wire [LA_W-1:0] fab_req_addr;
   input wire fab_snp_valid;
   output wire fab_snp_ready;
-  input wire fab_snp_type;
+  input wire [FSNP_TYPE_W-1:0] fab_snp_type;
   input wire [SNP_ID_W-1:0] fab_snp_id;
   input wire [LA_W-1:0] fab_snp_addr;
+  input wire [PART_W-1:0] fab_snp_part;
   output wire fab_srsp_valid;
   input wire fab_srsp_ready;
   output wire fab_srsp_kind;
@@ -262,6 +264,7 @@ module lt_l2 (
   wire [PROT_ERR_W-1:0] fab_prot_err;
   wire [FTXN_W-1:0] fab_prot_fill_id;
   wire [FTXN_W-1:0] fab_prot_comp_id;
+  wire [SNP_ID_W-1:0] fab_prot_snp_id;
 
   // Snoop passes
   wire [NUM_BANKS-1:0] fb_snp_valid;
@@ -312,6 +315,16 @@ module lt_l2 (
   wire [NUM_BANKS-1:0] bk_evt_evict_valid;
   wire [NUM_BANKS*PART_W-1:0] bk_evt_evict_owner;
   wire [NUM_BANKS*PART_W-1:0] bk_evt_evict_part;
+  wire [NUM_BANKS-1:0] fab_ifill_valid;
+  wire [PART_W-1:0] fab_ifill_part;
+  wire [LA_W-1:0] fab_ifill_addr;
+  wire [NUM_BANKS-1:0] bk_ifill_evt_valid;
+  wire [NUM_BANKS*FILL_OUT_W-1:0] bk_ifill_evt_outcome;
+  wire [NUM_BANKS*PART_W-1:0] bk_ifill_evt_part;
+  wire [NUM_BANKS*NUM_CORES-1:0] bk_ifill_qdrop;
+  wire fab_stash_drop_valid;
+  wire [PART_W-1:0] fab_stash_drop_part;
+  wire [NUM_CORES-1:0] csr_stash_enable;
 
   // Maintenance passes into the banks
   wire [NUM_BANKS-1:0] bk_mnt_valid;
@@ -371,6 +384,7 @@ module lt_l2 (
   wire [NUM_BANKS*MASK_W-1:0] part_eff_mask;
   wire [APB_DATA_W-1:0] umon_drops;
   wire [NUM_CORES*PART_CNT_KINDS*PART_CNT_W-1:0] cnt_value;
+  wire [NUM_CORES*STASH_CNT_KINDS*PART_CNT_W-1:0] cnt_stash_value;
   wire [ERRLOG_COUNT_W-1:0] ras_errlog_count;
   wire ras_errlog_overflow;
   wire [APB_DATA_W-1:0] ras_errlog_data0;
@@ -411,6 +425,7 @@ module lt_l2 (
       .fab_prot_err(fab_prot_err),
       .fab_prot_fill_id(fab_prot_fill_id),
       .fab_prot_comp_id(fab_prot_comp_id),
+      .fab_prot_snp_id(fab_prot_snp_id),
       .ig_prot_err_valid(ig_prot_err_valid),
       .ig_prot_err_id(ig_prot_err_id),
       .csr_core_part(csr_core_part),
@@ -429,6 +444,8 @@ module lt_l2 (
       .csr_counter_clear(csr_counter_clear),
       .csr_counter_freeze(csr_counter_freeze),
       .cnt_value(cnt_value),
+      .cnt_stash_value(cnt_stash_value),
+      .csr_stash_enable(csr_stash_enable),
       .csr_scrub_en(csr_scrub_en),
       .csr_scrub_interval(csr_scrub_interval),
       .csr_ce_threshold(csr_ce_threshold),
@@ -672,9 +689,16 @@ module lt_l2 (
       .bk_evt_evict_valid(bk_evt_evict_valid),
       .bk_evt_evict_owner(bk_evt_evict_owner),
       .bk_evt_evict_part(bk_evt_evict_part),
+      .bk_ifill_evt_valid(bk_ifill_evt_valid),
+      .bk_ifill_evt_outcome(bk_ifill_evt_outcome),
+      .bk_ifill_evt_part(bk_ifill_evt_part),
+      .bk_ifill_qdrop(bk_ifill_qdrop),
+      .fab_stash_drop_valid(fab_stash_drop_valid),
+      .fab_stash_drop_part(fab_stash_drop_part),
       .csr_counter_clear(csr_counter_clear),
       .csr_counter_freeze(csr_counter_freeze),
-      .cnt_value(cnt_value)
+      .cnt_value(cnt_value),
+      .cnt_stash_value(cnt_stash_value)
   );
 
   // Core requests and probe acks
@@ -797,6 +821,7 @@ module lt_l2 (
       .fab_snp_type(fab_snp_type),
       .fab_snp_id(fab_snp_id),
       .fab_snp_addr(fab_snp_addr),
+      .fab_snp_part(fab_snp_part),
       .fab_srsp_valid(fab_srsp_valid),
       .fab_srsp_ready(fab_srsp_ready),
       .fab_srsp_kind(fab_srsp_kind),
@@ -873,7 +898,14 @@ module lt_l2 (
       .bk_snp_wake(bk_snp_wake),
       .fab_prot_err(fab_prot_err),
       .fab_prot_fill_id(fab_prot_fill_id),
-      .fab_prot_comp_id(fab_prot_comp_id)
+      .fab_prot_comp_id(fab_prot_comp_id),
+      .fab_prot_snp_id(fab_prot_snp_id),
+      .csr_stash_enable(csr_stash_enable),
+      .fab_ifill_valid(fab_ifill_valid),
+      .fab_ifill_part(fab_ifill_part),
+      .fab_ifill_addr(fab_ifill_addr),
+      .fab_stash_drop_valid(fab_stash_drop_valid),
+      .fab_stash_drop_part(fab_stash_drop_part)
   );
 
   // Banks
@@ -985,6 +1017,13 @@ module lt_l2 (
           .bk_evt_evict_valid(bk_evt_evict_valid[bank]),
           .bk_evt_evict_owner(bk_evt_evict_owner[bank*PART_W+:PART_W]),
           .bk_evt_evict_part(bk_evt_evict_part[bank*PART_W+:PART_W]),
+          .bk_ifill_valid(fab_ifill_valid[bank]),
+          .bk_ifill_part(fab_ifill_part),
+          .bk_ifill_addr(fab_ifill_addr),
+          .bk_ifill_evt_valid(bk_ifill_evt_valid[bank]),
+          .bk_ifill_evt_outcome(bk_ifill_evt_outcome[bank*FILL_OUT_W+:FILL_OUT_W]),
+          .bk_ifill_evt_part(bk_ifill_evt_part[bank*PART_W+:PART_W]),
+          .bk_ifill_qdrop(bk_ifill_qdrop[bank*NUM_CORES+:NUM_CORES]),
           .bk_mnt_valid(bk_mnt_valid[bank]),
           .bk_mnt_ready(bk_mnt_ready[bank]),
           .bk_mnt_op(bk_mnt_op[bank*MNT_OP_W+:MNT_OP_W]),

@@ -47,7 +47,8 @@ module lt_tb;
   logic [LA_W-1:0] fab_req_addr;
   logic fab_snp_valid;
   logic fab_snp_ready;
-  logic fab_snp_type;
+  logic [FSNP_TYPE_W-1:0] fab_snp_type;
+  logic [PART_W-1:0] fab_snp_part;
   logic [SNP_ID_W-1:0] fab_snp_id;
   logic [LA_W-1:0] fab_snp_addr;
   logic fab_srsp_valid;
@@ -143,6 +144,7 @@ module lt_tb;
     .fab_snp_type(fab_snp_type),
     .fab_snp_id(fab_snp_id),
     .fab_snp_addr(fab_snp_addr),
+    .fab_snp_part(fab_snp_part),
     .fab_srsp_valid(fab_srsp_valid),
     .fab_srsp_ready(fab_srsp_ready),
     .fab_srsp_kind(fab_srsp_kind),
@@ -282,6 +284,7 @@ module lt_tb;
     .fab_snp_type(fab_snp_type),
     .fab_snp_id(fab_snp_id),
     .fab_snp_addr(fab_snp_addr),
+    .fab_snp_part(fab_snp_part),
     .fab_srsp_valid(fab_srsp_valid),
     .fab_srsp_ready(fab_srsp_ready),
     .fab_srsp_kind(fab_srsp_kind),
@@ -442,6 +445,7 @@ module lt_tb;
 
 `include "lt_tb_tasks.svh"
 `include "lt_tb_err.svh"
+`include "lt_tb_stash.svh"
 
 `include "lt_tests.svh"
 `include "lt_tests_err.svh"
@@ -451,6 +455,7 @@ module lt_tb;
 `include "lt_tests_cov.svh"
 `include "lt_tests_bins.svh"
 `include "lt_tests_fair.svh"
+`include "lt_tests_stash.svh"
 
   // Run the test named by +TEST from the group that holds it
   task automatic run_test(string name);
@@ -463,6 +468,7 @@ module lt_tb;
     if (!found) run_test_cov(name, found);
     if (!found) run_test_bins(name, found);
     if (!found) run_test_fair(name, found);
+    if (!found) run_test_stash(name, found);
     if (!found) fail($sformatf("unknown test %s", name));
   endtask
 

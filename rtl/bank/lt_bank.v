@@ -97,6 +97,13 @@ module lt_bank (
     bk_evt_evict_valid,
     bk_evt_evict_owner,
     bk_evt_evict_part,
+    bk_ifill_valid,
+    bk_ifill_part,
+    bk_ifill_addr,
+    bk_ifill_evt_valid,
+    bk_ifill_evt_outcome,
+    bk_ifill_evt_part,
+    bk_ifill_qdrop,
     bk_mnt_valid,
     bk_mnt_ready,
     bk_mnt_op,
@@ -254,6 +261,14 @@ module lt_bank (
   output wire [PART_W-1:0] bk_evt_evict_owner;
   output wire [PART_W-1:0] bk_evt_evict_part;
 
+  input wire bk_ifill_valid;
+  input wire [PART_W-1:0] bk_ifill_part;
+  input wire [LA_W-1:0] bk_ifill_addr;
+  output wire bk_ifill_evt_valid;
+  output wire [FILL_OUT_W-1:0] bk_ifill_evt_outcome;
+  output wire [PART_W-1:0] bk_ifill_evt_part;
+  output wire [NUM_CORES-1:0] bk_ifill_qdrop;
+
   input wire bk_mnt_valid;
   output wire bk_mnt_ready;
   input wire [MNT_OP_W-1:0] bk_mnt_op;
@@ -329,6 +344,7 @@ module lt_bank (
   wire [M-1:0] mshr_merge_ok;
   wire mshr_free_any;
   wire [MSHR_W-1:0] mshr_free_idx;
+  wire mshr_fill_room;
   wire [M-1:0] mshr_cpl_req;
   wire [LINE_W-1:0] mshr_cpl_data;
   wire [LINE_WORDS-1:0] mshr_cpl_poison;
@@ -629,6 +645,13 @@ module lt_bank (
       .bk_evt_evict_valid(bk_evt_evict_valid),
       .bk_evt_evict_owner(bk_evt_evict_owner),
       .bk_evt_evict_part(bk_evt_evict_part),
+      .bk_ifill_valid(bk_ifill_valid),
+      .bk_ifill_part(bk_ifill_part),
+      .bk_ifill_addr(bk_ifill_addr),
+      .bk_ifill_evt_valid(bk_ifill_evt_valid),
+      .bk_ifill_evt_outcome(bk_ifill_evt_outcome),
+      .bk_ifill_evt_part(bk_ifill_evt_part),
+      .bk_ifill_qdrop(bk_ifill_qdrop),
       .bk_mnt_valid(bk_mnt_valid),
       .bk_mnt_ready(bk_mnt_ready),
       .bk_mnt_op(bk_mnt_op),
@@ -720,6 +743,7 @@ module lt_bank (
       .mshr_merge_ok(mshr_merge_ok),
       .mshr_free_any(mshr_free_any),
       .mshr_free_idx(mshr_free_idx),
+      .mshr_fill_room(mshr_fill_room),
       .mshr_cpl_req(mshr_cpl_req),
       .mshr_cpl_data(mshr_cpl_data),
       .mshr_cpl_poison(mshr_cpl_poison),
@@ -911,6 +935,7 @@ module lt_bank (
       .mshr_merge_ok(mshr_merge_ok),
       .mshr_free_any(mshr_free_any),
       .mshr_free_idx(mshr_free_idx),
+      .mshr_fill_room(mshr_fill_room),
       .rec_wait(dr_valid),
       .rec_alloc_t4(tp_rec_alloc_t4),
       .rec_rsv(dr_rsv),
