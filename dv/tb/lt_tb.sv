@@ -456,6 +456,7 @@ module lt_tb;
 `include "lt_tests_bins.svh"
 `include "lt_tests_fair.svh"
 `include "lt_tests_stash.svh"
+`include "lt_tests_fill.svh"
 
   // Run the test named by +TEST from the group that holds it
   task automatic run_test(string name);
@@ -469,6 +470,7 @@ module lt_tb;
     if (!found) run_test_bins(name, found);
     if (!found) run_test_fair(name, found);
     if (!found) run_test_stash(name, found);
+    if (!found) run_test_fill(name, found);
     if (!found) fail($sformatf("unknown test %s", name));
   endtask
 

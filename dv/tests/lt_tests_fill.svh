@@ -304,6 +304,25 @@
       demand_misses[core]++;
     endtask
 
+    // Hold FREQ with misses of one bank, as many as leave a fill an MSHR, so that the bank's own reads back up
+    // behind the one offered on FREQ and a fill's read stays in its MSHR
+    static task fill_block_bank(int bank, int first_core, int cores, int tag);
+      addr_t lines[$];
+      int count;
+      int core;
+      count = MSHRS_PER_BANK - FILL_RESERVE - 1;
+      freq_ready_pct = 0;
+      for (int i = 0; i < count; i++) begin
+        lines.push_back(fill_line(bank, 100 + 7 * i, tag + i));
+        core = first_core + i % cores;
+        load(core, lines[i]);
+        demand_misses[core]++;
+      end
+      foreach (lines[i]) wait_event("REQ", lines[i]);
+      wait_cycles(40);
+      if (!fab_req_valid) fail("no read offered on FREQ while it is held");
+    endtask
+
     static task fill_release_freq();
       freq_ready_pct = 100;
     endtask
@@ -342,9 +361,9 @@
       reader = (NUM_CORES > 2) ? 2 : 1;
       for (int round = 0; round < 2; round++) begin
         line = fill_line(round, 20 + round, 700 + round);
-        blocker = fill_line(round + 1, 30 + round, 710 + round);
-        $display("[%0d] round %0d: stash of line %h behind the read of line %h on FREQ", cycle, round, line, blocker);
-        fill_block_freq(other, blocker);
+        $display("[%0d] round %0d: stash of line %h behind %0d reads of its bank held on FREQ", cycle, round, line,
+                 MSHRS_PER_BANK - FILL_RESERVE - 1);
+        fill_block_bank(round, 1, NUM_CORES - 1, 710 + 20 * round);
         fill_stash(line, part);
         fill_wait_outcomes(part, round + 1, "stash before the store");
         fill_expect(part, round + 1, 0, 0, "fill MSHR allocated");
@@ -403,7 +422,7 @@
         fill_expect(part, round + 1, 0, 0, "fill MSHR allocated");
 
         start = cycle;
-        partial(writer, line, 64'h00ff_0000_0000_00f0);
+        partial(writer, line, round == 0 ? 64'h0000_0000_00f0_ff00 : 64'h00ff_0f00_0000_0000);
         wait_event("REQ", line, writer, start);
         wait_cycles(80);
         expect_int(count_since("RSP_ACK", line, writer, start), 0, "acks of the store before the fill");
@@ -865,7 +884,9 @@
         foreach (lines[i]) fill_hold.delete(lines[i]);
 
         // Queue a stash while the block sweeps, so the home node sends it as soon as the port connects
-        // The APB write completes in the first cycle after the sweep, before the port can connect.
+        // The stash waits for the home node to drop this L2's transactions, which would lose it. The APB write
+        // completes in the first cycle after the sweep, before the port can connect.
+        while (fab_coh_ack) @(posedge clk);
         fill_mark();
         part = round % NUM_CORES;
         early = fill_line(round, 120 + round, 1100 + round);
