@@ -164,6 +164,8 @@
     static longint sent_base[MAX_CORES];
     static longint demand_hits[MAX_CORES];
     static longint demand_misses[MAX_CORES];
+    static int reserve_peak;
+    static longint reserve_worst;
 
     // Helpers
 
@@ -682,11 +684,12 @@
     // Resource tests
 
     // Flood one bank with stashes while every core misses there
-    static task reserve_phase(string phase, int bank, logic [7:0] parts, int cycles, ref int next_tag);
+    static task reserve_phase(string phase, int bank, logic [7:0] parts, int issue, int cycles, ref int next_tag);
       longint stop_at;
       int p;
       fill_watch_clear();
-      for (int c = 0; c < NUM_CORES; c++) ops_left[c] = 1000000;
+      issue_pct = issue;
+      for (int c = 0; c < NUM_CORES; c++) ops_left[c] = (issue > 0) ? 1000000 : 0;
       stop_at = cycle + cycles;
       p = 0;
       while (cycle < stop_at) begin
@@ -705,8 +708,13 @@
                fill_watch_demand_peak[bank], fill_watch_reads_peak[bank]);
       $display("[%0d] %s: %0d requests, longest %0d cycles (bound 2,000)", cycle, phase, fill_watch_req_count,
                fill_watch_req_worst);
-      if (fill_watch_fill_reads == 0) fail($sformatf("%s: no stash was filled", phase));
-      if (fill_watch_req_count < 100) fail($sformatf("%s: only %0d core requests completed", phase, fill_watch_req_count));
+      if (fill_watch_fills_peak[bank] > reserve_peak) reserve_peak = fill_watch_fills_peak[bank];
+      if (fill_watch_req_worst > reserve_worst) reserve_worst = fill_watch_req_worst;
+      if (issue == 0 && fill_watch_fills_peak[bank] != MSHRS_PER_BANK - FILL_RESERVE)
+        fail($sformatf("%s: at most %0d fill reads in flight, expected MSHRS_PER_BANK - FILL_RESERVE = %0d", phase,
+                       fill_watch_fills_peak[bank], MSHRS_PER_BANK - FILL_RESERVE));
+      if (issue > 0 && fill_watch_req_count < 100)
+        fail($sformatf("%s: only %0d core requests completed", phase, fill_watch_req_count));
       foreach (fill_watch_req_open[c, t])
         if (fill_watch_req_open[c][t]) fail($sformatf("%s: core %0d txn %0d has no response", phase, c, t));
     endtask
@@ -727,16 +735,19 @@
         end
       end
       load_pct = 60;
-      issue_pct = 100;
       fill_watch_check_reserve = 1;
       fill_watch_timing = 1;
       next_tag = 2000;
-      reserve_phase("one partition stashing", bank, 8'h01, 6000, next_tag);
-      reserve_phase("every partition stashing", bank, 8'hff, 6000, next_tag);
+      reserve_peak = 0;
+      reserve_worst = 0;
+      reserve_phase("stashes alone", bank, 8'h01, 0, 3000, next_tag);
+      reserve_phase("stashes of one partition and light misses", bank, 8'h01, 20, 6000, next_tag);
+      reserve_phase("stashes of one partition and heavy misses", bank, 8'h01, 100, 6000, next_tag);
+      reserve_phase("stashes of every partition and light misses", bank, 8'hff, 20, 6000, next_tag);
       fill_watch_check_reserve = 0;
       fill_watch_timing = 0;
-      $display("FIGURE %s: at most %0d fill reads in flight in bank %0d (limit %0d), longest request %0d cycles",
-               test_name, fill_watch_fills_peak[bank], bank, MSHRS_PER_BANK - FILL_RESERVE, fill_watch_req_worst);
+      $display("FIGURE %s: at most %0d fill reads in flight in bank %0d (limit %0d), longest request %0d cycles (bound 2,000)",
+               test_name, reserve_peak, bank, MSHRS_PER_BANK - FILL_RESERVE, reserve_worst);
 
       // Read some stashed lines back
       foreach (fill_watch_part[a]) if (sample.size() < 24 && bank_of(a) == bank) sample.push_back(a);
@@ -867,13 +878,16 @@
           lines.push_back(fill_line(i, 90 + i + 20 * round, 1000 + round));
           if (i % 2 == 0) fill_hold[lines[i]] = 1;
         end
-        for (int c = 0; c < NUM_CORES; c++) ops_left[c] = 100000;
         foreach (lines[i]) fill_stash(lines[i], i % NUM_CORES);
         waited = 0;
         while (fill_watch_in_flight() < 2 && waited < 2000) begin
           wait_cycles(1);
           waited++;
         end
+
+        // Run traffic beside the held fills, then reset in its midst
+        for (int c = 0; c < NUM_CORES; c++) ops_left[c] = 100000;
+        wait_cycles(200 + rnd(300));
         $display("[%0d] round %0d: reset with %0d fill reads in flight", cycle, round, fill_watch_in_flight());
         if (fill_watch_in_flight() < 2) fail("fewer than two fill reads in flight before the reset");
         for (int c = 0; c < NUM_CORES; c++) begin
