@@ -206,6 +206,86 @@ Second review
      - ``review2_c6_merged_acks`` (32 WRITE_PARTIALs from one core with RSP
        held low)
 
+Later work review
+-----------------
+
+The internal fill path, stashing and the stride prefetcher were reviewed in
+the same way before their RTL was written. Only stashing and the fill path
+are built. Rows L2 to L5 belong to the stride prefetcher, and their fixes are
+in the architecture, waiting for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 9 31 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A fill for line X holds an MSHR whose READ_SHARED is not sent yet.
+       Core 0's WRITE_PARTIAL to X merges and turns the read into
+       READ_UNIQUE. The MSHR completes as a fill that answers nobody, so the
+       store is never acked, and X stays E with the stored bytes until it is
+       dropped as clean. Dropping the fill after the merge instead would lose
+       the store and any read parked on the MSHR.
+     - high (corruption and hang)
+     - A fill can be dropped only in the fill queue or at its own T4 pass.
+       Once it holds an MSHR it is an ordinary MSHR with no primary target,
+       and its completion pass serves every target it gained: acks of merged
+       stores, state M after stores, and wakes of parked requests.
+     - ``fill_join_store_before``, ``fill_join_store_after``,
+       ``fill_join_read``
+   * - L2
+     - Core 3's prefetch fills keep a fill queue shared by all partitions
+       full, and every bank at the MSHR reserve, so partition 0's stash
+       fills are all dropped and its loads of stashed lines miss.
+     - high (isolation)
+     - One stash entry and one prefetch entry per partition in each bank's
+       fill queue, served round-robin by partition, and a partition that
+       holds its share of fill MSHRs takes none while another partition's
+       fill waits.
+     - not built: the case needs the stride prefetcher. The per-partition
+       stash entries and the share rule are part of the fill path
+       (``fill_share``)
+   * - L3
+     - A partition of 12 ways whose hits spread evenly has H_tail = H_all /
+       12, and the unscaled throttle gave half the maximum degree instead of
+       zero. Under an override of 2 ways with a computed mask of 10, the
+       tail was read at stack position 9 and gave the maximum.
+     - medium (performance)
+     - The throttle test is scaled by the way count A of the partition's
+       effective mask, override included, smallest over the banks.
+     - not built (stride prefetcher)
+   * - L4
+     - A core with 16 loads in flight and lines requested 7 ahead still
+       waits about 0.7 of its latency without prefetching, so a degree of 7
+       cannot halve it.
+     - medium (performance)
+     - A distance of up to 31 strides ahead, set per partition, replaces
+       the degree, and the acceptance test states its load pattern.
+     - not built (stride prefetcher)
+   * - L5
+     - In the isolation run cores 0 to 2 hit at about 1.7 lookups per
+       cycle, so a prefetcher trained by every demand access at one per
+       cycle loses over 40% of them, and core 3's stream sees strides of 1,
+       2 and 3 and never becomes confident. Reports of two banks can also
+       arrive out of order.
+     - medium (performance)
+     - Banks report only misses and first hits of prefetched lines, of
+       partitions with the prefetcher on, through a two-entry queue. A
+       report inside a stream's requested window confirms it without
+       changing the stride.
+     - not built (stride prefetcher)
+   * - Minor
+     - A stash that names a partition the configuration lacks has no free
+       code in the protocol-error cause field.
+     - minor
+     - ``PROT_ERR_INFO.CAUSE`` is 3 bits wide (bits 14:12), and
+       ``STASH_BAD_PART`` is cause 4.
+     - ``stash_bad_part``
+
 Error handling at the top level
 -------------------------------
 
