@@ -1157,7 +1157,7 @@
       for (int i = 0; i < MSHRS_PER_BANK; i++) begin
         held.push_back(make_addr(bank, lt_tests_err::set_index(set + 1 + i), 3));
         fill_hold[held[i]] = 1;
-        load(2 + i % (NUM_CORES - 2), held[i]);
+        load((i % NUM_CORES == 1) ? 0 : i % NUM_CORES, held[i]);
       end
       foreach (held[i]) wait_event("READ_SHARED", held[i], -1, start, 2000);
 
