@@ -80,14 +80,15 @@ module lt_tb_cov_bank
   localparam logic [1:0] LINE_CLEAN = 2'd0;
   localparam logic [1:0] LINE_DIRTY = 2'd1;
   localparam logic [1:0] LINE_NONE = 2'd2;
-  localparam logic [2:0] FIND_REQUEST = 3'd0;
-  localparam logic [2:0] FIND_COMPLETION = 3'd1;
-  localparam logic [2:0] FIND_SNOOP = 3'd2;
-  localparam logic [2:0] FIND_PROBING_HIT = 3'd3;
-  localparam logic [2:0] FIND_SCRUB = 3'd4;
-  localparam logic [2:0] FIND_MAINTENANCE = 3'd5;
-  localparam logic [2:0] FIND_VICTIM_READ = 3'd6;
-  localparam logic [2:0] FIND_RECOVERY = 3'd7;
+  localparam logic [3:0] FIND_REQUEST = 4'd0;
+  localparam logic [3:0] FIND_COMPLETION = 4'd1;
+  localparam logic [3:0] FIND_SNOOP = 4'd2;
+  localparam logic [3:0] FIND_PROBING_HIT = 4'd3;
+  localparam logic [3:0] FIND_SCRUB = 4'd4;
+  localparam logic [3:0] FIND_MAINTENANCE = 4'd5;
+  localparam logic [3:0] FIND_VICTIM_READ = 4'd6;
+  localparam logic [3:0] FIND_RECOVERY = 4'd7;
+  localparam logic [3:0] FIND_FILL = 4'd8;
 
   // Maintenance operations
   localparam logic [2:0] MOP_CLEAN_ADDR = 3'd0;
@@ -140,18 +141,19 @@ module lt_tb_cov_bank
   endfunction
 
   // Name the operation at T4 that read the tag, directory and PLRU arrays
-  function automatic logic [2:0] lookup_finder(input logic [2:0] kind, input logic [1:0] sub);
+  function automatic logic [3:0] lookup_finder(input logic [2:0] kind, input logic [1:0] sub);
     case (kind)
       OPK_REQ: return FIND_REQUEST;
       OPK_MSHR_CPL: return FIND_COMPLETION;
       OPK_SNP_LOOKUP, OPK_SNP_CPL: return FIND_SNOOP;
       OPK_MAINT: return (sub == MNT_SUB_SCRUB) ? FIND_SCRUB : FIND_MAINTENANCE;
+      OPK_FILL: return FIND_FILL;
       default: return FIND_RECOVERY;
     endcase
   endfunction
 
   // Name the data operation that read a line
-  function automatic logic [2:0] data_finder(input logic [2:0] kind, input logic scrub);
+  function automatic logic [3:0] data_finder(input logic [2:0] kind, input logic scrub);
     if (scrub) return FIND_SCRUB;
     case (kind)
       DOP_RD_HIT, DOP_RMW: return FIND_REQUEST;
@@ -207,7 +209,7 @@ module lt_tb_cov_bank
   logic [1:0] mnt_state;
   logic [2:0] mnt_holders;
   logic [NUM_CORES:0] mnt_dir;
-  logic [2:0] lookup_finder_t4;
+  logic [3:0] lookup_finder_t4;
   logic [1:0] data_line;
 
   always @(*) begin
@@ -325,7 +327,7 @@ module lt_tb_cov_bank
 
   // Error found by an access
   covergroup cg_ecc_error with function sample (
-      logic sample_double, logic [1:0] sample_array, logic [1:0] sample_line, logic [2:0] sample_finder
+      logic sample_double, logic [1:0] sample_array, logic [1:0] sample_line, logic [3:0] sample_finder
   );
     cp_kind: coverpoint sample_double {
       bins single = {1'b0};
@@ -351,6 +353,7 @@ module lt_tb_cov_bank
       bins maintenance = {FIND_MAINTENANCE};
       bins victim_read = {FIND_VICTIM_READ};
       bins recovery = {FIND_RECOVERY};
+      bins fill = {FIND_FILL};
     }
     x_kind_array_line_finder: cross cp_kind, cp_array, cp_line, cp_finder;
   endgroup
@@ -423,6 +426,135 @@ module lt_tb_cov_bank
       ecc_error.sample(1'b0, ARRAY_DATA, data_line, data_finder(data_kind, data_scrub));
     if (rst_n && data_check && data_dbe != '0)
       ecc_error.sample(1'b1, ARRAY_DATA, data_line, data_finder(data_kind, data_scrub));
+  end
+
+endmodule
+
+// Cover points of one bank's internal fills
+module lt_tb_cov_fill
+  import lt_tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic valid_t4,
+    input logic [2:0] kind_t4,
+    input logic [REQ_OP_W-1:0] opcode_t4,
+    input logic [MSHRS_PER_BANK-1:0] cam_mshr_t4,
+    input logic in_tag,
+    input logic in_mshr,
+    input logic in_wbb,
+    input logic in_parked,
+    input logic in_snoop,
+    input logic no_reserve,
+    input logic no_share,
+    input logic no_way,
+    input logic no_wbb,
+    input logic go,
+    input logic [MSHRS_PER_BANK-1:0] fill_mshr,
+    input logic [MSHRS_PER_BANK-1:0] read_loaded,
+    input logic [NUM_CORES-1:0] queue_rejected,
+    input logic [NUM_CORES-1:0] queue_aged
+);
+  `include "lt_bank.vh"
+
+  // Fill outcomes, with the kind of match of a present fill and the reason of a drop
+  localparam logic [3:0] OUT_FILLED = 4'd0;
+  localparam logic [3:0] OUT_TAG = 4'd1;
+  localparam logic [3:0] OUT_REQUEST_MSHR = 4'd2;
+  localparam logic [3:0] OUT_FILL_MSHR = 4'd3;
+  localparam logic [3:0] OUT_WBB = 4'd4;
+  localparam logic [3:0] OUT_PARKED = 4'd5;
+  localparam logic [3:0] OUT_SNOOP = 4'd6;
+  localparam logic [3:0] OUT_RESERVE = 4'd7;
+  localparam logic [3:0] OUT_SHARE = 4'd8;
+  localparam logic [3:0] OUT_NO_WAY = 4'd9;
+  localparam logic [3:0] OUT_NO_WBB = 4'd10;
+  localparam logic [3:0] OUT_FULL = 4'd11;
+  localparam logic [3:0] OUT_AGE = 4'd12;
+
+  // Requests that meet a fill MSHR
+  localparam logic [1:0] JOIN_STORE = 2'd0;
+  localparam logic [1:0] JOIN_READ = 2'd1;
+  localparam logic [1:0] JOIN_OTHER = 2'd2;
+
+  function automatic logic [1:0] join_kind(input logic [REQ_OP_W-1:0] opcode);
+    if (opcode == OP_WRITE_PARTIAL) return JOIN_STORE;
+    if (opcode == OP_RD_SHARED || opcode == OP_RD_UNIQUE) return JOIN_READ;
+    return JOIN_OTHER;
+  endfunction
+
+  covergroup cg_fill_outcome with function sample (logic [3:0] sample_outcome);
+    cp_outcome: coverpoint sample_outcome {
+      bins filled = {OUT_FILLED};
+      bins present_tag = {OUT_TAG};
+      bins present_request_mshr = {OUT_REQUEST_MSHR};
+      bins present_fill_mshr = {OUT_FILL_MSHR};
+      bins present_wbb = {OUT_WBB};
+      bins present_parked = {OUT_PARKED};
+      bins present_snoop = {OUT_SNOOP};
+      bins dropped_reserve = {OUT_RESERVE};
+      bins dropped_share = {OUT_SHARE};
+      bins dropped_no_way = {OUT_NO_WAY};
+      bins dropped_no_wbb = {OUT_NO_WBB};
+      bins dropped_full = {OUT_FULL};
+      bins dropped_age = {OUT_AGE};
+    }
+  endgroup
+
+  covergroup cg_fill_join with function sample (logic [1:0] sample_kind, logic sample_loaded);
+    cp_kind: coverpoint sample_kind {
+      bins store = {JOIN_STORE};
+      bins read = {JOIN_READ};
+      bins other = {JOIN_OTHER};
+    }
+    cp_read: coverpoint sample_loaded {
+      bins unsent = {1'b0};
+      bins sent = {1'b1};
+    }
+    x_kind_read: cross cp_kind, cp_read;
+  endgroup
+
+  cg_fill_outcome fill_outcome = new();
+  cg_fill_join fill_join = new();
+
+  logic [MSHRS_PER_BANK-1:0] joined;
+  logic fill_pass;
+  logic present;
+  logic of_request;
+  logic of_fill;
+
+  always @(*) begin
+    joined = cam_mshr_t4 & fill_mshr;
+    fill_pass = rst_n && valid_t4 && kind_t4 == OPK_FILL;
+    present = in_tag || in_mshr || in_wbb || in_parked || in_snoop;
+    of_fill = in_mshr && joined != '0;
+    of_request = in_mshr && (cam_mshr_t4 & ~fill_mshr) != '0;
+  end
+
+  // Sample the fill passes and the requests that meet a fill MSHR at T4, and the queue drops
+  // A pass that finds its line in several places, or lacks several resources, counts in each bin.
+  always @(posedge clk) begin
+    if (fill_pass && present) begin
+      if (in_tag) fill_outcome.sample(OUT_TAG);
+      if (of_request) fill_outcome.sample(OUT_REQUEST_MSHR);
+      if (of_fill) fill_outcome.sample(OUT_FILL_MSHR);
+      if (in_wbb) fill_outcome.sample(OUT_WBB);
+      if (in_parked) fill_outcome.sample(OUT_PARKED);
+      if (in_snoop) fill_outcome.sample(OUT_SNOOP);
+    end
+    if (fill_pass && !present && go) fill_outcome.sample(OUT_FILLED);
+    if (fill_pass && !present && !go) begin
+      if (no_reserve) fill_outcome.sample(OUT_RESERVE);
+      if (no_share) fill_outcome.sample(OUT_SHARE);
+      if (no_way) fill_outcome.sample(OUT_NO_WAY);
+      if (no_wbb) fill_outcome.sample(OUT_NO_WBB);
+    end
+    if (rst_n && valid_t4 && kind_t4 == OPK_REQ && joined != '0)
+      fill_join.sample(join_kind(opcode_t4), (joined & read_loaded) != '0);
+    for (int part = 0; part < NUM_CORES; part++) begin
+      if (rst_n && queue_rejected[part]) fill_outcome.sample(OUT_FULL);
+      if (rst_n && queue_aged[part]) fill_outcome.sample(OUT_AGE);
+    end
   end
 
 endmodule
@@ -515,6 +647,8 @@ module lt_tb_cov
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic [MSHRS_PER_BANK-1:0] fill_half;
+    logic [MSHRS_PER_BANK-1:0] fill_mshr;
+    logic [MSHRS_PER_BANK-1:0] read_loaded;
 
     lt_tb_cov_bank u_bank_cov (
         .clk(clk),
@@ -558,11 +692,38 @@ module lt_tb_cov
         .data_scrub(dut.g_bank[b].u_bank.u_data.scrub_d2)
     );
 
-    // Mark MSHRs that hold one fill beat of two
+    // Mark MSHRs that hold one fill beat of two, fill MSHRs, and MSHRs whose read has gone to the fabric port
     for (genvar entry = 0; entry < MSHRS_PER_BANK; entry++) begin : g_entry
       assign fill_half[entry] =
           ^dut.g_bank[b].u_bank.u_mshr.g_entry[entry].u_entry.fill_beats_q;
+      assign fill_mshr[entry] = dut.g_bank[b].u_bank.u_mshr.g_entry[entry].u_entry.valid_q &&
+          dut.g_bank[b].u_bank.u_mshr.g_entry[entry].u_entry.opcode_q == OP_FILL;
+      assign read_loaded[entry] = dut.g_bank[b].u_bank.u_mshr.g_entry[entry].u_entry.freq_loaded_q;
     end
+
+    lt_tb_cov_fill u_fill_cov (
+        .clk(clk),
+        .rst_n(port_live),
+        .valid_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.valid_t4),
+        .kind_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.kind_t4),
+        .opcode_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.opcode_t4),
+        .cam_mshr_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.cam_mshr_t4),
+        .in_tag(dut.g_bank[b].u_bank.u_tagpipe.u_decide.fill_in_tag),
+        .in_mshr(dut.g_bank[b].u_bank.u_tagpipe.u_decide.fill_in_mshr),
+        .in_wbb(dut.g_bank[b].u_bank.u_tagpipe.u_decide.fill_in_wbb),
+        .in_parked(dut.g_bank[b].u_bank.u_tagpipe.u_decide.fill_in_parked),
+        .in_snoop(dut.g_bank[b].u_bank.u_tagpipe.u_decide.fill_in_snoop),
+        .no_reserve(dut.g_bank[b].u_bank.u_tagpipe.u_decide.fill_no_reserve),
+        .no_share(dut.g_bank[b].u_bank.u_tagpipe.u_decide.fill_no_share),
+        .no_way(dut.g_bank[b].u_bank.u_tagpipe.u_decide.fill_no_way),
+        .no_wbb(dut.g_bank[b].u_bank.u_tagpipe.u_decide.fill_no_wbb),
+        .go(dut.g_bank[b].u_bank.u_tagpipe.u_decide.fill_go),
+        .fill_mshr(fill_mshr),
+        .read_loaded(read_loaded),
+        .queue_rejected(dut.g_bank[b].u_bank.u_tagpipe.u_fill.pushed[NUM_CORES-1:0] &
+                        ~dut.g_bank[b].u_bank.u_tagpipe.u_fill.accept[NUM_CORES-1:0]),
+        .queue_aged(dut.g_bank[b].u_bank.u_tagpipe.u_fill.aged[NUM_CORES-1:0])
+    );
 
     // Collect the bank's queue states
     assign mshr_full[b] = all_busy(dut.g_bank[b].u_bank.u_tagpipe.u_decide.mshr_state);
@@ -694,10 +855,55 @@ module lt_tb_cov
     cp_writeback_open: coverpoint seen_writeback_open {bins at_reset = {1'b1};}
   endgroup
 
+  // Stashes at the fabric port and their counts
+  covergroup cg_stash with function sample (
+      logic seen_ctrl_drop, logic seen_missing_part, logic seen_first_cycle, logic seen_banks_one_part
+  );
+    cp_ctrl_drop: coverpoint seen_ctrl_drop {bins seen = {1'b1};}
+    cp_missing_part: coverpoint seen_missing_part {bins seen = {1'b1};}
+    cp_first_cycle: coverpoint seen_first_cycle {bins seen = {1'b1};}
+    cp_banks_one_part: coverpoint seen_banks_one_part {bins seen = {1'b1};}
+  endgroup
+
   cg_queue_full queue_full = new();
   cg_backpressure backpressure = new();
   cg_part_events part_events = new();
   cg_reset_phase reset_phase = new();
+  cg_stash stash = new();
+
+  // Count the banks that report an outcome of each partition in one cycle
+  function automatic logic banks_share_part(input logic [NUM_BANKS-1:0] evt_valid,
+                                            input logic [NUM_BANKS*PART_W-1:0] evt_part,
+                                            input logic [NUM_BANKS*NUM_CORES-1:0] qdrop);
+    int reports;
+    for (int part = 0; part < NUM_CORES; part++) begin
+      reports = 0;
+      for (int bank = 0; bank < NUM_BANKS; bank++)
+        if ((evt_valid[bank] && int'(evt_part[bank*PART_W+:PART_W]) == part) || qdrop[bank*NUM_CORES+part])
+          reports++;
+      if (reports > 1) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Mark the first cycle of each connection of the fabric port
+  logic connected_q = 1'b0;
+  logic stash_taken;
+  logic cond_ctrl_drop;
+  logic cond_missing_part;
+  logic cond_first_cycle;
+  logic cond_banks_one_part;
+
+  always @(posedge clk) connected_q <= port_live && dut.fab_coh_req && dut.fab_coh_ack;
+
+  always @(*) begin
+    stash_taken = port_live && dut.fab_snp_valid && dut.fab_snp_ready && dut.fab_snp_type == FSNP_STASH;
+    cond_ctrl_drop = port_live && dut.fab_stash_drop_valid;
+    cond_missing_part = stash_taken && int'(dut.fab_snp_part) >= NUM_CORES;
+    cond_first_cycle = stash_taken && dut.fab_coh_req && dut.fab_coh_ack && !connected_q;
+    cond_banks_one_part = port_live &&
+        banks_share_part(dut.bk_ifill_evt_valid, dut.bk_ifill_evt_part, dut.bk_ifill_qdrop);
+  end
 
   // Derive the conditions from the block's state
   always @(*) begin
@@ -744,6 +950,7 @@ module lt_tb_cov
         cond_fdat_dn, cond_fdat_up, cond_fcoh, cond_apb);
     part_events.sample(cond_epoch_end, cond_mask_change, cond_override_applied,
         cond_override_fallback, cond_inter_partition_eviction);
+    stash.sample(cond_ctrl_drop, cond_missing_part, cond_first_cycle, cond_banks_one_part);
   end
 
   // Sample the state of the misses as reset is asserted
