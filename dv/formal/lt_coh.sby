@@ -21,6 +21,8 @@ state_e state start_e bmc_state
 state_e_cover state start_e cover_state
 state_g state start_g bmc_state
 state_g_cover state start_g cover_state
+state_h state start_h bmc_state
+state_h_cover state start_h cover_state
 state_alloc state start_f bmc_state
 state_alloc_cover state start_f cover_state
 pdr
@@ -63,12 +65,14 @@ state_c: depth 16
 state_d: depth 16
 state_e: depth 18
 state_g: depth 16
+state_h: depth 18
 state_a_cover: depth 15
 state_b_cover: depth 16
 state_c_cover: depth 10
 state_d_cover: depth 12
 state_e_cover: depth 15
 state_g_cover: depth 12
+state_h_cover: depth 15
 state_alloc: depth 20
 state_alloc_cover: depth 20
 kind: depth 20
@@ -111,6 +115,7 @@ start_c: read_rtlil start_c.il
 start_d: read_rtlil start_d.il
 start_e: read_rtlil start_e.il
 start_g: read_rtlil start_g.il
+start_h: read_rtlil start_h.il
 start_f: read_rtlil start_f.il
 start_f: cutpoint lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 lt_fv_top/t:* %i
 ~state: prep -top lt_fv_top
@@ -147,4 +152,5 @@ state: start_c.il
 state: start_d.il
 state: start_e.il
 state: start_g.il
+state: start_h.il
 state: start_f.il

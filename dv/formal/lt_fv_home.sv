@@ -24,6 +24,8 @@ module lt_fv_home #(
     input logic       pick_snoop,
     input logic       pick_snoop_type,
     input logic [1:0] pick_snoop_line,
+    input logic       pick_stash,
+    input logic [2:0] pick_stash_part,
     input logic       pick_connect,
 
     // Fabric port
@@ -34,8 +36,8 @@ module lt_fv_home #(
     input  logic [LA_W-1:0] fab_req_addr,
     output logic            fab_snp_valid,
     input  logic            fab_snp_ready,
-    output logic [FSNP_TYPE_W-1:0] fab_snp_type,
-    output logic [PART_W-1:0] fab_snp_part,
+    output logic [     1:0] fab_snp_type,
+    output logic [     2:0] fab_snp_part,
     output logic [     7:0] fab_snp_id,
     output logic [LA_W-1:0] fab_snp_addr,
     input  logic            fab_srsp_valid,
@@ -111,13 +113,14 @@ module lt_fv_home #(
 
   // Snoops by line, the snoop ID is the line index
   logic [1:0] sn_st_q[NUM_LINES];
-  logic sn_type_q[NUM_LINES];
+  logic [FSNP_TYPE_W-1:0] sn_type_q[NUM_LINES];
   logic sn_rsp_q[NUM_LINES];
   logic sn_data_q[NUM_LINES];
   logic [1:0] sn_beats_q[NUM_LINES];
   logic [AGE_W-1:0] sn_age_q[NUM_LINES];
   logic snp_valid_q;
-  logic snp_type_q;
+  logic [FSNP_TYPE_W-1:0] snp_type_q;
+  logic [PART_W-1:0] snp_part_q;
   logic [1:0] snp_line_q;
 
   // FDAT_UP offer
@@ -148,12 +151,13 @@ module lt_fv_home #(
   logic wr_owner_n[NUM_WRITES];
   logic wr_clean_n[NUM_WRITES];
   logic [1:0] sn_st_n[NUM_LINES];
-  logic sn_type_n[NUM_LINES];
+  logic [FSNP_TYPE_W-1:0] sn_type_n[NUM_LINES];
   logic sn_rsp_n[NUM_LINES];
   logic sn_data_n[NUM_LINES];
   logic [1:0] sn_beats_n[NUM_LINES];
   logic snp_valid_n;
-  logic snp_type_n;
+  logic [FSNP_TYPE_W-1:0] snp_type_n;
+  logic [PART_W-1:0] snp_part_n;
   logic [1:0] snp_line_n;
   logic up_valid_n;
   logic up_data_n;
@@ -177,6 +181,7 @@ module lt_fv_home #(
   logic [1:0] sline;
   logic [1:0] wline;
   logic head_busy;
+  logic snoop_allowed;
 
   assign connected   = fab_coh_req && coh_ack_q;
   assign fab_coh_ack = coh_ack_q;
@@ -206,8 +211,8 @@ module lt_fv_home #(
   assign fab_dn_ready = pick_dn_ready || (dn_stall_q >= STALL_MAX[2:0]);
 
   assign fab_snp_valid = snp_valid_q;
-  assign fab_snp_type = {1'b0, snp_type_q};
-  assign fab_snp_part = '0;
+  assign fab_snp_type = snp_type_q;
+  assign fab_snp_part = snp_part_q;
   assign fab_snp_id = {6'd0, snp_line_q};
   assign fab_snp_addr = LINE_ADDR[snp_line_q*LA_W+:LA_W];
 
@@ -257,6 +262,7 @@ module lt_fv_home #(
     end
     snp_valid_n = snp_valid_q;
     snp_type_n = snp_type_q;
+    snp_part_n = snp_part_q;
     snp_line_n = snp_line_q;
     up_valid_n = up_valid_q;
     up_data_n = up_data_q;
@@ -274,6 +280,7 @@ module lt_fv_home #(
     sline = 2'd0;
     wline = 2'd0;
     head_busy = 1'b0;
+    snoop_allowed = 1'b0;
 
     // Accept a fabric request
     if (fab_req_valid && connected && !req_known) bad_fabric_c = 1'b1;
@@ -339,12 +346,20 @@ module lt_fv_home #(
             (!fab_srsp_data && sn_beats_n[sline] != 2'd0)) begin
           bad_fabric_c = 1'b1;
         end else begin
-          if (sn_type_n[sline] == SNP_INV && fab_srsp_state == FSRSP_STATE_S) begin
+          if (sn_type_n[sline] == FSNP_INV && fab_srsp_state == FSRSP_STATE_S) begin
             bad_snoop_answer_c = 1'b1;
           end
-          sn_rsp_n[sline] = 1'b1;
-          sn_data_n[sline] = fab_srsp_data;
-          view_n[sline] = (fab_srsp_state == FSRSP_STATE_S) ? HOME_S : HOME_I;
+
+          // A stash is answered I without data and leaves the view as it was
+          if (sn_type_n[sline] == FSNP_STASH) begin
+            if (fab_srsp_state != FSRSP_STATE_I || fab_srsp_data) bad_snoop_answer_c = 1'b1;
+            sn_rsp_n[sline]  = 1'b1;
+            sn_data_n[sline] = 1'b0;
+          end else begin
+            sn_rsp_n[sline]  = 1'b1;
+            sn_data_n[sline] = fab_srsp_data;
+            view_n[sline] = (fab_srsp_state == FSRSP_STATE_S) ? HOME_S : HOME_I;
+          end
         end
       end
     end
@@ -371,16 +386,29 @@ module lt_fv_home #(
     // the view and at most two can come before the view is I.
     head_busy = fab_req_valid && req_is_read &&
         fab_req_addr == LINE_ADDR[pick_snoop_line*LA_W+:LA_W];
-    if (!snp_valid_q && connected && pick_snoop && pick_snoop_line < NUM_LINES &&
+    snoop_allowed = !snp_valid_q && connected && pick_snoop_line < NUM_LINES &&
+        !rd_busy_n[pick_snoop_line] && !wr_busy_n[pick_snoop_line] &&
+        sn_st_n[pick_snoop_line] == SNOOP_IDLE && !head_busy;
+    if (snoop_allowed && pick_snoop &&
         (pick_snoop_type == SNP_INV ? view_q[pick_snoop_line] != HOME_I :
-                                      view_q[pick_snoop_line] == HOME_E) &&
-        !rd_busy_n[pick_snoop_line] &&
-        !wr_busy_n[pick_snoop_line] && sn_st_n[pick_snoop_line] == SNOOP_IDLE && !head_busy) begin
+                                      view_q[pick_snoop_line] == HOME_E)) begin
       snp_valid_n = 1'b1;
-      snp_type_n = pick_snoop_type;
+      snp_type_n = pick_snoop_type ? FSNP_INV : FSNP_SHARED;
+      snp_part_n = '0;
       snp_line_n = pick_snoop_line;
       sn_st_n[pick_snoop_line] = SNOOP_OFFERED;
-      sn_type_n[pick_snoop_line] = pick_snoop_type;
+      sn_type_n[pick_snoop_line] = snp_type_n;
+    end
+
+    // Stash the I/O write of a line that the view does not list, with any partition ID. The write
+    // itself has no data to model, and its SNP_INV is an ordinary snoop of the choice above.
+    if (snoop_allowed && !pick_snoop && pick_stash && view_q[pick_snoop_line] == HOME_I) begin
+      snp_valid_n = 1'b1;
+      snp_type_n = FSNP_STASH;
+      snp_part_n = pick_stash_part;
+      snp_line_n = pick_snoop_line;
+      sn_st_n[pick_snoop_line] = SNOOP_OFFERED;
+      sn_type_n[pick_snoop_line] = FSNP_STASH;
     end
 
     // Offer the next FDAT_UP transfer, overdue fills and COMPs first
@@ -435,7 +463,7 @@ module lt_fv_home #(
         rd_busy_q[line] <= 1'b0;
         wr_busy_q[line] <= 1'b0;
         sn_st_q[line] <= SNOOP_IDLE;
-        sn_type_q[line] <= 1'b0;
+        sn_type_q[line] <= FSNP_SHARED;
         sn_rsp_q[line] <= 1'b0;
         sn_data_q[line] <= 1'b0;
         sn_beats_q[line] <= 2'd0;
@@ -456,7 +484,8 @@ module lt_fv_home #(
         wr_age_q[w] <= 3'd0;
       end
       snp_valid_q <= 1'b0;
-      snp_type_q <= 1'b0;
+      snp_type_q <= FSNP_SHARED;
+      snp_part_q <= '0;
       snp_line_q <= 2'd0;
       up_valid_q <= 1'b0;
       up_data_q <= 1'b0;
@@ -501,6 +530,7 @@ module lt_fv_home #(
       end
       snp_valid_q <= snp_valid_n;
       snp_type_q <= snp_type_n;
+      snp_part_q <= snp_part_n;
       snp_line_q <= snp_line_n;
       up_valid_q <= up_valid_n;
       up_data_q <= up_data_n;

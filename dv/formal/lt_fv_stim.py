@@ -36,6 +36,8 @@ BIAS = {
     "pick_fill": 0.4,
     "pick_comp": 0.4,
     "pick_snoop": 0.08,
+    "pick_stash": 0.04,
+    "pick_cfg_stash": 1.0,
     "pick_connect": 0.8,
     "pick_cfg_on": 0.5,
     "pick_stray_pack": 0.0,
@@ -117,10 +119,10 @@ AGE_W = 12
 def summary(path, name):
     wbb = "u_l2.g_bank[0].u_bank.u_evict.u_wbb."
     names = ["l1_state", "l1_open", "l1_age", "home_view", "snoop_open", "snoop_age", "stall_q",
-             "settle_q", "cfg_on", "cfg_part", "cfg_mask", wbb + "valid_q", wbb + "sent_q",
+             "settle_q", "cfg_on", "cfg_part", "cfg_mask", "cfg_stash", wbb + "valid_q", wbb + "sent_q",
              wbb + "probing_q", "wbb_addr"]
     # The allocation harness writes no register, so its set-up state is folded away
-    optional = ("settle_q", "cfg_on", "cfg_part", "cfg_mask")
+    optional = ("settle_q", "cfg_on", "cfg_part", "cfg_mask", "cfg_stash")
     values = last_values(path, names, optional)
     for signal in optional:
         values.setdefault(signal, "0")
@@ -150,9 +152,9 @@ def summary(path, name):
         "{}:0x{:03x}{}{}".format(entry, addresses[entry], " probing" if probing[entry] else "",
                                  " sent" if sent[entry] else "")
         for entry in range(8) if valid[entry]) or "none"))
-    print("  cycles without a finished request {}, mask window {}, override {} on partition {} mask {}".format(
-        int(values["stall_q"], 2), int(values["settle_q"], 2), values["cfg_on"], values["cfg_part"],
-        values["cfg_mask"]))
+    print("  cycles without a finished request {}, mask window {}, override {} on partition {} mask {}, "
+          "stash enables {}".format(int(values["stall_q"], 2), int(values["settle_q"], 2), values["cfg_on"],
+                                    values["cfg_part"], values["cfg_mask"], values["cfg_stash"]))
 
 
 # Draw the inputs of each step, bit by bit for the biased inputs

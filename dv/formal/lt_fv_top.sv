@@ -53,12 +53,15 @@ module lt_fv_top #(
     input logic       pick_snoop,
     input logic       pick_snoop_type,
     input logic [1:0] pick_snoop_line,
+    input logic       pick_stash,
+    input logic [2:0] pick_stash_part,
     input logic       pick_connect,
 
-    // Partition override, taken in the reset cycle
+    // Partition override and stash enables, taken in the reset cycle
     input logic       pick_cfg_on,
     input logic       pick_cfg_part,
     input logic [3:0] pick_cfg_mask,
+    input logic [1:0] pick_cfg_stash,
 
     // Stray transfers, used only with STRAY
     input logic [ 1:0] pick_stray_pack,
@@ -105,27 +108,36 @@ module lt_fv_top #(
   logic stray_open;
   assign stray_open = STRAY && (step_q >= STRAY_FROM);
 
-  // Partition override chosen once per trace
+  // Partition override and stash enables chosen once per trace
   logic cfg_on;
   logic cfg_part;
   logic [NUM_WAYS-1:0] cfg_mask;
+  logic [NUM_CORES-1:0] cfg_stash;
 
   always_ff @(posedge clk) begin
     if (!rst_done) begin
-      cfg_on   <= ((pick_cfg_on && !DIRECTED) || DIRTY_EVICT) && !FREE_PART;
-      cfg_part <= DIRTY_EVICT ? 1'b0 : pick_cfg_part;
-      cfg_mask <= DIRTY_EVICT ? 4'b0001 : pick_cfg_mask;
+      cfg_on    <= ((pick_cfg_on && !DIRECTED) || DIRTY_EVICT) && !FREE_PART;
+      cfg_part  <= DIRTY_EVICT ? 1'b0 : pick_cfg_part;
+      cfg_mask  <= DIRTY_EVICT ? 4'b0001 : pick_cfg_mask;
+      cfg_stash <= DIRECTED ? '0 : pick_cfg_stash;
     end
   end
 
-  // Write CTRL.PART_EN and one PART_OVERRIDE before the cores start
-  localparam logic [2:0] CFG_SETUP0 = 3'd0;
-  localparam logic [2:0] CFG_ACCESS0 = 3'd1;
-  localparam logic [2:0] CFG_SETUP1 = 3'd2;
-  localparam logic [2:0] CFG_ACCESS1 = 3'd3;
-  localparam logic [2:0] CFG_DONE = 3'd4;
+  // Write CTRL.PART_EN and one PART_OVERRIDE, then STASH_CTRL, before the cores start. A write
+  // that the trace does not need is skipped, so a trace without either takes one cycle.
+  localparam logic [1:0] CFG_SETUP = 2'd0;
+  localparam logic [1:0] CFG_ACCESS = 2'd1;
+  localparam logic [1:0] CFG_DONE = 2'd2;
 
-  logic [2:0] cfg_state_q;
+  localparam logic [1:0] WRITE_CTRL = 2'd0;
+  localparam logic [1:0] WRITE_OVERRIDE = 2'd1;
+  localparam logic [1:0] WRITE_STASH = 2'd2;
+  localparam logic [1:0] WRITE_NONE = 2'd3;
+
+  logic [1:0] cfg_state_q;
+  logic [1:0] cfg_write_q;
+  logic [1:0] cfg_write;
+  logic [1:0] cfg_write_next;
   logic apb_psel;
   logic apb_penable;
   logic [APB_ADDR_W-1:0] apb_paddr;
@@ -136,23 +148,40 @@ module lt_fv_top #(
   logic irq_err;
   logic cfg_done;
 
-  assign apb_psel = cfg_state_q != CFG_DONE && cfg_on;
-  assign apb_penable = cfg_state_q == CFG_ACCESS0 || cfg_state_q == CFG_ACCESS1;
-  assign apb_paddr = (cfg_state_q == CFG_SETUP0 || cfg_state_q == CFG_ACCESS0) ? REG_CTRL :
-      REG_PART_OVERRIDE_BASE + {11'd0, cfg_part} * PART_OVERRIDE_STRIDE;
-  assign apb_pwdata = (cfg_state_q == CFG_SETUP0 || cfg_state_q == CFG_ACCESS0) ?
-      (32'd1 << CTRL_PART_EN) : ((32'd1 << OVERRIDE_EN_BIT) | {28'd0, cfg_mask});
+  // Pick the write in progress and the one after it
+  always_comb begin
+    cfg_write = cfg_write_q;
+    if (cfg_write == WRITE_CTRL && !cfg_on) cfg_write = WRITE_STASH;
+    if (cfg_write == WRITE_STASH && cfg_stash == '0) cfg_write = WRITE_NONE;
+    case (cfg_write)
+      WRITE_CTRL: cfg_write_next = WRITE_OVERRIDE;
+      WRITE_OVERRIDE: cfg_write_next = (cfg_stash != '0) ? WRITE_STASH : WRITE_NONE;
+      default: cfg_write_next = WRITE_NONE;
+    endcase
+  end
+
+  assign apb_psel = cfg_state_q != CFG_DONE && cfg_write != WRITE_NONE;
+  assign apb_penable = cfg_state_q == CFG_ACCESS;
+  assign apb_paddr = (cfg_write == WRITE_CTRL) ? REG_CTRL :
+      (cfg_write == WRITE_OVERRIDE) ? REG_PART_OVERRIDE_BASE + {11'd0, cfg_part} * PART_OVERRIDE_STRIDE :
+      REG_STASH_CTRL;
+  assign apb_pwdata = (cfg_write == WRITE_CTRL) ? (32'd1 << CTRL_PART_EN) :
+      (cfg_write == WRITE_OVERRIDE) ? ((32'd1 << OVERRIDE_EN_BIT) | {28'd0, cfg_mask}) :
+      {{(APB_DATA_W - NUM_CORES) {1'b0}}, cfg_stash};
   assign cfg_done = cfg_state_q == CFG_DONE;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_state_q <= CFG_SETUP0;
+      cfg_state_q <= CFG_SETUP;
+      cfg_write_q <= WRITE_CTRL;
     end else begin
       case (cfg_state_q)
-        CFG_SETUP0: cfg_state_q <= cfg_on ? CFG_ACCESS0 : CFG_DONE;
-        CFG_ACCESS0: if (apb_pready) cfg_state_q <= CFG_SETUP1;
-        CFG_SETUP1: cfg_state_q <= CFG_ACCESS1;
-        CFG_ACCESS1: if (apb_pready) cfg_state_q <= CFG_DONE;
+        CFG_SETUP: cfg_state_q <= (cfg_write == WRITE_NONE) ? CFG_DONE : CFG_ACCESS;
+        CFG_ACCESS:
+        if (apb_pready) begin
+          cfg_state_q <= (cfg_write_next == WRITE_NONE) ? CFG_DONE : CFG_SETUP;
+          cfg_write_q <= cfg_write_next;
+        end
         default: cfg_state_q <= CFG_DONE;
       endcase
     end
@@ -437,6 +466,8 @@ module lt_fv_top #(
       .pick_snoop(pick_snoop && !DIRECTED),
       .pick_snoop_type(pick_snoop_type),
       .pick_snoop_line(pick_snoop_line),
+      .pick_stash(pick_stash && !DIRECTED),
+      .pick_stash_part(pick_stash_part),
       .pick_connect(pick_connect || DIRECTED),
       .fab_req_valid(fab_req_valid),
       .fab_req_ready(fab_req_ready),
@@ -586,14 +617,110 @@ module lt_fv_top #(
   wire [1:0] alloc_way_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_way_t4;
   wire alloc_core_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_core_t4;
   wire [4:0] alloc_txn_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_txn_t4;
-  wire alloc_miss_t4 = alloc_t4 && alloc_kind_t4 == 2'd0;
+  wire [0:0] alloc_idx_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_idx_t4;
+  wire [LA_W-1:0] alloc_addr_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_addr_t4;
+
+  // Internal fills: pushes from the snoop tracker and the outcome of each fill pass at T4
+  wire fill_push = u_l2.fab_ifill_valid[0];
+  wire [PART_W-1:0] fill_push_part = u_l2.fab_ifill_part;
+  wire [LA_W-1:0] fill_push_addr = u_l2.fab_ifill_addr;
+  wire fill_event_t4 = u_l2.bk_ifill_evt_valid[0];
+  wire [FILL_OUT_W-1:0] fill_outcome_t4 = u_l2.bk_ifill_evt_outcome[FILL_OUT_W-1:0];
+  wire [PART_W-1:0] fill_part_t4 = u_l2.bk_ifill_evt_part[PART_W-1:0];
+  wire stash_bad_part_error = u_l2.fab_prot_err[PROT_STASH_BAD_PART];
+  wire fill_filled_t4 = fill_event_t4 && fill_outcome_t4 == FILL_FILLED;
+
+  // A fill that took an MSHR is not a demand allocation of any core
+  wire alloc_miss_t4 = alloc_t4 && alloc_kind_t4 == 2'd0 && !fill_filled_t4;
+
+  // Find the line of an address of the harness
+  function automatic logic [2:0] line_of(input logic [LA_W-1:0] addr);
+    line_of = 3'd4;
+    for (int line = 0; line < NUM_LINES; line++) begin
+      if (addr == LINE_ADDR[line*LA_W+:LA_W]) line_of = 3'(line);
+    end
+  endfunction
+
+  // Follow each stash from its acceptance to its answer, its push and its protocol error
+  wire stash_take = fab_snp_valid && fab_snp_ready && fab_snp_type == FSNP_STASH;
+  wire [1:0] stash_line = fab_snp_id[1:0];
+  wire stash_good_part = fab_snp_part < PART_W'(NUM_CORES);
+  wire snoop_answer = fab_srsp_valid && fab_srsp_ready && fab_srsp_kind == FSRSP_SNP_RESP;
+  wire [2:0] push_line = line_of(fill_push_addr);
+  wire [2:0] alloc_line = line_of(alloc_addr_t4);
+
+  logic [NUM_LINES-1:0] stash_open_q;
+  logic [NUM_LINES-1:0] stash_bad_q;
+  logic [NUM_LINES*NUM_CORES-1:0] push_wait_q;
+  logic [NUM_LINES*NUM_CORES-1:0] pushed_q;
+  logic [MSHRS_PER_BANK-1:0] fill_mshr_q;
+  logic [NUM_LINES-1:0] bad_clear;
+
+  // Clear the lowest bad-partition stash on each error
+  always_comb begin
+    bad_clear = '0;
+    for (int line = NUM_LINES - 1; line >= 0; line--) begin
+      if (stash_bad_part_error && stash_bad_q[line]) begin
+        bad_clear = '0;
+        bad_clear[line] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stash_open_q <= '0;
+      stash_bad_q <= '0;
+      push_wait_q <= '0;
+      pushed_q <= '0;
+      fill_mshr_q <= '0;
+    end else begin
+      if (snoop_answer && fab_srsp_id[7:2] == 6'd0) stash_open_q[fab_srsp_id[1:0]] <= 1'b0;
+      stash_bad_q <= stash_bad_q & ~bad_clear;
+      if (fill_push && push_line < 3'd4 && fill_push_part < PART_W'(NUM_CORES)) begin
+        push_wait_q[push_line[1:0]*NUM_CORES+int'(fill_push_part)] <= 1'b0;
+        pushed_q[push_line[1:0]*NUM_CORES+int'(fill_push_part)] <= 1'b1;
+      end
+      if (fill_filled_t4 && alloc_line < 3'd4 && fill_part_t4 < PART_W'(NUM_CORES))
+        pushed_q[alloc_line[1:0]*NUM_CORES+int'(fill_part_t4)] <= 1'b0;
+      if (stash_take) begin
+        stash_open_q[stash_line] <= 1'b1;
+        if (!stash_good_part) stash_bad_q[stash_line] <= 1'b1;
+        else if (cfg_stash[fab_snp_part[0]]) push_wait_q[stash_line*NUM_CORES+int'(fab_snp_part[0])] <= 1'b1;
+      end
+
+      // Mark a fill's MSHR until its read goes out
+      if (fab_req_valid && fab_req_ready && fab_req_txn_id[4] == FTXN_KIND_MSHR)
+        fill_mshr_q[fab_req_txn_id[0]] <= 1'b0;
+      if (fill_filled_t4 && alloc_t4) fill_mshr_q[alloc_idx_t4] <= 1'b1;
+    end
+  end
+
+  // A push follows a stash of an enabled partition that the configuration has, once per stash
+  logic fill_push_ok;
+  assign fill_push_ok = !fill_push ||
+      (push_line < 3'd4 && fill_push_part < PART_W'(NUM_CORES) &&
+       push_wait_q[push_line[1:0]*NUM_CORES+int'(fill_push_part)]);
+
+  // A fill takes an MSHR for a line that its partition had pushed
+  logic fill_alloc_ok;
+  assign fill_alloc_ok = !fill_filled_t4 ||
+      (alloc_t4 && alloc_line < 3'd4 && fill_part_t4 < PART_W'(NUM_CORES) &&
+       pushed_q[alloc_line[1:0]*NUM_CORES+int'(fill_part_t4)]);
+
+  // The error comes only for a stash of a missing partition, and by the time its answer leaves
+  logic stash_error_ok;
+  assign stash_error_ok = !(stash_bad_part_error && stash_bad_q == '0) &&
+      !(snoop_answer && fab_srsp_id[7:2] == 6'd0 && stash_bad_q[fab_srsp_id[1:0]] &&
+        !bad_clear[fab_srsp_id[1:0]]);
 
   // Count down the mask update window after each register write
   logic [AGE_W-1:0] settle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) settle_q <= '0;
-    else if (apb_psel && apb_penable && apb_pready) settle_q <= AGE_W'(MASK_SETTLE);
+    else if (apb_psel && apb_penable && apb_pready && cfg_write != WRITE_STASH)
+      settle_q <= AGE_W'(MASK_SETTLE);
     else if (settle_q != '0) settle_q <= settle_q - 1'b1;
   end
 
@@ -602,6 +729,9 @@ module lt_fv_top #(
     way_mask_ok = 1'b1;
     if (alloc_miss_t4 && cfg_done && settle_q == '0) begin
       way_mask_ok = expected_mask(alloc_core_t4) [alloc_way_t4];
+    end
+    if (fill_filled_t4 && cfg_done && settle_q == '0) begin
+      way_mask_ok = fill_part_t4 < PART_W'(NUM_CORES) && expected_mask(fill_part_t4[0]) [alloc_way_t4];
     end
   end
 
@@ -634,6 +764,7 @@ module lt_fv_top #(
   logic alloc_mask_ok;
   logic [PART_W-1:0] alloc_part;
   logic [NUM_WAYS-1:0] alloc_mask;
+  logic [NUM_WAYS-1:0] fill_mask;
 
   always_comb begin
     alloc_part = txn_part_q[(int'(alloc_core_t4)*NUM_IDS+int'(alloc_txn_t4[1:0]))*PART_W+:PART_W];
@@ -642,6 +773,13 @@ module lt_fv_top #(
       if (alloc_part == PART_W'(part)) alloc_mask = eff_mask_t3[part*NUM_WAYS+:NUM_WAYS];
     end
     alloc_mask_ok = !alloc_miss_t4 || alloc_mask[alloc_way_t4];
+
+    // A fill allocates inside the mask of the partition it names
+    fill_mask = '0;
+    for (int part = 0; part < NUM_CORES; part++) begin
+      if (fill_part_t4 == PART_W'(part)) fill_mask = eff_mask_t3[part*NUM_WAYS+:NUM_WAYS];
+    end
+    if (fill_filled_t4) alloc_mask_ok = alloc_t4 && fill_mask[alloc_way_t4];
   end
 
   // The register block never holds a partition ID of NUM_CORES or more
@@ -688,6 +826,12 @@ module lt_fv_top #(
   assert property (@(posedge clk) !rst_n || !(CHECK_ALL || STRAY) || u_l2.bk_prot_err == '0);
   p_alloc_mask :
   assert property (@(posedge clk) !rst_n || !FREE_PART || alloc_mask_ok);
+  p_fill_push :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || fill_push_ok);
+  p_fill_alloc :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || fill_alloc_ok);
+  p_stash_error :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || stash_error_ok);
 
   // Find a line that both L1s hold in S
   logic shared_by_two;
@@ -732,6 +876,42 @@ module lt_fv_top #(
       alloc_mask != {NUM_WAYS{1'b1}} && eff_mask_t3[NUM_WAYS-1:0] != alloc_mask;
   c_free_masked_alloc :
   cover property (@(posedge clk) cov_free_masked_alloc);
+
+  // Reachability of the stash and fill cases
+  logic cov_stash_answered;
+  assign cov_stash_answered = rst_n && snoop_answer && fab_srsp_id[7:2] == 6'd0 &&
+      stash_open_q[fab_srsp_id[1:0]];
+  c_stash_answered :
+  cover property (@(posedge clk) cov_stash_answered);
+  logic cov_stash_bad_part;
+  assign cov_stash_bad_part = rst_n && stash_bad_part_error;
+  c_stash_bad_part :
+  cover property (@(posedge clk) cov_stash_bad_part);
+  logic cov_fill_allocated;
+  assign cov_fill_allocated = rst_n && fill_filled_t4 && alloc_t4;
+  c_fill_allocated :
+  cover property (@(posedge clk) cov_fill_allocated);
+  logic cov_fill_dropped_t4;
+  assign cov_fill_dropped_t4 = rst_n && fill_event_t4 && fill_outcome_t4 == FILL_DROPPED;
+  c_fill_dropped_t4 :
+  cover property (@(posedge clk) cov_fill_dropped_t4);
+  logic cov_fill_present;
+  assign cov_fill_present = rst_n && fill_event_t4 && fill_outcome_t4 == FILL_PRESENT;
+  c_fill_present :
+  cover property (@(posedge clk) cov_fill_present);
+
+  // A store that joined a fill before its read turns the read into READ_UNIQUE
+  logic cov_fill_joined_by_store;
+  assign cov_fill_joined_by_store = rst_n && fab_req_valid && fab_req_ready &&
+      fab_req_opcode == FOP_READ_UNIQUE && fab_req_txn_id[4] == FTXN_KIND_MSHR &&
+      fill_mshr_q[fab_req_txn_id[0]];
+  c_fill_joined_by_store :
+  cover property (@(posedge clk) cov_fill_joined_by_store);
+  logic cov_free_fill_masked;
+  assign cov_free_fill_masked = rst_n && FREE_PART && fill_filled_t4 && alloc_t4 &&
+      fill_mask != {NUM_WAYS{1'b1}};
+  c_free_fill_masked :
+  cover property (@(posedge clk) cov_free_fill_masked);
 
   // Find the races and evictions that the properties guard
   wire [WBB_ENTRIES-1:0] wbb_valid = u_l2.g_bank[0].u_bank.u_evict.u_wbb.valid_q;

@@ -69,6 +69,7 @@ state_c_cover product 10 cover:c_masked_alloc,c_victim_masked_alloc,c_back_inval
 state_d_cover product 12 cover:c_owned,c_owned_read_by_other,c_snoop_on_victim
 state_e_cover product 15 cover:c_txn_wait,c_snoop_wait
 state_g_cover product 12 cover:c_owned,c_owned_written_by_other
+state_h_cover product 12 cover:c_stash_answered,c_fill_allocated,c_fill_dropped_t4,c_fill_joined_by_store
 state_alloc_cover product - cover:c_free_victim_alloc,c_free_masked_alloc
 state_a product 16 pass
 state_b product 16 pass
@@ -76,6 +77,7 @@ state_c product 12 pass
 state_d product 14 pass
 state_e product 16 pass
 state_g product 14 pass
+state_h product 14 pass
 state_alloc product - pass
 "
 
@@ -90,7 +92,7 @@ known_unreached=""
 properties=$(sed -n 's/^ *\(p_[a-z_]*\) :$/\1/p' "$harness")
 checked_by() {
   case $1 in
-    bmc | state_[a-g]) echo "$properties" | grep -vx p_alloc_mask ;;
+    bmc | state_[a-h]) echo "$properties" | grep -vx p_alloc_mask ;;
     alloc | state_alloc) echo p_alloc_mask ;;
     stray | stray_evict) echo p_bank_prot_quiet ;;
     *) echo "p_progress p_txn_bound" ;;
