@@ -27,6 +27,8 @@ PATTERNS = {
 DRC_PATTERNS = [r"violation type: (?P<type>.+)", r"srcs:.*", r"congestion information:.*",
                 rf"bbox = \( ?{NUM}, {NUM} ?\) - \( ?{NUM}, {NUM} ?\) on Layer \S+",
                 r"comment:.*"]
+HOLD_BUFFERS = re.compile(r"\[INFO RSZ-0032\] Inserted (?P<count>[0-9]+) hold buffers")
+HOLD_STAGES = ["4_1_cts", "5_1_grt"]
 ELAPSED = re.compile(r"Elapsed time: (?:(?P<h>[0-9]+):)?(?P<m>[0-9]+):(?P<s>[0-9.]+)\[h:\]min:sec\. "
                      r".*Peak memory: (?P<mem>[0-9]+)KB\.")
 
@@ -102,6 +104,14 @@ def read_times(log_dir):
     return times
 
 
+def read_hold_buffers(log_dir):
+    counts = []
+    for stage in HOLD_STAGES:
+        lines = read_lines(os.path.join(log_dir, f"{stage}.log"))
+        counts.append((stage, sum(int(m["count"]) for m in map(HOLD_BUFFERS.search, lines) if m)))
+    return counts
+
+
 def main():
     if len(sys.argv) != 2:
         sys.exit("usage: layout_report.py FLOW_DIR")
@@ -110,6 +120,7 @@ def main():
     checks = read_checks(os.path.join(reports, "6_layout_checks.rpt"))
     drc = read_drc(os.path.join(reports, "5_route_drc.rpt"))
     times = read_times(os.path.join(flow_dir, "logs", DESIGN))
+    hold_buffers = read_hold_buffers(os.path.join(flow_dir, "logs", DESIGN))
 
     def value(section, field):
         if (section, field) not in checks:
@@ -137,6 +148,8 @@ def main():
                   f"failing endpoints {failing}")
             if wns < 0 or failing:
                 misses.append(f"{corner} {check} slack")
+    print("hold buffers: " + ", ".join(f"{count} in {stage}" for stage, count in hold_buffers) +
+          f", {sum(count for _, count in hold_buffers)} in all")
     for stage, seconds, memory in times:
         print(f"stage {stage}: {seconds:.0f} s, peak memory {memory:.1f} GB")
     print(f"flow total: {sum(seconds for _, seconds, _ in times):.0f} s")
