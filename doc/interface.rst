@@ -1101,10 +1101,11 @@ At T4 the pass decides in this order:
    MSHRs of the bank are free, where ``FILL_RESERVE`` is a quarter of
    ``MSHRS_PER_BANK``, at least one. An MSHR that the bank holds for a parked
    request or a directory recovery does not count as free. While a fill of
-   another partition waits in the bank's queue, a partition that already
-   holds ``FILL_SHARE`` fill MSHRs in the bank, (``MSHRS_PER_BANK`` -
-   ``FILL_RESERVE``) / ``NUM_CORES`` and at least one, takes none, so freed
-   MSHRs go first to the partitions below their share. The fill also needs a
+   another partition waits in the bank's queue or is in the pipeline ahead
+   of its own T4, a partition that already holds ``FILL_SHARE`` fill MSHRs in
+   the bank, (``MSHRS_PER_BANK`` - ``FILL_RESERVE``) / ``NUM_CORES`` and at
+   least one, takes none, so freed MSHRs go first to the partitions below
+   their share. The fill also needs a
    victim way in the partition's effective mask of the bank that is neither
    locked by an MSHR nor held by a snoop, and a free WBB entry when the
    victim needs one. Without any of these the fill is dropped. A fill never
@@ -1116,10 +1117,11 @@ At T4 the pass decides in this order:
 An MSHR allocated by a fill (a fill MSHR) is an ordinary MSHR with no primary
 target, and it is never dropped. Core requests that meet it merge or wait as
 they would with a miss in flight (see `Ordering and meeting requests`_). A
-WRITE_PARTIAL merges while its READ_SHARED has not been sent, which turns
+WRITE_PARTIAL merges while the MSHR still holds its READ_SHARED, which turns
 the read into READ_UNIQUE, and is acked at completion. Once the READ_SHARED
-has been sent, a store waits for the completion and then runs as a hit on
-the line as the fill left it. Reads, UPGRADEs, WRITE_BACKs and EVICTs wait
+has transferred on FREQ, a store waits for the completion and then runs as a
+hit on the line as the fill left it. While the read waits inside the block
+for FREQ, either outcome is allowed, and the data are the same. Reads, UPGRADEs, WRITE_BACKs and EVICTs wait
 and replay after the completion pass.
 
 The completion pass of a fill MSHR works as for a miss, for whatever
