@@ -1004,11 +1004,11 @@ At T4 the fill row of lt_tp_decide decides in this order:
 
 The resource checks read registered flags only, to keep the row shallow
 for the clock. The replay queue (lt_replay) registers the room flag every
-cycle as the free MSHR count, less an allocation at T4 in that cycle, above
-the reserved count of the next cycle plus ``FILL_RESERVE``. MSHRs kept for
-woken requests or a directory recovery are counted as reserved. The flag
-leaves out MSHRs that are freed in the same cycle, so it can only refuse a
-fill that the exact count would allow. The fill queue counts the fill MSHRs
+cycle from the free MSHR count of the next cycle (the count, less an
+allocation and plus a completion pass at T4 in this cycle) and the reserved
+count of the next cycle. The flag is set when the free count exceeds the
+reserved count by more than ``FILL_RESERVE``. MSHRs kept for woken requests
+or a directory recovery are counted as reserved. The fill queue counts the fill MSHRs
 of each partition from their allocation to their completion pass and
 registers two flags per partition: the count is at least ``FILL_SHARE``, and
 an entry of another partition is valid. The share rule drops the fill when

@@ -281,9 +281,9 @@ module lt_replay (
   end
 
   // Register the room for a fill, more than FILL_RESERVE unreserved MSHRs, for the next T4
-  // The free count leaves out the MSHRs that complete in this cycle, so the flag can only be
-  // low where the exact count would allow a fill.
-  wire [COUNT_W:0] free_after = {1'b0, free_count} - {{COUNT_W{1'b0}}, tp_mshr_alloc_t4};
+  // An MSHR is taken and freed only at T4, so the next free count is exact.
+  wire [COUNT_W:0] free_after = {1'b0, free_count} - {{COUNT_W{1'b0}}, tp_mshr_alloc_t4} +
+      {{COUNT_W{1'b0}}, mshr_release};
   wire [COUNT_W:0] room_floor = {1'b0, reserved_next} + FILL_RESERVE[COUNT_W:0];
 
   always @(posedge clk or negedge rst_n) begin
