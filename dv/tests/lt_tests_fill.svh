@@ -164,6 +164,8 @@
     static longint sent_base[MAX_CORES];
     static longint demand_hits[MAX_CORES];
     static longint demand_misses[MAX_CORES];
+    static int reserve_peak;
+    static longint reserve_worst;
 
     // Helpers
 
@@ -214,12 +216,11 @@
       longint f;
       longint pr;
       longint d;
-      int waited;
-      waited = 0;
+      longint start;
+      start = cycle;
       fill_counts(part, f, pr, d);
-      while (f + pr + d < total && waited < limit) begin
+      while (f + pr + d < total && cycle < start + limit) begin
         wait_cycles(4);
-        waited += 16;
         fill_counts(part, f, pr, d);
       end
       if (f + pr + d < total)
@@ -305,6 +306,25 @@
       demand_misses[core]++;
     endtask
 
+    // Hold FREQ with misses of one bank, as many as leave a fill an MSHR, so that the bank's own reads back up
+    // behind the one offered on FREQ and a fill's read stays in its MSHR
+    static task fill_block_bank(int bank, int first_core, int cores, int tag);
+      addr_t lines[$];
+      int count;
+      int core;
+      count = MSHRS_PER_BANK - FILL_RESERVE - 1;
+      freq_ready_pct = 0;
+      for (int i = 0; i < count; i++) begin
+        lines.push_back(fill_line(bank, 100 + 7 * i, tag + i));
+        core = first_core + i % cores;
+        load(core, lines[i]);
+        demand_misses[core]++;
+      end
+      foreach (lines[i]) wait_event("REQ", lines[i]);
+      wait_cycles(40);
+      if (!fab_req_valid) fail("no read offered on FREQ while it is held");
+    endtask
+
     static task fill_release_freq();
       freq_ready_pct = 100;
     endtask
@@ -343,9 +363,9 @@
       reader = (NUM_CORES > 2) ? 2 : 1;
       for (int round = 0; round < 2; round++) begin
         line = fill_line(round, 20 + round, 700 + round);
-        blocker = fill_line(round + 1, 30 + round, 710 + round);
-        $display("[%0d] round %0d: stash of line %h behind the read of line %h on FREQ", cycle, round, line, blocker);
-        fill_block_freq(other, blocker);
+        $display("[%0d] round %0d: stash of line %h behind %0d reads of its bank held on FREQ", cycle, round, line,
+                 MSHRS_PER_BANK - FILL_RESERVE - 1);
+        fill_block_bank(round, 1, NUM_CORES - 1, 710 + 20 * round);
         fill_stash(line, part);
         fill_wait_outcomes(part, round + 1, "stash before the store");
         fill_expect(part, round + 1, 0, 0, "fill MSHR allocated");
@@ -404,7 +424,7 @@
         fill_expect(part, round + 1, 0, 0, "fill MSHR allocated");
 
         start = cycle;
-        partial(writer, line, 64'h00ff_0000_0000_00f0);
+        partial(writer, line, round == 0 ? 64'h0000_0000_00f0_ff00 : 64'h00ff_0f00_0000_0000);
         wait_event("REQ", line, writer, start);
         wait_cycles(80);
         expect_int(count_since("RSP_ACK", line, writer, start), 0, "acks of the store before the fill");
@@ -664,11 +684,12 @@
     // Resource tests
 
     // Flood one bank with stashes while every core misses there
-    static task reserve_phase(string phase, int bank, logic [7:0] parts, int cycles, ref int next_tag);
+    static task reserve_phase(string phase, int bank, logic [7:0] parts, int issue, int cycles, ref int next_tag);
       longint stop_at;
       int p;
       fill_watch_clear();
-      for (int c = 0; c < NUM_CORES; c++) ops_left[c] = 1000000;
+      issue_pct = issue;
+      for (int c = 0; c < NUM_CORES; c++) ops_left[c] = (issue > 0) ? 1000000 : 0;
       stop_at = cycle + cycles;
       p = 0;
       while (cycle < stop_at) begin
@@ -687,8 +708,13 @@
                fill_watch_demand_peak[bank], fill_watch_reads_peak[bank]);
       $display("[%0d] %s: %0d requests, longest %0d cycles (bound 2,000)", cycle, phase, fill_watch_req_count,
                fill_watch_req_worst);
-      if (fill_watch_fill_reads == 0) fail($sformatf("%s: no stash was filled", phase));
-      if (fill_watch_req_count < 100) fail($sformatf("%s: only %0d core requests completed", phase, fill_watch_req_count));
+      if (fill_watch_fills_peak[bank] > reserve_peak) reserve_peak = fill_watch_fills_peak[bank];
+      if (fill_watch_req_worst > reserve_worst) reserve_worst = fill_watch_req_worst;
+      if (issue == 0 && fill_watch_fills_peak[bank] != MSHRS_PER_BANK - FILL_RESERVE)
+        fail($sformatf("%s: at most %0d fill reads in flight, expected MSHRS_PER_BANK - FILL_RESERVE = %0d", phase,
+                       fill_watch_fills_peak[bank], MSHRS_PER_BANK - FILL_RESERVE));
+      if (issue > 0 && fill_watch_req_count < 100)
+        fail($sformatf("%s: only %0d core requests completed", phase, fill_watch_req_count));
       foreach (fill_watch_req_open[c, t])
         if (fill_watch_req_open[c][t]) fail($sformatf("%s: core %0d txn %0d has no response", phase, c, t));
     endtask
@@ -709,16 +735,19 @@
         end
       end
       load_pct = 60;
-      issue_pct = 100;
       fill_watch_check_reserve = 1;
       fill_watch_timing = 1;
       next_tag = 2000;
-      reserve_phase("one partition stashing", bank, 8'h01, 6000, next_tag);
-      reserve_phase("every partition stashing", bank, 8'hff, 6000, next_tag);
+      reserve_peak = 0;
+      reserve_worst = 0;
+      reserve_phase("stashes alone", bank, 8'h01, 0, 3000, next_tag);
+      reserve_phase("stashes of one partition and light misses", bank, 8'h01, 20, 6000, next_tag);
+      reserve_phase("stashes of one partition and heavy misses", bank, 8'h01, 100, 6000, next_tag);
+      reserve_phase("stashes of every partition and light misses", bank, 8'hff, 20, 6000, next_tag);
       fill_watch_check_reserve = 0;
       fill_watch_timing = 0;
-      $display("FIGURE %s: at most %0d fill reads in flight in bank %0d (limit %0d), longest request %0d cycles",
-               test_name, fill_watch_fills_peak[bank], bank, MSHRS_PER_BANK - FILL_RESERVE, fill_watch_req_worst);
+      $display("FIGURE %s: at most %0d fill reads in flight in bank %0d (limit %0d), longest request %0d cycles (bound 2,000)",
+               test_name, reserve_peak, bank, MSHRS_PER_BANK - FILL_RESERVE, reserve_worst);
 
       // Read some stashed lines back
       foreach (fill_watch_part[a]) if (sample.size() < 24 && bank_of(a) == bank) sample.push_back(a);
@@ -849,13 +878,16 @@
           lines.push_back(fill_line(i, 90 + i + 20 * round, 1000 + round));
           if (i % 2 == 0) fill_hold[lines[i]] = 1;
         end
-        for (int c = 0; c < NUM_CORES; c++) ops_left[c] = 100000;
         foreach (lines[i]) fill_stash(lines[i], i % NUM_CORES);
         waited = 0;
         while (fill_watch_in_flight() < 2 && waited < 2000) begin
           wait_cycles(1);
           waited++;
         end
+
+        // Run traffic beside the held fills, then reset in its midst
+        for (int c = 0; c < NUM_CORES; c++) ops_left[c] = 100000;
+        wait_cycles(200 + rnd(300));
         $display("[%0d] round %0d: reset with %0d fill reads in flight", cycle, round, fill_watch_in_flight());
         if (fill_watch_in_flight() < 2) fail("fewer than two fill reads in flight before the reset");
         for (int c = 0; c < NUM_CORES; c++) begin
@@ -865,22 +897,27 @@
         pulse_reset(4 + rnd(8));
         foreach (lines[i]) fill_hold.delete(lines[i]);
 
-        // Stash as soon as the home node can, while the block still sweeps
+        // Queue a stash while the block sweeps, so the home node sends it as soon as the port connects
+        // The stash waits for the home node to drop this L2's transactions, which would lose it. The APB write
+        // completes in the first cycle after the sweep, before the port can connect.
+        while (fab_coh_ack) @(posedge clk);
         fill_mark();
         part = round % NUM_CORES;
         early = fill_line(round, 120 + round, 1100 + round);
         fill_stash(early, part, 0);
+        stash_enable(8'hff);
         waited = 0;
         while (!(fab_coh_req && fab_coh_ack) && waited < SETS_PER_BANK + 2000) begin
           @(posedge clk);
           waited++;
         end
-        stash_enable(8'hff);
         fill_wait_outcomes(part, 1, "stash at the connect");
+        fill_expect(part, 1, 0, 0, "stash taken as the port connected");
         $display("[%0d] connected at cycle %0d, first stash taken at cycle %0d", cycle, fill_watch_connected,
                  fill_watch_first_stash);
-        if (fill_watch_first_stash < fill_watch_connected)
-          fail("no stash was taken after the port connected");
+        $display("FIGURE %s: round %0d, first stash taken %0d cycles after the port connected", test_name, round,
+                 fill_watch_first_stash - fill_watch_connected);
+        if (fill_watch_first_stash < fill_watch_connected) fail("no stash was taken after the port connected");
         wait_idle();
 
         // Traffic and stashes after the reset
@@ -1132,8 +1169,7 @@
       if (status[STATUS_MAINT_BUSY]) fail("the way disable sweep did not end within 20,000 cycles");
       wait_idle();
       fill_expect(part, 4, 0, 0, "fill covered by the way disable");
-      fill_line_state(late, state, line_part, found);
-      if (found == way) fail($sformatf("line %h is in disabled way %0d after the sweep", late, way));
+      fill_expect_line(late, ST_I, 0, "line filled into the way under its disable sweep");
       reg_read(REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * bank + EFF_MASK_STRIDE * part, status);
       if (status[way]) fail($sformatf("EFF_MASK[%0d][%0d] %h keeps disabled way %0d", bank, part, status, way));
 
