@@ -963,34 +963,32 @@ Bank fill path
 
 The fill queue (lt_tp_fill) sits in lt_tagpipe beside the request buffer. It
 has one entry per source and partition, entry ``s * NUM_CORES + p``, which
-holds a line address and an age. In this release the stash is the only
-source (``FILL_SOURCES`` is 1), and a second source adds one more row of
-entries without changing the arbiter or the T4 row. A push goes to the stash
-entry of ``bk_ifill_part``. It is dropped when that entry is full, unless the
-entry is freed in the same cycle by its selection at T0 or by its age drop,
-in which case the push takes it. The age counts from zero in the cycle after
-the push, and the entry is dropped in the cycle in which it reaches
-``FILL_AGE_MAX`` - 1, which is the 256th cycle after the push, unless it is
-selected in that cycle. ``bk_ifill_qdrop`` reports both kinds of drop one
-cycle later.
+holds a line address and an age. In this release the stash is the only source
+(``FILL_SOURCES`` is 1), and a second source adds one more row of entries
+without changing the arbiter or the T4 row. A push goes to the stash entry of
+``bk_ifill_part``. It is dropped when that entry is full, unless the entry is
+freed in the same cycle by its selection at T0 or by its age drop, in which
+case the push takes it. The age counts from zero in the cycle after the push,
+and the entry is dropped in the cycle in which its age reaches 255, the 256th
+cycle after the push (``FILL_AGE_MAX``), unless it is selected in that cycle.
+``bk_ifill_qdrop`` reports both kinds of drop one cycle later.
 
 The T0 arbiter (lt_tp_arb) takes a fill only when it would take nothing else:
-after new requests and after maintenance and scrub passes that are not
-urgent, and never while the urgency hold is active or the directory recovery
-queue is short of room. Every other pass is chosen as before, so with the
-queue empty the arbiter selects exactly as in Release 1.0. Partitions take
-turns from a pointer that moves past the partition of each fill taken, and
-within a partition the lowest source goes first. An entry is held while its
-set is busy in T1 to T5 or in the data pipe, or has a request-buffer
-recovery, with the same check one cycle ahead that new requests use, so an
-entry pushed in the last cycle waits one cycle. A fill is not held for a
-snoop probe phase of its line, because T4 then finds the line present. A
-snoop that waits in the tracker to retry holds nothing in the bank, so a fill
-can allocate meanwhile, and the retried snoop then meets a fill MSHR whose
-fabric read is outstanding. A
-fill needs no credit and no response slot, and it carries its partition
-down the pipe in place of the request buffer's, so the victim choice at T3
-uses that partition's effective mask.
+after new requests and after maintenance and scrub passes that are not urgent,
+and never while the urgency hold is active or the directory recovery queue is
+short of room. Every other pass is chosen as before, so with the queue empty
+the arbiter selects exactly as in Release 1.0. Partitions take turns from a
+pointer that moves past the partition of each fill taken, and within a
+partition the lowest source goes first. An entry is held while its set is busy
+in T1 to T5 or in the data pipe, or has a request-buffer recovery, with the
+same check one cycle ahead that new requests use, so an entry pushed in the
+last cycle waits one cycle. A fill is not held for a snoop probe phase of its
+line, because T4 then finds the line present. A snoop that waits in the
+tracker to retry holds nothing in the bank, so a fill can allocate meanwhile,
+and the retried snoop then meets a fill MSHR whose fabric read is outstanding.
+A fill needs no credit and no response slot, and it carries its partition down
+the pipe in place of the request buffer's, so the victim choice at T3 uses
+that partition's effective mask.
 
 At T4 the fill row of lt_tp_decide decides in this order:
 
@@ -1005,14 +1003,14 @@ At T4 the fill row of lt_tp_decide decides in this order:
    an MSHR of kind ``MSHR_MISS`` with opcode ``OP_FILL``, which sends
    READ_SHARED.
 
-The resource checks read registered flags only, to keep the row shallow
-for the clock. The replay queue (lt_replay) registers the room flag every
-cycle from the free MSHR count of the next cycle (the count, less an
-allocation and plus a completion pass at T4 in this cycle) and the reserved
+The resource checks read flops and flags registered one cycle ahead, to keep
+the row shallow for the clock. The replay queue (lt_replay) registers the room
+flag every cycle from the free MSHR count of the next cycle (the count, less
+an allocation and plus a completion pass at T4 in this cycle) and the reserved
 count of the next cycle. The flag is set when the free count exceeds the
-reserved count by more than ``FILL_RESERVE``. MSHRs kept for woken requests
-or a directory recovery are counted as reserved. The fill queue counts the fill MSHRs
-of each partition from their allocation to their completion pass and
+reserved count by more than ``FILL_RESERVE``. MSHRs kept for woken requests or
+a directory recovery are counted as reserved. The fill queue counts the fill
+MSHRs of each partition from their allocation to their completion pass and
 registers two flags per partition: the count is at least ``FILL_SHARE``, and
 an entry of another partition is valid. The share rule drops the fill when
 both are set. Both flags are computed from the next state, so at T4 they
@@ -1020,20 +1018,20 @@ describe the cycle of the decision.
 
 A fill MSHR has no primary target. It answers no core, and a WRITE_PARTIAL
 merges into it while its READ_SHARED has not been loaded into the read
-register, which turns the read into READ_UNIQUE. Later stores merge only
-into a fill whose read is already READ_UNIQUE, as into a miss of a store.
-Every other request that meets a fill MSHR parks on it and replays after the
+register, which turns the read into READ_UNIQUE. Later stores merge only into
+a fill whose read is already READ_UNIQUE, as into a miss of a store. Every
+other request that meets a fill MSHR parks on it and replays after the
 completion pass. The completion pass writes the tag with the named partition
 and the install state (M after a merged store, otherwise the grant), writes
-the directory with no L1 holder, updates the PLRU, acks the merged stores
-and sends COMP_ACK. The outcome leaves the bank on ``bk_ifill_evt_*`` in the
-cycle after T4. A fill that allocates over a valid victim is reported on
+the directory with no L1 holder, updates the PLRU, acks the merged stores and
+sends COMP_ACK. The outcome leaves the bank on ``bk_ifill_evt_*`` in the cycle
+after T4. A fill that allocates over a valid victim is reported on
 ``bk_evt_evict_*`` with the named partition, and a fill raises no
-``bk_evt_valid``, so the utility monitors and the hit and miss counters do
-not see it.
+``bk_evt_valid``, so the utility monitors and the hit and miss counters do not
+see it.
 
-The bank checkers hold these properties. They run in simulation in every
-bench that binds them.
+The bank checkers hold these properties. They run in simulation in every bench
+that binds them.
 
 .. list-table::
    :header-rows: 1
