@@ -1018,17 +1018,18 @@ describe the cycle of the decision.
 
 A fill MSHR has no primary target. It answers no core, and a WRITE_PARTIAL
 merges into it while its READ_SHARED has not been loaded into the read
-register, which turns the read into READ_UNIQUE. Later stores merge only into
-a fill whose read is already READ_UNIQUE, as into a miss of a store. Every
-other request that meets a fill MSHR parks on it and replays after the
-completion pass. The completion pass writes the tag with the named partition
-and the install state (M after a merged store, otherwise the grant), writes
-the directory with no L1 holder, updates the PLRU, acks the merged stores and
-sends COMP_ACK. The outcome leaves the bank on ``bk_ifill_evt_*`` in the cycle
-after T4. A fill that allocates over a valid victim is reported on
-``bk_evt_evict_*`` with the named partition, and a fill raises no
-``bk_evt_valid``, so the utility monitors and the hit and miss counters do not
-see it.
+register, which turns the read into READ_UNIQUE. A store that merges in the
+cycle in which the read is loaded changes the loaded read to READ_UNIQUE as
+well. Later stores merge only into a fill whose read is already READ_UNIQUE,
+as into a miss of a store. Every other request that meets a fill MSHR parks on
+it and replays after the completion pass. The completion pass writes the tag
+with the named partition and the install state (M after a merged store,
+otherwise the grant), writes the directory with no L1 holder, updates the
+PLRU, acks the merged stores and sends COMP_ACK. The outcome leaves the bank
+on ``bk_ifill_evt_*`` in the cycle after T4. A fill that allocates over a
+valid victim is reported on ``bk_evt_evict_*`` with the named partition, and a
+fill raises no ``bk_evt_valid``, so the utility monitors and the hit and miss
+counters do not see it.
 
 The bank checkers hold these properties. They run in simulation in every bench
 that binds them.
