@@ -347,25 +347,29 @@
 
     // Join tests
 
-    // Merge a WRITE_PARTIAL into a fill MSHR whose READ_SHARED waits behind another read on FREQ
-    static task test_fill_join_store_before();
+    // Merge a WRITE_PARTIAL into a fill MSHR whose READ_SHARED has not been sent on FREQ
+    // With bank_held the bank's own reads back up on FREQ, so the fill's READ_SHARED stays in its MSHR. Otherwise a
+    // single read of another line is held on FREQ and the fill's READ_SHARED waits behind it inside the block.
+    static task join_store_unsent(bit bank_held, int rounds);
       addr_t line;
-      addr_t blocker;
       int part;
       int writer;
-      int other;
       int reader;
       longint start;
       fill_start();
       part = 1 % NUM_CORES;
       writer = 0;
-      other = NUM_CORES - 1;
       reader = (NUM_CORES > 2) ? 2 : 1;
-      for (int round = 0; round < 2; round++) begin
+      for (int round = 0; round < rounds; round++) begin
         line = fill_line(round, 20 + round, 700 + round);
-        $display("[%0d] round %0d: stash of line %h behind %0d reads of its bank held on FREQ", cycle, round, line,
-                 MSHRS_PER_BANK - FILL_RESERVE - 1);
-        fill_block_bank(round, 1, NUM_CORES - 1, 710 + 20 * round);
+        if (bank_held) begin
+          $display("[%0d] round %0d: stash of line %h behind %0d reads of its bank held on FREQ", cycle, round, line,
+                   MSHRS_PER_BANK - FILL_RESERVE - 1);
+          fill_block_bank(round, 1, NUM_CORES - 1, 710 + 20 * round);
+        end else begin
+          $display("[%0d] round %0d: stash of line %h behind one read held on FREQ", cycle, round, line);
+          fill_block_freq(NUM_CORES - 1, fill_line(round + 1, 30 + round, 760 + round));
+        end
         fill_stash(line, part);
         fill_wait_outcomes(part, round + 1, "stash before the store");
         fill_expect(part, round + 1, 0, 0, "fill MSHR allocated");
@@ -377,6 +381,7 @@
         wait_event("REQ", line, writer, start);
         wait_cycles(80);
         expect_int(count_since("RSP_ACK", line, writer, start), 0, "acks of the merged store before the fill");
+        expect_int(fill_reads(line), 0, "fabric reads of the stashed line while FREQ is held");
         demand_misses[writer]++;
         fill_release_freq();
         wait_idle();
@@ -396,7 +401,15 @@
         expect_int(fill_reads(line), 1, "fabric reads of the line after the read-back");
         fill_check_demand("after the read-back");
       end
-      fill_check_sum("fill_join_store_before");
+      fill_check_sum(test_name);
+    endtask
+
+    static task test_fill_join_store_before();
+      join_store_unsent(1, 2);
+    endtask
+
+    static task test_fill_join_store_queued();
+      join_store_unsent(0, 1);
     endtask
 
     // Hold a store that meets a fill MSHR whose READ_SHARED has gone out, and run it after the fill as a hit
@@ -453,22 +466,18 @@
     // RD_SHARED and RD_UNIQUE that meet a fill MSHR before and after its READ_SHARED is sent
     static task test_fill_join_read();
       addr_t line;
-      addr_t blocker;
       int part;
       int reader;
-      int other;
       bit sent;
       bit unique_read;
       int reads;
       longint start;
       fill_start();
       part = 0;
-      other = NUM_CORES - 1;
       for (int round = 0; round < 4; round++) begin
         sent = round >= 2;
         unique_read = round[0];
         reader = 1 + (round % (NUM_CORES - 1));
-        if (reader == other && NUM_CORES > 2) reader = 1;
         home_grant_e = (round == 1) ? 100 : (round == 3) ? 0 : 50;
         line = fill_line(round, 50 + round, 730 + round);
         $display("[%0d] round %0d: %s meets the fill MSHR of line %h %s its READ_SHARED is sent", cycle, round,
@@ -479,8 +488,7 @@
           fill_stash(line, part);
           wait_event("READ_SHARED", line, -1, start);
         end else begin
-          blocker = fill_line(round + 1, 60 + round, 740 + round);
-          fill_block_freq(other, blocker);
+          fill_block_bank(round, 1, NUM_CORES - 1, 740 + 20 * round);
           fill_stash(line, part);
         end
         fill_wait_outcomes(part, round + 1, "stash before the read");
@@ -1201,6 +1209,7 @@
       found = 1;
       case (name)
         "fill_join_store_before": test_fill_join_store_before();
+        "fill_join_store_queued": test_fill_join_store_queued();
         "fill_join_store_after": test_fill_join_store_after();
         "fill_join_read": test_fill_join_read();
         "fill_present_cases": test_fill_present_cases();
