@@ -648,6 +648,7 @@
       wait_idle();
       expect_int(fill_reads(victim, start), 0, "fabric reads of the line in the WBB");
       expect_int(count_since("WRITE_BACK", victim, -1, start), 1, "WRITE_BACKs of the line");
+      expect_int(event_value("COMP", victim), 0, "COMP of the WRITE_BACK after the snoop took the line, its data dropped");
       fill_expect_line(victim, ST_I, 0, "line that left through the WBB");
       count++;
 
@@ -825,21 +826,22 @@
       fill_scrub_flood(1);
       wait_cycles(40);
 
-      // A second stash of the partition finds its entry full and is dropped at once
+      // Later stashes of the partition, of the same line and of another, find its entry full and are dropped at once
       fill_stash(first, part);
       pushed = fill_watch_answered.exists(first) ? fill_watch_answered[first] : cycle;
       fill_stash(other, part_other);
+      fill_stash(first, part);
       fill_stash(second, part);
-      fill_wait_outcomes(part, 1, "second stash of the partition");
-      fill_expect(part, 0, 0, 1, "second stash while the first waits in the queue");
+      fill_wait_outcomes(part, 2, "later stashes of the partition");
+      fill_expect(part, 0, 0, 2, "later stashes while the first waits in the queue");
       fill_expect(part_other, 0, 0, 0, "stash of another partition waiting in its own entry");
       if (pushed + 200 > cycle) wait_cycles(int'(pushed + 200 - cycle));
-      fill_expect(part, 0, 0, 1, "200 cycles after the push");
+      fill_expect(part, 0, 0, 2, "200 cycles after the push");
       fill_expect(part_other, 0, 0, 0, "200 cycles after the push");
 
       // The waiting stashes are dropped once 256 cycles have passed
       fill_counts(part, f, pr, d);
-      while (d < 2 && cycle < pushed + 600) begin
+      while (d < 3 && cycle < pushed + 600) begin
         wait_cycles(1);
         fill_counts(part, f, pr, d);
       end
@@ -852,15 +854,15 @@
       if (cycle - pushed > FILL_AGE_MAX + 64)
         fail($sformatf("stash dropped %0d cycles after its answer, long after %0d", cycle - pushed, FILL_AGE_MAX));
       fill_wait_outcomes(part_other, 1, "stash of the other partition");
-      fill_expect(part, 0, 0, 2, "after the age drop");
+      fill_expect(part, 0, 0, 3, "after the age drop");
       fill_expect(part_other, 0, 0, 1, "after the age drop");
 
       // Stashes fill again once the scrub passes stop
       fill_scrub_flood(0);
       wait_cycles(40);
       fill_stash(after, part);
-      fill_wait_outcomes(part, 3, "stash after the flood");
-      fill_expect(part, 1, 0, 2, "stash after the flood");
+      fill_wait_outcomes(part, 4, "stash after the flood");
+      fill_expect(part, 1, 0, 3, "stash after the flood");
       wait_idle();
       expect_int(fill_reads(first) + fill_reads(second) + fill_reads(other), 0, "fabric reads of the dropped stashes");
       expect_int(fill_reads(after), 1, "fabric reads of the filled stash");
