@@ -91,7 +91,7 @@
         fill_watch_stash_id.delete(int'(fab_srsp_id));
       end
 
-      // Count fabric reads, fills and demand apart
+      // Count fill and demand reads apart
       if (fab_req_valid && fab_req_ready && (fab_req_opcode == FOP_READ_SHARED || fab_req_opcode == FOP_READ_UNIQUE)) begin
         int txn;
         int b;
@@ -375,7 +375,7 @@
         fill_expect(part, round + 1, 0, 0, "fill MSHR allocated");
         expect_int(fill_reads(line), 0, "fabric reads of the stashed line while FREQ is held");
 
-        // The store merges and is not acked before the fill
+        // Merge the store and hold its ack until the fill
         start = cycle;
         partial(writer, line, round == 0 ? 64'h0000_0000_00ff_ff00 : 64'hff00_0000_0000_0000);
         wait_event("REQ", line, writer, start);
@@ -394,7 +394,7 @@
         fill_expect(part, round + 1, 0, 0, "after the merged store");
         fill_check_demand("after the merged store");
 
-        // The line holds the stored bytes over the I/O data, and later reads hit
+        // Read the stored bytes over the I/O data back as a hit
         load(reader, line);
         wait_idle();
         demand_hits[reader]++;
@@ -424,7 +424,7 @@
       writer = 0;
       reader = 1;
       for (int round = 0; round < 2; round++) begin
-        // Round 0 has the fill granted E, round 1 S, which the store must upgrade
+        // Grant the fill E in round 0 and S in round 1, which the store must upgrade
         home_grant_e = (round == 0) ? 100 : 0;
         line = fill_line(round + 2, 40 + round, 720 + round);
         $display("[%0d] round %0d: store behind the sent READ_SHARED of the fill of line %h, fill granted %s", cycle, round,
@@ -494,7 +494,7 @@
         fill_wait_outcomes(part, round + 1, "stash before the read");
         fill_expect(part, round + 1, 0, 0, "fill MSHR allocated");
 
-        // The read waits for the fill
+        // Check that the read waits for the fill
         start = cycle;
         if (unique_read) store(reader, line);
         else load(reader, line);
@@ -506,7 +506,7 @@
         else fill_release_freq();
         wait_idle();
 
-        // Only a fill granted S sends a READ_UNIQUE for the RD_UNIQUE
+        // Expect a READ_UNIQUE for the RD_UNIQUE only after a fill granted S
         reads = (unique_read && event_value("FILL", line) == FUP_DATA_S) ? 1 : 0;
         expect_int(count_events("READ_SHARED", line), 1, "READ_SHARED of the fill");
         expect_int(count_events("READ_UNIQUE", line), reads, "READ_UNIQUEs after the fill");
@@ -585,13 +585,13 @@
       other = NUM_CORES - 1;
       count = 0;
 
-      // Line in the tag array, filled by a core while the stash waits
+      // Meet the line in the tag array, filled by a core while the stash waits
       line = fill_line(0, 70, 800);
       $display("[%0d] stash meets line %h in the tag array", cycle, line);
       present_tag_array(part, core, line, 0);
       count++;
 
-      // MSHR of a core miss whose read waits behind another read on FREQ
+      // Meet the MSHR of a core miss whose read waits behind another read on FREQ
       line = fill_line(1, 71, 801);
       blocker = fill_line(2, 72, 802);
       $display("[%0d] stash meets the MSHR of a core miss of line %h, read unsent", cycle, line);
@@ -609,7 +609,7 @@
       expect_int(fill_reads(line, start), 1, "fabric reads of the line, the core's miss alone");
       count++;
 
-      // Fill MSHR of an earlier stash of another partition
+      // Meet the fill MSHR of an earlier stash of another partition
       line = fill_line(2, 73, 803);
       blocker = fill_line(3, 74, 804);
       $display("[%0d] stash meets the fill MSHR of an earlier stash of line %h", cycle, line);
@@ -627,7 +627,7 @@
       fill_expect_line(line, ST_S, 0, "line filled once");
       count++;
 
-      // WBB entry of a dirty line whose WRITE_BACK waits on FREQ for its COMP
+      // Meet the WBB entry of a dirty line whose WRITE_BACK waits on FREQ for its COMP
       victim = fill_line(3, 75, 805);
       $display("[%0d] stash meets the WBB entry of dirty line %h", cycle, victim);
       store(core, victim);
@@ -652,7 +652,7 @@
       fill_expect_line(victim, ST_I, 0, "line that left through the WBB");
       count++;
 
-      // Request parked for want of an MSHR
+      // Meet a request parked for want of an MSHR
       line = fill_line(0, 76, 806);
       $display("[%0d] stash meets a request of line %h parked for want of an MSHR", cycle, line);
       held.delete();
@@ -677,7 +677,7 @@
       expect_int(fill_reads(line, start), 1, "fabric reads of the line, the parked request alone");
       count++;
 
-      // Open snoop of the line
+      // Meet an open snoop of the line
       line = fill_line(1, 77, 807);
       $display("[%0d] stash meets an open snoop of line %h", cycle, line);
       present_tag_array(part, core, line, 1);
@@ -826,7 +826,7 @@
       fill_scrub_flood(1);
       wait_cycles(40);
 
-      // Later stashes of the partition, of the same line and of another, find its entry full and are dropped at once
+      // Drop later stashes of the partition, of the same line and of another, at once
       fill_stash(first, part);
       pushed = fill_watch_answered.exists(first) ? fill_watch_answered[first] : cycle;
       fill_stash(other, part_other);
@@ -839,7 +839,7 @@
       fill_expect(part, 0, 0, 2, "200 cycles after the push");
       fill_expect(part_other, 0, 0, 0, "200 cycles after the push");
 
-      // The waiting stashes are dropped once 256 cycles have passed
+      // Drop the waiting stashes once 256 cycles have passed
       fill_counts(part, f, pr, d);
       while (d < 3 && cycle < pushed + 600) begin
         wait_cycles(1);
@@ -857,7 +857,7 @@
       fill_expect(part, 0, 0, 3, "after the age drop");
       fill_expect(part_other, 0, 0, 1, "after the age drop");
 
-      // Stashes fill again once the scrub passes stop
+      // Fill stashes again once the scrub passes stop
       fill_scrub_flood(0);
       wait_cycles(40);
       fill_stash(after, part);
@@ -930,7 +930,7 @@
         if (fill_watch_first_stash < fill_watch_connected) fail("no stash was taken after the port connected");
         wait_idle();
 
-        // Traffic and stashes after the reset
+        // Run traffic and stashes after the reset
         for (int c = 0; c < NUM_CORES; c++) ops_left[c] = 300;
         foreach (lines[i]) fill_stash(lines[i], (i + 1) % NUM_CORES, 0);
         while (ops_left[0] > 0 && cycle < max_cycles) wait_cycles(100);
@@ -986,7 +986,7 @@
       fill_expect_evictions(owner, 2, 0, "victims' partition");
       fill_check_demand("after the fills");
 
-      // The victims' data reached memory
+      // Read the victims back from memory
       reg_write(REG_CTRL, 0);
       wait_cycles(100);
       fill_read_back(lines, NUM_CORES - 1);
@@ -1016,7 +1016,7 @@
       fill_one_way(owner, 0);
       wait_cycles(100);
 
-      // Dirty victim with a data double-bit error: the WRITE_BACK carries the word poisoned
+      // Take a dirty victim with a data double-bit error, whose WRITE_BACK carries the word poisoned
       bank = 0;
       victim = fill_line(bank, 12, 520);
       line = fill_line(bank, 12, 521);
@@ -1039,7 +1039,7 @@
       lines.push_back(victim);
       lines.push_back(line);
 
-      // Clean victim with a data double-bit error: it leaves without a write and is read again from memory
+      // Take a clean victim with a data double-bit error, which leaves without a write
       bank = 1 % NUM_BANKS;
       victim = fill_line(bank, 13, 530);
       line = fill_line(bank, 13, 531);
@@ -1068,7 +1068,7 @@
       lines.push_back(victim);
       lines.push_back(line);
 
-      // Dirty victim with a tag double-bit error: the entry is restored from the directory copy
+      // Meet a dirty victim with a tag double-bit error, restored from the directory copy
       bank = 2 % NUM_BANKS;
       victim = fill_line(bank, 14, 540);
       line = fill_line(bank, 14, 541);
@@ -1092,7 +1092,7 @@
       lines.push_back(victim);
       lines.push_back(line);
 
-      // Every line reads back as the reference model predicts
+      // Read every line back against the reference model
       reg_write(REG_CTRL, 0);
       wait_cycles(100);
       fill_read_back(lines, NUM_CORES - 1);
@@ -1120,7 +1120,7 @@
       fill_start();
       part = 1 % NUM_CORES;
 
-      // A dirty line of the partition, a line of another partition and three fills held at the home node
+      // Make a dirty line of the partition, a line of another partition and three fills held at the home node
       dirty = fill_line(0, 30, 600);
       kept = fill_line(1, 31, 601);
       store(part, dirty);
@@ -1183,7 +1183,7 @@
       reg_read(REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * bank + EFF_MASK_STRIDE * part, status);
       if (status[way]) fail($sformatf("EFF_MASK[%0d][%0d] %h keeps disabled way %0d", bank, part, status, way));
 
-      // Stashes of the partition allocate only in enabled ways
+      // Check that stashes of the partition allocate only in enabled ways
       for (int i = 0; i < 4; i++) begin
         lines.push_back(fill_line(bank, 36, 620 + i));
         fill_stash(lines[i], part);
@@ -1197,7 +1197,7 @@
       reg_write(REG_CTRL, 0);
       wait_cycles(100);
 
-      // No line is lost
+      // Read every line back, so none is lost
       lines.push_back(dirty);
       lines.push_back(kept);
       lines.push_back(late);
