@@ -764,6 +764,57 @@
       fill_check_sum("fill_reserve");
     endtask
 
+    // Let a partition at its share give a freed MSHR to another partition's waiting fill
+    // Partition full holds every fill MSHR the reserve leaves, with their fills held at the home node. One fill of
+    // each partition then waits in the queue under scrub passes while one held fill completes, so exactly one MSHR
+    // above the reserve is free when both pass T4, in either order.
+    static task share_yield(int bank, int full, int other, int tag);
+      addr_t held[$];
+      addr_t waiting[2];
+      int count;
+      longint f0[2];
+      longint p0[2];
+      longint d0[2];
+      longint f[2];
+      longint pr[2];
+      longint d[2];
+      count = MSHRS_PER_BANK - FILL_RESERVE;
+      fill_counts(full, f0[0], p0[0], d0[0]);
+      fill_counts(other, f0[1], p0[1], d0[1]);
+      for (int i = 0; i < count; i++) begin
+        held.push_back(fill_line(bank, 200 + 3 * i, tag + i));
+        fill_hold[held[i]] = 1;
+        fill_stash(held[i], full);
+      end
+      foreach (held[i]) wait_event("READ_SHARED", held[i]);
+      fill_expect(full, f0[0] + count, p0[0], d0[0], "fills holding every MSHR above the reserve");
+      $display("[%0d] partition %0d holds %0d fill MSHRs of bank %0d, one completes while partitions %0d and %0d wait",
+               cycle, full, count, bank, full, other);
+      fill_scrub_flood(1);
+      wait_cycles(20);
+      waiting[0] = fill_line(bank, 201, tag + 100);
+      waiting[1] = fill_line(bank, 202, tag + 101);
+      fill_stash(waiting[0], full);
+      fill_stash(waiting[1], other);
+      wait_cycles(20);
+      fill_expect(full, f0[0] + count, p0[0], d0[0], "fill of the partition at its share waiting in the queue");
+      fill_expect(other, f0[1], p0[1], d0[1], "fill of the other partition waiting in the queue");
+      fill_hold.delete(held[0]);
+      wait_event("COMP_ACK", held[0]);
+      wait_cycles(20);
+      $display("[%0d] fill of line %h completed, scrub passes stop with both fills waiting", cycle, held[0]);
+      fill_scrub_flood(0);
+      fill_wait_outcomes(full, f0[0] + p0[0] + d0[0] + count + 1, "fill of the partition at its share");
+      fill_wait_outcomes(other, f0[1] + p0[1] + d0[1] + 1, "fill of the other partition");
+      fill_counts(full, f[0], pr[0], d[0]);
+      fill_counts(other, f[1], pr[1], d[1]);
+      if (f[0] - f0[0] != count || d[0] - d0[0] != 1 || f[1] - f0[1] != 1)
+        fail($sformatf("freed MSHR: partition %0d at its share filled %0d and dropped %0d more, partition %0d filled %0d and dropped %0d, expected the MSHR for partition %0d",
+                       full, f[0] - f0[0] - count, d[0] - d0[0], other, f[1] - f0[1], d[1] - d0[1], other));
+      foreach (held[i]) fill_hold.delete(held[i]);
+      wait_idle();
+    endtask
+
     // Flood one bank with the stashes of two partitions and check that both get fills
     static task test_fill_share();
       int bank;
@@ -771,13 +822,18 @@
       int first;
       int second;
       longint filled[2];
+      longint start_filled[2];
       longint present;
       longint dropped;
       fill_start();
-      log_events = 0;
       bank = int'((seed + 1) % NUM_BANKS);
       first = 0;
       second = NUM_CORES - 1;
+      share_yield(bank, first, second, 4000);
+      share_yield(bank, second, first, 4200);
+      log_events = 0;
+      fill_counts(first, start_filled[0], present, dropped);
+      fill_counts(second, start_filled[1], present, dropped);
       fill_watch_check_reserve = 1;
       fill_watch_clear();
       next_tag = 3000;
@@ -790,6 +846,8 @@
       fill_watch_check_reserve = 0;
       fill_counts(first, filled[0], present, dropped);
       fill_counts(second, filled[1], present, dropped);
+      filled[0] -= start_filled[0];
+      filled[1] -= start_filled[1];
       $display("[%0d] partitions %0d and %0d: %0d and %0d filled, at most %0d and %0d fill reads in flight (FILL_SHARE %0d)",
                cycle, first, second, filled[0], filled[1], fill_watch_part_peak[bank][first],
                fill_watch_part_peak[bank][second], FILL_SHARE);
