@@ -1044,6 +1044,15 @@
       fill_expect_evictions(owner, 2, 0, "victims' partition");
       fill_check_demand("after the fills");
 
+      // Snoop a filled line away, since the home node lists this L2 as its holder from the fill on
+      start = cycle;
+      peer(PEER_WRITE, line);
+      wait_idle();
+      expect_int(count_since("SNP_INV", line, -1, start), 1, "SNP_INVs of the filled line");
+      expect_int(count_since("SNP_RESP", line, -1, start), 1, "answers to the SNP_INV of the filled line");
+      expect_int(event_value("SNP_RESP", line), 0, "answer to the SNP_INV of the filled line (I without data)");
+      fill_expect_line(line, ST_I, 0, "filled line after the SNP_INV");
+
       // Read the victims back from memory
       reg_write(REG_CTRL, 0);
       wait_cycles(100);
