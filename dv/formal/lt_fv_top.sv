@@ -619,16 +619,21 @@ module lt_fv_top #(
   wire [4:0] alloc_txn_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_txn_t4;
   wire [0:0] alloc_idx_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_idx_t4;
   wire [LA_W-1:0] alloc_addr_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_addr_t4;
+  wire [2:0] alloc_opcode_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_opcode_t4;
+  wire [PART_W-1:0] alloc_fill_part_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_part_t4;
 
-  // Internal fills: pushes from the snoop tracker and the outcome of each fill pass at T4
+  // Internal fills: pushes from the snoop tracker, fill allocations at T4 and the outcome report
+  // of each fill pass, which the bank registers and so gives one cycle after T4
+  localparam logic [2:0] OP_FILL = 3'd7;
   wire fill_push = u_l2.fab_ifill_valid[0];
   wire [PART_W-1:0] fill_push_part = u_l2.fab_ifill_part;
   wire [LA_W-1:0] fill_push_addr = u_l2.fab_ifill_addr;
-  wire fill_event_t4 = u_l2.bk_ifill_evt_valid[0];
-  wire [FILL_OUT_W-1:0] fill_outcome_t4 = u_l2.bk_ifill_evt_outcome[FILL_OUT_W-1:0];
-  wire [PART_W-1:0] fill_part_t4 = u_l2.bk_ifill_evt_part[PART_W-1:0];
+  wire fill_event = u_l2.bk_ifill_evt_valid[0];
+  wire [FILL_OUT_W-1:0] fill_outcome = u_l2.bk_ifill_evt_outcome[FILL_OUT_W-1:0];
+  wire [PART_W-1:0] fill_event_part = u_l2.bk_ifill_evt_part[PART_W-1:0];
   wire stash_bad_part_error = u_l2.fab_prot_err[PROT_STASH_BAD_PART];
-  wire fill_filled_t4 = fill_event_t4 && fill_outcome_t4 == FILL_FILLED;
+  wire fill_filled_t4 = alloc_t4 && alloc_opcode_t4 == OP_FILL;
+  wire [PART_W-1:0] fill_part_t4 = alloc_fill_part_t4;
 
   // A fill that took an MSHR is not a demand allocation of any core
   wire alloc_miss_t4 = alloc_t4 && alloc_kind_t4 == 2'd0 && !fill_filled_t4;
@@ -655,6 +660,8 @@ module lt_fv_top #(
   logic [NUM_LINES*NUM_CORES-1:0] pushed_q;
   logic [MSHRS_PER_BANK-1:0] fill_mshr_q;
   logic [NUM_LINES-1:0] bad_clear;
+  logic fill_alloc_q;
+  logic [PART_W-1:0] fill_alloc_part_q;
 
   // Clear the lowest bad-partition stash on each error
   always_comb begin
@@ -674,7 +681,11 @@ module lt_fv_top #(
       push_wait_q <= '0;
       pushed_q <= '0;
       fill_mshr_q <= '0;
+      fill_alloc_q <= 1'b0;
+      fill_alloc_part_q <= '0;
     end else begin
+      fill_alloc_q <= fill_filled_t4;
+      fill_alloc_part_q <= fill_part_t4;
       if (snoop_answer && fab_srsp_id[7:2] == 6'd0) stash_open_q[fab_srsp_id[1:0]] <= 1'b0;
       stash_bad_q <= stash_bad_q & ~bad_clear;
       if (fill_push && push_line < 3'd4 && fill_push_part < PART_W'(NUM_CORES)) begin
@@ -692,7 +703,7 @@ module lt_fv_top #(
       // Mark a fill's MSHR until its read goes out
       if (fab_req_valid && fab_req_ready && fab_req_txn_id[4] == FTXN_KIND_MSHR)
         fill_mshr_q[fab_req_txn_id[0]] <= 1'b0;
-      if (fill_filled_t4 && alloc_t4) fill_mshr_q[alloc_idx_t4] <= 1'b1;
+      if (fill_filled_t4) fill_mshr_q[alloc_idx_t4] <= 1'b1;
     end
   end
 
@@ -702,11 +713,14 @@ module lt_fv_top #(
       (push_line < 3'd4 && fill_push_part < PART_W'(NUM_CORES) &&
        push_wait_q[push_line[1:0]*NUM_CORES+int'(fill_push_part)]);
 
-  // A fill takes an MSHR for a line that its partition had pushed
+  // A fill takes an MSHR for a line that its partition had pushed, and its outcome report says
+  // filled, for that partition, exactly in the cycle after
   logic fill_alloc_ok;
-  assign fill_alloc_ok = !fill_filled_t4 ||
-      (alloc_t4 && alloc_line < 3'd4 && fill_part_t4 < PART_W'(NUM_CORES) &&
-       pushed_q[alloc_line[1:0]*NUM_CORES+int'(fill_part_t4)]);
+  assign fill_alloc_ok = (!fill_filled_t4 ||
+      (alloc_line < 3'd4 && fill_part_t4 < PART_W'(NUM_CORES) &&
+       pushed_q[alloc_line[1:0]*NUM_CORES+int'(fill_part_t4)])) &&
+      ((fill_event && fill_outcome == FILL_FILLED) == fill_alloc_q) &&
+      (!fill_alloc_q || fill_event_part == fill_alloc_part_q);
 
   // The error comes only for a stash of a missing partition, and by the time its answer leaves
   logic stash_error_ok;
@@ -779,7 +793,7 @@ module lt_fv_top #(
     for (int part = 0; part < NUM_CORES; part++) begin
       if (fill_part_t4 == PART_W'(part)) fill_mask = eff_mask_t3[part*NUM_WAYS+:NUM_WAYS];
     end
-    if (fill_filled_t4) alloc_mask_ok = alloc_t4 && fill_mask[alloc_way_t4];
+    if (fill_filled_t4) alloc_mask_ok = fill_mask[alloc_way_t4];
   end
 
   // The register block never holds a partition ID of NUM_CORES or more
@@ -888,15 +902,15 @@ module lt_fv_top #(
   c_stash_bad_part :
   cover property (@(posedge clk) cov_stash_bad_part);
   logic cov_fill_allocated;
-  assign cov_fill_allocated = rst_n && fill_filled_t4 && alloc_t4;
+  assign cov_fill_allocated = rst_n && fill_filled_t4;
   c_fill_allocated :
   cover property (@(posedge clk) cov_fill_allocated);
   logic cov_fill_dropped_t4;
-  assign cov_fill_dropped_t4 = rst_n && fill_event_t4 && fill_outcome_t4 == FILL_DROPPED;
+  assign cov_fill_dropped_t4 = rst_n && fill_event && fill_outcome == FILL_DROPPED;
   c_fill_dropped_t4 :
   cover property (@(posedge clk) cov_fill_dropped_t4);
   logic cov_fill_present;
-  assign cov_fill_present = rst_n && fill_event_t4 && fill_outcome_t4 == FILL_PRESENT;
+  assign cov_fill_present = rst_n && fill_event && fill_outcome == FILL_PRESENT;
   c_fill_present :
   cover property (@(posedge clk) cov_fill_present);
 
@@ -908,7 +922,7 @@ module lt_fv_top #(
   c_fill_joined_by_store :
   cover property (@(posedge clk) cov_fill_joined_by_store);
   logic cov_free_fill_masked;
-  assign cov_free_fill_masked = rst_n && FREE_PART && fill_filled_t4 && alloc_t4 &&
+  assign cov_free_fill_masked = rst_n && FREE_PART && fill_filled_t4 &&
       fill_mask != {NUM_WAYS{1'b1}};
   c_free_fill_masked :
   cover property (@(posedge clk) cov_free_fill_masked);

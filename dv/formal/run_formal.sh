@@ -69,15 +69,15 @@ state_c_cover product 10 cover:c_masked_alloc,c_victim_masked_alloc,c_back_inval
 state_d_cover product 12 cover:c_owned,c_owned_read_by_other,c_snoop_on_victim
 state_e_cover product 15 cover:c_txn_wait,c_snoop_wait
 state_g_cover product 12 cover:c_owned,c_owned_written_by_other
-state_h_cover product 12 cover:c_stash_answered,c_fill_allocated,c_fill_dropped_t4,c_fill_joined_by_store
-state_alloc_cover product - cover:c_free_victim_alloc,c_free_masked_alloc
+state_h_cover product 20 cover:c_stash_answered,c_stash_bad_part,c_fill_allocated,c_fill_dropped_t4,c_fill_present,c_fill_joined_by_store
+state_alloc_cover product - cover:c_free_victim_alloc,c_free_masked_alloc,c_free_fill_masked
 state_a product 16 pass
 state_b product 16 pass
 state_c product 12 pass
 state_d product 14 pass
 state_e product 16 pass
 state_g product 14 pass
-state_h product 14 pass
+state_h product 20 pass
 state_alloc product - pass
 "
 
@@ -85,8 +85,10 @@ state_alloc product - pass
 # the progress bounds of the free environment are past every start state's waits plus its depth.
 known=""
 
-# Covers that the start states of the present design do not reach, as task:cover. None at present.
-known_unreached=""
+# Covers that the start states of the present design do not reach, as task:cover. A fill MSHR takes
+# stores only until its read is loaded for FREQ, which the prompt home node of the harness allows
+# within a few cycles, while a store of the same line waits for the fill's pass to leave the set.
+known_unreached="state_h_cover:c_fill_joined_by_store"
 
 # Properties each kind of task checks
 properties=$(sed -n 's/^ *\(p_[a-z_]*\) :$/\1/p' "$harness")
