@@ -203,6 +203,7 @@
     static task apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data, output bit slverr);
       apb_bus.get();
       note_mask_write(addr, data);
+      if (addr == REG_COUNTER_CTRL && data[COUNTER_CLEAR_BIT]) stash_counters_zeroed();
       apb_psel <= 1'b1;
       apb_penable <= 1'b0;
       apb_pwrite <= 1'b1;

@@ -205,7 +205,6 @@
 
       // Cleared: every counter reads zero, and counting restarts
       reg_write(REG_COUNTER_CTRL, 1 << COUNTER_CLEAR_BIT);
-      stash_counters_zeroed();
       for (int p = 0; p < MAX_CORES; p++) expect_stash_counts(p, 0, 0, 0, "after CLEAR");
 
       // Check the fourth word of each partition's block, which reads zero
