@@ -283,6 +283,7 @@
         hit_total += hit_latency_last;
         if (hit_latency_last > hit_worst) hit_worst = hit_latency_last;
       end
+      stash_check_sums();
       $display("FIGURE perf_stash_latency: stashed lines read in %0.1f cycles on average, worst %0d, from request transfer to first beat (%0d reads, every one an L2 hit); unloaded hits %0.1f on average, worst %0d",
                real'(total) / (NUM_CORES * lines), worst, NUM_CORES * lines, real'(hit_total) / 8, hit_worst);
     endtask
