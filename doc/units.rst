@@ -1011,10 +1011,12 @@ count of the next cycle. The flag is set when the free count exceeds the
 reserved count by more than ``FILL_RESERVE``. MSHRs kept for woken requests or
 a directory recovery are counted as reserved. The fill queue counts the fill
 MSHRs of each partition from their allocation to their completion pass and
-registers two flags per partition: the count is at least ``FILL_SHARE``, and
-an entry of another partition is valid. The share rule drops the fill when
-both are set. Both flags are computed from the next state, so at T4 they
-describe the cycle of the decision.
+registers two flags per partition: the count is at least ``FILL_SHARE``, and a
+fill of another partition waits, in its queue entry or in T1 to T3. A fill
+selected right behind another has not reached its MSHR yet, so it counts as
+waiting, and the partition at its share yields to it. The share rule drops the
+fill when both are set. Both flags are computed from the next state, so at T4
+they describe the cycle of the decision.
 
 A fill MSHR has no primary target. It answers no core, and a WRITE_PARTIAL
 merges into it while its READ_SHARED has not been loaded into the read
@@ -1053,7 +1055,7 @@ that binds them.
    * - ``a_fill_share``
      - lt_tagpipe_chk
      - no fill MSHR for a partition that holds ``FILL_SHARE`` of them while
-       an entry of another partition is valid
+       a fill of another partition is in the queue or in T1 to T3
    * - ``a_fill_room``, ``a_fill_limit``
      - lt_mshr_chk
      - a fill allocates only with more than ``FILL_RESERVE`` unreserved MSHRs

@@ -764,6 +764,12 @@ module lt_tagpipe (
       .fill_alloc_part_t4(fill_part_t4),
       .fill_cpl_t4(fill_cpl_t4),
       .fill_cpl_part_t4(fill_cpl_part_t4),
+      .fill_pipe_valid({
+        valid_t2 && kind_t2 == OPK_FILL,
+        valid_t1 && kind_t1 == OPK_FILL,
+        sel_valid_t0 && sel_kind_t0 == OPK_FILL
+      }),
+      .fill_pipe_part({fill_part_t2, fill_part_t1, sel_fill_part_t0}),
       .fill_valid(fill_valid),
       .fill_new(fill_new),
       .fill_addr(fill_addr),

@@ -13,6 +13,8 @@ module lt_tp_fill (
     fill_alloc_part_t4,
     fill_cpl_t4,
     fill_cpl_part_t4,
+    fill_pipe_valid,
+    fill_pipe_part,
     fill_valid,
     fill_new,
     fill_addr,
@@ -52,6 +54,8 @@ module lt_tp_fill (
   input wire [PART_W-1:0] fill_alloc_part_t4;
   input wire fill_cpl_t4;
   input wire [PART_W-1:0] fill_cpl_part_t4;
+  input wire [2:0] fill_pipe_valid;
+  input wire [3*PART_W-1:0] fill_pipe_part;
 
   output wire [FILL_ENTRIES-1:0] fill_valid;
   output wire [FILL_ENTRIES-1:0] fill_new;
@@ -75,6 +79,7 @@ module lt_tp_fill (
   integer entry;
   integer update;
   integer count;
+  integer stage;
 
   // Free taken and aged entries, and give a push the entry freed in its cycle
   always @(*) begin
@@ -131,7 +136,8 @@ module lt_tp_fill (
 
   // Count fill MSHRs per partition and register the share rule for T4
   // The T4 pass reads one flag per partition. The count already holds the allocation of the
-  // pass ahead, and the wait flag the queue of the cycle the pass decides in.
+  // pass ahead, and the wait flag the queue and T1 to T3 of the cycle the pass decides in. A
+  // fill selected right behind another still waits for its MSHR, so it counts as waiting.
   reg [COUNT_W-1:0] count_q[0:NUM_CORES-1];
   reg [COUNT_W-1:0] count_next[0:NUM_CORES-1];
   reg [NUM_CORES-1:0] full_q;
@@ -147,6 +153,10 @@ module lt_tp_fill (
       waiting_next[part] = 1'b0;
       for (source = 0; source < FILL_SOURCES; source = source + 1) begin
         if (valid_next[source*NUM_CORES+part]) waiting_next[part] = 1'b1;
+      end
+      for (stage = 0; stage < 3; stage = stage + 1) begin
+        if (fill_pipe_valid[stage] && fill_pipe_part[stage*PART_W+:PART_W] == part[PART_W-1:0])
+          waiting_next[part] = 1'b1;
       end
     end
     for (part = 0; part < NUM_CORES; part = part + 1) begin

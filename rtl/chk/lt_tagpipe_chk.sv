@@ -499,10 +499,16 @@ module lt_tagpipe_chk #(
   endgenerate
 
   // Never take a fill MSHR for a partition at its share while another partition's fill waits
+  // in the queue or in T1 to T3
   logic fill_other_wait;
 
   always_comb begin
     fill_other_wait = 1'b0;
+    for (int stage = 0; stage < 3; stage++) begin
+      if (fill_stage[stage] &&
+          fill_stage_part[stage*PART_W+:PART_W] != fill_stage_part[3*PART_W+:PART_W])
+        fill_other_wait = 1'b1;
+    end
     for (int entry = 0; entry < FillEntries; entry++) begin
       if (fill_entry_valid[entry] && (entry % NUM_CORES) != int'(fill_stage_part[3*PART_W+:PART_W]))
         fill_other_wait = 1'b1;
@@ -516,7 +522,9 @@ module lt_tagpipe_chk #(
   else
     $error(
         "lt_tagpipe_chk: partition %0d took a fill MSHR beyond its share in %m",
-        fill_stage_part[3*PART_W+:PART_W]
+        $sampled(
+            fill_stage_part[3*PART_W+:PART_W]
+        )
     );
 
   // Cover the fill outcomes and the requests that meet a fill MSHR

@@ -2399,6 +2399,27 @@ module tb_bank;
     check(fabric_reads == reads_before && way_of(addr) < 0, "the present fill brought nothing in");
   endtask
 
+  // A partition at its share yields to another partition's fill selected right behind it
+  task automatic test_fill_share_behind;
+    int dropped0 = fill_outcomes[0][FILL_DROPPED];
+    int filled0 = fill_outcomes[0][FILL_FILLED];
+    int filled1 = fill_outcomes[1][FILL_FILLED];
+    $display("[%0d] test a fill at its share behind which another partition's fill passes", cycle);
+    fill_hold = 1'b1;
+    push_fill(0, line_in_set(5, 450));
+    wait_fill(0, fill_total(0) + 1);
+    check(fill_outcomes[0][FILL_FILLED] == filled0 + 1, "partition 0 takes its share");
+    push_fill(0, line_in_set(6, 451));
+    push_fill(1, line_in_set(7, 452));
+    wait_fill(0, fill_total(0) + 1);
+    wait_fill(1, fill_total(1) + 1);
+    check(fill_outcomes[0][FILL_DROPPED] == dropped0 + 1,
+          "partition at its share drops while another partition's fill is in the pipe");
+    check(fill_outcomes[1][FILL_FILLED] == filled1 + 1, "the fill behind it takes the MSHR");
+    fill_hold = 1'b0;
+    wait_mshrs_idle;
+  endtask
+
   task automatic test_way_disable;
     int wait_cycles;
     int tag_ce;
@@ -2562,6 +2583,7 @@ module tb_bank;
     test_fill_store_merge;
     test_fill_parked;
     test_fill_resources;
+    test_fill_share_behind;
     test_fill_present_kinds;
     test_fill_wbb_cases;
     test_fill_snoop_probe;
