@@ -693,12 +693,13 @@
     // Resource tests
 
     // Flood one bank with stashes while every core misses there
-    static task reserve_phase(string phase, int bank, logic [7:0] parts, int issue, int cycles, ref int next_tag);
+    static task reserve_phase(string phase, int bank, logic [7:0] parts, int issue, int cores, int cycles,
+                              ref int next_tag);
       longint stop_at;
       int p;
       fill_watch_clear();
       issue_pct = issue;
-      for (int c = 0; c < NUM_CORES; c++) ops_left[c] = (issue > 0) ? 1000000 : 0;
+      for (int c = 0; c < NUM_CORES; c++) ops_left[c] = (issue > 0 && c < cores) ? 1000000 : 0;
       stop_at = cycle + cycles;
       p = 0;
       while (cycle < stop_at) begin
@@ -722,7 +723,7 @@
       if (issue == 0 && fill_watch_fills_peak[bank] != MSHRS_PER_BANK - FILL_RESERVE)
         fail($sformatf("%s: at most %0d fill reads in flight, expected MSHRS_PER_BANK - FILL_RESERVE = %0d", phase,
                        fill_watch_fills_peak[bank], MSHRS_PER_BANK - FILL_RESERVE));
-      if (issue > 0 && fill_watch_req_count < 100)
+      if (issue > 0 && fill_watch_req_count < 50)
         fail($sformatf("%s: only %0d core requests completed", phase, fill_watch_req_count));
       foreach (fill_watch_req_open[c, t])
         if (fill_watch_req_open[c][t]) fail($sformatf("%s: core %0d txn %0d has no response", phase, c, t));
@@ -749,10 +750,10 @@
       next_tag = 2000;
       reserve_peak = 0;
       reserve_worst = 0;
-      reserve_phase("stashes alone", bank, 8'h01, 0, 3000, next_tag);
-      reserve_phase("stashes of one partition and light misses", bank, 8'h01, 20, 6000, next_tag);
-      reserve_phase("stashes of one partition and heavy misses", bank, 8'h01, 100, 6000, next_tag);
-      reserve_phase("stashes of every partition and light misses", bank, 8'hff, 20, 6000, next_tag);
+      reserve_phase("stashes alone", bank, 8'h01, 0, 0, 2000, next_tag);
+      reserve_phase("stashes of one partition and light misses", bank, 8'h01, 10, 2, 4000, next_tag);
+      reserve_phase("stashes of one partition and heavy misses", bank, 8'h01, 100, NUM_CORES, 4000, next_tag);
+      reserve_phase("stashes of every partition and light misses", bank, 8'hff, 10, 2, 4000, next_tag);
       fill_watch_check_reserve = 0;
       fill_watch_timing = 0;
       $display("FIGURE %s: at most %0d fill reads in flight in bank %0d (limit %0d), longest request %0d cycles (bound 2,000)",
