@@ -609,6 +609,29 @@
       expect_int(fill_reads(line, start), 1, "fabric reads of the line, the core's miss alone");
       count++;
 
+      // Meet the MSHR of a core miss whose read waits at the home node behind the stash's I/O write
+      // FSRSP is held for a fixed time, so the stash's answer and with it the push wait while the core's READ_SHARED
+      // reaches the home node, which serves it once the stash is answered.
+      line = fill_line(3, 78, 808);
+      $display("[%0d] stash meets the MSHR of a core miss of line %h, read outstanding", cycle, line);
+      srsp_ready_pct = 0;
+      start = cycle;
+      fill_stash(line, part, 0);
+      wait_event("SNP_STASH", line, -1, start);
+      load(core, line);
+      demand_misses[core]++;
+      wait_event("READ_SHARED", line, -1, start, 200);
+      wait_cycles(int'(start + 100 - cycle));
+      expect_int(count_since("STASH_RESP", line, -1, start), 0, "stash answers while FSRSP is held");
+      srsp_ready_pct = 80;
+      fill_wait_outcomes(part, count + 1, "stash meeting a core MSHR with its read outstanding");
+      fill_expect(part, 0, count + 1, 0, "stash meeting a core MSHR with its read outstanding");
+      wait_idle();
+      expect_int(fill_reads(line, start), 1, "fabric reads of the line, the core's miss alone");
+      expect_true(event_cycle("FILL", line, -1, start) > event_cycle("STASH_RESP", line, -1, start),
+                  "core's fill after the stash's answer");
+      count++;
+
       // Meet the fill MSHR of an earlier stash of another partition
       line = fill_line(2, 73, 803);
       blocker = fill_line(3, 74, 804);
@@ -684,8 +707,8 @@
       count++;
 
       // Read every line back from another core, then check the counters
-      fill_read_back('{fill_line(0, 70, 800), fill_line(1, 71, 801), fill_line(2, 73, 803), victim,
-                       fill_line(0, 76, 806), line}, other);
+      fill_read_back('{fill_line(0, 70, 800), fill_line(1, 71, 801), fill_line(3, 78, 808), fill_line(2, 73, 803),
+                       victim, fill_line(0, 76, 806), line}, other);
       fill_expect(part, 0, count, 0, "end of test");
       fill_check_sum("fill_present_cases");
     endtask
