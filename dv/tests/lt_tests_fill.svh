@@ -1183,6 +1183,34 @@
       lines.push_back(victim);
       lines.push_back(line);
 
+      // Meet a clean victim whose tag and directory entries both have double-bit errors, so the way is lost
+      bank = 3 % NUM_BANKS;
+      victim = fill_line(bank, 15, 550);
+      line = fill_line(bank, 15, 551);
+      $display("[%0d] stash of line %h meets clean line %h with tag and directory double-bit errors", cycle, line, victim);
+      evict_mode = 1;
+      load(owner, victim);
+      wait_idle();
+      flush(owner, victim);
+      wait_idle();
+      must_find_way(victim, way);
+      flip_code_pair(ARR_TAG, bank, set_of(victim), way, 0, TAG_TAG_LSB, TAG_TAG_LSB + 2);
+      flip_code_pair(ARR_DIR, bank, set_of(victim), way, 0, DIR_EXCL_BIT, DIR_PRES_LSB);
+      start = cycle;
+      fill_stash(line, part);
+      fill_wait_outcomes(part, 4, "stash meeting a lost way");
+      wait_idle();
+      fill_counts(part, f, pr, d);
+      $display("[%0d] stash meeting a lost way: filled %0d, dropped %0d in all", cycle, f, d);
+      if (pr != 0 || f + d != 4) fail($sformatf("stash meeting a lost way counted present %0d", pr));
+      expect_int(count_since("PRB", victim, -1, start), 0, "probes for the lost line");
+      expect_int(count_since("WRITE_BACK", victim, -1, start), 0, "WRITE_BACKs of the lost clean line");
+      errlog_collect(1);
+      expect_log(ERR_UE_UNCONTAINED, ARR_TAG_AND_DIR, bank, set_of(victim), way, 0);
+      expect_log_empty();
+      lines.push_back(victim);
+      lines.push_back(line);
+
       // Read every line back against the reference model
       reg_write(REG_CTRL, 0);
       wait_cycles(100);
