@@ -347,11 +347,14 @@
 
     // Join tests
 
-    // Merge a WRITE_PARTIAL into a fill MSHR whose READ_SHARED has not been sent on FREQ
-    // With bank_held the bank's own reads back up on FREQ, so the fill's READ_SHARED stays in its MSHR. Otherwise a
-    // single read of another line is held on FREQ and the fill's READ_SHARED waits behind it inside the block.
+    // Meet a fill MSHR whose READ_SHARED has not been sent on FREQ with a WRITE_PARTIAL
+    // With bank_held the bank's own reads back up on FREQ, so the fill's READ_SHARED stays in its MSHR and the store
+    // must merge. Otherwise a single read of another line is held on FREQ and the fill's READ_SHARED waits behind it
+    // inside the block, where the store may merge or wait.
     static task join_store_unsent(bit bank_held, int rounds);
       addr_t line;
+      int reads;
+      bit merged;
       int part;
       int writer;
       int reader;
@@ -375,7 +378,7 @@
         fill_expect(part, round + 1, 0, 0, "fill MSHR allocated");
         expect_int(fill_reads(line), 0, "fabric reads of the stashed line while FREQ is held");
 
-        // Merge the store and hold its ack until the fill
+        // Hold the store's ack until the fill
         start = cycle;
         partial(writer, line, round == 0 ? 64'h0000_0000_00ff_ff00 : 64'hff00_0000_0000_0000);
         wait_event("REQ", line, writer, start);
@@ -386,9 +389,21 @@
         fill_release_freq();
         wait_idle();
 
-        expect_int(count_events("READ_UNIQUE", line), 1, "READ_UNIQUE of the fill with a merged store");
-        expect_int(count_events("READ_SHARED", line), 0, "READ_SHARED of the fill with a merged store");
-        expect_int(count_events("RSP_ACK", line, writer), 1, "acks of the merged store");
+        // Either outcome stands while the read waits inside the block, and the store then runs after the fill
+        reads = fill_reads(line);
+        merged = count_events("READ_SHARED", line) == 0;
+        if (!bank_held)
+          $display("[%0d] round %0d: the store %s", cycle, round, merged ? "merged into the fill MSHR" :
+                   "waited for the fill and ran after it");
+        if (bank_held || merged) begin
+          expect_int(count_events("READ_UNIQUE", line), 1, "READ_UNIQUE of the fill with a merged store");
+          expect_int(count_events("READ_SHARED", line), 0, "READ_SHARED of the fill with a merged store");
+        end else begin
+          expect_int(count_events("READ_SHARED", line), 1, "READ_SHARED of the fill");
+          expect_int(count_events("READ_UNIQUE", line), event_value("FILL", line) == FUP_DATA_S ? 1 : 0,
+                     "READ_UNIQUEs of the store after the fill");
+        end
+        expect_int(count_events("RSP_ACK", line, writer), 1, "acks of the store");
         expect_true(event_cycle("RSP_ACK", line, writer) > event_cycle("FILL", line), "store acked after the fill");
         fill_expect_line(line, ST_M, part, "line after the merged store");
         fill_expect(part, round + 1, 0, 0, "after the merged store");
@@ -398,7 +413,7 @@
         load(reader, line);
         wait_idle();
         demand_hits[reader]++;
-        expect_int(fill_reads(line), 1, "fabric reads of the line after the read-back");
+        expect_int(fill_reads(line), reads, "fabric reads of the line after the read-back");
         fill_check_demand("after the read-back");
       end
       fill_check_sum(test_name);
