@@ -63,13 +63,16 @@ coverage:
 	LT_BUILD_DIR=$(abspath $(BUILD)) bash dv/coverage/run_coverage.sh
 
 # Protocol models, outside CI
+# The message model runs twice to fit the time limit of each run: without stashes, and with one
+# stash but without the double-bit error, the peer's unique reads and the clean.
 # The pipeline model runs twice to fit the time limit of each run, both at two ways: with a clean,
 # and with a snoop and a third line of the set, so that a miss of another line meets the snoop's
 # probe phase and must choose the other way.
 model:
 	@command -v rumur > /dev/null 2>&1 || { apt-get update -qq && DEBIAN_FRONTEND=noninteractive apt-get install -y -qq rumur; }
 	@status=0; \
-	  bash dv/protocol/run_model.sh dv/protocol/lt_msg.m || status=1; \
+	  bash dv/protocol/run_model.sh dv/protocol/lt_msg.m STASH_BUDGET=0 || status=1; \
+	  MODEL_NAME=lt_msg_stash bash dv/protocol/run_model.sh dv/protocol/lt_msg.m DBE_BUDGET=0 PEER=1 CLEAN=0 || status=1; \
 	  bash dv/protocol/run_model.sh dv/protocol/lt_pipe.m || status=1; \
 	  MODEL_NAME=lt_pipe_snoop bash dv/protocol/run_model.sh dv/protocol/lt_pipe.m NLINE=3 SNP_BUDGET=1 CLEAN_BUDGET=0 MAX_OUT=2 SNP_SHARED_TOO=false || status=1; \
 	  exit $$status

@@ -3,7 +3,8 @@ Formal verification
 
 The proofs run ``lt_l2`` at the proof configuration against an abstract L1
 per core and an abstract home node, and check coherence, inclusion, exactly
-one response per request, progress and allocation inside the way mask. They
+one response per request, progress and allocation inside the way mask, with
+stashes and the internal fills that they push among the home node's choices. They
 are bounded model checks (BMC) with SymbiYosys, some from reset and some
 from states that a simulation of the harness reached, where the L1s hold
 lines, victims wait in the WBB and snoops meet them. The same properties run
@@ -93,10 +94,15 @@ APB writer for the partition registers, and the properties.
      -
 
 Reset is asserted in the first cycle and never again. In that cycle the
-prover also picks the partition set-up. Either no register is written, or
-``CTRL.PART_EN`` is set and one ``PART_OVERRIDE`` is written with ``EN`` and a
-mask of the prover's choice, after which the cores start. The ``alloc`` task
-writes no register and cuts the partition state instead (see below).
+prover also picks the partition set-up and the stash enables. Either no
+partition register is written, or ``CTRL.PART_EN`` is set and one
+``PART_OVERRIDE`` is written with ``EN`` and a mask of the prover's choice.
+Then ``STASH_CTRL`` is written with the enables of the two partitions when
+either is set, after which the cores start. A trace that writes nothing
+starts its cores one cycle after reset, as before the stash, and each write
+adds two cycles. The ``alloc`` task writes no partition register and cuts the
+partition state instead (see below), and the directed tasks write no
+register.
 
 Every data, byte-mask and poison input is constant (data and poison zero,
 byte masks all ones), because no property reads data. The memories and the
@@ -146,6 +152,14 @@ each line. It follows the duties of the home node, with these choices:
   node then takes the WRITE_BACK only after the snoop answer, and drops its
   data when the answer has left the L2 as no holder (home-node duty 4).
 * It raises ``fab_coh_ack`` within 3 cycles of ``fab_coh_req``.
+* It sends SNP_STASH, when it sends no other snoop, for a line that it does
+  not list this L2 as holding, under the same conditions as a snoop (no
+  transaction of the line open, no read of it waiting on FREQ), with a
+  partition ID of 0 to 7 of the prover's choice (home-node duty 11). IDs 2 to
+  7 name partitions that the proof configuration lacks. The I/O write before
+  the stash carries no data that a property reads, and its SNP_INV is the
+  ordinary snoop choice above. The answer of a stash must be I without data
+  and leaves the view as it was.
 
 Its view of the L2 becomes the fill's state on the first fill beat, the
 answer's state on a snoop answer, and I when the last data beat of a
@@ -331,9 +345,16 @@ state. The allocation properties read the MSHR allocation of a miss at T4
 hierarchical reference. Every miss that allocates a way passes there: a
 RD_SHARED, RD_UNIQUE or WRITE_PARTIAL that misses, one that replays after it
 parked, and the replay that refetches a clean line after a data DBE (which no
-proof reaches, because data is constant). ``p_alloc_mask`` also reads the two
-cut registers, and ``p_bank_prot_quiet`` reads the banks' protocol error
-reports (``bk_prot_err`` of ``lt_l2``) the same way. Every other property
+proof reaches, because data is constant). A fill's allocation passes there
+too, with ``tp_mshr_alloc_opcode_t4`` of ``OP_FILL``, no requester, and its
+named partition in ``tp_mshr_alloc_part_t4``. ``p_alloc_mask`` also reads the
+two cut registers, and ``p_bank_prot_quiet`` reads the banks' protocol error
+reports (``bk_prot_err`` of ``lt_l2``) the same way. The fill properties read
+the fill pushes of the snoop tracker (``fab_ifill_valid``, ``fab_ifill_part``
+and ``fab_ifill_addr`` of ``lt_l2``), the outcome report of each fill pass
+(``bk_ifill_evt_valid``, ``bk_ifill_evt_outcome`` and ``bk_ifill_evt_part``),
+which the bank registers and so gives one cycle after T4, and the protocol
+error bit ``PROT_STASH_BAD_PART`` of ``fab_prot_err``. Every other property
 observes only the ports.
 
 .. list-table::
@@ -388,7 +409,8 @@ observes only the ports.
        valid (``SNOOP_BOUND``)
      - ``a_snoop_progress``, at the bound of the specification
    * - ``p_way_mask``
-     - every miss allocates a way of the requester's effective way mask, as
+     - every miss allocates a way of the requester's effective way mask, and
+       every fill a way of its named partition's mask, as
        computed from the registers written (the override, or all four ways
        when the override is clear or zero). The specification lets a mask
        change take 64 cycles, during which the old mask (all four ways) is
@@ -404,15 +426,35 @@ observes only the ports.
        the request (the first beat of a WRITE_BACK), kept by the harness per
        core and ID and not taken from the bank. A bank that used a later or
        earlier mask, the mask of another partition, or a partition ID other
-       than the one captured at acceptance can fail it
-     - ``a_alloc_mask``
+       than the one captured at acceptance can fail it. A fill allocation
+       must find its way in the cut mask of the partition it names
+     - ``a_alloc_mask``, and ``a_alloc_in_mask`` of ``lt_alloc_chk`` for
+       fills
    * - ``p_fabric_legal``
      - COMP_ACK, snoop answers and FDAT_DN beats match an open transaction,
        and the L2 reads only lines of the harness
      - in part, ``a_snoop_answer_open``, ``a_write_data_after_req`` and ``a_dn_beats`` of ``lt_fabric_chk``
    * - ``p_snoop_answer``
-     - SNP_INV is never answered S
-     - ``a_snoop_answer``
+     - SNP_INV is never answered S, and SNP_STASH is answered I without data
+     - ``a_snoop_answer``, ``a_stash_answer_i`` and ``a_stash_no_data`` of
+       ``lt_fabric_chk``
+   * - ``p_fill_push``
+     - the snoop tracker pushes a fill only for a stash that the home node
+       sent, of a line of the harness and a partition that the
+       configuration has and ``STASH_CTRL`` enables, with that line and
+       partition, and at most once per stash. A stash of partitions 2 to 7
+       or of a disabled partition pushes nothing
+     - in part, ``a_fill_push`` of ``lt_fabric_chk``
+   * - ``p_fill_alloc``
+     - a fill takes an MSHR only for a line that its partition pushed, and
+       the outcome report says filled, for that partition, exactly in the
+       cycle after every fill allocation and in no other cycle
+     - in part, ``a_fill_one_outcome`` of ``lt_tagpipe_chk``
+   * - ``p_stash_error``
+     - the protocol error ``STASH_BAD_PART`` is raised only for a stash of a
+       partition that the configuration lacks, and for such a stash no later
+       than the cycle its answer transfers
+     - in part, ``a_stash_bad_part`` of ``lt_snoop_tracker_chk``
    * - ``p_connect``
      - FREQ, FSRSP and FDAT_DN are valid only while the port is connected
      - ``a_connect``
@@ -660,12 +702,15 @@ Runs
      - as ``bmc``, from the start states ``a`` to ``e`` and ``g``
      - every property but ``p_alloc_mask``, over owned and shared lines,
        evictions, snoop races and long waits
+   * - ``state_h``
+     - as ``bmc``, from start state ``h``
+     - every property but ``p_alloc_mask``, over stashes and fills
    * - ``state_alloc``
      - as ``alloc``, from start state ``f``, with the effective masks cut
        and the partition IDs of the registers
      - ``p_alloc_mask`` over misses that evict a valid line
    * - ``state_a_cover`` to ``state_e_cover``, ``state_g_cover``,
-       ``state_alloc_cover``
+       ``state_h_cover``, ``state_alloc_cover``
      - as the proof task of the same state
      - the covers of the table below, each of which must be reached
 
@@ -744,12 +789,36 @@ its state, so the property is checked over the case and past it.
        of 588 cycles
      - ``p_snoop_progress``
 
+   * - ``c_stash_answered``
+     - a stash is answered
+     - ``p_snoop_answer``, ``p_fabric_legal``, ``p_home_view``
+   * - ``c_stash_bad_part``
+     - a stash of a partition that the configuration lacks raises
+       ``STASH_BAD_PART``
+     - ``p_stash_error``, ``p_fill_push``
+   * - ``c_fill_allocated``
+     - a fill takes an MSHR at T4
+     - ``p_fill_alloc``, ``p_way_mask``, ``p_inclusion``, ``p_one_response``
+   * - ``c_fill_dropped_t4``
+     - a fill pass is dropped at T4 for want of resources
+     - ``p_fill_alloc``
+   * - ``c_fill_present``
+     - a fill pass finds its line present
+     - ``p_fill_alloc``, ``p_inclusion``
+   * - ``c_fill_joined_by_store``
+     - a fill MSHR sends READ_UNIQUE, because a WRITE_PARTIAL merged into it
+       before its read was loaded
+     - ``p_one_response``, ``p_single_writer``, ``p_home_view``
    * - ``c_free_victim_alloc``
      - in the environment of ``alloc``, a miss evicts a valid line
      - ``p_alloc_mask``
    * - ``c_free_masked_alloc``
      - in the environment of ``alloc``, a miss of partition 1 allocates
        while its mask restricts the ways and differs from partition 0's mask
+     - ``p_alloc_mask``
+   * - ``c_free_fill_masked``
+     - in the environment of ``alloc``, a fill allocates while the mask of
+       its partition restricts the ways
      - ``p_alloc_mask``
 
 The tasks ``stray_cover`` and ``stray_evict_cover``
@@ -803,8 +872,11 @@ snoop of the line is open.
      - ``c_txn_wait``, ``c_snoop_wait``
    * - ``state_g_cover``
      - ``c_owned``, ``c_owned_written_by_other``
+   * - ``state_h_cover``
+     - ``c_stash_answered``, ``c_stash_bad_part``, ``c_fill_allocated``,
+       ``c_fill_dropped_t4``, ``c_fill_present``, ``c_fill_joined_by_store``
    * - ``state_alloc_cover``
-     - ``c_free_victim_alloc``, ``c_free_masked_alloc``
+     - ``c_free_victim_alloc``, ``c_free_masked_alloc``, ``c_free_fill_masked``
 
 Set 0 holds at most three lines of the harness in its four ways, so no set
 of the proof is ever full. A miss evicts a valid line when its mask holds

@@ -10,8 +10,8 @@ model of the protocol between the L1s, the L2 and the home node
 Running the models
 ------------------
 
-``make model`` calls ``dv/protocol/run_model.sh`` for the message model and
-twice for the pipeline model, and fails when any run fails. The script
+``make model`` calls ``dv/protocol/run_model.sh`` twice for the message model
+and twice for the pipeline model, and fails when any run fails. The script
 translates the model with rumur, compiles the verifier with ``gcc -O2
 -mcx16`` in a temporary folder, and runs it with two threads under a limit of
 300 s. It prints its progress every 10 s and ends with the run name, the
@@ -40,7 +40,7 @@ Contents
 ~~~~~~~~
 
 The message model contains two L1s, the L2 as one agent, and a home node
-with memory and one peer agent folded into it. The L2 holds one set with one
+with memory, one peer agent and one I/O agent folded into it. The L2 holds one set with one
 way, its directory entry (presence bit per core and exclusive flag), one
 MSHR, one writeback buffer (WBB) entry and one snoop tracker entry per line.
 One MSHR and one WBB entry are enough at this size, because a second miss in
@@ -61,6 +61,23 @@ copies that the hit left (the cores it downgraded, and an UPGRADE requester)
 and then refetches the line from the home node, which takes the read as a drop
 of this L2's clean copy. A snoop during the refetch is answered as for the S
 copy of an upgrade, and an UPGRADE is then answered with data.
+
+An I/O agent writes line 0 once per run (``STASH_BUDGET``). The home node
+first invalidates every cached copy, this L2's by SNP_INV when it lists the
+L2, the peer's at once. It then writes memory with a new value, which becomes
+the latest value, and sends SNP_STASH. It keeps the line busy until the
+stash's answer arrives. The snoop tracker answers a stash at once with I and
+no data and pushes a fill into the fill queue, which holds one entry (one
+partition). A push that finds the entry full is dropped. The fill can be
+dropped in the queue at any time, which stands for the age limit, a clear
+``STASH_CTRL`` bit and the MSHR reserve. At its pass the fill is present when
+the tag array, the MSHR, the WBB or the snoop tracker holds the line,
+allocates the MSHR as a miss would (victim through the WBB) when it can, and
+is dropped otherwise. The fill MSHR has no requester and sends its read in a
+later step: READ_SHARED, or READ_UNIQUE when a WRITE_PARTIAL merged before
+it. A store that comes after the read was sent waits, like any request of a
+busy line, and then runs as a hit. Its completion installs the line in S or
+E, applies the merged stores (line M) and acks them, and answers no core.
 
 Each core may have one request outstanding. The L1 follows the rules of the
 specification (interface specification, "Duties of the L1s"), including the rule that
@@ -133,6 +150,14 @@ Checks
        node are idle. Deadlock detection is on as well
    * - covers
      - each race below must be reached, or the check fails
+
+The stash adds covers of its own: the I/O write's SNP_INV of an L2 copy, a
+stash meeting a miss of its line, a fill pass that finds the line in the tag
+array, the MSHR or the WBB, a fill dropped for want of resources, a fill
+MSHR, a store merging into it before its read, a read and a store waiting on
+it after its read, and a fill completing with and without a merged store.
+Each cover of a feature that a run leaves out (the stash, the double-bit
+error, the peer's reads, the clean) holds at once in that run.
 
 The covers name the races that the model must reach: a snoop meeting an
 eviction before and after its WRITE_BACK, a snoop waiting for a victim's
@@ -227,6 +252,20 @@ coherency connect handshake, and partitions. The peer's data and the upgrade,
 store and silent-drop paths are exercised on one line only. Values wrap at
 two, so a copy two writes old is not told from the latest.
 
+Of the stash it leaves out the partitions and their fill entries (one entry
+stands for the stash entry of the named partition), the rules of
+``FILL_RESERVE`` and ``FILL_SHARE`` (with one MSHR the reserve would refuse
+every fill, so a fill takes the free MSHR and is dropped when it cannot),
+the 256-cycle age limit, ``STASH_CTRL`` and the stash counters (each appears
+only as a drop), the stash of a partition that the configuration lacks, the
+prefetch source, and more than one I/O write per run. The fill pass takes a
+request still in the request buffer as not yet passed, which is one of the
+two orders that the specification leaves free. No single run holds every
+feature: the model with all of them (one stash, the double-bit error, the
+peer's unique reads and the clean) explored 7,902,462 states in 232 s
+before its liveness check, too many for the time limit, so ``make model``
+runs it twice, each run without the features named in `Results`_.
+
 Decisions
 ~~~~~~~~~
 
@@ -261,6 +300,15 @@ states:
   applied.
 * At most one probe is outstanding per core and line, and every issuer waits
   for the probe phase of another on its line.
+* The home node keeps a stashed line busy until the stash's answer arrives,
+  so the stash closes the I/O write's transaction and the READ_SHARED of the
+  fill is a new one (home-node duty 11). Because the home node takes FREQ at
+  once, a stash can come while a read of this L2 for the line has been taken
+  and not yet served. Its fill then finds the MSHR and is present.
+* A fill MSHR's merged store needs a grant of E, so the read of a fill that
+  a store joined is READ_UNIQUE, and the model fails a fill completion with
+  a merged store on a grant of S. A store that comes after the read has been
+  sent is not merged into it.
 
 Pipeline model
 --------------

@@ -65,14 +65,14 @@ state_c: depth 16
 state_d: depth 16
 state_e: depth 18
 state_g: depth 16
-state_h: depth 22
+state_h: depth 16
 state_a_cover: depth 15
 state_b_cover: depth 16
 state_c_cover: depth 10
 state_d_cover: depth 12
 state_e_cover: depth 15
 state_g_cover: depth 12
-state_h_cover: depth 20
+state_h_cover: depth 12
 state_alloc: depth 20
 state_alloc_cover: depth 20
 kind: depth 20

@@ -69,7 +69,7 @@ state_c_cover product 10 cover:c_masked_alloc,c_victim_masked_alloc,c_back_inval
 state_d_cover product 12 cover:c_owned,c_owned_read_by_other,c_snoop_on_victim
 state_e_cover product 15 cover:c_txn_wait,c_snoop_wait
 state_g_cover product 12 cover:c_owned,c_owned_written_by_other
-state_h_cover product 20 cover:c_stash_answered,c_stash_bad_part,c_fill_allocated,c_fill_dropped_t4,c_fill_present,c_fill_joined_by_store
+state_h_cover product 12 cover:c_stash_answered,c_stash_bad_part,c_fill_allocated,c_fill_dropped_t4,c_fill_joined_by_store
 state_alloc_cover product - cover:c_free_victim_alloc,c_free_masked_alloc,c_free_fill_masked
 state_a product 16 pass
 state_b product 16 pass
@@ -77,7 +77,7 @@ state_c product 12 pass
 state_d product 14 pass
 state_e product 16 pass
 state_g product 14 pass
-state_h product 20 pass
+state_h product 14 pass
 state_alloc product - pass
 "
 

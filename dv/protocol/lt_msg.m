@@ -20,6 +20,12 @@ const
   -- invalidate acks answered S, as an older RTL did, and an UPGRADE from such
   -- a core is acked without data. The RTL lists only the requester.
   REFETCH_KEEPS_LISTING: 0;
+  -- I/O writes of the snoop line, each followed by a stash
+  STASH_BUDGET: 1;
+  -- Reads of the peer: 2 shared and unique, 1 shared only, 0 none
+  PEER: 2;
+  -- Maintenance cleans of the snoop line
+  CLEAN: 1;
 
 type
   Core: scalarset(NCORE);
@@ -29,10 +35,10 @@ type
 
   State: enum { I, S, E, M };
   Opcode: enum { RD_SHARED, RD_UNIQUE, UPGRADE, WRITE_BACK, EVICT, WRITE_PARTIAL,
-                 READ_SHARED, READ_UNIQUE, WRITE_CLEAN };
+                 READ_SHARED, READ_UNIQUE, WRITE_CLEAN, IO_WRITE };
   PrbType: enum { PRB_DOWNGRADE, PRB_INVALIDATE };
   Issuer: enum { ISS_MSHR, ISS_WBB, ISS_SNP };
-  SnpType: enum { SNP_SHARED, SNP_INV };
+  SnpType: enum { SNP_SHARED, SNP_INV, SNP_STASH };
   FillGrant: enum { DATA_S, DATA_E };
 
   -- Core response and probe channels
@@ -145,6 +151,14 @@ type
     owe: CoreSet;
     bad: boolean;
     refetch: boolean;
+    fill: boolean;
+    sent: boolean;
+  end;
+
+  -- Fill queue entry of the one partition
+  FillEntry: record
+    valid: boolean;
+    line: Line;
   end;
 
   WbbKind: enum { WB_VICTIM, WB_CLEAN };
@@ -173,7 +187,7 @@ type
 
   -- Home node, with the peer agent folded in
   HomeL2: enum { H_I, H_S, H_EM };
-  HomeBusy: enum { HB_NONE, HB_SNOOP, HB_ACK };
+  HomeBusy: enum { HB_NONE, HB_SNOOP, HB_ACK, HB_STASH };
   HomeLine: record
     mem: Val;
     l2: HomeL2;
@@ -209,6 +223,8 @@ var
   home: array [Line] of HomeLine;
   latest: array [Line] of Val;
   dbeLeft: 0..DBE_BUDGET;
+  fillq: FillEntry;
+  ioLeft: 0..STASH_BUDGET;
 
 -- Set helpers
 
@@ -492,12 +508,13 @@ begin
   ClearSet(mshr.owe);
   mshr.bad := false;
   mshr.refetch := false;
+  mshr.fill := false;
+  mshr.sent := true;
 end;
 
-procedure AllocMiss(c: Core; l: Line; op: Opcode);
+procedure MoveVictim();
 var v: Line;
 begin
-  -- Move the way's line out
   if tag.valid then
     v := tag.line;
     if NeedsWbb() then
@@ -523,7 +540,11 @@ begin
     end;
     InvalidateTag();
   end;
+end;
 
+procedure AllocMiss(c: Core; l: Line; op: Opcode);
+begin
+  MoveVictim();
   NewMshr(c, l, op);
   mshr.fab := true;
   mshr.upg := false;
@@ -533,6 +554,32 @@ begin
   else
     FreqPush(READ_UNIQUE, l);
   end;
+end;
+
+-- A fill's pass finds the line in its bank
+function FillPresent(l: Line): boolean;
+begin
+  return TagHolds(l) | (mshr.valid & mshr.line = l) | (wbb.valid & wbb.line = l) | snp[l].valid;
+end;
+
+-- A fill MSHR has no primary target and sends its read in a later step
+procedure AllocFill(l: Line);
+begin
+  MoveVictim();
+  undefine mshr;
+  mshr.valid := true;
+  mshr.line := l;
+  mshr.op := RD_SHARED;
+  mshr.hasdata := false;
+  ClearSet(mshr.pend);
+  ClearSet(mshr.owe);
+  mshr.bad := false;
+  mshr.refetch := false;
+  mshr.fill := true;
+  mshr.sent := false;
+  mshr.fab := true;
+  mshr.upg := false;
+  mshr.phase := MS_FILL;
 end;
 
 procedure AllocUpgrade(c: Core; l: Line; op: Opcode);
@@ -691,7 +738,6 @@ procedure CompleteMshr();
 var l: Line; c: Core;
 begin
   l := mshr.line;
-  c := mshr.core;
   if mshr.fab then
     assert mshr.data = latest[l] "fill is not the latest value";
     if !TagHolds(l) then
@@ -713,7 +759,12 @@ begin
     end;
   end;
 
-  AnswerFromTag(c, l, mshr.op);
+  if mshr.fill then
+    assert !AnyIn(mshr.owe) | tag.st = E "store merged into a fill that was not granted E";
+  else
+    c := mshr.core;
+    AnswerFromTag(c, l, mshr.op);
+  end;
 
   -- Apply merged stores and owe their acks
   for o: Core do
@@ -751,10 +802,12 @@ begin
   if snp[l].l1dirty then d := snp[l].l1data; else d := tag.data; end;
 
   -- A clean in flight is cancelled if its WRITE_CLEAN has not gone out
+  cover "snoop cancels a WRITE_CLEAN"
+    CLEAN = 0 | (wbb.valid & wbb.line = l & wbb.kind = WB_CLEAN & wbb.phase = WB_READY);
+  cover "snoop crosses a sent WRITE_CLEAN"
+    CLEAN = 0 | (wbb.valid & wbb.line = l & wbb.kind = WB_CLEAN & wbb.phase = WB_SENT);
   if wbb.valid & wbb.line = l & wbb.kind = WB_CLEAN then
     assert wbb.phase != WB_PROBE "snoop overtook the probe phase of a clean";
-    cover "snoop cancels a WRITE_CLEAN" wbb.phase = WB_READY;
-    cover "snoop crosses a sent WRITE_CLEAN" wbb.phase = WB_SENT;
     if wbb.phase = WB_READY then FreeWbb(); end;
   end;
 
@@ -789,7 +842,6 @@ begin
     end;
 
   elsif mshr.valid & mshr.line = l & (mshr.upg | mshr.refetch) & TagHolds(l) then
-    cover "snoop meets a refetch" mshr.refetch;
     -- Row 3: the S copy of an upgrade waiting for the fabric
     cover "SNP_INV meets an UPGRADE on an S line" snp[l].typ = SNP_INV & mshr.op = UPGRADE;
     cover "SNP_INV meets an RD_UNIQUE on an S line" snp[l].typ = SNP_INV & mshr.op = RD_UNIQUE;
@@ -867,6 +919,20 @@ begin
   end;
 end;
 
+-- I/O write of a full line once no cache holds it, then the stash
+procedure IoWrite(l: Line);
+begin
+  alias h: home[l] do
+    assert h.l2 = H_I "stash sent to a listed holder";
+    h.peer := I;
+    undefine h.pdata;
+    latest[l] := (latest[l] + 1) % NVAL;
+    h.mem := latest[l];
+    FsnpPush(SNP_STASH, l);
+    h.busy := HB_STASH;
+  end;
+end;
+
 -- Home node grants to the peer
 
 procedure PeerGrant(l: Line; op: Opcode);
@@ -896,6 +962,7 @@ begin
     end;
   end;
   if LineBusy(l) | snp[l].valid then return false; end;
+  if fillq.valid & fillq.line = l then return false; end;
   alias h: home[l] do
     if h.busy != HB_NONE | h.hasreq | h.wvalid | h.svalid | h.sdvalid then return false; end;
   end;
@@ -999,6 +1066,9 @@ begin
   fdn.n := 0;
   fup.n := 0;
   dbeLeft := DBE_BUDGET;
+  undefine fillq;
+  fillq.valid := false;
+  ioLeft := STASH_BUDGET;
 end;
 
 ------------------------------------------------------------------------
@@ -1161,7 +1231,6 @@ ruleset c: Core do
     a.line := msg.line;
     a.iss := msg.iss;
     alias ln: l1[c][msg.line] do
-      cover "SNP_SHARED downgrade meets a WRITE_BACK in flight" ln.wbfull & msg.iss = ISS_SNP & msg.ptype = PRB_DOWNGRADE;
       cover "back-invalidation meets a WRITE_BACK in flight" ln.wbfull & msg.iss = ISS_WBB;
       if ln.wbfull then
         -- First probe after a WRITE_BACK takes its data
@@ -1203,6 +1272,17 @@ ruleset c: Core; l: Line do
   ==>
   begin
     cover "store merges into a miss waiting for its fill" mshr.phase = MS_FILL;
+    mshr.owe[c] := true;
+    undefine rb[c][l];
+    rb[c][l].valid := false;
+  end;
+
+  -- Only before its read goes out; later the store waits and runs as a hit
+  rule "L2 merges store into a fill"
+    rb[c][l].valid & rb[c][l].op = WRITE_PARTIAL
+    & mshr.valid & mshr.line = l & mshr.fill & !mshr.sent
+  ==>
+  begin
     mshr.owe[c] := true;
     undefine rb[c][l];
     rb[c][l].valid := false;
@@ -1321,7 +1401,6 @@ rule "MSHR sends the refetch read"
   mshr.valid & mshr.phase = MS_DONE & mshr.refetch & !mshr.fab
 ==>
 begin
-  cover "refetch after a clean-line double-bit error" true;
   mshr.fab := true;
   mshr.phase := MS_FILL;
   if mshr.op = RD_SHARED then
@@ -1329,6 +1408,43 @@ begin
   else
     FreqPush(READ_UNIQUE, mshr.line);
   end;
+end;
+
+rule "fill MSHR sends its read"
+  mshr.valid & mshr.fill & !mshr.sent
+==>
+begin
+  mshr.sent := true;
+  if AnyIn(mshr.owe) then
+    FreqPush(READ_UNIQUE, mshr.line);
+  else
+    FreqPush(READ_SHARED, mshr.line);
+  end;
+end;
+
+-- Present, allocated or dropped, decided at the fill's own pass. A request
+-- still in the request buffer is taken as not yet passed, so a parked
+-- request of the line does not make the fill present here.
+rule "fill takes its pass"
+  fillq.valid
+==>
+var l: Line;
+begin
+  l := fillq.line;
+  undefine fillq;
+  fillq.valid := false;
+  if !FillPresent(l) & CanAllocMiss(l) then
+    AllocFill(l);
+  end;
+end;
+
+-- Age limit, a full entry or the MSHR reserve
+rule "fill dropped in the queue"
+  fillq.valid
+==>
+begin
+  undefine fillq;
+  fillq.valid := false;
 end;
 
 rule "WBB sends its write"
@@ -1347,7 +1463,7 @@ end;
 ruleset l: Line do
 
   rule "maintenance cleans line"
-    l = SNOOP_LINE & TagHolds(l) & !wbb.valid & !LineBusy(l) & (tag.st = M | tag.excl)
+    CLEAN = 1 & l = SNOOP_LINE & TagHolds(l) & !wbb.valid & !LineBusy(l) & (tag.st = M | tag.excl)
   ==>
   begin
     undefine wbb;
@@ -1388,11 +1504,21 @@ var l: Line;
 begin
   l := fsnp.m[0].line;
   if snp[l].valid then error "second snoop to one line"; end;
-  undefine snp[l];
-  snp[l].valid := true;
-  snp[l].typ := fsnp.m[0].typ;
-  snp[l].probing := false;
-  FsnpPop();
+  if fsnp.m[0].typ = SNP_STASH then
+    -- Answered at once without a lookup, then a fill is pushed
+    FsnpPop();
+    FsrspPushSnoop(l, I, false);
+    if !fillq.valid then
+      fillq.valid := true;
+      fillq.line := l;
+    end;
+  else
+    undefine snp[l];
+    snp[l].valid := true;
+    snp[l].typ := fsnp.m[0].typ;
+    snp[l].probing := false;
+    FsnpPop();
+  end;
 end;
 
 rule "L2 takes FDAT_UP"
@@ -1404,7 +1530,7 @@ begin
   FupPop();
   l := u.line;
   if u.kind = FUP_DATA then
-    if !(mshr.valid & mshr.line = l & mshr.fab & mshr.phase = MS_FILL) then
+    if !(mshr.valid & mshr.line = l & mshr.fab & mshr.phase = MS_FILL & mshr.sent) then
       error "fill with no MSHR waiting for it";
     end;
     mshr.grant := u.grant;
@@ -1475,6 +1601,9 @@ begin
   if fsrsp.m[0].kind = FS_COMP_ACK then
     if home[l].busy != HB_ACK then error "COMP_ACK with no read waiting for it"; end;
     home[l].busy := HB_NONE;
+  elsif home[l].busy = HB_STASH then
+    if fsrsp.m[0].resp != I | fsrsp.m[0].dfollow then error "stash answered with a state or data"; end;
+    home[l].busy := HB_NONE;
   else
     if home[l].busy != HB_SNOOP | home[l].svalid then error "snoop response with no snoop"; end;
     home[l].svalid := true;
@@ -1488,7 +1617,7 @@ ruleset l: Line do
   alias h: home[l] do
 
     rule "peer reads shared"
-      l = SNOOP_LINE & h.busy = HB_NONE & h.peer = I
+      PEER >= 1 & l = SNOOP_LINE & h.busy = HB_NONE & h.peer = I
     ==>
     begin
       if h.l2 = H_EM then
@@ -1501,7 +1630,7 @@ ruleset l: Line do
     end;
 
     rule "peer reads unique"
-      l = SNOOP_LINE & h.busy = HB_NONE & (h.peer = I | h.peer = S)
+      PEER = 2 & l = SNOOP_LINE & h.busy = HB_NONE & (h.peer = I | h.peer = S)
     ==>
     begin
       if h.l2 != H_I then
@@ -1510,6 +1639,20 @@ ruleset l: Line do
         h.pop := READ_UNIQUE;
       else
         PeerGrant(l, READ_UNIQUE);
+      end;
+    end;
+
+    rule "I/O agent writes the line"
+      l = SNOOP_LINE & ioLeft > 0 & h.busy = HB_NONE
+    ==>
+    begin
+      ioLeft := ioLeft - 1;
+      if h.l2 != H_I then
+        FsnpPush(SNP_INV, l);
+        h.busy := HB_SNOOP;
+        h.pop := IO_WRITE;
+      else
+        IoWrite(l);
       end;
     end;
 
@@ -1535,7 +1678,7 @@ ruleset l: Line do
     ==>
     begin
       if h.sdfollow then h.mem := h.sdata; end;
-      if h.pop = READ_UNIQUE & h.sresp != I then error "SNP_INV not answered I"; end;
+      if h.pop != READ_SHARED & h.sresp != I then error "SNP_INV not answered I"; end;
       if h.sresp = S then h.l2 := H_S; else h.l2 := H_I; end;
       h.busy := HB_NONE;
       h.svalid := false;
@@ -1543,7 +1686,11 @@ ruleset l: Line do
       undefine h.sresp;
       undefine h.sdfollow;
       undefine h.sdata;
-      PeerGrant(l, h.pop);
+      if h.pop = IO_WRITE then
+        IoWrite(l);
+      else
+        PeerGrant(l, h.pop);
+      end;
       undefine h.pop;
     end;
 
@@ -1638,7 +1785,7 @@ invariant "a quiet line keeps its latest value"
 
 liveness "every request is answered and the L2 drains"
   (forall c: Core do forall l: Line do !l1[c][l].pend end end)
-  & !mshr.valid & !wbb.valid
+  & !mshr.valid & !wbb.valid & !fillq.valid
   & (forall l: Line do !snp[l].valid & home[l].busy = HB_NONE end);
 
 cover "fill held back by a victim probe"
@@ -1655,7 +1802,74 @@ cover "snoop waits for a victim probe phase"
   end;
 
 cover "store parks behind a clean"
+  CLEAN = 0 |
   exists c: Core do
     rb[c][SNOOP_LINE].valid & rb[c][SNOOP_LINE].op = WRITE_PARTIAL
     & wbb.valid & wbb.kind = WB_CLEAN & wbb.line = SNOOP_LINE
+  end;
+
+-- Stash and refetch covers hold at once in a run without stashes or errors
+cover "I/O write invalidates the L2 copy"
+  STASH_BUDGET = 0
+  | (home[SNOOP_LINE].busy = HB_SNOOP & home[SNOOP_LINE].pop = IO_WRITE);
+
+cover "stash meets a miss of its line"
+  STASH_BUDGET = 0
+  | (fsnp.n > 0 & fsnp.m[0].typ = SNP_STASH
+     & mshr.valid & mshr.line = fsnp.m[0].line & !mshr.fill);
+
+cover "fill finds the line in the tag array"
+  STASH_BUDGET = 0 | (fillq.valid & TagHolds(fillq.line));
+
+cover "fill finds an MSHR of the line"
+  STASH_BUDGET = 0 | (fillq.valid & mshr.valid & mshr.line = fillq.line);
+
+cover "fill finds a WBB entry of the line"
+  STASH_BUDGET = 0 | (fillq.valid & wbb.valid & wbb.line = fillq.line);
+
+cover "fill dropped for want of resources"
+  STASH_BUDGET = 0 | (fillq.valid & !FillPresent(fillq.line) & !CanAllocMiss(fillq.line));
+
+cover "fill allocates an MSHR"
+  STASH_BUDGET = 0 | (mshr.valid & mshr.fill);
+
+cover "store merges into a fill before its read"
+  STASH_BUDGET = 0 | (mshr.valid & mshr.fill & !mshr.sent & AnyIn(mshr.owe));
+
+cover "fill completes with no target"
+  STASH_BUDGET = 0 | (mshr.valid & mshr.fill & mshr.phase = MS_DONE & !AnyIn(mshr.owe));
+
+cover "fill completes with a merged store"
+  STASH_BUDGET = 0 | (mshr.valid & mshr.fill & mshr.phase = MS_DONE & AnyIn(mshr.owe));
+
+cover "read parks on a fill MSHR"
+  STASH_BUDGET = 0 |
+  exists c: Core do
+    rb[c][SNOOP_LINE].valid & rb[c][SNOOP_LINE].op = RD_SHARED
+    & mshr.valid & mshr.fill & mshr.line = SNOOP_LINE
+  end;
+
+cover "store waits for a fill whose read was sent"
+  STASH_BUDGET = 0 |
+  exists c: Core do
+    rb[c][SNOOP_LINE].valid & rb[c][SNOOP_LINE].op = WRITE_PARTIAL
+    & mshr.valid & mshr.fill & mshr.sent & mshr.line = SNOOP_LINE
+  end;
+
+cover "SNP_SHARED downgrade meets a WRITE_BACK in flight"
+  PEER = 0 |
+  exists c: Core do
+    DeliverablePrb(c) != -1
+    & cq[c].m[DeliverablePrb(c)].iss = ISS_SNP & cq[c].m[DeliverablePrb(c)].ptype = PRB_DOWNGRADE
+    & l1[c][cq[c].m[DeliverablePrb(c)].line].wbfull
+  end;
+
+cover "refetch after a clean-line double-bit error"
+  DBE_BUDGET = 0 | (mshr.valid & mshr.refetch & mshr.fab);
+
+cover "snoop meets a refetch"
+  DBE_BUDGET = 0 |
+  exists l: Line do
+    snp[l].valid & !snp[l].probing & !SnoopWaits(l)
+    & mshr.valid & mshr.line = l & mshr.refetch & TagHolds(l)
   end;
