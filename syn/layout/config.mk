@@ -44,15 +44,20 @@ export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/stripe_clearance.tcl
 export POST_PDN_TCL = $(LAYOUT_DIR)/stripe_check.tcl
 
 # Timing repair
-export HOLD_SLACK_MARGIN = 50
+export HOLD_SLACK_MARGIN = 10
 export SETUP_SLACK_MARGIN = 10
+
+# Ask more hold slack at the macros and inputs while the clock tree and global routing stages repair
+export POST_CTS_TCL = $(LAYOUT_DIR)/hold_margin_end.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(LAYOUT_DIR)/hold_margin.tcl
+export POST_GLOBAL_ROUTE_TCL = $(LAYOUT_DIR)/hold_margin_end.tcl
 
 # Reach the macros' pins on M4 only
 export PRE_DETAIL_ROUTE_TCL = $(LAYOUT_DIR)/pin_access.tcl
 
 # Time the reset's asynchronous pins from the repair of the placed design on
 export PRE_RESIZE_TCL = $(LAYOUT_DIR)/reset_timing.tcl
-export PRE_CTS_TCL = $(LAYOUT_DIR)/reset_timing.tcl
+export PRE_CTS_TCL = $(LAYOUT_DIR)/cts_start.tcl
 
 # Write the per-corner slack, the routing check and the area for the report script
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/final_checks.tcl
