@@ -428,8 +428,11 @@ module lt_tb;
     return total;
   endfunction
 
+  // Time only the stretches with work outstanding, so a long register-only phase does not count against the
+  // first request after it
   always @(posedge clk) begin
     if (dump_now) dump_now = 0;
+    if (busy_total() == 0) last_progress = cycle;
     if (wd_fired == 0 && rst_n && busy_total() > 0 && cycle - last_progress > watchdog_limit) begin
       fail($sformatf("watchdog: no transfer for %0d cycles with work outstanding", watchdog_limit));
       dump_now = 1;
@@ -445,6 +448,7 @@ module lt_tb;
 
 `include "lt_tb_tasks.svh"
 `include "lt_tb_err.svh"
+`include "lt_tb_stash.svh"
 
 `include "lt_tests.svh"
 `include "lt_tests_err.svh"
@@ -454,6 +458,8 @@ module lt_tb;
 `include "lt_tests_cov.svh"
 `include "lt_tests_bins.svh"
 `include "lt_tests_fair.svh"
+`include "lt_tests_stash.svh"
+`include "lt_tests_fill.svh"
 
   // Run the test named by +TEST from the group that holds it
   task automatic run_test(string name);
@@ -466,6 +472,8 @@ module lt_tb;
     if (!found) run_test_cov(name, found);
     if (!found) run_test_bins(name, found);
     if (!found) run_test_fair(name, found);
+    if (!found) run_test_stash(name, found);
+    if (!found) run_test_fill(name, found);
     if (!found) fail($sformatf("unknown test %s", name));
   endtask
 

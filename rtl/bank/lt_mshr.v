@@ -17,6 +17,7 @@ module lt_mshr (
     mshr_merge_ok,
     mshr_free_any,
     mshr_free_idx,
+    mshr_fill_room,
     rec_wait,
     rec_alloc_t4,
     rec_rsv,
@@ -164,6 +165,7 @@ module lt_mshr (
   input wire rec_alloc_t4;
   output wire rec_rsv;
   output reg [MSHR_W-1:0] mshr_free_idx;
+  output wire mshr_fill_room;
 
   // Allocation at T4
   input wire tp_mshr_alloc_t4;
@@ -606,6 +608,8 @@ module lt_mshr (
       .mshr_addr(mshr_addr),
       .mshr_compack_push(tp_mshr_cpl_t4 && mshr_cpl_compack),
       .mshr_compack_push_idx(tp_mshr_cpl_idx_t4),
+      .mshr_merge(tp_mshr_merge_t4),
+      .mshr_merge_idx(tp_mshr_merge_idx_t4),
       .mshr_freq_load(freq_load),
       .mshr_freq_sent(freq_sent),
       .bk_rd_valid(bk_rd_valid),
@@ -648,6 +652,7 @@ module lt_mshr (
       .mshr_release_idx(tp_mshr_cpl_idx_t4),
       .ev_release_pulse(ev_release_pulse),
       .mshr_free_any(mshr_free_any),
+      .mshr_fill_room(mshr_fill_room),
       .rec_wait(rec_wait),
       .rec_alloc_t4(rec_alloc_t4),
       .rec_rsv(rec_rsv),
