@@ -11,7 +11,11 @@ set macro_area 0.0
 set cells 0
 set cell_area 0.0
 set physical 0
+set hold_buffers 0
 foreach inst [$block getInsts] {
+  if {[regexp {^hold[0-9]+$} [$inst getName]]} {
+    incr hold_buffers
+  }
   set master [$inst getMaster]
   set type [$master getType]
   set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
@@ -36,6 +40,7 @@ puts $out [format "core area %.1f um2" $core_area]
 puts $out [format "standard cells %d, area %.1f um2" $cells $cell_area]
 puts $out [format "macros %d, area %.1f um2" $macros $macro_area]
 puts $out "fill, decap and tap cells $physical"
+puts $out "hold buffers $hold_buffers"
 puts $out [format "utilization %.2f %%" [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
 
 # Find nets with pins on more than one cell or port that carry no wire

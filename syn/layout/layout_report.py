@@ -18,6 +18,7 @@ PATTERNS = {
              rf"standard cells (?P<cells>[0-9]+), area (?P<cell_area>{NUM}) um2",
              rf"macros (?P<macros>[0-9]+), area (?P<macro_area>{NUM}) um2",
              r"fill, decap and tap cells (?P<physical>[0-9]+)",
+             r"hold buffers (?P<hold_buffers>[0-9]+)",
              rf"utilization (?P<util>{NUM}) %"],
     "routing": [r"signal nets (?P<nets>[0-9]+), unrouted (?P<unrouted>[0-9]+)"],
     "corner": [rf"(?P<check>setup|hold) worst slack (?P<wns>{NUM}) ps, total negative slack "
@@ -148,8 +149,8 @@ def main():
                   f"failing endpoints {failing}")
             if wns < 0 or failing:
                 misses.append(f"{corner} {check} slack")
-    print("hold buffers: " + ", ".join(f"{count} in {stage}" for stage, count in hold_buffers) +
-          f", {sum(count for _, count in hold_buffers)} in all")
+    print("hold buffers inserted: " + ", ".join(f"{count} in {stage}" for stage, count in hold_buffers) +
+          f", {sum(count for _, count in hold_buffers)} in all, {value('area', 'hold_buffers')} in the routed layout")
     for stage, seconds, memory in times:
         print(f"stage {stage}: {seconds:.0f} s, peak memory {memory:.1f} GB")
     print(f"flow total: {sum(seconds for _, seconds, _ in times):.0f} s")
