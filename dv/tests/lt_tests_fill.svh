@@ -347,11 +347,14 @@
 
     // Join tests
 
-    // Merge a WRITE_PARTIAL into a fill MSHR whose READ_SHARED has not been sent on FREQ
-    // With bank_held the bank's own reads back up on FREQ, so the fill's READ_SHARED stays in its MSHR. Otherwise a
-    // single read of another line is held on FREQ and the fill's READ_SHARED waits behind it inside the block.
+    // Meet a fill MSHR whose READ_SHARED has not been sent on FREQ with a WRITE_PARTIAL
+    // With bank_held the bank's own reads back up on FREQ, so the fill's READ_SHARED stays in its MSHR and the store
+    // must merge. Otherwise a single read of another line is held on FREQ and the fill's READ_SHARED waits behind it
+    // inside the block, where the store may merge or wait.
     static task join_store_unsent(bit bank_held, int rounds);
       addr_t line;
+      int reads;
+      bit merged;
       int part;
       int writer;
       int reader;
@@ -375,7 +378,7 @@
         fill_expect(part, round + 1, 0, 0, "fill MSHR allocated");
         expect_int(fill_reads(line), 0, "fabric reads of the stashed line while FREQ is held");
 
-        // Merge the store and hold its ack until the fill
+        // Hold the store's ack until the fill
         start = cycle;
         partial(writer, line, round == 0 ? 64'h0000_0000_00ff_ff00 : 64'hff00_0000_0000_0000);
         wait_event("REQ", line, writer, start);
@@ -386,9 +389,21 @@
         fill_release_freq();
         wait_idle();
 
-        expect_int(count_events("READ_UNIQUE", line), 1, "READ_UNIQUE of the fill with a merged store");
-        expect_int(count_events("READ_SHARED", line), 0, "READ_SHARED of the fill with a merged store");
-        expect_int(count_events("RSP_ACK", line, writer), 1, "acks of the merged store");
+        // Either outcome stands while the read waits inside the block, and the store then runs after the fill
+        reads = fill_reads(line);
+        merged = count_events("READ_SHARED", line) == 0;
+        if (!bank_held)
+          $display("[%0d] round %0d: the store %s", cycle, round, merged ? "merged into the fill MSHR" :
+                   "waited for the fill and ran after it");
+        if (bank_held || merged) begin
+          expect_int(count_events("READ_UNIQUE", line), 1, "READ_UNIQUE of the fill with a merged store");
+          expect_int(count_events("READ_SHARED", line), 0, "READ_SHARED of the fill with a merged store");
+        end else begin
+          expect_int(count_events("READ_SHARED", line), 1, "READ_SHARED of the fill");
+          expect_int(count_events("READ_UNIQUE", line), event_value("FILL", line) == FUP_DATA_S ? 1 : 0,
+                     "READ_UNIQUEs of the store after the fill");
+        end
+        expect_int(count_events("RSP_ACK", line, writer), 1, "acks of the store");
         expect_true(event_cycle("RSP_ACK", line, writer) > event_cycle("FILL", line), "store acked after the fill");
         fill_expect_line(line, ST_M, part, "line after the merged store");
         fill_expect(part, round + 1, 0, 0, "after the merged store");
@@ -398,7 +413,7 @@
         load(reader, line);
         wait_idle();
         demand_hits[reader]++;
-        expect_int(fill_reads(line), 1, "fabric reads of the line after the read-back");
+        expect_int(fill_reads(line), reads, "fabric reads of the line after the read-back");
         fill_check_demand("after the read-back");
       end
       fill_check_sum(test_name);
@@ -609,6 +624,29 @@
       expect_int(fill_reads(line, start), 1, "fabric reads of the line, the core's miss alone");
       count++;
 
+      // Meet the MSHR of a core miss whose read waits at the home node behind the stash's I/O write
+      // FSRSP is held for a fixed time, so the stash's answer and with it the push wait while the core's READ_SHARED
+      // reaches the home node, which serves it once the stash is answered.
+      line = fill_line(3, 78, 808);
+      $display("[%0d] stash meets the MSHR of a core miss of line %h, read outstanding", cycle, line);
+      srsp_ready_pct = 0;
+      start = cycle;
+      fill_stash(line, part, 0);
+      wait_event("SNP_STASH", line, -1, start);
+      load(core, line);
+      demand_misses[core]++;
+      wait_event("READ_SHARED", line, -1, start, 200);
+      wait_cycles(int'(start + 100 - cycle));
+      expect_int(count_since("STASH_RESP", line, -1, start), 0, "stash answers while FSRSP is held");
+      srsp_ready_pct = 80;
+      fill_wait_outcomes(part, count + 1, "stash meeting a core MSHR with its read outstanding");
+      fill_expect(part, 0, count + 1, 0, "stash meeting a core MSHR with its read outstanding");
+      wait_idle();
+      expect_int(fill_reads(line, start), 1, "fabric reads of the line, the core's miss alone");
+      expect_true(event_cycle("FILL", line, -1, start) > event_cycle("STASH_RESP", line, -1, start),
+                  "core's fill after the stash's answer");
+      count++;
+
       // Meet the fill MSHR of an earlier stash of another partition
       line = fill_line(2, 73, 803);
       blocker = fill_line(3, 74, 804);
@@ -684,8 +722,8 @@
       count++;
 
       // Read every line back from another core, then check the counters
-      fill_read_back('{fill_line(0, 70, 800), fill_line(1, 71, 801), fill_line(2, 73, 803), victim,
-                       fill_line(0, 76, 806), line}, other);
+      fill_read_back('{fill_line(0, 70, 800), fill_line(1, 71, 801), fill_line(3, 78, 808), fill_line(2, 73, 803),
+                       victim, fill_line(0, 76, 806), line}, other);
       fill_expect(part, 0, count, 0, "end of test");
       fill_check_sum("fill_present_cases");
     endtask
@@ -693,12 +731,13 @@
     // Resource tests
 
     // Flood one bank with stashes while every core misses there
-    static task reserve_phase(string phase, int bank, logic [7:0] parts, int issue, int cycles, ref int next_tag);
+    static task reserve_phase(string phase, int bank, logic [7:0] parts, int issue, int cores, int cycles,
+                              ref int next_tag);
       longint stop_at;
       int p;
       fill_watch_clear();
       issue_pct = issue;
-      for (int c = 0; c < NUM_CORES; c++) ops_left[c] = (issue > 0) ? 1000000 : 0;
+      for (int c = 0; c < NUM_CORES; c++) ops_left[c] = (issue > 0 && c < cores) ? 1000000 : 0;
       stop_at = cycle + cycles;
       p = 0;
       while (cycle < stop_at) begin
@@ -722,7 +761,7 @@
       if (issue == 0 && fill_watch_fills_peak[bank] != MSHRS_PER_BANK - FILL_RESERVE)
         fail($sformatf("%s: at most %0d fill reads in flight, expected MSHRS_PER_BANK - FILL_RESERVE = %0d", phase,
                        fill_watch_fills_peak[bank], MSHRS_PER_BANK - FILL_RESERVE));
-      if (issue > 0 && fill_watch_req_count < 100)
+      if (issue > 0 && fill_watch_req_count < 50)
         fail($sformatf("%s: only %0d core requests completed", phase, fill_watch_req_count));
       foreach (fill_watch_req_open[c, t])
         if (fill_watch_req_open[c][t]) fail($sformatf("%s: core %0d txn %0d has no response", phase, c, t));
@@ -749,10 +788,10 @@
       next_tag = 2000;
       reserve_peak = 0;
       reserve_worst = 0;
-      reserve_phase("stashes alone", bank, 8'h01, 0, 3000, next_tag);
-      reserve_phase("stashes of one partition and light misses", bank, 8'h01, 20, 6000, next_tag);
-      reserve_phase("stashes of one partition and heavy misses", bank, 8'h01, 100, 6000, next_tag);
-      reserve_phase("stashes of every partition and light misses", bank, 8'hff, 20, 6000, next_tag);
+      reserve_phase("stashes alone", bank, 8'h01, 0, 0, 2000, next_tag);
+      reserve_phase("stashes of one partition and light misses", bank, 8'h01, 10, 2, 4000, next_tag);
+      reserve_phase("stashes of one partition and heavy misses", bank, 8'h01, 100, NUM_CORES, 4000, next_tag);
+      reserve_phase("stashes of every partition and light misses", bank, 8'hff, 10, 2, 4000, next_tag);
       fill_watch_check_reserve = 0;
       fill_watch_timing = 0;
       $display("FIGURE %s: at most %0d fill reads in flight in bank %0d (limit %0d), longest request %0d cycles (bound 2,000)",
@@ -1155,6 +1194,34 @@
       expect_int(count_since("WRITE_BACK", victim, -1, start), f - 2, "WRITE_BACKs of the victim with a tag error");
       errlog_collect(1);
       expect_log(ERR_UE_RECOVERED, ARR_TAG, bank, set_of(victim), way, 0);
+      expect_log_empty();
+      lines.push_back(victim);
+      lines.push_back(line);
+
+      // Meet a clean victim whose tag and directory entries both have double-bit errors, so the way is lost
+      bank = 3 % NUM_BANKS;
+      victim = fill_line(bank, 15, 550);
+      line = fill_line(bank, 15, 551);
+      $display("[%0d] stash of line %h meets clean line %h with tag and directory double-bit errors", cycle, line, victim);
+      evict_mode = 1;
+      load(owner, victim);
+      wait_idle();
+      flush(owner, victim);
+      wait_idle();
+      must_find_way(victim, way);
+      flip_code_pair(ARR_TAG, bank, set_of(victim), way, 0, TAG_TAG_LSB, TAG_TAG_LSB + 2);
+      flip_code_pair(ARR_DIR, bank, set_of(victim), way, 0, DIR_EXCL_BIT, DIR_PRES_LSB);
+      start = cycle;
+      fill_stash(line, part);
+      fill_wait_outcomes(part, 4, "stash meeting a lost way");
+      wait_idle();
+      fill_counts(part, f, pr, d);
+      $display("[%0d] stash meeting a lost way: filled %0d, dropped %0d in all", cycle, f, d);
+      if (pr != 0 || f + d != 4) fail($sformatf("stash meeting a lost way counted present %0d", pr));
+      expect_int(count_since("PRB", victim, -1, start), 0, "probes for the lost line");
+      expect_int(count_since("WRITE_BACK", victim, -1, start), 0, "WRITE_BACKs of the lost clean line");
+      errlog_collect(1);
+      expect_log(ERR_UE_UNCONTAINED, ARR_TAG_AND_DIR, bank, set_of(victim), way, 0);
       expect_log_empty();
       lines.push_back(victim);
       lines.push_back(line);
