@@ -216,6 +216,46 @@
       stash_check_sums();
     endtask
 
+    // A stash queued while the port is down transfers in the first connected cycle
+    static task test_stash_at_connect();
+      addr_t a;
+      longint connected_at;
+      int ticket;
+      reset_dut();
+      snoop_at_connect = 1;
+      for (int round = 0; round < 3; round++) begin
+        a = stash_line(round);
+
+        // Reset, and queue the I/O write once the home node has dropped this L2
+        reset_stash_view();
+        in_reset = 1;
+        rst_n <= 1'b0;
+        ref_model.reset_l1();
+        while (fab_coh_ack) @(posedge clk);
+        ticket = home.model.io_request(a, round % NUM_CORES);
+        wait_cycles(8);
+        rst_n <= 1'b1;
+        @(posedge clk);
+        in_reset = 0;
+
+        // Find the first connected cycle and enable stashing as early as the APB port allows
+        connected_at = -1;
+        fork
+          stash_enable(all_parts());
+        join_none
+        while (connected_at < 0) begin
+          @(posedge clk);
+          if (fab_coh_req && fab_coh_ack) connected_at = cycle;
+        end
+        wait_stash(ticket);
+        $display("[%0d] round %0d: port connected at cycle %0d, SNP_STASH of line %h taken at cycle %0d", cycle, round,
+                 connected_at, a, home.model.stash_last[a].cycle);
+        expect_int(home.model.stash_last[a].cycle, connected_at, "cycle of the SNP_STASH transfer");
+        stash_settle();
+        stash_check_sums($sformatf("after round %0d", round));
+      end
+    endtask
+
     // Read latency of stashed lines against the unloaded hit latency
     static task test_perf_stash_latency();
       int lines;
@@ -297,6 +337,7 @@
         "stash_bad_part": test_stash_bad_part();
         "stash_counters_freeze": test_stash_counters_freeze();
         "perf_stash_latency": test_perf_stash_latency();
+        "stash_at_connect": test_stash_at_connect();
         default: found = 0;
       endcase
     endtask
