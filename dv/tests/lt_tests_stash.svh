@@ -216,6 +216,76 @@
       stash_check_sums();
     endtask
 
+    // A fill is no demand access: its victim of another partition is counted, HITS, MISSES and the monitors are not
+    static task test_stash_not_demand();
+      addr_t a;
+      addr_t b;
+      int set;
+      longint since;
+      longint first[2][4];
+      longint last[2][4];
+      logic [31:0] drops;
+      logic [1023:0] row;
+      int changed;
+      reset_dut();
+      evict_mode = 0;
+      set = SHADOW_STRIDE;
+      a = make_addr(0, set, 70);
+      b = make_addr(0, set, 71);
+
+      // Give partitions 0 and 1 way 0 alone, with the monitors on and no epoch
+      reg_write(REG_PART_EPOCH, 32'hffff_ffff);
+      reg_write(REG_CTRL, (1 << CTRL_PART_EN) | (1 << CTRL_UMON_EN));
+      reg_write(REG_PART_OVERRIDE_BASE, (1 << OVERRIDE_EN_BIT) | 1);
+      reg_write(REG_PART_OVERRIDE_BASE + PART_OVERRIDE_STRIDE, (1 << OVERRIDE_EN_BIT) | 1);
+      stash_enable(all_parts());
+      load(0, a);
+      wait_idle();
+      wait_cycles(20);
+
+      // Stash a line of the same set into partition 1, whose only way holds core 0's line
+      shadow_snapshot();
+      for (int p = 0; p < 2; p++) for (int k = 0; k < 4; k++) part_counter(p, k, first[p][k]);
+      reg_read(REG_UMON_DROPS, drops);
+      since = cycle;
+      stash(b, 1);
+      wait_filled(b, since);
+      wait_idle();
+      for (int p = 0; p < 2; p++) for (int k = 0; k < 4; k++) part_counter(p, k, last[p][k]);
+      expect_int(last[1][0] - first[1][0], 0, "HITS of partition 1 after its fill");
+      expect_int(last[1][1] - first[1][1], 0, "MISSES of partition 1 after its fill");
+      expect_int(last[0][2] - first[0][2], 1, "EVICTED_BY_OTHERS of partition 0 after partition 1's fill took its line");
+      expect_int(last[1][3] - first[1][3], 1, "EVICTED_OTHERS of partition 1 after its fill took partition 0's line");
+      expect_int(last[0][0] - first[0][0] + last[0][1] - first[0][1], 0, "HITS and MISSES of partition 0");
+      expect_int(ref_model.l1_of(a, 0), ST_I, "core 0's state of the line its partition lost");
+      changed = 0;
+      for (int r = 0; r < SHADOW_ROWS; r++) begin
+        peek(ARR_SHADOW, 0, r, row);
+        if (row !== shadow_first[r]) changed++;
+      end
+      expect_int(changed, 0, "shadow-tag rows changed by the fill");
+      reg_expect(REG_UMON_DROPS, drops);
+      expect_stash_counts(1, 1, 0, 0, "after the fill");
+
+      // The stashed line hits for core 1, and core 0's line misses
+      load(1, b);
+      load(0, a);
+      wait_idle();
+      part_counter(1, 0, last[1][0]);
+      part_counter(0, 1, last[0][1]);
+      expect_int(last[1][0] - first[1][0], 1, "HITS of partition 1 for its stashed line");
+      expect_int(last[0][1] - first[0][1], 1, "MISSES of partition 0 for its lost line");
+
+      // Check that the demand reads did reach the monitors, so the check above could see a change
+      changed = 0;
+      for (int r = 0; r < SHADOW_ROWS; r++) begin
+        peek(ARR_SHADOW, 0, r, row);
+        if (row !== shadow_first[r]) changed++;
+      end
+      if (changed == 0) fail("no shadow-tag row changed after two demand reads of a sampled set");
+      stash_check_sums();
+    endtask
+
     // A stash queued while the port is down transfers in the first connected cycle
     static task test_stash_at_connect();
       addr_t a;
@@ -338,6 +408,7 @@
         "stash_counters_freeze": test_stash_counters_freeze();
         "perf_stash_latency": test_perf_stash_latency();
         "stash_at_connect": test_stash_at_connect();
+        "stash_not_demand": test_stash_not_demand();
         default: found = 0;
       endcase
     endtask
