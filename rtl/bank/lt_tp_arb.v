@@ -840,6 +840,8 @@ module lt_tp_arb (
   end
 
   // Count response slots per core
+  // Only a selected pass sets sel_rsp_t0, so the count leaves out sel_valid_t0, which the fill
+  // rank at the end of the priority chain makes the latest output of the arbiter.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (core = 0; core < NUM_CORES; core = core + 1) begin
@@ -851,7 +853,7 @@ module lt_tp_arb (
             {{(RSP_CNT_W - 1) {1'b0}}, bk_slot_return[core]} +
             {{(RSP_CNT_W - 1) {1'b0}}, rsp_release_valid_t4 && rsp_release_core_t4 == core[CORE_W-1:0]} +
             {{(RSP_CNT_W - 1) {1'b0}}, recover_release_valid && recover_release_core == core[CORE_W-1:0]} -
-            {{(RSP_CNT_W - 1) {1'b0}}, sel_valid_t0 && sel_rsp_t0 && sel_core_t0 == core[CORE_W-1:0]};
+            {{(RSP_CNT_W - 1) {1'b0}}, sel_rsp_t0 && sel_core_t0 == core[CORE_W-1:0]};
       end
     end
   end
