@@ -1002,7 +1002,9 @@ module lt_tp_decide (
 
   // Data-pipe operation
   always @(*) begin
-    tp_dop_valid_t4 = req_dop || cs_dop || (is_mnt && mnt_dop_valid_t4) || fill_victim_t4;
+    // Select the fill's victim read by the pass kind, because one more input on the OR of the
+    // other rows lengthened the WBB release path into the data queue push.
+    tp_dop_valid_t4 = is_fill ? fill_victim_t4 : (req_dop || cs_dop || (is_mnt && mnt_dop_valid_t4));
     tp_dop_kind_t4 = req_dop_kind;
     tp_dop_way_t4 = req_dop_way;
     tp_dop_core_t4 = core_t4;
