@@ -939,9 +939,11 @@ therefore rely on this bound, which the fabric checker asserts:
    ``fab_srsp_ready`` is high, counted from the cycle after its acceptance.
    That is 49 cycles with four banks, 31 with two and 22 with one.
 
-The four cycles beyond the queue cover the two cycles after the connection in
-which the FSRSP register does not load yet, an empty response register that
-takes the answer first, and the cycle in which the entry is freed.
+With four banks at most 45 transfers go ahead of the stash's answer (the
+answers and the COMP_ACKs before each of them and before the stash's own).
+The four further cycles cover the transfer of the stash's own answer, the two
+cycles after the connection in which the FSRSP register does not load yet,
+and one cycle in which an empty response register takes the answer first.
 
 Stash counters and protocol errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
