@@ -478,6 +478,13 @@ reads them back.
      - from lt_csr_counters
      - ``PART_CNT_KINDS`` counters of ``PART_CNT_W`` bits per partition,
        counter *k* of partition *p* at ``[(p*4+k)*32 +: 32]``
+   * - ``cnt_stash_value``
+     - from lt_csr_counters
+     - ``STASH_CNT_KINDS`` stash counters of ``PART_CNT_W`` bits per
+       partition, counter *k* of partition *p* at ``[(p*3+k)*32 +: 32]``
+   * - ``csr_stash_enable``
+     - lt_fabric
+     - ``STASH_CTRL.ENABLE``, one bit per partition
    * - ``csr_scrub_en``, ``csr_scrub_interval``, ``csr_ce_threshold``
      - lt_ras
      - ``SCRUB_CTRL`` and ``CE_THRESHOLD``
