@@ -1239,6 +1239,8 @@
     static task test_fill_flush_disable();
       addr_t dirty;
       addr_t kept;
+      addr_t other_fill;
+      int count;
       addr_t fills[$];
       addr_t late;
       addr_t lines[$];
@@ -1261,18 +1263,25 @@
       flush(part, dirty);
       load(0, kept);
       wait_idle();
-      for (int i = 0; i < 3; i++) begin
+      // Keep one MSHR above the reserve for the other partition's fill when every fill shares one bank
+      count = (NUM_BANKS == 1) ? MSHRS_PER_BANK - FILL_RESERVE - 1 : 3;
+      for (int i = 0; i < count; i++) begin
         fills.push_back(fill_line(i, 32 + i, 602 + i));
         fill_hold[fills[i]] = 1;
         fill_stash(fills[i], part);
       end
+      other_fill = fill_line(3, 35, 605);
+      fill_hold[other_fill] = 1;
+      fill_stash(other_fill, 0);
       foreach (fills[i]) wait_event("READ_SHARED", fills[i]);
-      $display("[%0d] flush of partition %0d with three fills in flight", cycle, part);
+      wait_event("READ_SHARED", other_fill);
+      $display("[%0d] flush of partition %0d with %0d fills of it and one of partition 0 in flight", cycle, part, count);
       reg_write(REG_MAINT_CMD, (1 << MAINT_START_BIT) | (part << MAINT_PART_LSB) | MAINT_FLUSH_PART);
       wait_cycles(200);
       reg_read(REG_MAINT_STATUS, status);
       if (status[MAINT_STATUS_DONE_BIT]) fail("the flush was done before the fills it covers completed");
       foreach (fills[i]) fill_hold.delete(fills[i]);
+      fill_hold.delete(other_fill);
       waited = 0;
       while (!status[MAINT_STATUS_DONE_BIT] && waited < 20000) begin
         reg_read(REG_MAINT_STATUS, status);
@@ -1284,11 +1293,16 @@
       wait_idle();
       expect_int(writebacks, 1, "MAINT_STATUS.WRITEBACKS of the flush");
       expect_int(count_events("WRITE_BACK", dirty), 1, "WRITE_BACKs of the partition's dirty line");
-      fill_expect(part, 3, 0, 0, "fills covered by the flush");
+      fill_expect(part, count, 0, 0, "fills covered by the flush");
       foreach (fills[i]) fill_expect_line(fills[i], ST_I, 0, "filled line after the flush");
       fill_expect_line(dirty, ST_I, 0, "dirty line after the flush");
       fill_line_state(kept, state, line_part, found);
       if (found < 0) fail($sformatf("line %h of partition 0 was removed by the flush of partition %0d", kept, part));
+      fill_line_state(other_fill, state, line_part, found);
+      if (found < 0 || line_part != 0)
+        fail($sformatf("line %h filled for partition 0 is %s of partition %0d after the flush of partition %0d", other_fill,
+                       sname(state), line_part, part));
+      fill_expect(0, 1, 0, 0, "fill of another partition beside the flush");
 
       // Disable the only way of the partition while its fill is in flight
       bank = NUM_BANKS - 1;
@@ -1312,7 +1326,7 @@
       end
       if (status[STATUS_MAINT_BUSY]) fail("the way disable sweep did not end within 20,000 cycles");
       wait_idle();
-      fill_expect(part, 4, 0, 0, "fill covered by the way disable");
+      fill_expect(part, count + 1, 0, 0, "fill covered by the way disable");
       fill_expect_line(late, ST_I, 0, "line filled into the way under its disable sweep");
       reg_read(REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * bank + EFF_MASK_STRIDE * part, status);
       if (status[way]) fail($sformatf("EFF_MASK[%0d][%0d] %h keeps disabled way %0d", bank, part, status, way));
@@ -1335,6 +1349,7 @@
       lines.push_back(dirty);
       lines.push_back(kept);
       lines.push_back(late);
+      lines.push_back(other_fill);
       foreach (fills[i]) lines.push_back(fills[i]);
       fill_read_back(lines, NUM_CORES - 1);
       fill_check_sum("fill_flush_disable");
