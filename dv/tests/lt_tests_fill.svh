@@ -1011,6 +1011,7 @@
         fill_mark();
         part = round % NUM_CORES;
         early = fill_line(round, 120 + round, 1100 + round);
+        snoop_at_connect = 1;
         fill_stash(early, part, 0);
         stash_enable(8'hff);
         waited = 0;
@@ -1019,12 +1020,13 @@
           waited++;
         end
         fill_wait_outcomes(part, 1, "stash at the connect");
+        snoop_at_connect = 0;
         fill_expect(part, 1, 0, 0, "stash taken as the port connected");
         $display("[%0d] connected at cycle %0d, first stash taken at cycle %0d", cycle, fill_watch_connected,
                  fill_watch_first_stash);
-        $display("FIGURE %s: round %0d, first stash taken %0d cycles after the port connected", test_name, round,
-                 fill_watch_first_stash - fill_watch_connected);
-        if (fill_watch_first_stash < fill_watch_connected) fail("no stash was taken after the port connected");
+        if (fill_watch_first_stash != fill_watch_connected)
+          fail($sformatf("the stash offered at the connect was taken at cycle %0d, not in the first connected cycle %0d",
+                         fill_watch_first_stash, fill_watch_connected));
         wait_idle();
 
         // Run traffic and stashes after the reset
