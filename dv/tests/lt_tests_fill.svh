@@ -728,6 +728,48 @@
       fill_check_sum("fill_present_cases");
     endtask
 
+    // Race core requests against stashes of the same lines, with the order free and the data checked
+    static task test_fill_race();
+      addr_t lines[$];
+      int part;
+      int core;
+      int kind;
+      int reads;
+      int count;
+      fill_start();
+      count = 24;
+      for (int i = 0; i < count; i++) begin
+        lines.push_back(fill_line(i, 140 + i, 1200 + i));
+        part = rnd(NUM_CORES);
+        core = rnd(NUM_CORES);
+        kind = rnd(3);
+        fill_stash(lines[i], part, 0);
+        wait_cycles(rnd(24));
+        case (kind)
+          0: load(core, lines[i]);
+          1: store(core, lines[i]);
+          default: partial(core, lines[i], 64'h0000_0000_0000_ff0f);
+        endcase
+        wait_idle();
+
+        // Expect one read, and a second only for ownership of a line filled S
+        reads = fill_reads(lines[i]);
+        note($sformatf("line %h: stash to partition %0d, %s from core %0d, %0d fabric reads", lines[i], part,
+                       kind == 0 ? "load" : kind == 1 ? "store" : "partial store", core, reads));
+        if (reads < 1 || reads > (kind == 0 ? 1 : 2))
+          fail($sformatf("line %h: %0d fabric reads for a stash and one core request", lines[i], reads));
+      end
+      fill_read_back(lines, 0);
+      fill_check_sum("fill_race");
+      for (int p = 0; p < NUM_CORES; p++) begin
+        longint f;
+        longint pr;
+        longint d;
+        fill_counts(p, f, pr, d);
+        if (d != 0) fail($sformatf("partition %0d dropped %0d stashes with MSHRs free", p, d));
+      end
+    endtask
+
     // Resource tests
 
     // Flood one bank with stashes while every core misses there
@@ -1366,6 +1408,7 @@
         "fill_join_store_after": test_fill_join_store_after();
         "fill_join_read": test_fill_join_read();
         "fill_present_cases": test_fill_present_cases();
+        "fill_race": test_fill_race();
         "fill_reserve": test_fill_reserve();
         "fill_share": test_fill_share();
         "fill_age_drop": test_fill_age_drop();
