@@ -451,7 +451,7 @@ module lt_tb_cov_fill
     input logic no_wbb,
     input logic go,
     input logic [MSHRS_PER_BANK-1:0] fill_mshr,
-    input logic [MSHRS_PER_BANK-1:0] read_loaded,
+    input logic [MSHRS_PER_BANK-1:0] read_sent,
     input logic [NUM_CORES-1:0] queue_rejected,
     input logic [NUM_CORES-1:0] queue_aged
 );
@@ -501,13 +501,13 @@ module lt_tb_cov_fill
     }
   endgroup
 
-  covergroup cg_fill_join with function sample (logic [1:0] sample_kind, logic sample_loaded);
+  covergroup cg_fill_join with function sample (logic [1:0] sample_kind, logic sample_sent);
     cp_kind: coverpoint sample_kind {
       bins store = {JOIN_STORE};
       bins read = {JOIN_READ};
       bins other = {JOIN_OTHER};
     }
-    cp_read: coverpoint sample_loaded {
+    cp_read: coverpoint sample_sent {
       bins unsent = {1'b0};
       bins sent = {1'b1};
     }
@@ -550,7 +550,7 @@ module lt_tb_cov_fill
       if (no_wbb) fill_outcome.sample(OUT_NO_WBB);
     end
     if (rst_n && valid_t4 && kind_t4 == OPK_REQ && joined != '0)
-      fill_join.sample(join_kind(opcode_t4), (joined & read_loaded) != '0);
+      fill_join.sample(join_kind(opcode_t4), (joined & read_sent) != '0);
     for (int part = 0; part < NUM_CORES; part++) begin
       if (rst_n && queue_rejected[part]) fill_outcome.sample(OUT_FULL);
       if (rst_n && queue_aged[part]) fill_outcome.sample(OUT_AGE);
@@ -648,7 +648,7 @@ module lt_tb_cov
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic [MSHRS_PER_BANK-1:0] fill_half;
     logic [MSHRS_PER_BANK-1:0] fill_mshr;
-    logic [MSHRS_PER_BANK-1:0] read_loaded;
+    logic [MSHRS_PER_BANK-1:0] read_on_fabric;
 
     lt_tb_cov_bank u_bank_cov (
         .clk(clk),
@@ -698,7 +698,17 @@ module lt_tb_cov
           ^dut.g_bank[b].u_bank.u_mshr.g_entry[entry].u_entry.fill_beats_q;
       assign fill_mshr[entry] = dut.g_bank[b].u_bank.u_mshr.g_entry[entry].u_entry.valid_q &&
           dut.g_bank[b].u_bank.u_mshr.g_entry[entry].u_entry.opcode_q == OP_FILL;
-      assign read_loaded[entry] = dut.g_bank[b].u_bank.u_mshr.g_entry[entry].u_entry.freq_loaded_q;
+
+      // Mark an MSHR whose read has transferred on FREQ, until the MSHR is freed
+      logic on_fabric;
+      always @(posedge clk) begin
+        if (!dut.g_bank[b].u_bank.u_mshr.g_entry[entry].u_entry.valid_q) on_fabric <= 1'b0;
+        else if (dut.fab_req_valid && dut.fab_req_ready &&
+                 (dut.fab_req_opcode == FOP_READ_SHARED || dut.fab_req_opcode == FOP_READ_UNIQUE) &&
+                 dut.fab_req_txn_id == {FTXN_BANK_W'(b), FTXN_KIND_MSHR, FTXN_INDEX_W'(entry)})
+          on_fabric <= 1'b1;
+      end
+      assign read_on_fabric[entry] = on_fabric;
     end
 
     lt_tb_cov_fill u_fill_cov (
@@ -719,7 +729,7 @@ module lt_tb_cov
         .no_wbb(dut.g_bank[b].u_bank.u_tagpipe.u_decide.fill_no_wbb),
         .go(dut.g_bank[b].u_bank.u_tagpipe.u_decide.fill_go),
         .fill_mshr(fill_mshr),
-        .read_loaded(read_loaded),
+        .read_sent(read_on_fabric),
         .queue_rejected(dut.g_bank[b].u_bank.u_tagpipe.u_fill.pushed[NUM_CORES-1:0] &
                         ~dut.g_bank[b].u_bank.u_tagpipe.u_fill.accept[NUM_CORES-1:0]),
         .queue_aged(dut.g_bank[b].u_bank.u_tagpipe.u_fill.aged[NUM_CORES-1:0])
@@ -887,7 +897,7 @@ module lt_tb_cov
   endfunction
 
   // Mark the first cycle of each connection of the fabric port
-  logic connected_q = 1'b0;
+  logic connected_q;
   logic stash_taken;
   logic cond_ctrl_drop;
   logic cond_missing_part;

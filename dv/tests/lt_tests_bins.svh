@@ -1193,6 +1193,147 @@
       expect_log_empty();
     endtask
 
+    // Let the age drop of a stash in one bank and the full-entry drop of a stash of the same partition in another bank
+    // reach the stash counters in the same cycle. The second bank's push is swept across the first stash's age drop,
+    // with a scrub pass in every cycle holding the fills in their queues.
+    static task test_stash_count_two_banks();
+      addr_t first;
+      addr_t waiting;
+      addr_t late;
+      longint filled;
+      longint present;
+      longint dropped;
+      longint base;
+      longint called;
+      longint answered;
+      longint latency;
+      longint target;
+      int part;
+      reset_dut();
+      if (NUM_BANKS < 2) begin
+        fail("stash_count_two_banks needs two banks");
+        return;
+      end
+      part = 0;
+      stash_enable(8'hff);
+      reg_write(REG_SCRUB_CTRL, (1 << SCRUB_INTERVAL_LSB) | (1 << SCRUB_EN_BIT));
+      wait_cycles(40);
+      for (int step = -8; step <= 8; step++) begin
+        first = make_addr(0, (20 + step + 8) % SETS_PER_BANK, 600);
+        waiting = make_addr(1, (20 + step + 8) % SETS_PER_BANK, 601);
+        late = make_addr(1, (20 + step + 8) % SETS_PER_BANK, 602);
+        stash_counts(part, filled, present, base);
+
+        // Queue one stash in each bank, then offer a second one to the second bank near the first one's age drop
+        called = cycle;
+        stash(first, part);
+        answered = cycle;
+        latency = answered - called;
+        stash(waiting, part);
+        target = answered + FILL_AGE_MAX - latency + step;
+        if (target > cycle) wait_cycles(int'(target - cycle));
+        if (step == -8) $display("[%0d] stash answers take %0d cycles, second push swept over the age drop", cycle, latency);
+        stash(late, part);
+
+        // Every stash is dropped once and counted, whichever cycles the drops share
+        dropped = base;
+        for (int waited = 0; waited < 1200 && dropped < base + 3; waited += 8) begin
+          wait_cycles(8);
+          stash_counts(part, filled, present, dropped);
+        end
+        expect_int(dropped - base, 3, $sformatf("STASH_DROPPED of partition %0d, step %0d", part, step));
+        expect_int(filled + present, 0, $sformatf("filled and present stashes of partition %0d, step %0d", part, step));
+      end
+      reg_write(REG_SCRUB_CTRL, SCRUB_INTERVAL_RESET << SCRUB_INTERVAL_LSB);
+      wait_idle();
+      expect_int(home.model.stash_reads, 0, "READ_SHARED requests after dropped stashes");
+      read_back('{first, waiting, late}, 1);
+    endtask
+
+    // Fill the WBB of one bank with dirty victims whose COMP the home node holds, then stash a line whose only way
+    // holds a dirty line. The fill must be dropped for want of a WBB entry, and fill once the entries are free.
+    static task test_fill_no_wbb_entry();
+      addr_t victim;
+      addr_t line;
+      addr_t evicted[$];
+      addr_t missed[$];
+      int bank;
+      int way;
+      longint filled;
+      longint present;
+      longint dropped;
+      longint start;
+      reset_dut();
+      if (NUM_CORES < 3) begin
+        fail("fill_no_wbb_entry needs three cores");
+        return;
+      end
+      home_grant_e = 100;
+      evict_mode = 1;
+      bank = 1 % NUM_BANKS;
+      stash_enable(8'hff);
+
+      // Give partition 1 way 0 and partition 0 way 1, and leave a dirty line of partition 1 in way 0
+      reg_write(REG_CTRL, 1 << CTRL_PART_EN);
+      reg_write(REG_PART_OVERRIDE_BASE, (1 << OVERRIDE_EN_BIT) | 2);
+      reg_write(REG_PART_OVERRIDE_BASE + PART_OVERRIDE_STRIDE, (1 << OVERRIDE_EN_BIT) | 1);
+      wait_cycles(100);
+      victim = make_addr(bank, 30, 1);
+      line = make_addr(bank, 30, 3);
+      lt_tests_err::dirty_line(victim, 1);
+      must_find_way(victim, way);
+      expect_int(way, 0, "way of the dirty line of partition 1");
+
+      // Leave dirty lines of partition 0 in eight other sets, then evict them all, holding the COMP of every
+      // WRITE_BACK. The lines are made dirty first, because the models are not idle while a COMP is held.
+      for (int i = 0; i < WBB_ENTRIES; i++) begin
+        evicted.push_back(make_addr(bank, 31 + i, 1));
+        missed.push_back(make_addr(bank, 31 + i, 2));
+        lt_tests_err::dirty_line(evicted[i], 0);
+      end
+      start = cycle;
+      foreach (evicted[i]) begin
+        comp_hold[evicted[i]] = 1;
+        load(0, missed[i]);
+      end
+      foreach (evicted[i]) wait_event("WRITE_BACK", evicted[i], -1, start);
+      wait_cycles(20);
+      $display("[%0d] %0d WRITE_BACKs of bank %0d wait for their COMP, stash of line %h into partition 1", cycle,
+               WBB_ENTRIES, bank, line);
+
+      // The fill's victim needs a WBB entry, and none is free
+      stash(line, 1);
+      dropped = 0;
+      for (int waited = 0; waited < 400 && dropped == 0; waited += 8) begin
+        wait_cycles(8);
+        stash_counts(1, filled, present, dropped);
+      end
+      expect_int(dropped, 1, "STASH_DROPPED of partition 1 with the WBB full");
+      expect_int(filled + present, 0, "filled and present stashes of partition 1 with the WBB full");
+      expect_int(count_since("READ_SHARED", line, -1, start), 0, "fabric reads of the dropped stash");
+      expect_int(count_since("WRITE_BACK", victim, -1, start), 0, "WRITE_BACKs of the dirty line of partition 1");
+      must_find_way(victim, way);
+      expect_int(way, 0, "way of the dirty line after the dropped stash");
+
+      // Free the WBB, then the same stash fills and writes the dirty line back
+      foreach (evicted[i]) comp_hold.delete(evicted[i]);
+      wait_idle();
+      start = cycle;
+      stash(line, 1);
+      for (int waited = 0; waited < 2000 && filled == 0; waited += 8) begin
+        wait_cycles(8);
+        stash_counts(1, filled, present, dropped);
+      end
+      wait_idle();
+      expect_int(filled, 1, "STASH_FILLED of partition 1 once the WBB has room");
+      expect_int(count_since("READ_SHARED", line, -1, start), 1, "fabric reads of the filled stash");
+      expect_int(count_since("WRITE_BACK", victim, -1, start), 1, "WRITE_BACKs of the dirty victim of the fill");
+      reg_write(REG_PART_OVERRIDE_BASE, 0);
+      reg_write(REG_PART_OVERRIDE_BASE + PART_OVERRIDE_STRIDE, 0);
+      reg_write(REG_CTRL, 0);
+      read_back('{victim, line, evicted[0], evicted[WBB_ENTRIES - 1]}, 2);
+    endtask
+
     // Run a test of this group, or return 0 when the name is not one of them
     static task run(string name, output bit found);
       found = 1;
@@ -1218,6 +1359,8 @@
         "snoop_shared_victim_dirty": test_snoop_shared_victim_dirty();
         "flow_replay_full": test_flow_replay_full();
         "err_payload_replay": test_err_payload_replay();
+        "stash_count_two_banks": test_stash_count_two_banks();
+        "fill_no_wbb_entry": test_fill_no_wbb_entry();
         default: found = 0;
       endcase
     endtask
