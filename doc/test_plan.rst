@@ -367,6 +367,187 @@ written to the fabric, and the M line is written back once. The cover points
 are ``cg_maint_pass::x_op_state`` and ``x_op_holders``, and the clean that
 meets a snoop is in ``cg_snoop_wbb``.
 
+Internal fills
+--------------
+
+The fill tests (``dv/tests/lt_tests_fill.svh``) start each fill with a stash
+of an I/O agent in the home model and judge it from the ports and the
+registers: the fabric reads of the line, the grant and the data that later
+reads get, the stash counters of the partition, ``HITS`` and ``MISSES``, and
+the L2 state and partition ID of the line in the tag array. Every test checks
+at its end that each stash sent ended in exactly one counted outcome, and
+that ``HITS`` and ``MISSES`` moved only by the demand requests it made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``fill_join_store_before``
+     - A stash whose READ_SHARED waits behind other reads of its bank on
+       FREQ, then a WRITE_PARTIAL to the line. The store must merge, turn the
+       read into READ_UNIQUE and be acked only after the fill, and the line
+       must end M in the stash's partition with the stored bytes over the I/O
+       data
+   * - ``fill_join_store_after``
+     - A WRITE_PARTIAL that meets a fill MSHR whose READ_SHARED has gone out
+       and whose fill the home node holds. The store must wait, run after the
+       fill as a hit, and upgrade with READ_UNIQUE when the fill was granted
+       S
+   * - ``fill_join_read``
+     - RD_SHARED and RD_UNIQUE that meet a fill MSHR before and after its
+       READ_SHARED is sent. The read must be answered after the fill, once,
+       and an RD_UNIQUE granted E, with a READ_UNIQUE only after a fill
+       granted S
+   * - ``fill_present_cases``
+     - a stash that finds its line in the tag array, in the MSHR of a core
+       miss, in the fill MSHR of an earlier stash of another partition, in a
+       WBB entry whose WRITE_BACK waits on FREQ, behind a request parked for
+       want of an MSHR, and under an open snoop. Each must count as present
+       and leave the line to its first owner, with one fabric read
+   * - ``fill_reserve``
+     - stashes that flood one bank while every core misses there. At most
+       ``MSHRS_PER_BANK`` - ``FILL_RESERVE`` fill reads may be open in the
+       bank, and every core request must finish within the 2,000-cycle bound
+   * - ``fill_share``
+     - stashes of two partitions that flood one bank. Both must get fills,
+       and a partition must reach ``FILL_SHARE`` fills in flight
+   * - ``fill_age_drop``
+     - stashes held in the fill queue by a scrub pass in every cycle of
+       their bank. A second stash of the partition must be dropped at once,
+       a waiting one 256 cycles after its push, and stashes must fill again
+       once the scrub passes stop
+   * - ``fill_reset``
+     - reset with fill reads in flight, then a stash in the first cycle in
+       which the port is connected, then traffic and stashes
+   * - ``fill_victim_dirty``
+     - a fill that takes a dirty victim from the L2 and from an L1 in M. The
+       victim must be written back once, after the back-invalidation, and
+       counted in ``EVICTED_OTHERS`` of the stash's partition and
+       ``EVICTED_BY_OTHERS`` of the victim's
+   * - ``fill_victim_error``
+     - fills whose victims hold a data double-bit error, dirty and clean, and
+       a tag double-bit error. The dirty victim must leave poisoned and
+       logged, the clean one without a write and read again from memory, and
+       every line must read back as the reference model predicts
+   * - ``fill_flush_disable``
+     - a partition flush with three fills of that partition in flight, and a
+       way disable of the partition's only way with its fill in flight. The
+       flush must wait for the fills and remove them, and the disabled way
+       must hold no line at the end
+
+The bank testbench (``tb_bank``) also runs fills into a full WBB and beside a
+parked request.
+
+Stashing
+--------
+
+The home model sends stashes from an I/O agent under home-node duty 11: a
+SNP_STASH only for a line that it does not list this L2 as holding, after the
+I/O write of the line has completed. It checks that every stash is answered I
+without data, and the testbench checks that a stashed line is installed in a
+way of the named partition's effective mask (or of the reading core's, when
+a core's miss took the line first).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``stash_each_part``
+     - lines stashed into every partition, each partition with ways of its
+       own. Every fill must land inside its partition's mask, count as
+       filled, and leave ``HITS`` and ``MISSES`` alone. Reads from the
+       partition's core must then hit, with the I/O data and no fabric read
+   * - ``stash_disabled``
+     - stashes with ``STASH_CTRL`` clear. Each must be dropped and counted,
+       with no fabric read, and with one partition enabled only its stashes
+       may fill
+   * - ``stash_bad_part``
+     - stashes to partitions the configuration lacks. Each must be answered,
+       counted nowhere and push no fill, and must set ``STASH_BAD_PART``
+       with the first snoop ID in ``PROT_ERR_INFO`` and its interrupt
+   * - ``stash_counters_freeze``
+     - the stash counters held by ``COUNTER_CTRL.FREEZE`` and zeroed by
+       ``CLEAR``
+   * - ``perf_stash_latency``
+     - the read latency of stashed lines, reported beside the unloaded hit
+       latency
+   * - ``rand_shared_stash``, ``err_accept_random_stash``,
+       ``err_accept_multi_stash``, ``maint_reconfig_traffic_stash``
+     - the random, error and reconfiguration tests with the I/O agent
+       stashing into every partition. The stash counters of each partition
+       must add up to the stashes sent to it
+
+Cover points of fills and stashes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cg_fill_outcome`` is sampled at every fill pass at T4 and at every drop in
+a fill queue. A present fill counts in the bin of each place where its pass
+found the line, and a dropped fill in the bin of each resource it lacked.
+``cg_fill_join`` is sampled at every core request pass at T4 that meets a fill
+MSHR, by request kind and by whether the MSHR's READ_SHARED has gone to the
+fabric port, that is once it has transferred on FREQ. ``cg_stash`` is
+sampled every cycle. The table gives the tests that hit each bin in
+Verilator runs with coverage (Coverage, Results).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Bins
+     - Tests
+   * - ``cg_fill_outcome``: ``filled``
+     - every fill and stash test
+   * - ``cg_fill_outcome``: ``present_tag``, ``present_request_mshr``,
+       ``present_fill_mshr``, ``present_wbb``, ``present_parked``,
+       ``present_snoop``
+     - ``fill_present_cases``, and the first, second and fifth also
+       ``err_accept_multi_stash``
+   * - ``cg_fill_outcome``: ``dropped_reserve``, ``dropped_share``
+     - ``fill_share``, ``fill_reserve``
+   * - ``cg_fill_outcome``: ``dropped_no_way``
+     - ``err_accept_multi_stash``, ``maint_reconfig_traffic_stash``
+   * - ``cg_fill_outcome``: ``dropped_no_wbb``
+     - ``fill_no_wbb_entry``
+   * - ``cg_fill_outcome``: ``dropped_full``, ``dropped_age``
+     - ``fill_age_drop``, and ``dropped_full`` also ``fill_share``
+   * - ``cg_fill_join``: ``store_x_unsent``
+     - ``fill_join_store_before``
+   * - ``cg_fill_join``: ``store_x_sent``
+     - ``fill_join_store_after``
+   * - ``cg_fill_join``: ``read_x_unsent``, ``read_x_sent``
+     - ``fill_join_read``
+   * - ``cg_stash``: ``cp_ctrl_drop``
+     - ``stash_disabled``
+   * - ``cg_stash``: ``cp_missing_part``
+     - ``stash_bad_part``
+   * - ``cg_stash``: ``cp_banks_one_part``
+     - ``stash_count_two_banks``
+   * - ``cg_stash``: ``cp_first_cycle``
+     - none, a known miss. The home model offers a stash on FSNP only from
+       the cycle after it sees the port connected, so ``fill_reset``, which
+       sends one as soon as the port connects, transfers it in the second
+       connected cycle
+
+``stash_count_two_banks`` queues a stash of partition 0 in bank 0 and one in
+bank 1 while a scrub pass in every cycle keeps them in their queues, then
+offers a second stash of partition 0 to bank 1 at 17 offsets around the
+first stash's age drop. Its full-entry drop in bank 1 and the age drop in
+bank 0 meet in one cycle at some offset, and every step must add exactly
+three to ``STASH_DROPPED``. ``fill_no_wbb_entry`` fills all eight WBB entries
+of a bank with dirty victims whose COMP the home node holds, then stashes a
+line into a partition whose only way holds a dirty line. The stash must be
+dropped with no fabric read and the dirty line kept, and once the COMPs are
+released the same stash must fill and write the dirty line back.
+
+``cg_fill_join`` judges a read as sent by its transfer on FREQ. A store that
+meets a fill MSHR whose read has left the MSHR but not yet transferred counts
+as ``store_x_unsent`` whether it merged or waited, so the bin does not tell
+the two apart.
+
 Errors and poison
 -----------------
 
