@@ -897,6 +897,9 @@ not in the list.
      - a completion pass writes the line without reading it, a maintenance
        clean reads it as a victim read, and a snoop reads the data array only
        for an M line
+   * - ``cg_fill_join``: ``other`` with ``unsent`` and ``sent``
+     - an UPGRADE, WRITE_BACK or EVICT comes from an L1 that holds the line,
+       and by inclusion no L1 holds a line that a fill MSHR is bringing in
    * - ``cg_ecc_error``: any array found by a recovery pass
      - a recovery pass follows the access that found the error within a few
        cycles, and the testbench flips bits only between accesses that it
