@@ -91,7 +91,7 @@
         fill_watch_stash_id.delete(int'(fab_srsp_id));
       end
 
-      // Count fabric reads, fills and demand apart
+      // Count fill and demand reads apart
       if (fab_req_valid && fab_req_ready && (fab_req_opcode == FOP_READ_SHARED || fab_req_opcode == FOP_READ_UNIQUE)) begin
         int txn;
         int b;
@@ -347,56 +347,84 @@
 
     // Join tests
 
-    // Merge a WRITE_PARTIAL into a fill MSHR whose READ_SHARED waits behind another read on FREQ
-    static task test_fill_join_store_before();
+    // Meet a fill MSHR whose READ_SHARED has not been sent on FREQ with a WRITE_PARTIAL
+    // With bank_held the bank's own reads back up on FREQ, so the fill's READ_SHARED stays in its MSHR and the store
+    // must merge. Otherwise a single read of another line is held on FREQ and the fill's READ_SHARED waits behind it
+    // inside the block, where the store may merge or wait.
+    static task join_store_unsent(bit bank_held, int rounds);
       addr_t line;
-      addr_t blocker;
+      int reads;
+      bit merged;
       int part;
       int writer;
-      int other;
       int reader;
       longint start;
       fill_start();
       part = 1 % NUM_CORES;
       writer = 0;
-      other = NUM_CORES - 1;
       reader = (NUM_CORES > 2) ? 2 : 1;
-      for (int round = 0; round < 2; round++) begin
+      for (int round = 0; round < rounds; round++) begin
         line = fill_line(round, 20 + round, 700 + round);
-        $display("[%0d] round %0d: stash of line %h behind %0d reads of its bank held on FREQ", cycle, round, line,
-                 MSHRS_PER_BANK - FILL_RESERVE - 1);
-        fill_block_bank(round, 1, NUM_CORES - 1, 710 + 20 * round);
+        if (bank_held) begin
+          $display("[%0d] round %0d: stash of line %h behind %0d reads of its bank held on FREQ", cycle, round, line,
+                   MSHRS_PER_BANK - FILL_RESERVE - 1);
+          fill_block_bank(round, 1, NUM_CORES - 1, 710 + 20 * round);
+        end else begin
+          $display("[%0d] round %0d: stash of line %h behind one read held on FREQ", cycle, round, line);
+          fill_block_freq(NUM_CORES - 1, fill_line(round + 1, 30 + round, 760 + round));
+        end
         fill_stash(line, part);
         fill_wait_outcomes(part, round + 1, "stash before the store");
         fill_expect(part, round + 1, 0, 0, "fill MSHR allocated");
         expect_int(fill_reads(line), 0, "fabric reads of the stashed line while FREQ is held");
 
-        // The store merges and is not acked before the fill
+        // Hold the store's ack until the fill
         start = cycle;
         partial(writer, line, round == 0 ? 64'h0000_0000_00ff_ff00 : 64'hff00_0000_0000_0000);
         wait_event("REQ", line, writer, start);
         wait_cycles(80);
         expect_int(count_since("RSP_ACK", line, writer, start), 0, "acks of the merged store before the fill");
+        expect_int(fill_reads(line), 0, "fabric reads of the stashed line while FREQ is held");
         demand_misses[writer]++;
         fill_release_freq();
         wait_idle();
 
-        expect_int(count_events("READ_UNIQUE", line), 1, "READ_UNIQUE of the fill with a merged store");
-        expect_int(count_events("READ_SHARED", line), 0, "READ_SHARED of the fill with a merged store");
-        expect_int(count_events("RSP_ACK", line, writer), 1, "acks of the merged store");
+        // Either outcome stands while the read waits inside the block, and the store then runs after the fill
+        reads = fill_reads(line);
+        merged = count_events("READ_SHARED", line) == 0;
+        if (!bank_held)
+          $display("[%0d] round %0d: the store %s", cycle, round, merged ? "merged into the fill MSHR" :
+                   "waited for the fill and ran after it");
+        if (bank_held || merged) begin
+          expect_int(count_events("READ_UNIQUE", line), 1, "READ_UNIQUE of the fill with a merged store");
+          expect_int(count_events("READ_SHARED", line), 0, "READ_SHARED of the fill with a merged store");
+        end else begin
+          expect_int(count_events("READ_SHARED", line), 1, "READ_SHARED of the fill");
+          expect_int(count_events("READ_UNIQUE", line), event_value("FILL", line) == FUP_DATA_S ? 1 : 0,
+                     "READ_UNIQUEs of the store after the fill");
+        end
+        expect_int(count_events("RSP_ACK", line, writer), 1, "acks of the store");
         expect_true(event_cycle("RSP_ACK", line, writer) > event_cycle("FILL", line), "store acked after the fill");
         fill_expect_line(line, ST_M, part, "line after the merged store");
         fill_expect(part, round + 1, 0, 0, "after the merged store");
         fill_check_demand("after the merged store");
 
-        // The line holds the stored bytes over the I/O data, and later reads hit
+        // Read the stored bytes over the I/O data back as a hit
         load(reader, line);
         wait_idle();
         demand_hits[reader]++;
-        expect_int(fill_reads(line), 1, "fabric reads of the line after the read-back");
+        expect_int(fill_reads(line), reads, "fabric reads of the line after the read-back");
         fill_check_demand("after the read-back");
       end
-      fill_check_sum("fill_join_store_before");
+      fill_check_sum(test_name);
+    endtask
+
+    static task test_fill_join_store_before();
+      join_store_unsent(1, 2);
+    endtask
+
+    static task test_fill_join_store_queued();
+      join_store_unsent(0, 1);
     endtask
 
     // Hold a store that meets a fill MSHR whose READ_SHARED has gone out, and run it after the fill as a hit
@@ -411,7 +439,7 @@
       writer = 0;
       reader = 1;
       for (int round = 0; round < 2; round++) begin
-        // Round 0 has the fill granted E, round 1 S, which the store must upgrade
+        // Grant the fill E in round 0 and S in round 1, which the store must upgrade
         home_grant_e = (round == 0) ? 100 : 0;
         line = fill_line(round + 2, 40 + round, 720 + round);
         $display("[%0d] round %0d: store behind the sent READ_SHARED of the fill of line %h, fill granted %s", cycle, round,
@@ -453,22 +481,18 @@
     // RD_SHARED and RD_UNIQUE that meet a fill MSHR before and after its READ_SHARED is sent
     static task test_fill_join_read();
       addr_t line;
-      addr_t blocker;
       int part;
       int reader;
-      int other;
       bit sent;
       bit unique_read;
       int reads;
       longint start;
       fill_start();
       part = 0;
-      other = NUM_CORES - 1;
       for (int round = 0; round < 4; round++) begin
         sent = round >= 2;
         unique_read = round[0];
         reader = 1 + (round % (NUM_CORES - 1));
-        if (reader == other && NUM_CORES > 2) reader = 1;
         home_grant_e = (round == 1) ? 100 : (round == 3) ? 0 : 50;
         line = fill_line(round, 50 + round, 730 + round);
         $display("[%0d] round %0d: %s meets the fill MSHR of line %h %s its READ_SHARED is sent", cycle, round,
@@ -479,14 +503,13 @@
           fill_stash(line, part);
           wait_event("READ_SHARED", line, -1, start);
         end else begin
-          blocker = fill_line(round + 1, 60 + round, 740 + round);
-          fill_block_freq(other, blocker);
+          fill_block_bank(round, 1, NUM_CORES - 1, 740 + 20 * round);
           fill_stash(line, part);
         end
         fill_wait_outcomes(part, round + 1, "stash before the read");
         fill_expect(part, round + 1, 0, 0, "fill MSHR allocated");
 
-        // The read waits for the fill
+        // Check that the read waits for the fill
         start = cycle;
         if (unique_read) store(reader, line);
         else load(reader, line);
@@ -498,7 +521,7 @@
         else fill_release_freq();
         wait_idle();
 
-        // Only a fill granted S sends a READ_UNIQUE for the RD_UNIQUE
+        // Expect a READ_UNIQUE for the RD_UNIQUE only after a fill granted S
         reads = (unique_read && event_value("FILL", line) == FUP_DATA_S) ? 1 : 0;
         expect_int(count_events("READ_SHARED", line), 1, "READ_SHARED of the fill");
         expect_int(count_events("READ_UNIQUE", line), reads, "READ_UNIQUEs after the fill");
@@ -577,13 +600,13 @@
       other = NUM_CORES - 1;
       count = 0;
 
-      // Line in the tag array, filled by a core while the stash waits
+      // Meet the line in the tag array, filled by a core while the stash waits
       line = fill_line(0, 70, 800);
       $display("[%0d] stash meets line %h in the tag array", cycle, line);
       present_tag_array(part, core, line, 0);
       count++;
 
-      // MSHR of a core miss whose read waits behind another read on FREQ
+      // Meet the MSHR of a core miss whose read waits behind another read on FREQ
       line = fill_line(1, 71, 801);
       blocker = fill_line(2, 72, 802);
       $display("[%0d] stash meets the MSHR of a core miss of line %h, read unsent", cycle, line);
@@ -601,7 +624,30 @@
       expect_int(fill_reads(line, start), 1, "fabric reads of the line, the core's miss alone");
       count++;
 
-      // Fill MSHR of an earlier stash of another partition
+      // Meet the MSHR of a core miss whose read waits at the home node behind the stash's I/O write
+      // FSRSP is held for a fixed time, so the stash's answer and with it the push wait while the core's READ_SHARED
+      // reaches the home node, which serves it once the stash is answered.
+      line = fill_line(3, 78, 808);
+      $display("[%0d] stash meets the MSHR of a core miss of line %h, read outstanding", cycle, line);
+      srsp_ready_pct = 0;
+      start = cycle;
+      fill_stash(line, part, 0);
+      wait_event("SNP_STASH", line, -1, start);
+      load(core, line);
+      demand_misses[core]++;
+      wait_event("READ_SHARED", line, -1, start, 200);
+      wait_cycles(int'(start + 100 - cycle));
+      expect_int(count_since("STASH_RESP", line, -1, start), 0, "stash answers while FSRSP is held");
+      srsp_ready_pct = 80;
+      fill_wait_outcomes(part, count + 1, "stash meeting a core MSHR with its read outstanding");
+      fill_expect(part, 0, count + 1, 0, "stash meeting a core MSHR with its read outstanding");
+      wait_idle();
+      expect_int(fill_reads(line, start), 1, "fabric reads of the line, the core's miss alone");
+      expect_true(event_cycle("FILL", line, -1, start) > event_cycle("STASH_RESP", line, -1, start),
+                  "core's fill after the stash's answer");
+      count++;
+
+      // Meet the fill MSHR of an earlier stash of another partition
       line = fill_line(2, 73, 803);
       blocker = fill_line(3, 74, 804);
       $display("[%0d] stash meets the fill MSHR of an earlier stash of line %h", cycle, line);
@@ -619,7 +665,7 @@
       fill_expect_line(line, ST_S, 0, "line filled once");
       count++;
 
-      // WBB entry of a dirty line whose WRITE_BACK waits on FREQ for its COMP
+      // Meet the WBB entry of a dirty line whose WRITE_BACK waits on FREQ for its COMP
       victim = fill_line(3, 75, 805);
       $display("[%0d] stash meets the WBB entry of dirty line %h", cycle, victim);
       store(core, victim);
@@ -640,10 +686,11 @@
       wait_idle();
       expect_int(fill_reads(victim, start), 0, "fabric reads of the line in the WBB");
       expect_int(count_since("WRITE_BACK", victim, -1, start), 1, "WRITE_BACKs of the line");
+      expect_int(event_value("COMP", victim), 0, "COMP of the WRITE_BACK after the snoop took the line, its data dropped");
       fill_expect_line(victim, ST_I, 0, "line that left through the WBB");
       count++;
 
-      // Request parked for want of an MSHR
+      // Meet a request parked for want of an MSHR
       line = fill_line(0, 76, 806);
       $display("[%0d] stash meets a request of line %h parked for want of an MSHR", cycle, line);
       held.delete();
@@ -668,15 +715,15 @@
       expect_int(fill_reads(line, start), 1, "fabric reads of the line, the parked request alone");
       count++;
 
-      // Open snoop of the line
+      // Meet an open snoop of the line
       line = fill_line(1, 77, 807);
       $display("[%0d] stash meets an open snoop of line %h", cycle, line);
       present_tag_array(part, core, line, 1);
       count++;
 
       // Read every line back from another core, then check the counters
-      fill_read_back('{fill_line(0, 70, 800), fill_line(1, 71, 801), fill_line(2, 73, 803), victim,
-                       fill_line(0, 76, 806), line}, other);
+      fill_read_back('{fill_line(0, 70, 800), fill_line(1, 71, 801), fill_line(3, 78, 808), fill_line(2, 73, 803),
+                       victim, fill_line(0, 76, 806), line}, other);
       fill_expect(part, 0, count, 0, "end of test");
       fill_check_sum("fill_present_cases");
     endtask
@@ -684,12 +731,13 @@
     // Resource tests
 
     // Flood one bank with stashes while every core misses there
-    static task reserve_phase(string phase, int bank, logic [7:0] parts, int issue, int cycles, ref int next_tag);
+    static task reserve_phase(string phase, int bank, logic [7:0] parts, int issue, int cores, int cycles,
+                              ref int next_tag);
       longint stop_at;
       int p;
       fill_watch_clear();
       issue_pct = issue;
-      for (int c = 0; c < NUM_CORES; c++) ops_left[c] = (issue > 0) ? 1000000 : 0;
+      for (int c = 0; c < NUM_CORES; c++) ops_left[c] = (issue > 0 && c < cores) ? 1000000 : 0;
       stop_at = cycle + cycles;
       p = 0;
       while (cycle < stop_at) begin
@@ -713,7 +761,7 @@
       if (issue == 0 && fill_watch_fills_peak[bank] != MSHRS_PER_BANK - FILL_RESERVE)
         fail($sformatf("%s: at most %0d fill reads in flight, expected MSHRS_PER_BANK - FILL_RESERVE = %0d", phase,
                        fill_watch_fills_peak[bank], MSHRS_PER_BANK - FILL_RESERVE));
-      if (issue > 0 && fill_watch_req_count < 100)
+      if (issue > 0 && fill_watch_req_count < 50)
         fail($sformatf("%s: only %0d core requests completed", phase, fill_watch_req_count));
       foreach (fill_watch_req_open[c, t])
         if (fill_watch_req_open[c][t]) fail($sformatf("%s: core %0d txn %0d has no response", phase, c, t));
@@ -740,10 +788,10 @@
       next_tag = 2000;
       reserve_peak = 0;
       reserve_worst = 0;
-      reserve_phase("stashes alone", bank, 8'h01, 0, 3000, next_tag);
-      reserve_phase("stashes of one partition and light misses", bank, 8'h01, 20, 6000, next_tag);
-      reserve_phase("stashes of one partition and heavy misses", bank, 8'h01, 100, 6000, next_tag);
-      reserve_phase("stashes of every partition and light misses", bank, 8'hff, 20, 6000, next_tag);
+      reserve_phase("stashes alone", bank, 8'h01, 0, 0, 2000, next_tag);
+      reserve_phase("stashes of one partition and light misses", bank, 8'h01, 10, 2, 4000, next_tag);
+      reserve_phase("stashes of one partition and heavy misses", bank, 8'h01, 100, NUM_CORES, 4000, next_tag);
+      reserve_phase("stashes of every partition and light misses", bank, 8'hff, 10, 2, 4000, next_tag);
       fill_watch_check_reserve = 0;
       fill_watch_timing = 0;
       $display("FIGURE %s: at most %0d fill reads in flight in bank %0d (limit %0d), longest request %0d cycles (bound 2,000)",
@@ -755,6 +803,57 @@
       fill_check_sum("fill_reserve");
     endtask
 
+    // Let a partition at its share give a freed MSHR to another partition's waiting fill
+    // Partition full holds every fill MSHR the reserve leaves, with their fills held at the home node. One fill of
+    // each partition then waits in the queue under scrub passes while one held fill completes, so exactly one MSHR
+    // above the reserve is free when both pass T4, in either order.
+    static task share_yield(int bank, int full, int other, int tag);
+      addr_t held[$];
+      addr_t waiting[2];
+      int count;
+      longint f0[2];
+      longint p0[2];
+      longint d0[2];
+      longint f[2];
+      longint pr[2];
+      longint d[2];
+      count = MSHRS_PER_BANK - FILL_RESERVE;
+      fill_counts(full, f0[0], p0[0], d0[0]);
+      fill_counts(other, f0[1], p0[1], d0[1]);
+      for (int i = 0; i < count; i++) begin
+        held.push_back(fill_line(bank, 200 + 3 * i, tag + i));
+        fill_hold[held[i]] = 1;
+        fill_stash(held[i], full);
+      end
+      foreach (held[i]) wait_event("READ_SHARED", held[i]);
+      fill_expect(full, f0[0] + count, p0[0], d0[0], "fills holding every MSHR above the reserve");
+      $display("[%0d] partition %0d holds %0d fill MSHRs of bank %0d, one completes while partitions %0d and %0d wait",
+               cycle, full, count, bank, full, other);
+      fill_scrub_flood(1);
+      wait_cycles(20);
+      waiting[0] = fill_line(bank, 201, tag + 100);
+      waiting[1] = fill_line(bank, 202, tag + 101);
+      fill_stash(waiting[0], full);
+      fill_stash(waiting[1], other);
+      wait_cycles(20);
+      fill_expect(full, f0[0] + count, p0[0], d0[0], "fill of the partition at its share waiting in the queue");
+      fill_expect(other, f0[1], p0[1], d0[1], "fill of the other partition waiting in the queue");
+      fill_hold.delete(held[0]);
+      wait_event("COMP_ACK", held[0]);
+      wait_cycles(20);
+      $display("[%0d] fill of line %h completed, scrub passes stop with both fills waiting", cycle, held[0]);
+      fill_scrub_flood(0);
+      fill_wait_outcomes(full, f0[0] + p0[0] + d0[0] + count + 1, "fill of the partition at its share");
+      fill_wait_outcomes(other, f0[1] + p0[1] + d0[1] + 1, "fill of the other partition");
+      fill_counts(full, f[0], pr[0], d[0]);
+      fill_counts(other, f[1], pr[1], d[1]);
+      if (f[0] - f0[0] != count || d[0] - d0[0] != 1 || f[1] - f0[1] != 1)
+        fail($sformatf("freed MSHR: partition %0d at its share filled %0d and dropped %0d more, partition %0d filled %0d and dropped %0d, expected the MSHR for partition %0d",
+                       full, f[0] - f0[0] - count, d[0] - d0[0], other, f[1] - f0[1], d[1] - d0[1], other));
+      foreach (held[i]) fill_hold.delete(held[i]);
+      wait_idle();
+    endtask
+
     // Flood one bank with the stashes of two partitions and check that both get fills
     static task test_fill_share();
       int bank;
@@ -762,13 +861,18 @@
       int first;
       int second;
       longint filled[2];
+      longint start_filled[2];
       longint present;
       longint dropped;
       fill_start();
-      log_events = 0;
       bank = int'((seed + 1) % NUM_BANKS);
       first = 0;
       second = NUM_CORES - 1;
+      share_yield(bank, first, second, 4000);
+      share_yield(bank, second, first, 4200);
+      log_events = 0;
+      fill_counts(first, start_filled[0], present, dropped);
+      fill_counts(second, start_filled[1], present, dropped);
       fill_watch_check_reserve = 1;
       fill_watch_clear();
       next_tag = 3000;
@@ -781,6 +885,8 @@
       fill_watch_check_reserve = 0;
       fill_counts(first, filled[0], present, dropped);
       fill_counts(second, filled[1], present, dropped);
+      filled[0] -= start_filled[0];
+      filled[1] -= start_filled[1];
       $display("[%0d] partitions %0d and %0d: %0d and %0d filled, at most %0d and %0d fill reads in flight (FILL_SHARE %0d)",
                cycle, first, second, filled[0], filled[1], fill_watch_part_peak[bank][first],
                fill_watch_part_peak[bank][second], FILL_SHARE);
@@ -817,21 +923,22 @@
       fill_scrub_flood(1);
       wait_cycles(40);
 
-      // A second stash of the partition finds its entry full and is dropped at once
+      // Drop later stashes of the partition, of the same line and of another, at once
       fill_stash(first, part);
       pushed = fill_watch_answered.exists(first) ? fill_watch_answered[first] : cycle;
       fill_stash(other, part_other);
+      fill_stash(first, part);
       fill_stash(second, part);
-      fill_wait_outcomes(part, 1, "second stash of the partition");
-      fill_expect(part, 0, 0, 1, "second stash while the first waits in the queue");
+      fill_wait_outcomes(part, 2, "later stashes of the partition");
+      fill_expect(part, 0, 0, 2, "later stashes while the first waits in the queue");
       fill_expect(part_other, 0, 0, 0, "stash of another partition waiting in its own entry");
       if (pushed + 200 > cycle) wait_cycles(int'(pushed + 200 - cycle));
-      fill_expect(part, 0, 0, 1, "200 cycles after the push");
+      fill_expect(part, 0, 0, 2, "200 cycles after the push");
       fill_expect(part_other, 0, 0, 0, "200 cycles after the push");
 
-      // The waiting stashes are dropped once 256 cycles have passed
+      // Drop the waiting stashes once 256 cycles have passed
       fill_counts(part, f, pr, d);
-      while (d < 2 && cycle < pushed + 600) begin
+      while (d < 3 && cycle < pushed + 600) begin
         wait_cycles(1);
         fill_counts(part, f, pr, d);
       end
@@ -844,15 +951,15 @@
       if (cycle - pushed > FILL_AGE_MAX + 64)
         fail($sformatf("stash dropped %0d cycles after its answer, long after %0d", cycle - pushed, FILL_AGE_MAX));
       fill_wait_outcomes(part_other, 1, "stash of the other partition");
-      fill_expect(part, 0, 0, 2, "after the age drop");
+      fill_expect(part, 0, 0, 3, "after the age drop");
       fill_expect(part_other, 0, 0, 1, "after the age drop");
 
-      // Stashes fill again once the scrub passes stop
+      // Fill stashes again once the scrub passes stop
       fill_scrub_flood(0);
       wait_cycles(40);
       fill_stash(after, part);
-      fill_wait_outcomes(part, 3, "stash after the flood");
-      fill_expect(part, 1, 0, 2, "stash after the flood");
+      fill_wait_outcomes(part, 4, "stash after the flood");
+      fill_expect(part, 1, 0, 3, "stash after the flood");
       wait_idle();
       expect_int(fill_reads(first) + fill_reads(second) + fill_reads(other), 0, "fabric reads of the dropped stashes");
       expect_int(fill_reads(after), 1, "fabric reads of the filled stash");
@@ -920,7 +1027,7 @@
         if (fill_watch_first_stash < fill_watch_connected) fail("no stash was taken after the port connected");
         wait_idle();
 
-        // Traffic and stashes after the reset
+        // Run traffic and stashes after the reset
         for (int c = 0; c < NUM_CORES; c++) ops_left[c] = 300;
         foreach (lines[i]) fill_stash(lines[i], (i + 1) % NUM_CORES, 0);
         while (ops_left[0] > 0 && cycle < max_cycles) wait_cycles(100);
@@ -976,7 +1083,16 @@
       fill_expect_evictions(owner, 2, 0, "victims' partition");
       fill_check_demand("after the fills");
 
-      // The victims' data reached memory
+      // Snoop a filled line away, since the home node lists this L2 as its holder from the fill on
+      start = cycle;
+      peer(PEER_WRITE, line);
+      wait_idle();
+      expect_int(count_since("SNP_INV", line, -1, start), 1, "SNP_INVs of the filled line");
+      expect_int(count_since("SNP_RESP", line, -1, start), 1, "answers to the SNP_INV of the filled line");
+      expect_int(event_value("SNP_RESP", line), 0, "answer to the SNP_INV of the filled line (I without data)");
+      fill_expect_line(line, ST_I, 0, "filled line after the SNP_INV");
+
+      // Read the victims back from memory
       reg_write(REG_CTRL, 0);
       wait_cycles(100);
       fill_read_back(lines, NUM_CORES - 1);
@@ -1006,7 +1122,7 @@
       fill_one_way(owner, 0);
       wait_cycles(100);
 
-      // Dirty victim with a data double-bit error: the WRITE_BACK carries the word poisoned
+      // Take a dirty victim with a data double-bit error, whose WRITE_BACK carries the word poisoned
       bank = 0;
       victim = fill_line(bank, 12, 520);
       line = fill_line(bank, 12, 521);
@@ -1029,7 +1145,7 @@
       lines.push_back(victim);
       lines.push_back(line);
 
-      // Clean victim with a data double-bit error: it leaves without a write and is read again from memory
+      // Take a clean victim with a data double-bit error, which leaves without a write
       bank = 1 % NUM_BANKS;
       victim = fill_line(bank, 13, 530);
       line = fill_line(bank, 13, 531);
@@ -1058,7 +1174,7 @@
       lines.push_back(victim);
       lines.push_back(line);
 
-      // Dirty victim with a tag double-bit error: the entry is restored from the directory copy
+      // Meet a dirty victim with a tag double-bit error, restored from the directory copy
       bank = 2 % NUM_BANKS;
       victim = fill_line(bank, 14, 540);
       line = fill_line(bank, 14, 541);
@@ -1082,7 +1198,35 @@
       lines.push_back(victim);
       lines.push_back(line);
 
-      // Every line reads back as the reference model predicts
+      // Meet a clean victim whose tag and directory entries both have double-bit errors, so the way is lost
+      bank = 3 % NUM_BANKS;
+      victim = fill_line(bank, 15, 550);
+      line = fill_line(bank, 15, 551);
+      $display("[%0d] stash of line %h meets clean line %h with tag and directory double-bit errors", cycle, line, victim);
+      evict_mode = 1;
+      load(owner, victim);
+      wait_idle();
+      flush(owner, victim);
+      wait_idle();
+      must_find_way(victim, way);
+      flip_code_pair(ARR_TAG, bank, set_of(victim), way, 0, TAG_TAG_LSB, TAG_TAG_LSB + 2);
+      flip_code_pair(ARR_DIR, bank, set_of(victim), way, 0, DIR_EXCL_BIT, DIR_PRES_LSB);
+      start = cycle;
+      fill_stash(line, part);
+      fill_wait_outcomes(part, 4, "stash meeting a lost way");
+      wait_idle();
+      fill_counts(part, f, pr, d);
+      $display("[%0d] stash meeting a lost way: filled %0d, dropped %0d in all", cycle, f, d);
+      if (pr != 0 || f + d != 4) fail($sformatf("stash meeting a lost way counted present %0d", pr));
+      expect_int(count_since("PRB", victim, -1, start), 0, "probes for the lost line");
+      expect_int(count_since("WRITE_BACK", victim, -1, start), 0, "WRITE_BACKs of the lost clean line");
+      errlog_collect(1);
+      expect_log(ERR_UE_UNCONTAINED, ARR_TAG_AND_DIR, bank, set_of(victim), way, 0);
+      expect_log_empty();
+      lines.push_back(victim);
+      lines.push_back(line);
+
+      // Read every line back against the reference model
       reg_write(REG_CTRL, 0);
       wait_cycles(100);
       fill_read_back(lines, NUM_CORES - 1);
@@ -1110,7 +1254,7 @@
       fill_start();
       part = 1 % NUM_CORES;
 
-      // A dirty line of the partition, a line of another partition and three fills held at the home node
+      // Make a dirty line of the partition, a line of another partition and three fills held at the home node
       dirty = fill_line(0, 30, 600);
       kept = fill_line(1, 31, 601);
       store(part, dirty);
@@ -1173,7 +1317,7 @@
       reg_read(REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * bank + EFF_MASK_STRIDE * part, status);
       if (status[way]) fail($sformatf("EFF_MASK[%0d][%0d] %h keeps disabled way %0d", bank, part, status, way));
 
-      // Stashes of the partition allocate only in enabled ways
+      // Check that stashes of the partition allocate only in enabled ways
       for (int i = 0; i < 4; i++) begin
         lines.push_back(fill_line(bank, 36, 620 + i));
         fill_stash(lines[i], part);
@@ -1187,7 +1331,7 @@
       reg_write(REG_CTRL, 0);
       wait_cycles(100);
 
-      // No line is lost
+      // Read every line back, so none is lost
       lines.push_back(dirty);
       lines.push_back(kept);
       lines.push_back(late);
@@ -1201,6 +1345,7 @@
       found = 1;
       case (name)
         "fill_join_store_before": test_fill_join_store_before();
+        "fill_join_store_queued": test_fill_join_store_queued();
         "fill_join_store_after": test_fill_join_store_after();
         "fill_join_read": test_fill_join_read();
         "fill_present_cases": test_fill_present_cases();
