@@ -1334,6 +1334,58 @@
       read_back('{victim, line, evicted[0], evicted[WBB_ENTRIES - 1]}, 2);
     endtask
 
+    // Offer a stash with the rising fab_coh_ack, so that it transfers in the first cycle in which the port is
+    // connected, and check that it is answered and filled as any other stash
+    static task test_stash_first_cycle();
+      addr_t line;
+      int part;
+      int waited;
+      longint connected_at;
+      longint taken_at;
+      longint filled;
+      longint present;
+      longint dropped;
+      reset_dut();
+      evict_mode = 1;
+      snoop_at_connect = 1;
+      for (int round = 0; round < 2; round++) begin
+        part = (round + 1) % NUM_CORES;
+        line = make_addr(round % NUM_BANKS, 50 + round, 1200 + round);
+        pulse_reset(6);
+
+        // Queue the stash once the home node has dropped this L2, and enable stashing during the init sweep
+        while (fab_coh_ack) @(posedge clk);
+        stash(line, part, 0);
+        stash_enable(8'hff);
+        connected_at = -1;
+        taken_at = -1;
+        waited = 0;
+        while (taken_at < 0 && waited < SETS_PER_BANK + 2000) begin
+          @(posedge clk);
+          waited++;
+          if (connected_at < 0 && fab_coh_req && fab_coh_ack) connected_at = cycle;
+          if (taken_at < 0 && fab_snp_valid && fab_snp_ready && fab_snp_type == FSNP_STASH) taken_at = cycle;
+        end
+        $display("[%0d] round %0d: port connected at cycle %0d, stash of line %h taken at cycle %0d", cycle, round,
+                 connected_at, line, taken_at);
+        expect_true(connected_at >= 0 && taken_at == connected_at, "stash taken in the first connected cycle");
+
+        // The stash is answered and filled, and a read hits with the I/O data
+        filled = 0;
+        for (int wait_fill = 0; wait_fill < 2000 && filled == 0; wait_fill += 8) begin
+          wait_cycles(8);
+          stash_counts(part, filled, present, dropped);
+        end
+        expect_int(filled, 1, $sformatf("STASH_FILLED of partition %0d after the stash at the connect", part));
+        expect_int(present + dropped, 0, $sformatf("present and dropped stashes of partition %0d", part));
+        wait_idle();
+        load(2 % NUM_CORES, line);
+        wait_idle();
+        expect_int(count_events("READ_SHARED", line), 1, "fabric reads of the stashed line");
+      end
+      snoop_at_connect = 0;
+    endtask
+
     // Run a test of this group, or return 0 when the name is not one of them
     static task run(string name, output bit found);
       found = 1;
@@ -1361,6 +1413,7 @@
         "err_payload_replay": test_err_payload_replay();
         "stash_count_two_banks": test_stash_count_two_banks();
         "fill_no_wbb_entry": test_fill_no_wbb_entry();
+        "stash_first_cycle": test_stash_first_cycle();
         default: found = 0;
       endcase
     endtask
