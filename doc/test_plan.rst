@@ -73,7 +73,7 @@ named under `Bins left out`_ with the reason.
      - every error found, once per array and kind in each access
      - single or double, array (tag, directory, PLRU, data), clean or dirty
        line, finder (request, completion pass, snoop, probing hit, scrub,
-       maintenance, victim read, recovery pass), and their cross
+       maintenance, victim read, recovery pass, fill pass), and their cross
    * - ``cg_maint_pass``
      - every maintenance pass at T4
      - operation (clean and clean-invalidate by address and by set/way,
@@ -95,7 +95,11 @@ named under `Bins left out`_ with the reason.
      - a request queued, an MSHR waiting for its fill, one fill beat of two
        received, a completion pending, a WRITE_BACK or WRITE_CLEAN open
 
-A line counts as dirty in ``cg_ecc_error`` when its L2 state is M. For tag
+A fill pass reads the tag, directory and PLRU entries of its set as a
+request pass does, and counts as the finder ``fill``. Only a tag double-bit
+error in a dirty way found by a fill pass, the case of ``fill_victim_error``,
+is listed, because the request bins already cover the decoders that the fill
+pass shares. A line counts as dirty in ``cg_ecc_error`` when its L2 state is M. For tag
 and directory errors the state is that of the way in error after correction,
 so an error in an invalid way counts as clean. The finder of a data error is
 the data operation that read the word, and a maintenance clean reads its line
@@ -527,10 +531,9 @@ Verilator runs with coverage (Coverage, Results).
    * - ``cg_stash``: ``cp_banks_one_part``
      - ``stash_count_two_banks``
    * - ``cg_stash``: ``cp_first_cycle``
-     - none, a known miss. The home model offers a stash on FSNP only from
-       the cycle after it sees the port connected, so ``fill_reset``, which
-       sends one as soon as the port connects, transfers it in the second
-       connected cycle
+     - ``stash_first_cycle``
+   * - ``cg_ecc_error``: ``double_x_tag_x_dirty_x_fill``
+     - ``fill_victim_error``
 
 ``stash_count_two_banks`` queues a stash of partition 0 in bank 0 and one in
 bank 1 while a scrub pass in every cycle keeps them in their queues, then
@@ -542,6 +545,12 @@ of a bank with dirty victims whose COMP the home node holds, then stashes a
 line into a partition whose only way holds a dirty line. The stash must be
 dropped with no fabric read and the dirty line kept, and once the COMPs are
 released the same stash must fill and write the dirty line back.
+``stash_first_cycle`` resets the block, queues a stash once the home node
+has dropped this L2, and lets the home model offer it with the rising
+``fab_coh_ack``. The stash must transfer in the first connected cycle and be
+filled, and a later read must hit with the I/O data. ``fill_reset`` sends its
+stash as soon as the port connects without that option, so it transfers in
+the second connected cycle.
 
 ``cg_fill_join`` judges a read as sent by its transfer on FREQ. A store that
 meets a fill MSHR whose read has left the MSHR but not yet transferred counts
