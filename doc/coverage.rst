@@ -50,7 +50,10 @@ leave. One configuration keeps the time of the step down, because Verilator
 translates and compiles the whole testbench once per configuration. Six tests
 of the race group in the small configuration follow the ranked 28, because
 they reach snoop, directory-error, reset and maintenance bins of the cover
-points, so the list holds 34 tests.
+points. The list also holds the timed cover-point tests, the stash variant
+``err_accept_multi_stash`` and the fill and stash tests that reach the bins
+of internal fills and stashing, which were added by bin and not ranked, so it
+holds 67 tests, all in the small configuration.
 
 Both runners take the variables they take elsewhere. ``LT_JOBS`` sets the
 number of tests run at once and the build threads, and ``LT_COVERAGE_LIST``
