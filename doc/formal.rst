@@ -1310,10 +1310,22 @@ revision's RTL.
 Known failures
 --------------
 
-``run_formal.sh`` lists no known failure and no known miss on this revision,
-so every failing property and every cover that a task does not reach fails
-the run. The script can still list either, as task and property or task and
-cover, and then reports it without failing.
+``run_formal.sh`` lists no known failure and one known miss on this
+revision. Every other failing property and every other cover that a task
+does not reach fails the run. The script lists either as task and property
+or task and cover, and then reports it without failing.
+
+The known miss is ``c_fill_joined_by_store`` in ``state_h_cover``: no store
+joins a fill MSHR within the depth, so the properties of ``state_h`` are
+vacuous for a fill that a store joins. A fill MSHR takes stores only until
+its READ_SHARED is loaded into the bank's read register, which happens as
+soon as the register is free and no COMP_ACK of the same MSHR index is owed.
+The harness's home node takes a COMP_ACK within 2 cycles of its offer, and a
+store of the line cannot reach T4 before the fill's pass has left the set,
+at least 6 cycles after the fill's T4, so the window is closed before any
+store can use it. A separate cover run from state ``h`` to depth 28 (one
+Yices run outside ``make formal``) did not reach it either. The top-level
+stash tests cover the join against the 64-cycle home node of the testbench.
 
 The bounds of ``p_progress``, ``p_txn_bound`` and ``p_snoop_progress`` in the
 environment of the state tasks (see `Progress bounds`_) lie far past the
@@ -1372,6 +1384,21 @@ What is left out
   as constants. Only the masks are cut there. Free partition IDs are checked
   from reset by ``alloc``.
 * A home node that accepts a FREQ request for a busy line and queues it.
+* Stash data and the I/O write itself. The home node's SNP_INV before a
+  stash is an ordinary snoop, and no property checks that a fill returns the
+  I/O agent's data. The message model checks that (see Protocol models).
+* Fills in states ``a`` to ``g``. States ``d`` and ``e`` are found with
+  ``STASH_CTRL`` clear, so their stashes are answered and dropped and push
+  no fill. States ``a`` to ``c`` and ``g`` have the stash enabled and the
+  prover can stash from them, but no cover shows a fill within their depths.
+  Fills are checked from state ``h``, and from reset only within the depth of
+  ``bmc``. The simulation that finds state ``h`` allocates its first fill at
+  step 26, past the CI depth of ``bmc`` and ``alloc``.
+* The stash counters, the fill queue's age limit of 256 cycles, the share
+  rule of ``FILL_SHARE`` (two partitions' fills waiting while one holds its
+  share) and a stash meeting a fill already queued for its partition. These
+  lie beyond the depths or need more traffic than the start states hold. The
+  top-level stash tests and the bank's checkers cover them.
 
 SVA checker
 -----------

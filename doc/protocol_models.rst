@@ -181,22 +181,62 @@ Results
      - Rules fired
      - Run time
      - Result
-   * - ``lt_msg.m`` (``make model``)
+   * - ``lt_msg`` (``make model``), ``STASH_BUDGET`` 0
      - 2,044,756
      - 7,878,058
-     - 185 s
+     - 578 s
      - pass, every cover reached
+   * - ``lt_msg_stash`` (``make model``), ``DBE_BUDGET`` 0, ``PEER`` 1,
+       ``CLEAN`` 0
+     - 1,750,486
+     - 7,813,738
+     - 657 s
+     - pass, every cover reached
+   * - ``lt_msg.m`` with every feature (the file's constants)
+     - 7,902,462
+     - 35,177,410
+     - 232 s
+     - not finished, cut down into the two runs above
    * - ``lt_msg.m`` with ``REFETCH_KEEPS_LISTING`` 1
      - 520,751
      - 1,771,142
      - 33 s
      - error: UPGRADE acked without data for a line no longer held
 
-The figures were measured with two threads on a machine shared with other
-jobs, and the run time of a full run includes the liveness proof. With two
-threads the count of states before an error changes from run to run (656,512
-in another run). Before the
-refetch was added the model passed with 986,392 states.
+The two runs of ``make model`` were made one at a time with
+``run_model.sh`` and a time limit raised to 1,200 s, with two threads on a
+machine whose load was 25 to 45 on 8 cores while they ran. Both ran past
+the 300 s limit of ``make model`` at that load, so ``make model`` itself
+fails there by its time limit. Without the stash the run has the same
+states and rules as the model before the stash was added, which passed in
+118 s at a load of about 7 earlier the same day. The stash run has fewer
+states than that, but it was not timed on a quiet machine. The run with every feature stopped at a cover of that
+first version of the model, before its liveness check. The run time of a
+full run includes the liveness proof. With two threads the count of states
+before an error changes from run to run (656,512 in another run of the
+``REFETCH_KEEPS_LISTING`` copy). Before the refetch was added the model
+passed with 986,392 states.
+
+The stash part of the model found no error in the rules of the
+specification. Its runs with a fault put into a copy, each with the
+constants of ``lt_msg_stash`` and one thread, failed as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault
+     - Failed check
+   * - a WRITE_PARTIAL merges into a fill MSHR after its READ_SHARED was
+       sent
+     - the assertion that a fill with a merged store is granted E, after
+       8,061 states. Without that assertion, one writer or many readers
+   * - a fill MSHR sends READ_SHARED although a store has merged
+     - the same, after 7,958 states, and one writer or many readers without
+       the assertion
+   * - the fill pass does not count a WBB entry of its line as present
+     - a second L2 request to one line at the home node (the READ_SHARED of
+       the fill while the victim's WRITE_BACK is open), after 278,686 states
 
 The error was a fault of the RTL, found by this model and fixed. The
 constant ``REFETCH_KEEPS_LISTING`` set to 1 keeps the older directory update
