@@ -154,9 +154,15 @@ beside it. Every setting that is not the platform's default is listed here.
      - a via onto a shadow-tag pin reaches the macro's own supply rails
    * - hold and setup margin of timing repair (``HOLD_SLACK_MARGIN``,
        ``SETUP_SLACK_MARGIN``)
-     - 50 ps and 10 ps
-     - hold slack falls by up to 40 ps from the estimate of global routing
-       to the routed layout
+     - 10 ps and 10 ps
+     - register-to-register paths keep their hold slack from the estimate
+       of global routing to the routed layout (Hold margin)
+   * - hold margin at the macros' input pins and on the paths from the
+       inputs, while the clock tree and global routing stages repair hold
+       (``hold_margin.tcl``, ``hold_margin_end.tcl``)
+     - 50 ps
+     - these endpoints lost up to 39 ps of hold slack from the estimate to
+       the routed layout (Hold margin)
 
 The shadow-tag macro (``fakeregfile_128x64``) has its pins on M4 at one
 edge, 0.024 um squares, and its M4 supply rails begin 0.024 um past their
@@ -175,6 +181,77 @@ the flow if no such place lies within 5.8 um. The stripe positions in that
 script are those of the platform's grid, so ``stripe_check.tcl`` measures the
 stripes of the built grid again and stops the flow if any shadow-tag macro
 has one nearer than 1 um.
+
+Hold margin
+-----------
+
+Timing repair pads every endpoint whose hold slack is below its margin with
+hold buffers. The margin of the flow is 10 ps (``HOLD_SLACK_MARGIN``), and
+two kinds of endpoint get 50 ps while the clock tree and global routing
+stages repair hold: the input pins of the RAM macros, and the registers and
+outputs reached from the inputs. ``syn/layout/hold_margin.tcl`` raises the
+hold uncertainty at the macros' clock pins by 40 ps and lowers the minimum
+input delay by 40 ps before the stage's repair, and ``hold_margin_end.tcl``
+restores the SDC's values before the stage writes its constraints. The
+layout is therefore signed off against ``syn/lt_l2.sdc`` as written, with the
+hold uncertainty of 10 ps and the minimum input delay of 20 ps. At the clock
+tree stage the raised margin is set before the tree is built, because the
+clock tree step weighs the slack of the data paths when it places its
+buffers.
+
+The two kinds are those whose hold slack fell after routing in the earlier
+attempts. With a margin of 10 ps a write data pin of a request payload macro
+missed hold by 8.0 ps at BC (ninth attempt), with 30 ps an input missed it
+by 0.3 ps at WC (tenth), and with 50 ps the worst endpoints were an input
+(+11.3 ps at WC, twelfth) and a payload macro's write data pin (+19.2 ps at
+BC, fourteenth). The input delays count from the clock leaf of the reset
+synchronizer, so the hold slack of an input path carries the skew between
+that leaf and the capture register's, and the macros ask 50 ps of hold at
+both corners, because their one timing view is read at both.
+
+A probe of the placed design after the clock tree was built, with the old
+tree and before any hold repair, counted the endpoints below 50 ps of hold
+slack.
+
+.. list-table:: Endpoints below 50 ps of hold slack after the clock tree, before hold repair
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Endpoint
+     - WC
+     - BC
+     - Below 0 ps at BC
+   * - register, from a register
+     - 464
+     - 46,914
+     - 11
+   * - macro input pin, from a register
+     - 83
+     - 1,799
+     - 331
+   * - register, from an input
+     - 3,199
+     - 3,262
+     - 209
+
+The margin of 50 ps everywhere therefore padded some 47,000
+register-to-register paths at BC that had between 10 ps and 50 ps of slack,
+and these paths keep their slack after routing. In the sixteenth and
+seventeenth attempts, with margins of 20 ps and 10 ps, the worst routed hold
+slack of a register-to-register path was 18.1 ps and 10.7 ps.
+
+In that probe the macros' clock pins got their clock 9.5 ps later than the
+registers on average at BC, and a payload macro's write clock came 47 ps
+after the clock of the ingress register that drives its data. With the
+raised margin in place when the tree is built, the macros' clock pins get
+their clock earlier than the registers instead: on the routed layout of the
+sixteenth attempt 27 ps earlier on average at BC (from 20 ps later to 58 ps
+earlier than the registers' mean across the 130 macro clock pins) and 58 ps
+earlier at WC. The paths from the macros' outputs lose that much setup
+slack, and the worst setup slack of the block stayed above 590 ps at WC.
+No hold buffer is then needed in front of a macro pin, and in the
+seventeenth attempt all 6,181 hold buffers left in the routed netlist stand
+on paths from the inputs.
 
 Running the layout
 ------------------
@@ -209,7 +286,9 @@ fails, a step that cannot run included.
 ``pnr-report`` prints the die and core size, the area of the standard cells
 and macros, the cell and macro counts, the utilization, the signal nets and
 unrouted nets, the router's DRC count, the worst setup and hold slack and
-their total negative slack at each corner, and the time and peak memory of
+their total negative slack at each corner, the hold buffers that timing
+repair inserted at the clock tree and global routing stages and the number
+of them that stand in the routed layout, and the time and peak memory of
 every stage of the flow. It fails when a report or a section of one is
 missing, when a line cannot be parsed, and when a net is unrouted, the router
 reports a DRC violation or a slack is negative at either corner. The
@@ -390,6 +469,20 @@ hold margin to 50 ps, and the thirteenth ran beside it without the move.
      - every step passed: no router DRC violation, worst hold slack +56.6 ps
        at WC and +35.6 ps at BC, setup met by +558.4 ps and +689.7 ps
        (``make pnr``, 3,429 s)
+   * - sixteenth
+     - the release RTL with the widened FSNP port and the internal-fill
+       ports, before the stash was handled, placed once for the hold probe,
+       from the clock tree on with a hold margin of 20 ps and 50 ps at the macros'
+       input pins and the inputs (Hold margin)
+     - no router DRC violation, worst hold slack +43.4 ps at WC and +18.1 ps
+       at BC, setup met by +595.2 ps and +716.5 ps, 10,968 and 7,008 hold
+       buffers inserted, 394,952 standard cells (``make pnr-report``)
+   * - seventeenth
+     - as the sixteenth, with a hold margin of 10 ps
+     - no router DRC violation, worst hold slack +30.2 ps at WC and +10.7 ps
+       at BC, setup met by +594.3 ps and +714.8 ps, 8,500 and 7,392 hold
+       buffers inserted and 6,181 left in the routed netlist, 392,863
+       standard cells (``make pnr-report``)
 
 In the sixth and seventh attempts the router's count fell from about 41,000
 after the first routing pass to 122 and 27, and rose again to 425 and 81 in
@@ -817,12 +910,15 @@ Known limits
 - The move of the shadow-tag macros off the M5 stripes is not shown to be
   needed. It follows the geometry of the eleventh attempt's violations, but
   the thirteenth attempt routed clean without it.
-- The routed hold slack fell 38.7 ps below the hold margin at one input of
-  the fabric port in the twelfth attempt, because the estimate of global
-  routing does not carry the skew between the reset synchronizer's clock
-  leaf and the capture flop's, and 30.8 ps below it at a payload macro's
-  write data pin in the fourteenth. The margin of 50 ps costs about 69,000
-  hold buffers, 15% of the standard cells.
+- The inputs keep a hold margin of 50 ps during repair, because the hold
+  slack of an input path carries the skew between the reset synchronizer's
+  clock leaf, from which the input delays count, and the capture register's
+  leaf, and the estimate of global routing does not foretell it. Nearly all
+  hold buffers of the layout stand on these paths.
+- The macros get their clock early only because the clock tree step weighs
+  the raised hold margin at their clock pins. No constraint asks for it, so
+  a change of the tree's builder can take it away, and the macros' input
+  pins would then need hold buffers again.
 - The obstruction on V4 over the macros' pins is a workaround for the
   shadow-tag macro, whose M4 supply rails begin 0.024 um past the inner edge
   of its pins. It stops every via onto every macro pin, not only there.
