@@ -246,10 +246,7 @@ module lt_csr (
 
   // Decode indexed registers
   wire [INDEX_REG_W-1:0] csr_index = csr_addr[INDEX_REG_W+1:2];
-  wire [BANK_REG_W-1:0] csr_mask_bank = csr_addr[6:5];
   wire [BANK_REG_W-1:0] csr_enable_bank = csr_addr[3:2];
-  wire [INDEX_REG_W-1:0] csr_counter_part = csr_addr[6:4];
-  wire [1:0] csr_counter_kind = csr_addr[3:2];
   wire [BANK_REG_W-1:0] csr_ce_bank = csr_addr[5:4];
   wire [CE_GROUP_W-1:0] csr_ce_group = csr_addr[3:2];
   wire csr_sel_core_part = (csr_addr[APB_ADDR_W-1:5] == REG_CORE_PART_BASE[APB_ADDR_W-1:5]);
@@ -275,122 +272,213 @@ module lt_csr (
   wire csr_ce_bank_ok = ({1'b0, csr_ce_bank} < NUM_BANKS[BANK_REG_W:0]);
 
   // Read data and slave error for the addressed register
-  reg [APB_DATA_W-1:0] csr_rdata_next;
-  wire csr_slverr_next = !csr_aligned || !csr_mapped;
+  // The selects are exclusive, so the read ORs every word under its select. An override chain of
+  // ifs would keep their order as a priority chain, too deep for the address path in one cycle.
+  localparam INDEX_WORDS = 1 << INDEX_REG_W;
+  localparam TABLE_WORDS = 32;
+  localparam BANK_WORDS = 1 << BANK_REG_W;
+  localparam CE_WORDS = BANK_WORDS * (1 << CE_GROUP_W);
+
+  // Return a word under its select
+  function automatic [APB_DATA_W-1:0] csr_pick;
+    input select;
+    input [APB_DATA_W-1:0] word;
+    begin
+      csr_pick = {APB_DATA_W{select}} & word;
+    end
+  endfunction
+
+  // Build the words of the single registers
+  reg [APB_DATA_W-1:0] csr_config_word;
+  reg [APB_DATA_W-1:0] csr_ctrl_word;
+  reg [APB_DATA_W-1:0] csr_status_word;
+  reg [APB_DATA_W-1:0] csr_irq_status_word;
+  reg [APB_DATA_W-1:0] csr_irq_enable_word;
+  reg [APB_DATA_W-1:0] csr_prot_status_word;
+  reg [APB_DATA_W-1:0] csr_prot_info_word;
+  reg [APB_DATA_W-1:0] csr_part_status_word;
+  reg [APB_DATA_W-1:0] csr_scrub_word;
+  reg [APB_DATA_W-1:0] csr_threshold_word;
+  reg [APB_DATA_W-1:0] csr_errlog_status_word;
+  reg [APB_DATA_W-1:0] csr_maint_cmd_word;
+  reg [APB_DATA_W-1:0] csr_maint_hi_word;
+  reg [APB_DATA_W-1:0] csr_maint_setway_word;
+  reg [APB_DATA_W-1:0] csr_maint_status_word;
+  reg [APB_DATA_W-1:0] csr_counter_ctrl_word;
+  reg [APB_DATA_W-1:0] csr_stash_ctrl_word;
+  always @(*) begin
+    csr_config_word = {APB_DATA_W{1'b0}};
+    csr_config_word[CONFIG_CORES_LSB+:CONFIG_CORES_W] = NUM_CORES[CONFIG_CORES_W-1:0];
+    csr_config_word[CONFIG_WAYS_LSB+:CONFIG_WAYS_W] = NUM_WAYS[CONFIG_WAYS_W-1:0];
+    csr_config_word[CONFIG_BANKS_LSB+:CONFIG_BANKS_W] = NUM_BANKS[CONFIG_BANKS_W-1:0];
+    csr_config_word[CONFIG_SETS_LOG2_LSB+:CONFIG_SETS_LOG2_W] = SET_W[CONFIG_SETS_LOG2_W-1:0];
+    csr_config_word[CONFIG_MSHRS_LSB+:CONFIG_MSHRS_W] = MSHRS_PER_BANK[CONFIG_MSHRS_W-1:0];
+    csr_config_word[CONFIG_PA_WIDTH_LSB+:CONFIG_PA_WIDTH_W] = PA_WIDTH[CONFIG_PA_WIDTH_W-1:0];
+
+    csr_ctrl_word = {APB_DATA_W{1'b0}};
+    csr_ctrl_word[CTRL_PART_EN] = csr_part_en_q;
+    csr_ctrl_word[CTRL_UMON_EN] = csr_umon_en_q;
+
+    // A read completes only after the init sweep, so INIT_DONE reads 1 even for a read that waited
+    // through the sweep and was captured in its last cycle.
+    csr_status_word = {APB_DATA_W{1'b0}};
+    csr_status_word[STATUS_INIT_DONE] = 1'b1;
+    csr_status_word[STATUS_FCOH_REQ] = fab_coh_req;
+    csr_status_word[STATUS_FCOH_ACK] = fab_coh_ack;
+    csr_status_word[STATUS_MAINT_BUSY] = mnt_busy;
+    csr_status_word[STATUS_PART_BUSY] = part_busy;
+
+    csr_irq_status_word = {APB_DATA_W{1'b0}};
+    csr_irq_status_word[IRQ_W-1:0] = csr_irq_status_q;
+    csr_irq_enable_word = {APB_DATA_W{1'b0}};
+    csr_irq_enable_word[IRQ_W-1:0] = csr_irq_enable_q;
+    csr_prot_status_word = {APB_DATA_W{1'b0}};
+    csr_prot_status_word[PROT_ERR_W-1:0] = csr_prot_status_q;
+
+    csr_prot_info_word = {APB_DATA_W{1'b0}};
+    csr_prot_info_word[PROT_INFO_ID_LSB+:PROT_INFO_ID_W] = csr_prot_id_q;
+    csr_prot_info_word[PROT_INFO_CORE_LSB+:PROT_INFO_CORE_W] = csr_prot_core_q;
+    csr_prot_info_word[PROT_INFO_CAUSE_LSB+:PROT_INFO_CAUSE_W] = csr_prot_cause_q;
+    csr_prot_info_word[PROT_INFO_VALID_BIT] = csr_prot_valid_q;
+
+    csr_part_status_word = {APB_DATA_W{1'b0}};
+    csr_part_status_word[PART_STATUS_FALLBACK_LSB+:NUM_CORES] = part_fallback;
+    csr_part_status_word[PART_STATUS_EPOCHS_LSB+:PART_STATUS_EPOCHS_W] = part_epochs;
+
+    csr_scrub_word = {APB_DATA_W{1'b0}};
+    csr_scrub_word[SCRUB_EN_BIT] = csr_scrub_en_q;
+    csr_scrub_word[SCRUB_INTERVAL_LSB+:SCRUB_INTERVAL_W] = csr_scrub_interval_q;
+    csr_threshold_word = {APB_DATA_W{1'b0}};
+    csr_threshold_word[CE_THRESHOLD_LSB+:CE_THRESHOLD_W] = csr_ce_threshold_q;
+
+    csr_errlog_status_word = {APB_DATA_W{1'b0}};
+    csr_errlog_status_word[ERRLOG_COUNT_LSB+:ERRLOG_COUNT_W] = ras_errlog_count;
+    csr_errlog_status_word[ERRLOG_OVERFLOW_BIT] = ras_errlog_overflow;
+
+    csr_maint_cmd_word = {APB_DATA_W{1'b0}};
+    csr_maint_cmd_word[MAINT_OP_LSB+:MAINT_OP_W] = csr_maint_op_q;
+    csr_maint_cmd_word[MAINT_PART_LSB+:MAINT_PART_W] = csr_maint_part_q;
+    csr_maint_hi_word = {APB_DATA_W{1'b0}};
+    csr_maint_hi_word[MAINT_ADDR_HI_W-1:0] = csr_maint_addr_hi_q;
+    csr_maint_setway_word = {APB_DATA_W{1'b0}};
+    csr_maint_setway_word[MAINT_SET_LSB+:MAINT_SET_W] = csr_maint_set_q;
+    csr_maint_setway_word[MAINT_WAY_LSB+:MAINT_WAY_W] = csr_maint_way_q;
+    csr_maint_setway_word[MAINT_BANK_LSB+:MAINT_BANK_W] = csr_maint_bank_q;
+    csr_maint_status_word = {APB_DATA_W{1'b0}};
+    csr_maint_status_word[MAINT_STATUS_BUSY_BIT] = mnt_busy;
+    csr_maint_status_word[MAINT_STATUS_DONE_BIT] = mnt_done;
+    csr_maint_status_word[MAINT_STATUS_REJECTED_BIT] = mnt_rejected;
+    csr_maint_status_word[MAINT_STATUS_WRITEBACKS_LSB+:MAINT_STATUS_WRITEBACKS_W] = mnt_writebacks;
+
+    csr_counter_ctrl_word = {APB_DATA_W{1'b0}};
+    csr_counter_ctrl_word[COUNTER_FREEZE_BIT] = csr_counter_freeze_q;
+    csr_stash_ctrl_word = {APB_DATA_W{1'b0}};
+    csr_stash_ctrl_word[STASH_ENABLE_LSB+:NUM_CORES] = csr_stash_enable_q;
+  end
+
+  // Lay out the indexed registers by their address bits, with zero words for missing indices
+  reg [INDEX_WORDS*APB_DATA_W-1:0] csr_core_part_words;
+  reg [INDEX_WORDS*APB_DATA_W-1:0] csr_override_words;
+  reg [INDEX_WORDS*APB_DATA_W-1:0] csr_floor_words;
+  reg [TABLE_WORDS*APB_DATA_W-1:0] csr_eff_mask_words;
+  reg [TABLE_WORDS*APB_DATA_W-1:0] csr_counter_words;
+  reg [TABLE_WORDS*APB_DATA_W-1:0] csr_stash_counter_words;
+  reg [BANK_WORDS*APB_DATA_W-1:0] csr_way_enable_words;
+  reg [CE_WORDS*APB_DATA_W-1:0] csr_ce_words;
   integer part;
   integer bank;
   integer kind;
   integer way;
   always @(*) begin
-    csr_rdata_next = {APB_DATA_W{1'b0}};
-    if (csr_sel_id) csr_rdata_next = LT_ID_VALUE;
-    if (csr_sel_version) csr_rdata_next = LT_VERSION_VALUE;
-    if (csr_sel_config) begin
-      csr_rdata_next[CONFIG_CORES_LSB+:CONFIG_CORES_W] = NUM_CORES[CONFIG_CORES_W-1:0];
-      csr_rdata_next[CONFIG_WAYS_LSB+:CONFIG_WAYS_W] = NUM_WAYS[CONFIG_WAYS_W-1:0];
-      csr_rdata_next[CONFIG_BANKS_LSB+:CONFIG_BANKS_W] = NUM_BANKS[CONFIG_BANKS_W-1:0];
-      csr_rdata_next[CONFIG_SETS_LOG2_LSB+:CONFIG_SETS_LOG2_W] = SET_W[CONFIG_SETS_LOG2_W-1:0];
-      csr_rdata_next[CONFIG_MSHRS_LSB+:CONFIG_MSHRS_W] = MSHRS_PER_BANK[CONFIG_MSHRS_W-1:0];
-      csr_rdata_next[CONFIG_PA_WIDTH_LSB+:CONFIG_PA_WIDTH_W] = PA_WIDTH[CONFIG_PA_WIDTH_W-1:0];
-    end
-    if (csr_sel_ctrl) begin
-      csr_rdata_next[CTRL_PART_EN] = csr_part_en_q;
-      csr_rdata_next[CTRL_UMON_EN] = csr_umon_en_q;
-    end
-    // A read completes only after the init sweep, so INIT_DONE reads 1 even for a read that waited
-    // through the sweep and was captured in its last cycle.
-    if (csr_sel_status) begin
-      csr_rdata_next[STATUS_INIT_DONE]  = 1'b1;
-      csr_rdata_next[STATUS_FCOH_REQ]   = fab_coh_req;
-      csr_rdata_next[STATUS_FCOH_ACK]   = fab_coh_ack;
-      csr_rdata_next[STATUS_MAINT_BUSY] = mnt_busy;
-      csr_rdata_next[STATUS_PART_BUSY]  = part_busy;
-    end
-    if (csr_sel_irq_status) csr_rdata_next[IRQ_W-1:0] = csr_irq_status_q;
-    if (csr_sel_irq_enable) csr_rdata_next[IRQ_W-1:0] = csr_irq_enable_q;
-    if (csr_sel_prot_status) csr_rdata_next[PROT_ERR_W-1:0] = csr_prot_status_q;
-    if (csr_sel_prot_info) begin
-      csr_rdata_next[PROT_INFO_ID_LSB+:PROT_INFO_ID_W] = csr_prot_id_q;
-      csr_rdata_next[PROT_INFO_CORE_LSB+:PROT_INFO_CORE_W] = csr_prot_core_q;
-      csr_rdata_next[PROT_INFO_CAUSE_LSB+:PROT_INFO_CAUSE_W] = csr_prot_cause_q;
-      csr_rdata_next[PROT_INFO_VALID_BIT] = csr_prot_valid_q;
-    end
-    if (csr_sel_epoch) csr_rdata_next = csr_epoch_q;
-    if (csr_sel_part_status) begin
-      csr_rdata_next[PART_STATUS_FALLBACK_LSB+:NUM_CORES] = part_fallback;
-      csr_rdata_next[PART_STATUS_EPOCHS_LSB+:PART_STATUS_EPOCHS_W] = part_epochs;
-    end
-    if (csr_sel_umon_drops) csr_rdata_next = umon_drops;
-    if (csr_sel_scrub) begin
-      csr_rdata_next[SCRUB_EN_BIT] = csr_scrub_en_q;
-      csr_rdata_next[SCRUB_INTERVAL_LSB+:SCRUB_INTERVAL_W] = csr_scrub_interval_q;
-    end
-    if (csr_sel_threshold) csr_rdata_next[CE_THRESHOLD_LSB+:CE_THRESHOLD_W] = csr_ce_threshold_q;
-    if (csr_sel_errlog_status) begin
-      csr_rdata_next[ERRLOG_COUNT_LSB+:ERRLOG_COUNT_W] = ras_errlog_count;
-      csr_rdata_next[ERRLOG_OVERFLOW_BIT] = ras_errlog_overflow;
-    end
-    if (csr_sel_errlog_data0) csr_rdata_next = ras_errlog_data0;
-    if (csr_sel_errlog_data1) csr_rdata_next = ras_errlog_data1;
-    if (csr_sel_maint_cmd) begin
-      csr_rdata_next[MAINT_OP_LSB+:MAINT_OP_W] = csr_maint_op_q;
-      csr_rdata_next[MAINT_PART_LSB+:MAINT_PART_W] = csr_maint_part_q;
-    end
-    if (csr_sel_maint_lo) csr_rdata_next = csr_maint_addr_lo_q;
-    if (csr_sel_maint_hi) csr_rdata_next[MAINT_ADDR_HI_W-1:0] = csr_maint_addr_hi_q;
-    if (csr_sel_maint_setway) begin
-      csr_rdata_next[MAINT_SET_LSB+:MAINT_SET_W]   = csr_maint_set_q;
-      csr_rdata_next[MAINT_WAY_LSB+:MAINT_WAY_W]   = csr_maint_way_q;
-      csr_rdata_next[MAINT_BANK_LSB+:MAINT_BANK_W] = csr_maint_bank_q;
-    end
-    if (csr_sel_maint_status) begin
-      csr_rdata_next[MAINT_STATUS_BUSY_BIT] = mnt_busy;
-      csr_rdata_next[MAINT_STATUS_DONE_BIT] = mnt_done;
-      csr_rdata_next[MAINT_STATUS_REJECTED_BIT] = mnt_rejected;
-      csr_rdata_next[MAINT_STATUS_WRITEBACKS_LSB+:MAINT_STATUS_WRITEBACKS_W] = mnt_writebacks;
-    end
-    if (csr_sel_counter_ctrl) csr_rdata_next[COUNTER_FREEZE_BIT] = csr_counter_freeze_q;
-    if (csr_sel_stash_ctrl) csr_rdata_next[STASH_ENABLE_LSB+:NUM_CORES] = csr_stash_enable_q;
-
-    // Per-core and per-partition registers
+    csr_core_part_words = {INDEX_WORDS * APB_DATA_W{1'b0}};
+    csr_override_words = {INDEX_WORDS * APB_DATA_W{1'b0}};
+    csr_floor_words = {INDEX_WORDS * APB_DATA_W{1'b0}};
+    csr_eff_mask_words = {TABLE_WORDS * APB_DATA_W{1'b0}};
+    csr_counter_words = {TABLE_WORDS * APB_DATA_W{1'b0}};
+    csr_stash_counter_words = {TABLE_WORDS * APB_DATA_W{1'b0}};
+    csr_way_enable_words = {BANK_WORDS * APB_DATA_W{1'b0}};
+    csr_ce_words = {CE_WORDS * APB_DATA_W{1'b0}};
     for (part = 0; part < NUM_CORES; part = part + 1) begin
-      if (csr_index == part[INDEX_REG_W-1:0]) begin
-        if (csr_sel_core_part)
-          csr_rdata_next[CORE_PART_LSB+:PART_W] = csr_core_part_q[part*PART_W+:PART_W];
-        if (csr_sel_override) begin
-          csr_rdata_next[OVERRIDE_MASK_LSB+:NUM_WAYS] = csr_override_mask_q[part*NUM_WAYS+:NUM_WAYS];
-          csr_rdata_next[OVERRIDE_EN_BIT] = csr_override_en_q[part];
-        end
-        if (csr_sel_floor) csr_rdata_next[FLOOR_LSB+:FLOOR_W] = csr_floor_q[part*FLOOR_W+:FLOOR_W];
-        for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-          if (csr_sel_eff_mask && (csr_mask_bank == bank[BANK_REG_W-1:0]))
-            csr_rdata_next[WAY_MASK_LSB+:NUM_WAYS] =
-                part_eff_mask[(bank*NUM_CORES+part)*NUM_WAYS+:NUM_WAYS];
-        end
+      csr_core_part_words[part*APB_DATA_W+CORE_PART_LSB+:PART_W] = csr_core_part_q[part*PART_W+:PART_W];
+      csr_override_words[part*APB_DATA_W+OVERRIDE_MASK_LSB+:NUM_WAYS] =
+          csr_override_mask_q[part*NUM_WAYS+:NUM_WAYS];
+      csr_override_words[part*APB_DATA_W+OVERRIDE_EN_BIT] = csr_override_en_q[part];
+      csr_floor_words[part*APB_DATA_W+FLOOR_LSB+:FLOOR_W] = csr_floor_q[part*FLOOR_W+:FLOOR_W];
+      for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+        csr_eff_mask_words[(bank*INDEX_WORDS+part)*APB_DATA_W+WAY_MASK_LSB+:NUM_WAYS] =
+            part_eff_mask[(bank*NUM_CORES+part)*NUM_WAYS+:NUM_WAYS];
       end
       for (kind = 0; kind < PART_CNT_KINDS; kind = kind + 1) begin
-        if (csr_sel_counter && (csr_counter_part == part[INDEX_REG_W-1:0])
-            && (csr_counter_kind == kind[1:0]))
-          csr_rdata_next = cnt_value[(part*PART_CNT_KINDS+kind)*PART_CNT_W+:PART_CNT_W];
+        csr_counter_words[(part*4+kind)*APB_DATA_W+:APB_DATA_W] =
+            cnt_value[(part*PART_CNT_KINDS+kind)*PART_CNT_W+:PART_CNT_W];
       end
       for (kind = 0; kind < STASH_CNT_KINDS; kind = kind + 1) begin
-        if (csr_sel_stash_counter && (csr_counter_part == part[INDEX_REG_W-1:0])
-            && (csr_counter_kind == kind[1:0]))
-          csr_rdata_next = cnt_stash_value[(part*STASH_CNT_KINDS+kind)*PART_CNT_W+:PART_CNT_W];
+        csr_stash_counter_words[(part*4+kind)*APB_DATA_W+:APB_DATA_W] =
+            cnt_stash_value[(part*STASH_CNT_KINDS+kind)*PART_CNT_W+:PART_CNT_W];
       end
     end
-
-    // Per-bank registers
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-      if (csr_sel_way_enable && (csr_enable_bank == bank[BANK_REG_W-1:0]))
-        csr_rdata_next[WAY_MASK_LSB+:NUM_WAYS] = mnt_way_enable[bank*NUM_WAYS+:NUM_WAYS];
+      csr_way_enable_words[bank*APB_DATA_W+WAY_MASK_LSB+:NUM_WAYS] =
+          mnt_way_enable[bank*NUM_WAYS+:NUM_WAYS];
       for (way = 0; way < NUM_WAYS; way = way + 1) begin
-        if (csr_sel_ce_count && (csr_ce_bank == bank[BANK_REG_W-1:0])
-            && (csr_ce_group == way[CE_GROUP_W+1:2]))
-          csr_rdata_next[(way%CE_COUNTS_PER_REG)*CE_COUNT_W+:CE_COUNT_W] =
-              ras_ce_count[(bank*NUM_WAYS+way)*CE_COUNT_W+:CE_COUNT_W];
+        csr_ce_words[(bank*(1<<CE_GROUP_W)+way/CE_COUNTS_PER_REG)*APB_DATA_W
+            +(way%CE_COUNTS_PER_REG)*CE_COUNT_W+:CE_COUNT_W] =
+            ras_ce_count[(bank*NUM_WAYS+way)*CE_COUNT_W+:CE_COUNT_W];
       end
     end
+  end
+
+  // Index the tables by address bits
+  wire [4:0] csr_table_index = csr_addr[6:2];
+  wire [CE_GROUP_W+BANK_REG_W-1:0] csr_ce_index = {csr_ce_bank, csr_ce_group};
+  wire [APB_DATA_W-1:0] csr_core_part_word = csr_core_part_words[csr_index*APB_DATA_W+:APB_DATA_W];
+  wire [APB_DATA_W-1:0] csr_override_word = csr_override_words[csr_index*APB_DATA_W+:APB_DATA_W];
+  wire [APB_DATA_W-1:0] csr_floor_word = csr_floor_words[csr_index*APB_DATA_W+:APB_DATA_W];
+  wire [APB_DATA_W-1:0] csr_eff_mask_word = csr_eff_mask_words[csr_table_index*APB_DATA_W+:APB_DATA_W];
+  wire [APB_DATA_W-1:0] csr_counter_word = csr_counter_words[csr_table_index*APB_DATA_W+:APB_DATA_W];
+  wire [APB_DATA_W-1:0] csr_stash_counter_word =
+      csr_stash_counter_words[csr_table_index*APB_DATA_W+:APB_DATA_W];
+  wire [APB_DATA_W-1:0] csr_way_enable_word =
+      csr_way_enable_words[csr_enable_bank*APB_DATA_W+:APB_DATA_W];
+  wire [APB_DATA_W-1:0] csr_ce_word = csr_ce_words[csr_ce_index*APB_DATA_W+:APB_DATA_W];
+
+  // OR the selected words
+  reg [APB_DATA_W-1:0] csr_rdata_next;
+  wire csr_slverr_next = !csr_aligned || !csr_mapped;
+  always @(*) begin
+    csr_rdata_next = {APB_DATA_W{1'b0}};
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_id, LT_ID_VALUE);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_version, LT_VERSION_VALUE);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_config, csr_config_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_ctrl, csr_ctrl_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_status, csr_status_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_irq_status, csr_irq_status_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_irq_enable, csr_irq_enable_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_prot_status, csr_prot_status_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_prot_info, csr_prot_info_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_epoch, csr_epoch_q);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_part_status, csr_part_status_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_umon_drops, umon_drops);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_scrub, csr_scrub_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_threshold, csr_threshold_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_errlog_status, csr_errlog_status_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_errlog_data0, ras_errlog_data0);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_errlog_data1, ras_errlog_data1);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_maint_cmd, csr_maint_cmd_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_maint_lo, csr_maint_addr_lo_q);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_maint_hi, csr_maint_hi_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_maint_setway, csr_maint_setway_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_maint_status, csr_maint_status_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_counter_ctrl, csr_counter_ctrl_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_stash_ctrl, csr_stash_ctrl_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_core_part, csr_core_part_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_override, csr_override_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_floor, csr_floor_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_eff_mask, csr_eff_mask_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_counter, csr_counter_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_stash_counter, csr_stash_counter_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_way_enable, csr_way_enable_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_ce_count, csr_ce_word);
   end
 
   // Capture the read while the slave is selected
