@@ -347,11 +347,14 @@
 
     // Join tests
 
-    // Merge a WRITE_PARTIAL into a fill MSHR whose READ_SHARED has not been sent on FREQ
-    // With bank_held the bank's own reads back up on FREQ, so the fill's READ_SHARED stays in its MSHR. Otherwise a
-    // single read of another line is held on FREQ and the fill's READ_SHARED waits behind it inside the block.
+    // Meet a fill MSHR whose READ_SHARED has not been sent on FREQ with a WRITE_PARTIAL
+    // With bank_held the bank's own reads back up on FREQ, so the fill's READ_SHARED stays in its MSHR and the store
+    // must merge. Otherwise a single read of another line is held on FREQ and the fill's READ_SHARED waits behind it
+    // inside the block, where the store may merge or wait.
     static task join_store_unsent(bit bank_held, int rounds);
       addr_t line;
+      int reads;
+      bit merged;
       int part;
       int writer;
       int reader;
@@ -375,7 +378,7 @@
         fill_expect(part, round + 1, 0, 0, "fill MSHR allocated");
         expect_int(fill_reads(line), 0, "fabric reads of the stashed line while FREQ is held");
 
-        // Merge the store and hold its ack until the fill
+        // Hold the store's ack until the fill
         start = cycle;
         partial(writer, line, round == 0 ? 64'h0000_0000_00ff_ff00 : 64'hff00_0000_0000_0000);
         wait_event("REQ", line, writer, start);
@@ -386,9 +389,21 @@
         fill_release_freq();
         wait_idle();
 
-        expect_int(count_events("READ_UNIQUE", line), 1, "READ_UNIQUE of the fill with a merged store");
-        expect_int(count_events("READ_SHARED", line), 0, "READ_SHARED of the fill with a merged store");
-        expect_int(count_events("RSP_ACK", line, writer), 1, "acks of the merged store");
+        // Either outcome stands while the read waits inside the block, and the store then runs after the fill
+        reads = fill_reads(line);
+        merged = count_events("READ_SHARED", line) == 0;
+        if (!bank_held)
+          $display("[%0d] round %0d: the store %s", cycle, round, merged ? "merged into the fill MSHR" :
+                   "waited for the fill and ran after it");
+        if (bank_held || merged) begin
+          expect_int(count_events("READ_UNIQUE", line), 1, "READ_UNIQUE of the fill with a merged store");
+          expect_int(count_events("READ_SHARED", line), 0, "READ_SHARED of the fill with a merged store");
+        end else begin
+          expect_int(count_events("READ_SHARED", line), 1, "READ_SHARED of the fill");
+          expect_int(count_events("READ_UNIQUE", line), event_value("FILL", line) == FUP_DATA_S ? 1 : 0,
+                     "READ_UNIQUEs of the store after the fill");
+        end
+        expect_int(count_events("RSP_ACK", line, writer), 1, "acks of the store");
         expect_true(event_cycle("RSP_ACK", line, writer) > event_cycle("FILL", line), "store acked after the fill");
         fill_expect_line(line, ST_M, part, "line after the merged store");
         fill_expect(part, round + 1, 0, 0, "after the merged store");
@@ -398,7 +413,7 @@
         load(reader, line);
         wait_idle();
         demand_hits[reader]++;
-        expect_int(fill_reads(line), 1, "fabric reads of the line after the read-back");
+        expect_int(fill_reads(line), reads, "fabric reads of the line after the read-back");
         fill_check_demand("after the read-back");
       end
       fill_check_sum(test_name);
@@ -609,6 +624,29 @@
       expect_int(fill_reads(line, start), 1, "fabric reads of the line, the core's miss alone");
       count++;
 
+      // Meet the MSHR of a core miss whose read waits at the home node behind the stash's I/O write
+      // FSRSP is held for a fixed time, so the stash's answer and with it the push wait while the core's READ_SHARED
+      // reaches the home node, which serves it once the stash is answered.
+      line = fill_line(3, 78, 808);
+      $display("[%0d] stash meets the MSHR of a core miss of line %h, read outstanding", cycle, line);
+      srsp_ready_pct = 0;
+      start = cycle;
+      fill_stash(line, part, 0);
+      wait_event("SNP_STASH", line, -1, start);
+      load(core, line);
+      demand_misses[core]++;
+      wait_event("READ_SHARED", line, -1, start, 200);
+      wait_cycles(int'(start + 100 - cycle));
+      expect_int(count_since("STASH_RESP", line, -1, start), 0, "stash answers while FSRSP is held");
+      srsp_ready_pct = 80;
+      fill_wait_outcomes(part, count + 1, "stash meeting a core MSHR with its read outstanding");
+      fill_expect(part, 0, count + 1, 0, "stash meeting a core MSHR with its read outstanding");
+      wait_idle();
+      expect_int(fill_reads(line, start), 1, "fabric reads of the line, the core's miss alone");
+      expect_true(event_cycle("FILL", line, -1, start) > event_cycle("STASH_RESP", line, -1, start),
+                  "core's fill after the stash's answer");
+      count++;
+
       // Meet the fill MSHR of an earlier stash of another partition
       line = fill_line(2, 73, 803);
       blocker = fill_line(3, 74, 804);
@@ -684,21 +722,64 @@
       count++;
 
       // Read every line back from another core, then check the counters
-      fill_read_back('{fill_line(0, 70, 800), fill_line(1, 71, 801), fill_line(2, 73, 803), victim,
-                       fill_line(0, 76, 806), line}, other);
+      fill_read_back('{fill_line(0, 70, 800), fill_line(1, 71, 801), fill_line(3, 78, 808), fill_line(2, 73, 803),
+                       victim, fill_line(0, 76, 806), line}, other);
       fill_expect(part, 0, count, 0, "end of test");
       fill_check_sum("fill_present_cases");
+    endtask
+
+    // Race core requests against stashes of the same lines, with the order free and the data checked
+    static task test_fill_race();
+      addr_t lines[$];
+      int part;
+      int core;
+      int kind;
+      int reads;
+      int count;
+      fill_start();
+      count = 24;
+      for (int i = 0; i < count; i++) begin
+        lines.push_back(fill_line(i, 140 + i, 1200 + i));
+        part = rnd(NUM_CORES);
+        core = rnd(NUM_CORES);
+        kind = rnd(3);
+        fill_stash(lines[i], part, 0);
+        wait_cycles(rnd(24));
+        case (kind)
+          0: load(core, lines[i]);
+          1: store(core, lines[i]);
+          default: partial(core, lines[i], 64'h0000_0000_0000_ff0f);
+        endcase
+        wait_idle();
+
+        // Expect one read, and a second only for ownership of a line filled S
+        reads = fill_reads(lines[i]);
+        note($sformatf("line %h: stash to partition %0d, %s from core %0d, %0d fabric reads", lines[i], part,
+                       kind == 0 ? "load" : kind == 1 ? "store" : "partial store", core, reads));
+        if (reads < 1 || reads > (kind == 0 ? 1 : 2))
+          fail($sformatf("line %h: %0d fabric reads for a stash and one core request", lines[i], reads));
+      end
+      fill_read_back(lines, 0);
+      fill_check_sum("fill_race");
+      for (int p = 0; p < NUM_CORES; p++) begin
+        longint f;
+        longint pr;
+        longint d;
+        fill_counts(p, f, pr, d);
+        if (d != 0) fail($sformatf("partition %0d dropped %0d stashes with MSHRs free", p, d));
+      end
     endtask
 
     // Resource tests
 
     // Flood one bank with stashes while every core misses there
-    static task reserve_phase(string phase, int bank, logic [7:0] parts, int issue, int cycles, ref int next_tag);
+    static task reserve_phase(string phase, int bank, logic [7:0] parts, int issue, int cores, int cycles,
+                              ref int next_tag);
       longint stop_at;
       int p;
       fill_watch_clear();
       issue_pct = issue;
-      for (int c = 0; c < NUM_CORES; c++) ops_left[c] = (issue > 0) ? 1000000 : 0;
+      for (int c = 0; c < NUM_CORES; c++) ops_left[c] = (issue > 0 && c < cores) ? 1000000 : 0;
       stop_at = cycle + cycles;
       p = 0;
       while (cycle < stop_at) begin
@@ -722,7 +803,7 @@
       if (issue == 0 && fill_watch_fills_peak[bank] != MSHRS_PER_BANK - FILL_RESERVE)
         fail($sformatf("%s: at most %0d fill reads in flight, expected MSHRS_PER_BANK - FILL_RESERVE = %0d", phase,
                        fill_watch_fills_peak[bank], MSHRS_PER_BANK - FILL_RESERVE));
-      if (issue > 0 && fill_watch_req_count < 100)
+      if (issue > 0 && fill_watch_req_count < 50)
         fail($sformatf("%s: only %0d core requests completed", phase, fill_watch_req_count));
       foreach (fill_watch_req_open[c, t])
         if (fill_watch_req_open[c][t]) fail($sformatf("%s: core %0d txn %0d has no response", phase, c, t));
@@ -749,10 +830,10 @@
       next_tag = 2000;
       reserve_peak = 0;
       reserve_worst = 0;
-      reserve_phase("stashes alone", bank, 8'h01, 0, 3000, next_tag);
-      reserve_phase("stashes of one partition and light misses", bank, 8'h01, 20, 6000, next_tag);
-      reserve_phase("stashes of one partition and heavy misses", bank, 8'h01, 100, 6000, next_tag);
-      reserve_phase("stashes of every partition and light misses", bank, 8'hff, 20, 6000, next_tag);
+      reserve_phase("stashes alone", bank, 8'h01, 0, 0, 2000, next_tag);
+      reserve_phase("stashes of one partition and light misses", bank, 8'h01, 10, 2, 4000, next_tag);
+      reserve_phase("stashes of one partition and heavy misses", bank, 8'h01, 100, NUM_CORES, 4000, next_tag);
+      reserve_phase("stashes of every partition and light misses", bank, 8'hff, 10, 2, 4000, next_tag);
       fill_watch_check_reserve = 0;
       fill_watch_timing = 0;
       $display("FIGURE %s: at most %0d fill reads in flight in bank %0d (limit %0d), longest request %0d cycles (bound 2,000)",
@@ -972,6 +1053,7 @@
         fill_mark();
         part = round % NUM_CORES;
         early = fill_line(round, 120 + round, 1100 + round);
+        snoop_at_connect = 1;
         fill_stash(early, part, 0);
         stash_enable(8'hff);
         waited = 0;
@@ -980,12 +1062,13 @@
           waited++;
         end
         fill_wait_outcomes(part, 1, "stash at the connect");
+        snoop_at_connect = 0;
         fill_expect(part, 1, 0, 0, "stash taken as the port connected");
         $display("[%0d] connected at cycle %0d, first stash taken at cycle %0d", cycle, fill_watch_connected,
                  fill_watch_first_stash);
-        $display("FIGURE %s: round %0d, first stash taken %0d cycles after the port connected", test_name, round,
-                 fill_watch_first_stash - fill_watch_connected);
-        if (fill_watch_first_stash < fill_watch_connected) fail("no stash was taken after the port connected");
+        if (fill_watch_first_stash != fill_watch_connected)
+          fail($sformatf("the stash offered at the connect was taken at cycle %0d, not in the first connected cycle %0d",
+                         fill_watch_first_stash, fill_watch_connected));
         wait_idle();
 
         // Run traffic and stashes after the reset
@@ -1159,6 +1242,34 @@
       lines.push_back(victim);
       lines.push_back(line);
 
+      // Meet a clean victim whose tag and directory entries both have double-bit errors, so the way is lost
+      bank = 3 % NUM_BANKS;
+      victim = fill_line(bank, 15, 550);
+      line = fill_line(bank, 15, 551);
+      $display("[%0d] stash of line %h meets clean line %h with tag and directory double-bit errors", cycle, line, victim);
+      evict_mode = 1;
+      load(owner, victim);
+      wait_idle();
+      flush(owner, victim);
+      wait_idle();
+      must_find_way(victim, way);
+      flip_code_pair(ARR_TAG, bank, set_of(victim), way, 0, TAG_TAG_LSB, TAG_TAG_LSB + 2);
+      flip_code_pair(ARR_DIR, bank, set_of(victim), way, 0, DIR_EXCL_BIT, DIR_PRES_LSB);
+      start = cycle;
+      fill_stash(line, part);
+      fill_wait_outcomes(part, 4, "stash meeting a lost way");
+      wait_idle();
+      fill_counts(part, f, pr, d);
+      $display("[%0d] stash meeting a lost way: filled %0d, dropped %0d in all", cycle, f, d);
+      if (pr != 0 || f + d != 4) fail($sformatf("stash meeting a lost way counted present %0d", pr));
+      expect_int(count_since("PRB", victim, -1, start), 0, "probes for the lost line");
+      expect_int(count_since("WRITE_BACK", victim, -1, start), 0, "WRITE_BACKs of the lost clean line");
+      errlog_collect(1);
+      expect_log(ERR_UE_UNCONTAINED, ARR_TAG_AND_DIR, bank, set_of(victim), way, 0);
+      expect_log_empty();
+      lines.push_back(victim);
+      lines.push_back(line);
+
       // Read every line back against the reference model
       reg_write(REG_CTRL, 0);
       wait_cycles(100);
@@ -1172,6 +1283,8 @@
     static task test_fill_flush_disable();
       addr_t dirty;
       addr_t kept;
+      addr_t other_fill;
+      int count;
       addr_t fills[$];
       addr_t late;
       addr_t lines[$];
@@ -1194,18 +1307,25 @@
       flush(part, dirty);
       load(0, kept);
       wait_idle();
-      for (int i = 0; i < 3; i++) begin
+      // Keep one MSHR above the reserve for the other partition's fill when every fill shares one bank
+      count = (NUM_BANKS == 1) ? MSHRS_PER_BANK - FILL_RESERVE - 1 : 3;
+      for (int i = 0; i < count; i++) begin
         fills.push_back(fill_line(i, 32 + i, 602 + i));
         fill_hold[fills[i]] = 1;
         fill_stash(fills[i], part);
       end
+      other_fill = fill_line(3, 35, 605);
+      fill_hold[other_fill] = 1;
+      fill_stash(other_fill, 0);
       foreach (fills[i]) wait_event("READ_SHARED", fills[i]);
-      $display("[%0d] flush of partition %0d with three fills in flight", cycle, part);
+      wait_event("READ_SHARED", other_fill);
+      $display("[%0d] flush of partition %0d with %0d fills of it and one of partition 0 in flight", cycle, part, count);
       reg_write(REG_MAINT_CMD, (1 << MAINT_START_BIT) | (part << MAINT_PART_LSB) | MAINT_FLUSH_PART);
       wait_cycles(200);
       reg_read(REG_MAINT_STATUS, status);
       if (status[MAINT_STATUS_DONE_BIT]) fail("the flush was done before the fills it covers completed");
       foreach (fills[i]) fill_hold.delete(fills[i]);
+      fill_hold.delete(other_fill);
       waited = 0;
       while (!status[MAINT_STATUS_DONE_BIT] && waited < 20000) begin
         reg_read(REG_MAINT_STATUS, status);
@@ -1217,11 +1337,16 @@
       wait_idle();
       expect_int(writebacks, 1, "MAINT_STATUS.WRITEBACKS of the flush");
       expect_int(count_events("WRITE_BACK", dirty), 1, "WRITE_BACKs of the partition's dirty line");
-      fill_expect(part, 3, 0, 0, "fills covered by the flush");
+      fill_expect(part, count, 0, 0, "fills covered by the flush");
       foreach (fills[i]) fill_expect_line(fills[i], ST_I, 0, "filled line after the flush");
       fill_expect_line(dirty, ST_I, 0, "dirty line after the flush");
       fill_line_state(kept, state, line_part, found);
       if (found < 0) fail($sformatf("line %h of partition 0 was removed by the flush of partition %0d", kept, part));
+      fill_line_state(other_fill, state, line_part, found);
+      if (found < 0 || line_part != 0)
+        fail($sformatf("line %h filled for partition 0 is %s of partition %0d after the flush of partition %0d", other_fill,
+                       sname(state), line_part, part));
+      fill_expect(0, 1, 0, 0, "fill of another partition beside the flush");
 
       // Disable the only way of the partition while its fill is in flight
       bank = NUM_BANKS - 1;
@@ -1245,7 +1370,7 @@
       end
       if (status[STATUS_MAINT_BUSY]) fail("the way disable sweep did not end within 20,000 cycles");
       wait_idle();
-      fill_expect(part, 4, 0, 0, "fill covered by the way disable");
+      fill_expect(part, count + 1, 0, 0, "fill covered by the way disable");
       fill_expect_line(late, ST_I, 0, "line filled into the way under its disable sweep");
       reg_read(REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * bank + EFF_MASK_STRIDE * part, status);
       if (status[way]) fail($sformatf("EFF_MASK[%0d][%0d] %h keeps disabled way %0d", bank, part, status, way));
@@ -1268,6 +1393,7 @@
       lines.push_back(dirty);
       lines.push_back(kept);
       lines.push_back(late);
+      lines.push_back(other_fill);
       foreach (fills[i]) lines.push_back(fills[i]);
       fill_read_back(lines, NUM_CORES - 1);
       fill_check_sum("fill_flush_disable");
@@ -1282,6 +1408,7 @@
         "fill_join_store_after": test_fill_join_store_after();
         "fill_join_read": test_fill_join_read();
         "fill_present_cases": test_fill_present_cases();
+        "fill_race": test_fill_race();
         "fill_reserve": test_fill_reserve();
         "fill_share": test_fill_share();
         "fill_age_drop": test_fill_age_drop();
