@@ -478,6 +478,13 @@ reads them back.
      - from lt_csr_counters
      - ``PART_CNT_KINDS`` counters of ``PART_CNT_W`` bits per partition,
        counter *k* of partition *p* at ``[(p*4+k)*32 +: 32]``
+   * - ``cnt_stash_value``
+     - from lt_csr_counters
+     - ``STASH_CNT_KINDS`` stash counters of ``PART_CNT_W`` bits per
+       partition, counter *k* of partition *p* at ``[(p*3+k)*32 +: 32]``
+   * - ``csr_stash_enable``
+     - lt_fabric
+     - ``STASH_CTRL.ENABLE``, one bit per partition
    * - ``csr_scrub_en``, ``csr_scrub_interval``, ``csr_ce_threshold``
      - lt_ras
      - ``SCRUB_CTRL`` and ``CE_THRESHOLD``
@@ -939,9 +946,11 @@ therefore rely on this bound, which the fabric checker asserts:
    ``fab_srsp_ready`` is high, counted from the cycle after its acceptance.
    That is 49 cycles with four banks, 31 with two and 22 with one.
 
-The four cycles beyond the queue cover the two cycles after the connection in
-which the FSRSP register does not load yet, an empty response register that
-takes the answer first, and the cycle in which the entry is freed.
+With four banks at most 45 transfers go ahead of the stash's answer (the
+answers and the COMP_ACKs before each of them and before the stash's own).
+The four further cycles cover the transfer of the stash's own answer, the two
+cycles after the connection in which the FSRSP register does not load yet,
+and one cycle in which an empty response register takes the answer first.
 
 Stash counters and protocol errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

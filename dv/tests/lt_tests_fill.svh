@@ -728,6 +728,48 @@
       fill_check_sum("fill_present_cases");
     endtask
 
+    // Race core requests against stashes of the same lines, with the order free and the data checked
+    static task test_fill_race();
+      addr_t lines[$];
+      int part;
+      int core;
+      int kind;
+      int reads;
+      int count;
+      fill_start();
+      count = 24;
+      for (int i = 0; i < count; i++) begin
+        lines.push_back(fill_line(i, 140 + i, 1200 + i));
+        part = rnd(NUM_CORES);
+        core = rnd(NUM_CORES);
+        kind = rnd(3);
+        fill_stash(lines[i], part, 0);
+        wait_cycles(rnd(24));
+        case (kind)
+          0: load(core, lines[i]);
+          1: store(core, lines[i]);
+          default: partial(core, lines[i], 64'h0000_0000_0000_ff0f);
+        endcase
+        wait_idle();
+
+        // Expect one read, and a second only for ownership of a line filled S
+        reads = fill_reads(lines[i]);
+        note($sformatf("line %h: stash to partition %0d, %s from core %0d, %0d fabric reads", lines[i], part,
+                       kind == 0 ? "load" : kind == 1 ? "store" : "partial store", core, reads));
+        if (reads < 1 || reads > (kind == 0 ? 1 : 2))
+          fail($sformatf("line %h: %0d fabric reads for a stash and one core request", lines[i], reads));
+      end
+      fill_read_back(lines, 0);
+      fill_check_sum("fill_race");
+      for (int p = 0; p < NUM_CORES; p++) begin
+        longint f;
+        longint pr;
+        longint d;
+        fill_counts(p, f, pr, d);
+        if (d != 0) fail($sformatf("partition %0d dropped %0d stashes with MSHRs free", p, d));
+      end
+    endtask
+
     // Resource tests
 
     // Flood one bank with stashes while every core misses there
@@ -1011,6 +1053,7 @@
         fill_mark();
         part = round % NUM_CORES;
         early = fill_line(round, 120 + round, 1100 + round);
+        snoop_at_connect = 1;
         fill_stash(early, part, 0);
         stash_enable(8'hff);
         waited = 0;
@@ -1019,12 +1062,13 @@
           waited++;
         end
         fill_wait_outcomes(part, 1, "stash at the connect");
+        snoop_at_connect = 0;
         fill_expect(part, 1, 0, 0, "stash taken as the port connected");
         $display("[%0d] connected at cycle %0d, first stash taken at cycle %0d", cycle, fill_watch_connected,
                  fill_watch_first_stash);
-        $display("FIGURE %s: round %0d, first stash taken %0d cycles after the port connected", test_name, round,
-                 fill_watch_first_stash - fill_watch_connected);
-        if (fill_watch_first_stash < fill_watch_connected) fail("no stash was taken after the port connected");
+        if (fill_watch_first_stash != fill_watch_connected)
+          fail($sformatf("the stash offered at the connect was taken at cycle %0d, not in the first connected cycle %0d",
+                         fill_watch_first_stash, fill_watch_connected));
         wait_idle();
 
         // Run traffic and stashes after the reset
@@ -1239,6 +1283,8 @@
     static task test_fill_flush_disable();
       addr_t dirty;
       addr_t kept;
+      addr_t other_fill;
+      int count;
       addr_t fills[$];
       addr_t late;
       addr_t lines[$];
@@ -1261,18 +1307,25 @@
       flush(part, dirty);
       load(0, kept);
       wait_idle();
-      for (int i = 0; i < 3; i++) begin
+      // Keep one MSHR above the reserve for the other partition's fill when every fill shares one bank
+      count = (NUM_BANKS == 1) ? MSHRS_PER_BANK - FILL_RESERVE - 1 : 3;
+      for (int i = 0; i < count; i++) begin
         fills.push_back(fill_line(i, 32 + i, 602 + i));
         fill_hold[fills[i]] = 1;
         fill_stash(fills[i], part);
       end
+      other_fill = fill_line(3, 35, 605);
+      fill_hold[other_fill] = 1;
+      fill_stash(other_fill, 0);
       foreach (fills[i]) wait_event("READ_SHARED", fills[i]);
-      $display("[%0d] flush of partition %0d with three fills in flight", cycle, part);
+      wait_event("READ_SHARED", other_fill);
+      $display("[%0d] flush of partition %0d with %0d fills of it and one of partition 0 in flight", cycle, part, count);
       reg_write(REG_MAINT_CMD, (1 << MAINT_START_BIT) | (part << MAINT_PART_LSB) | MAINT_FLUSH_PART);
       wait_cycles(200);
       reg_read(REG_MAINT_STATUS, status);
       if (status[MAINT_STATUS_DONE_BIT]) fail("the flush was done before the fills it covers completed");
       foreach (fills[i]) fill_hold.delete(fills[i]);
+      fill_hold.delete(other_fill);
       waited = 0;
       while (!status[MAINT_STATUS_DONE_BIT] && waited < 20000) begin
         reg_read(REG_MAINT_STATUS, status);
@@ -1284,11 +1337,16 @@
       wait_idle();
       expect_int(writebacks, 1, "MAINT_STATUS.WRITEBACKS of the flush");
       expect_int(count_events("WRITE_BACK", dirty), 1, "WRITE_BACKs of the partition's dirty line");
-      fill_expect(part, 3, 0, 0, "fills covered by the flush");
+      fill_expect(part, count, 0, 0, "fills covered by the flush");
       foreach (fills[i]) fill_expect_line(fills[i], ST_I, 0, "filled line after the flush");
       fill_expect_line(dirty, ST_I, 0, "dirty line after the flush");
       fill_line_state(kept, state, line_part, found);
       if (found < 0) fail($sformatf("line %h of partition 0 was removed by the flush of partition %0d", kept, part));
+      fill_line_state(other_fill, state, line_part, found);
+      if (found < 0 || line_part != 0)
+        fail($sformatf("line %h filled for partition 0 is %s of partition %0d after the flush of partition %0d", other_fill,
+                       sname(state), line_part, part));
+      fill_expect(0, 1, 0, 0, "fill of another partition beside the flush");
 
       // Disable the only way of the partition while its fill is in flight
       bank = NUM_BANKS - 1;
@@ -1312,7 +1370,7 @@
       end
       if (status[STATUS_MAINT_BUSY]) fail("the way disable sweep did not end within 20,000 cycles");
       wait_idle();
-      fill_expect(part, 4, 0, 0, "fill covered by the way disable");
+      fill_expect(part, count + 1, 0, 0, "fill covered by the way disable");
       fill_expect_line(late, ST_I, 0, "line filled into the way under its disable sweep");
       reg_read(REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * bank + EFF_MASK_STRIDE * part, status);
       if (status[way]) fail($sformatf("EFF_MASK[%0d][%0d] %h keeps disabled way %0d", bank, part, status, way));
@@ -1335,6 +1393,7 @@
       lines.push_back(dirty);
       lines.push_back(kept);
       lines.push_back(late);
+      lines.push_back(other_fill);
       foreach (fills[i]) lines.push_back(fills[i]);
       fill_read_back(lines, NUM_CORES - 1);
       fill_check_sum("fill_flush_disable");
@@ -1349,6 +1408,7 @@
         "fill_join_store_after": test_fill_join_store_after();
         "fill_join_read": test_fill_join_read();
         "fill_present_cases": test_fill_present_cases();
+        "fill_race": test_fill_race();
         "fill_reserve": test_fill_reserve();
         "fill_share": test_fill_share();
         "fill_age_drop": test_fill_age_drop();
