@@ -394,6 +394,11 @@ that ``HITS`` and ``MISSES`` moved only by the demand requests it made.
        read into READ_UNIQUE and be acked only after the fill, and the line
        must end M in the stash's partition with the stored bytes over the I/O
        data
+   * - ``fill_join_store_queued``
+     - the same with a single read of another line held on FREQ, so that the
+       fill's READ_SHARED waits inside the block. The specification lets the
+       store merge or wait, and the test accepts either with the data and
+       acks that each one gives
    * - ``fill_join_store_after``
      - A WRITE_PARTIAL that meets a fill MSHR whose READ_SHARED has gone out
        and whose fill the home node holds. The store must wait, run after the
@@ -475,7 +480,8 @@ a core's miss took the line first).
        with the first snoop ID in ``PROT_ERR_INFO`` and its interrupt
    * - ``stash_counters_freeze``
      - the stash counters held by ``COUNTER_CTRL.FREEZE`` and zeroed by
-       ``CLEAR``
+       ``CLEAR``, and the unused fourth word of each partition's block
+       reading zero
    * - ``perf_stash_latency``
      - the read latency of stashed lines, reported beside the unloaded hit
        latency
