@@ -238,7 +238,8 @@ The margin of 50 ps everywhere therefore padded some 47,000
 register-to-register paths at BC that had between 10 ps and 50 ps of slack,
 and these paths keep their slack after routing. In the sixteenth and
 seventeenth attempts, with margins of 20 ps and 10 ps, the worst routed hold
-slack of a register-to-register path was 18.1 ps and 10.7 ps.
+slack of a register-to-register path was 18.1 ps and 10.7 ps, and 11.1 ps in
+the eighteenth, on the RTL with the stash.
 
 In that probe the macros' clock pins got their clock 9.5 ps later than the
 registers on average at BC, and a payload macro's write clock came 47 ps
@@ -483,6 +484,13 @@ hold margin to 50 ps, and the thirteenth ran beside it without the move.
        at BC, setup met by +594.3 ps and +714.8 ps, 8,500 and 7,392 hold
        buffers inserted and 6,181 left in the routed netlist, 392,863
        standard cells (``make pnr-report``)
+   * - eighteenth
+     - the RTL with the stash, one ``make pnr`` from scratch with the
+       seventeenth attempt's setting
+     - every step passed: no router DRC violation, worst hold slack +34.0 ps
+       at WC and +11.1 ps at BC, setup met by +150.0 ps and +658.4 ps,
+       9,902 and 7,997 hold buffers inserted and 6,820 left (``make pnr``,
+       1,329 s). The figures are in the tables below
 
 In the sixth and seventh attempts the router's count fell from about 41,000
 after the first routing pass to 122 and 27, and rose again to 425 and 81 in
@@ -594,8 +602,29 @@ shadow-tag macros by +0.096 um, and hold repair inserted 70,431 and 7,355
 buffers. It shows that the setting does not depend on one die size. It is not
 the release figure, because its utilization is not that of the configuration.
 
-The table of the release check below gives the fourteenth attempt's figures
-beside those of the twelfth and the third. The rest of this section describes the third
+The eighteenth attempt ran the seventeenth's setting as one ``make pnr``
+from scratch on the RTL with the stash (the internal fill path of the bank,
+the stash registers and counters). Every step passed. The worst setup path at
+WC now runs from ``apb_paddr[10]`` through the read multiplexer of the
+register block into ``csr_rdata_q[1]`` (+150.0 ps), which the synthesis
+estimate gave as -185 ps. The worst hold endpoints are register-to-register
+paths of the tag pipeline's snoop data, +11.1 ps at BC and +34.0 ps at WC.
+Hold repair inserted 9,902 buffers after the clock tree and 7,997 after
+global routing, 6,820 stand in the routed layout, and 6,752 of these lie on
+paths from the inputs. The macros' clock pins got their clock 19 ps earlier
+than the registers on average at BC and 43 ps earlier at WC. The block has
+403,939 standard cells, against 440,054 in the fourteenth attempt, although
+synthesis gave 4,638 more cells than on the release RTL. The whole
+``make pnr`` took 1,329 s on a machine shared with other jobs (a load of
+about 40 on eight cores): 104 s of synthesis, 1,007 s of flow and 218 s of
+proofs and gate-level tests. Every unit proof took 1 s to 34 s, and the
+routed netlist (155,737 compare points) was proved equal to the synthesized
+one in 25 s. ``smoke_read_miss`` passed in 187 cycles and ``rand_shared`` in
+25,767 cycles with 5,807 value checks on the routed netlist, every control
+output known.
+
+The table of the release check below gives the eighteenth attempt's figures
+beside those of the fourteenth, on the release RTL, and the third. The rest of this section describes the third
 attempt, which ran on the RTL with the shadow tags of the utility monitors
 protected by SECDED (five ``fakeregfile_128x64`` macros of 304 bits a row,
 where there were four of 208 bits) and with the data unit's operation queue in
@@ -632,78 +661,83 @@ synthesis log, which it now reads, and was run again on the same log.
    :widths: 28 18 18 18 18
 
    * - Figure
+     - Eighteenth attempt
      - Fourteenth attempt
-     - Twelfth attempt
      - Third attempt
      - Make target
    * - cells after synthesis, of them RAM macros
+     - 337,611, 71
      - 332,973, 71
-     - 332,512, 71
      - 327,029, 69
      - ``make pnr-syn``
    * - area after synthesis
+     - 90,908 um2
      - 90,243 um2
-     - 90,249 um2
      - 88,955 um2
      - ``make pnr-syn``
    * - worst setup slack at WC, synthesis estimate before placement
+     - -185 ps, 6 failing endpoints
      - +204 ps, no failing endpoint
-     - +328 ps, no failing endpoint
      - +337 ps, no failing endpoint
      - ``make pnr-syn``
    * - die
+     - 516.49 um by 516.49 um
      - 514.63 um by 514.63 um
-     - 514.65 um by 514.65 um
      - 478.05 um by 478.05 um
      - ``make pnr-report``
    * - standard cells, macros, fill, decap and tap cells
+     - 403,939, 71, 544,447
      - 440,054, 71, 539,786
-     - 439,195, 71, 538,121
      - 370,739, 69, 689,371
      - ``make pnr-report``
    * - area of standard cells and of macros
+     - 53,811 um2 and 43,603 um2
      - 56,834 um2 and 43,603 um2
-     - 56,807 um2 and 43,603 um2
      - 50,280 um2 and 43,398 um2
      - ``make pnr-report``
    * - utilization of the core
-     - 38.5%
+     - 37.1%
      - 38.5%
      - 41.7%
      - ``make pnr-report``
    * - hold buffers inserted after the clock tree and after global routing
+     - 9,902 and 7,997
      - 67,187 and 1,741
-     - 67,054 and 1,490
      - 1,498 and 6,804
      - ``make pnr-flow`` (repair logs)
+   * - hold buffers left in the routed layout
+     - 6,820
+     - not counted
+     - not counted
+     - ``make pnr-report``
    * - router DRC violations after detailed routing
      - 0
      - 0
      - 0
      - ``make pnr-report``
    * - signal nets, unrouted nets
+     - 412,436, none unrouted
      - 448,540, none unrouted
-     - 447,669, none unrouted
      - 379,143, none unrouted
      - ``make pnr-report``
    * - worst setup slack at WC, total negative slack
+     - +150.0 ps, 0 ps
      - +605.8 ps, 0 ps
-     - +583.6 ps, 0 ps
      - +584.3 ps, 0 ps
      - ``make pnr-report``
    * - worst hold slack at WC, total negative slack
+     - +34.0 ps, 0 ps
      - +31.5 ps, 0 ps
-     - +11.3 ps, 0 ps
      - +18.2 ps, 0 ps
      - ``make pnr-report``
    * - worst setup slack at BC, total negative slack
+     - +658.4 ps, 0 ps
      - +717.7 ps, 0 ps
-     - +704.2 ps, 0 ps
      - +708.5 ps, 0 ps
      - ``make pnr-report``
    * - worst hold slack at BC, total negative slack
+     - +11.1 ps, 0 ps
      - +19.2 ps, 0 ps
-     - +21.9 ps, 0 ps
      - +5.8 ps, 0 ps
      - ``make pnr-report``
    * - units of the synthesized netlist proved equal to their RTL
@@ -712,8 +746,8 @@ synthesis log, which it now reads, and was run again on the same log.
      - 15 of 15
      - ``make pnr-eq-units``
    * - routed netlist proved equal to the synthesized netlist
+     - yes, 155,737 compare points in 25 s
      - yes, 153,007 compare points in 56 s
-     - yes, 152,887 compare points in 78 s
      - yes, 148,909 compare points in 85 s
      - ``make pnr-eq-routed``
    * - top-level tests passed on the routed netlist from X
@@ -721,6 +755,11 @@ synthesis log, which it now reads, and was run again on the same log.
      - 2 of 2, every control output known
      - 2 of 2, every control output known
      - ``make pnr-gate``
+   * - run time of ``make pnr``
+     - 1,329 s
+     - 3,355 s
+     - about 65 minutes, steps run apart
+     - ``make pnr``
 
 The routed slack and the routing check are read on the extracted parasitics
 by the final report of the flow.
@@ -730,94 +769,94 @@ by the final report of the flow.
    :widths: 36 16 16 16 16
 
    * - Stage
+     - Eighteenth attempt
+     - Peak memory
      - Fourteenth attempt
      - Peak memory
-     - Twelfth attempt
-     - Peak memory
    * - netlist read-in (``1_synth``)
+     - 2 s
+     - 0.7 GB
      - 7 s
-     - 0.6 GB
-     - 6 s
      - 0.6 GB
    * - floorplan (``2_1_floorplan``)
+     - 22 s
+     - 1.8 GB
      - 86 s
      - 1.8 GB
-     - 80 s
-     - 1.8 GB
    * - macro placement (``2_2_floorplan_macro``)
+     - 19 s
+     - 1.4 GB
      - 43 s
      - 1.3 GB
-     - 53 s
-     - 1.4 GB
    * - tap cells (``2_3_floorplan_tapcell``)
+     - 2 s
+     - 0.6 GB
      - 4 s
      - 0.6 GB
-     - 5 s
-     - 0.6 GB
    * - power grid (``2_4_floorplan_pdn``)
+     - 6 s
+     - 0.8 GB
      - 16 s
      - 0.8 GB
-     - 6 s
-     - 0.6 GB
    * - global placement without pins (``3_1_place_gp_skip_io``)
+     - 16 s
+     - 0.8 GB
      - 33 s
      - 0.7 GB
-     - 26 s
-     - 0.7 GB
    * - pin placement (``3_2_place_iop``)
+     - 2 s
+     - 0.6 GB
      - 6 s
      - 0.6 GB
-     - 7 s
-     - 0.6 GB
    * - global placement (``3_3_place_gp``)
+     - 170 s
+     - 3.4 GB
      - 455 s
      - 3.2 GB
-     - 510 s
-     - 3.2 GB
    * - repair of the placed design (``3_4_place_resized``)
+     - 49 s
+     - 2.3 GB
      - 103 s
      - 2.2 GB
-     - 138 s
-     - 2.2 GB
    * - detailed placement (``3_5_place_dp``)
+     - 64 s
+     - 2.5 GB
      - 168 s
      - 2.4 GB
-     - 190 s
-     - 2.4 GB
    * - clock tree and timing repair (``4_1_cts``)
+     - 179 s
+     - 4.0 GB
      - 445 s
      - 4.0 GB
-     - 480 s
-     - 4.0 GB
    * - global routing and timing repair (``5_1_grt``)
+     - 136 s
+     - 4.3 GB
      - 323 s
      - 4.4 GB
-     - 483 s
-     - 4.4 GB
    * - detailed routing (``5_2_route``)
+     - 162 s
+     - 6.3 GB
      - 414 s
      - 6.1 GB
-     - 615 s
-     - 6.4 GB
    * - fill cells (``5_3_fillcell``)
+     - 7 s
+     - 2.3 GB
      - 15 s
      - 2.3 GB
-     - 27 s
-     - 2.3 GB
    * - fill check (``6_1_fill``)
+     - 5 s
+     - 2.5 GB
      - 11 s
      - 2.5 GB
-     - 14 s
-     - 2.5 GB
    * - final report (``6_report``)
+     - 76 s
+     - 4.1 GB
      - 218 s
      - 4.2 GB
-     - 290 s
-     - 4.2 GB
    * - GDS merge (``6_1_merge``)
-     - 141 s
+     - 44 s
      - 2.7 GB
-     - 147 s
+     - 141 s
      - 2.7 GB
 
 The stage times are printed by ``make pnr-report``.
