@@ -478,6 +478,13 @@ reads them back.
      - from lt_csr_counters
      - ``PART_CNT_KINDS`` counters of ``PART_CNT_W`` bits per partition,
        counter *k* of partition *p* at ``[(p*4+k)*32 +: 32]``
+   * - ``cnt_stash_value``
+     - from lt_csr_counters
+     - ``STASH_CNT_KINDS`` stash counters of ``PART_CNT_W`` bits per
+       partition, counter *k* of partition *p* at ``[(p*3+k)*32 +: 32]``
+   * - ``csr_stash_enable``
+     - lt_fabric
+     - ``STASH_CTRL.ENABLE``, one bit per partition
    * - ``csr_scrub_en``, ``csr_scrub_interval``, ``csr_ce_threshold``
      - lt_ras
      - ``SCRUB_CTRL`` and ``CE_THRESHOLD``
@@ -939,9 +946,11 @@ therefore rely on this bound, which the fabric checker asserts:
    ``fab_srsp_ready`` is high, counted from the cycle after its acceptance.
    That is 49 cycles with four banks, 31 with two and 22 with one.
 
-The four cycles beyond the queue cover the two cycles after the connection in
-which the FSRSP register does not load yet, an empty response register that
-takes the answer first, and the cycle in which the entry is freed.
+With four banks at most 45 transfers go ahead of the stash's answer (the
+answers and the COMP_ACKs before each of them and before the stash's own).
+The four further cycles cover the transfer of the stash's own answer, the two
+cycles after the connection in which the FSRSP register does not load yet,
+and one cycle in which an empty response register takes the answer first.
 
 Stash counters and protocol errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1011,10 +1020,12 @@ count of the next cycle. The flag is set when the free count exceeds the
 reserved count by more than ``FILL_RESERVE``. MSHRs kept for woken requests or
 a directory recovery are counted as reserved. The fill queue counts the fill
 MSHRs of each partition from their allocation to their completion pass and
-registers two flags per partition: the count is at least ``FILL_SHARE``, and
-an entry of another partition is valid. The share rule drops the fill when
-both are set. Both flags are computed from the next state, so at T4 they
-describe the cycle of the decision.
+registers two flags per partition: the count is at least ``FILL_SHARE``, and a
+fill of another partition waits, in its queue entry or in T1 to T3. A fill
+selected right behind another has not reached its MSHR yet, so it counts as
+waiting, and the partition at its share yields to it. The share rule drops the
+fill when both are set. Both flags are computed from the next state, so at T4
+they describe the cycle of the decision.
 
 A fill MSHR has no primary target. It answers no core, and a WRITE_PARTIAL
 merges into it while its READ_SHARED has not been loaded into the read
@@ -1053,7 +1064,7 @@ that binds them.
    * - ``a_fill_share``
      - lt_tagpipe_chk
      - no fill MSHR for a partition that holds ``FILL_SHARE`` of them while
-       an entry of another partition is valid
+       a fill of another partition is in the queue or in T1 to T3
    * - ``a_fill_room``, ``a_fill_limit``
      - lt_mshr_chk
      - a fill allocates only with more than ``FILL_RESERVE`` unreserved MSHRs
