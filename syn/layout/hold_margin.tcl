@@ -1,10 +1,10 @@
 # Hold margin at macros and inputs
 
-# Ask more hold slack of the macros' input pins and of the inputs while hold is repaired on
-# estimated wires. Their slack fell by up to 39 ps from the estimate to the routed layout, while
-# register-to-register paths, whose clocks come from nearby leaves, lost far less. The flow
-# margin (HOLD_SLACK_MARGIN) stays low for those, and hold_margin_end.tcl takes this back before
-# the stage writes its constraints, so the layout is signed off against the SDC alone.
+# Ask 40 ps more hold slack of the macros' input pins and of the inputs while hold is repaired on
+# estimated wires. Their slack fell by up to 39 ps from the estimate to the routed layout, where
+# register-to-register paths lost a few ps at most and keep the low margin of HOLD_SLACK_MARGIN.
+# hold_margin_end.tcl takes this back before the stage writes its constraints, so the layout is
+# signed off against the SDC as written.
 set hold_extra 40.0
 set hold_clock_uncertainty 10.0
 set hold_input_min 20.0
