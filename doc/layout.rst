@@ -358,8 +358,14 @@ units.
 Results
 -------
 
-The layout block passes the release check on the release RTL. The
-fourteenth attempt ran ``make pnr`` on it from scratch, as one run, and every
+The layout block passes the release check on the RTL with the stash. The
+eighteenth attempt ran ``make pnr`` on it from scratch, as one run, with the
+hold margin of 10 ps and 50 ps at the macros and inputs (Hold margin), and
+every step passed with 17,899 hold buffers inserted, where the margin of
+50 ps everywhere had inserted 68,928 on the release RTL. The sixteenth and
+seventeenth attempts tried that margin from one placement of the release RTL
+with the widened FSNP port, at 20 ps and at 10 ps. On the release RTL the
+fourteenth attempt ran ``make pnr`` from scratch, as one run, and every
 step passed. The setting of that run was first passed by the twelfth attempt,
 on the RTL before the last change of the T0 arbiter. The third attempt passed
 every step on an earlier state of this revision. The fourth to eighth, on the
