@@ -1080,11 +1080,12 @@ ends in exactly one of three outcomes:
      - ``STASH_DROPPED``
 
 Each bank has a fill queue with one entry per partition, which holds a line
-address. A push that finds its partition's entry full is dropped. An entry
-that has waited ``FILL_AGE_MAX`` (256) cycles since its push without being
-selected is dropped in that cycle, so a saturated bank sheds fills instead of
-holding them. Partitions never share an entry, so one partition's fills
-cannot crowd out another's.
+address. A push that finds its partition's entry full is dropped, unless the
+entry is freed in the same cycle by its selection or its age drop, in which
+case the push takes it. An entry that has not been selected is dropped in the
+``FILL_AGE_MAX``-th (256th) cycle after its push, so a saturated bank sheds
+fills instead of holding them. Partitions never share an entry, so one
+partition's fills cannot crowd out another's.
 
 The T0 arbiter selects a fill at the lowest rank, below new requests and
 below maintenance and scrub passes that are not urgent, round-robin over the
@@ -1096,7 +1097,10 @@ selected, and it is checked against busy sets like every other pass.
 At T4 the pass decides in this order:
 
 1. Present. A hit in any state, or a CAM match with an MSHR, a WBB entry, a
-   parked request or an open snoop of the line. Nothing else happens.
+   parked request or a snoop of the line in its probe phase in the bank.
+   Nothing else happens. A snoop that waits in the snoop tracker for its
+   lookup is not seen, so the fill can allocate and the snoop then meets a
+   fill MSHR whose read is outstanding.
 2. Resources. The fill takes an MSHR only while more than ``FILL_RESERVE``
    MSHRs of the bank are free, where ``FILL_RESERVE`` is a quarter of
    ``MSHRS_PER_BANK``, at least one. An MSHR that the bank holds for a parked
@@ -1186,7 +1190,9 @@ because the reset clears the counters.
      - present. The MSHR's read returns the data that the home node holds
        when it serves the read
    * - the fill MSHR of an earlier stash of the line, of any partition
-     - present. The line is filled once, into the earlier stash's partition
+     - present. The line is filled once, into the earlier stash's partition.
+       When two stashes of the line to different partitions wait in the
+       queue together, which reaches T4 first is free
    * - a WBB entry of the line (a WRITE_BACK waiting for its COMP, or a clean
        victim still invalidating L1 copies)
      - present. The line is not brought back
