@@ -1164,9 +1164,9 @@ state I and no data, without a bank lookup, and frees the entry when that
 response transfers. The answer waits only for FSRSP, whose arbiter serves
 snoop responses and COMP_ACKs in turn, so a stash never waits on a bank and
 never takes an MSHR from the tracker's side. When ``STASH_CTRL.ENABLE`` is
-set for the partition, the tracker then pushes a fill into the bank of the
-line's hash. Otherwise the stash is dropped and counted in
-``STASH_DROPPED`` of its partition.
+set for the partition in the cycle in which the answer transfers, the
+tracker then pushes a fill into the bank of the line's hash. Otherwise the
+stash is dropped and counted in ``STASH_DROPPED`` of its partition.
 
 A stash that names a partition the configuration lacks (``fab_snp_part``
 at or above ``NUM_CORES``) is answered I like any stash, pushes no fill, is
