@@ -312,7 +312,9 @@ module lt_data (
 
   // Keep the places behind the head in a RAM, and in flops the fields the busy list reads
   // The RAM read of an edge misses the write of that edge, so the operation written last is
-  // also kept in flops and loads the head when it is read in the next cycle.
+  // also kept in flops and loads the head when it is read in the next cycle. For the same
+  // reason a read while the queue is empty is never used, so the read enable leaves out the
+  // push, which comes late from the T4 decision.
   wire [QUEUE_PTR_W-1:0] queue_rd_ptr_next = !fifo_pop ? queue_rd_ptr :
       (queue_rd_ptr == FIFO_DEPTH[QUEUE_PTR_W-1:0] - 1'b1) ? {QUEUE_PTR_W{1'b0}} :
       queue_rd_ptr + 1'b1;
@@ -331,7 +333,7 @@ module lt_data (
       .WIDTH(OP_W)
   ) u_queue_ram (
       .clk(clk),
-      .rd_en(fifo_push || !fifo_empty),
+      .rd_en(!fifo_empty),
       .rd_addr(queue_rd_ptr_next),
       .rd_data(queue_ram_op),
       .wr_en(fifo_push),
