@@ -164,7 +164,7 @@
       in_reset = 0;
     endtask
 
-    // Registers return to their reset values, the stash counters included
+    // Take the registers' reset values, the stash counters included
     static function void reset_stash_view();
       ctrl_written = 0;
       epoch_written = 0;

@@ -1,7 +1,7 @@
 // Top-level tests: stashing of I/O writes
 
   class lt_tests_stash extends lt_tb_steps;
-    // Line g of a test's set, each in a bank and set of its own while g is below the bank and set count
+    // Pick line g of a test, in a bank and set of its own while g is below the number of sets
     static function addr_t stash_line(int g, int tag_base = 50);
       return make_addr(g % NUM_BANKS, (g / NUM_BANKS) % SETS_PER_BANK, tag_base + g);
     endfunction
@@ -153,7 +153,7 @@
       reg_expect(REG_PROT_ERR_INFO, want);
       reg_expect(REG_IRQ_STATUS, 1 << IRQ_PROTOCOL, 1 << IRQ_PROTOCOL);
 
-      // A second one keeps the first in PROT_ERR_INFO
+      // Send a second one, which leaves the first in PROT_ERR_INFO
       stash(b, MAX_CORES - 1);
       wait_cycles(20);
       reg_expect(REG_PROT_ERR_STATUS, 1 << PROT_STASH_BAD_PART, 32'h1f);
@@ -188,7 +188,7 @@
         reg_expect(REG_STASH_COUNTER_BASE + STASH_COUNTER_STRIDE * p + 12, 0);
       end
 
-      // Frozen: fills and drops happen, nothing is counted
+      // Freeze, then fill and drop with nothing counted
       reg_write(REG_COUNTER_CTRL, 1 << COUNTER_FREEZE_BIT);
       reg_expect(REG_COUNTER_CTRL, 1 << COUNTER_FREEZE_BIT);
       stash_enable(8'h01);
@@ -196,14 +196,14 @@
       stash_settle();
       for (int p = 0; p < NUM_CORES; p++) expect_stash_counts(p, 1, 0, 0, "while frozen");
 
-      // Thawed: counting goes on from the held values
+      // Thaw, and count on from the held values
       reg_write(REG_COUNTER_CTRL, 0);
       for (int p = 0; p < NUM_CORES; p++) stash(stash_line(n++), p);
       stash_settle();
       expect_stash_counts(0, 2, 0, 0, "after the freeze");
       for (int p = 1; p < NUM_CORES; p++) expect_stash_counts(p, 1, 0, 1, "after the freeze");
 
-      // Cleared: every counter reads zero, and counting restarts
+      // Clear every counter, then count again from zero
       reg_write(REG_COUNTER_CTRL, 1 << COUNTER_CLEAR_BIT);
       for (int p = 0; p < MAX_CORES; p++) expect_stash_counts(p, 0, 0, 0, "after CLEAR");
 
@@ -216,7 +216,8 @@
       stash_check_sums();
     endtask
 
-    // A fill is no demand access: its victim of another partition is counted, HITS, MISSES and the monitors are not
+    // Check that a fill is no demand access. Its victim of another partition is counted, and HITS, MISSES and the
+    // monitors do not move
     static task test_stash_not_demand();
       addr_t a;
       addr_t b;
@@ -267,7 +268,7 @@
       reg_expect(REG_UMON_DROPS, drops);
       expect_stash_counts(1, 1, 0, 0, "after the fill");
 
-      // The stashed line hits for core 1, and core 0's line misses
+      // Read the stashed line from core 1 and the lost line from core 0
       load(1, b);
       load(0, a);
       wait_idle();
@@ -379,7 +380,7 @@
       expect_int(home.model.reads_accepted - reads_before, 0, "fabric reads for stashed lines");
       expect_int(hits_after - hits_before, NUM_CORES * lines, "HITS for the stashed lines");
 
-      // Unloaded hits of lines a core brought in itself, as perf_hit_latency measures them
+      // Measure unloaded hits of lines a core brought in itself, as perf_hit_latency does
       hit_worst = 0;
       hit_total = 0;
       for (int i = 0; i < 8; i++) begin
