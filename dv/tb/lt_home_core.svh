@@ -124,6 +124,7 @@ class lt_home_core;
   stash_rec_t stash_last[addr_t];
   logic [MAX_CORES-1:0] stash_unread[addr_t];
   longint snoop_xfer[int];
+  longint snoop_excused[int];
   bit stash_late[int];
 
   function string kname(int kind);
@@ -256,6 +257,7 @@ class lt_home_core;
       if (!snoop_op.exists(id) && !snoop_buf.exists(id)) begin
         next_snoop = id + 1;
         snoop_xfer.delete(id);
+        snoop_excused.delete(id);
         stash_late.delete(id);
         return id;
       end
@@ -389,6 +391,7 @@ class lt_home_core;
         end
         snoop_op.delete(id);
         snoop_xfer.delete(id);
+        snoop_excused.delete(id);
         ref_model.set_home(a, 0);
         ops[seq].snoop_id = -1;
         io_write(seq);
@@ -406,7 +409,7 @@ class lt_home_core;
     if (fab_srsp_state != FSRSP_STATE_I)
       answer_error($sformatf("SNP_STASH id %0d of line %h answered S, expected I", id, a));
     if (fab_srsp_data) answer_error($sformatf("SNP_STASH id %0d of line %h answered with data", id, a));
-    waited = snoop_xfer.exists(id) ? cycle - snoop_xfer[id] : -1;
+    waited = snoop_xfer.exists(id) ? cycle - snoop_xfer[id] - snoop_excused[id] : -1;
     if (waited < 0) answer_error($sformatf("SNP_STASH id %0d of line %h answered before it was taken", id, a));
     if (waited > stash_answer_longest) stash_answer_longest = waited;
     stash_answers++;
@@ -415,6 +418,7 @@ class lt_home_core;
     note($sformatf("home: SNP_STASH id %0d of line %h answered after %0d cycles", id, a, waited));
     snoop_op.delete(id);
     snoop_xfer.delete(id);
+    snoop_excused.delete(id);
     stash_late.delete(id);
     finish_op(seq);
   endfunction
@@ -422,15 +426,21 @@ class lt_home_core;
   // Record a snoop taken on FSNP, and fail a stash left unanswered past the snoop bound
   function void snoop_taken();
     snoop_xfer[snoop_q[0].snoop_id] = cycle;
+    snoop_excused[snoop_q[0].snoop_id] = 0;
     if (snoop_q[0].stash && stash_last.exists(snoop_q[0].addr) && stash_last[snoop_q[0].addr].id == snoop_q[0].snoop_id)
       stash_last[snoop_q[0].addr].cycle = cycle;
     void'(snoop_q.pop_front());
   endfunction
 
+  // Leave out of the bound the cycles in which this home node refuses an offered FSRSP transfer
+  function void srsp_refused();
+    foreach (snoop_excused[id]) snoop_excused[id]++;
+  endfunction
+
   function void check_stash_bound();
     foreach (snoop_xfer[id])
       if (snoop_op.exists(id) && ops.exists(snoop_op[id]) && ops[snoop_op[id]].stash && !stash_late.exists(id)
-          && cycle - snoop_xfer[id] > stash_bound) begin
+          && cycle - snoop_xfer[id] - snoop_excused[id] > stash_bound) begin
         stash_late[id] = 1;
         fail($sformatf("SNP_STASH id %0d of line %h not answered within %0d cycles", id, ops[snoop_op[id]].addr,
                        stash_bound));
@@ -551,6 +561,7 @@ class lt_home_core;
     end
     snoop_op.delete();
     snoop_xfer.delete();
+    snoop_excused.delete();
     stash_late.delete();
     stash_unread.delete();
     foreach (stash_installs[i]) if (stash_installs[i].ack_cycle < 0) stash_installs[i].looked = 1;

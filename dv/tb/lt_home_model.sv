@@ -100,6 +100,7 @@ module lt_home_model
       progress();
     end
     if (fab_up_valid && fab_up_ready) model.up_taken(fab_up_data_valid, fab_up_comp_valid);
+    if (fab_srsp_valid === 1'b1 && fab_srsp_ready !== 1'b1) model.srsp_refused();
 
     // Time the request offered on FREQ against the bound of home-node duty 10
     if (fab_req_valid === 1'b1 && fab_req_ready !== 1'b1 && model.connected) begin
