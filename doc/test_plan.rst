@@ -541,12 +541,18 @@ Verilator runs with coverage (Coverage, Results).
    * - ``cg_ecc_error``: ``double_x_tag_x_dirty_x_fill``
      - ``fill_victim_error``
 
-``stash_count_two_banks`` queues a stash of partition 0 in bank 0 and one in
-bank 1 while a scrub pass in every cycle keeps them in their queues, then
-offers a second stash of partition 0 to bank 1 at 17 offsets around the
-first stash's age drop. Its full-entry drop in bank 1 and the age drop in
-bank 0 meet in one cycle at some offset, and every step must add exactly
-three to ``STASH_DROPPED``. ``fill_no_wbb_entry`` fills all eight WBB entries
+``stash_count_two_banks`` first queues a stash of partition 0 in bank 0 and
+one in bank 1 while a scrub pass in every cycle keeps them in their queues,
+then offers a second stash of partition 0 to bank 1 at 17 offsets around the
+first stash's age drop, and every step must add exactly three to
+``STASH_DROPPED``. In the team's simulator the full-entry drop and the age
+drop never met in one cycle, because the offsets moved the second push in
+steps that skip the drop's cycle. The test then sends pairs of stashes of
+one partition to banks 0 and 1 back to back while a scrub pass takes every
+second or third cycle, so that the first bank's fill can wait a cycle at T0
+and reach T4 in the cycle of the second bank's. Each pair must add two to
+``STASH_FILLED``. ``cg_stash::cp_banks_one_part`` was hit by these pairs.
+``fill_no_wbb_entry`` fills all eight WBB entries
 of a bank with dirty victims whose COMP the home node holds, then stashes a
 line into a partition whose only way holds a dirty line. The stash must be
 dropped with no fabric read and the dirty line kept, and once the COMPs are

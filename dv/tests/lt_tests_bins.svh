@@ -1244,10 +1244,32 @@
         expect_int(dropped - base, 3, $sformatf("STASH_DROPPED of partition %0d, step %0d", part, step));
         expect_int(filled + present, 0, $sformatf("filled and present stashes of partition %0d, step %0d", part, step));
       end
-      reg_write(REG_SCRUB_CTRL, SCRUB_INTERVAL_RESET << SCRUB_INTERVAL_LSB);
       wait_idle();
       expect_int(home.model.stash_reads, 0, "READ_SHARED requests after dropped stashes");
-      read_back('{first, waiting, late}, 1);
+
+      // Send pairs of stashes of one partition to two banks back to back while scrub passes take every second or
+      // third cycle of both banks, so that the first bank's fill can wait one cycle at T0 and reach T4 with the
+      // second bank's
+      part = 1 % NUM_CORES;
+      for (int interval = 2; interval <= 3; interval++) begin
+        reg_write(REG_SCRUB_CTRL, (interval << SCRUB_INTERVAL_LSB) | (1 << SCRUB_EN_BIT));
+        $display("[%0d] stash pairs of partition %0d into banks 0 and 1, scrub pass every %0d cycles", cycle, part,
+                 interval);
+        for (int pair = 0; pair < 8; pair++) begin
+          stash_counts(part, base, present, dropped);
+          stash(make_addr(0, 40 + 8 * interval + pair, 610), part, 0);
+          stash(make_addr(1, 40 + 8 * interval + pair, 611), part);
+          filled = base;
+          for (int waited = 0; waited < 2000 && filled < base + 2; waited += 8) begin
+            wait_cycles(8);
+            stash_counts(part, filled, present, dropped);
+          end
+          expect_int(filled - base, 2, $sformatf("STASH_FILLED of partition %0d, pair %0d", part, pair));
+        end
+      end
+      reg_write(REG_SCRUB_CTRL, SCRUB_INTERVAL_RESET << SCRUB_INTERVAL_LSB);
+      wait_idle();
+      read_back('{first, waiting, late, make_addr(0, 56, 610), make_addr(1, 56, 611)}, 1);
     endtask
 
     // Fill the WBB of one bank with dirty victims whose COMP the home node holds, then stash a line whose only way
