@@ -272,28 +272,29 @@ simulation does not have.
      - Content
    * - ``a``
      - override mask 0011, each L1 sends only RD_SHARED and UPGRADE, snoops
-       at 0.15. Both L1s in S on one line, an UPGRADE of it and a snoop
-       answer within 12 steps. Found with seed 14, prefix of 182 steps
-     - L1 0 holds line 0 in S with three requests open (ages 3, 37 and
-       118). L1 1 holds lines 0 and 3 in S with three requests open (ages 14
-       to 50). The home node lists the L2 as E on lines 0 and 3. A snoop is
-       open on line 0 (age 24). The WBB is empty. 8 cycles without a
-       finished request, mask window 0, override on partition 0
+       at 0.15, stashes enabled and drawn at the default chance. Both L1s in
+       S on one line, an UPGRADE of it and a snoop answer within 12 steps.
+       Found with seed 13, prefix of 154 steps
+     - Both L1s hold line 2 in S. L1 0 has three requests open (ages 42 to
+       99) and L1 1 three (ages 67 to 133). The home node lists the L2 as S
+       on line 1 and E on lines 2 and 3. A snoop is open on line 2 (age
+       41). The WBB is empty. 23 cycles without a finished request, mask
+       window 0, override on partition 1
    * - ``b``
      - override mask 0001, snoops at 0.05, silent drops and stores more
-       often. A WRITE_BACK that the home node stalls on FREQ while it may
-       still snoop the line, within 9 steps. Found with seed 33, prefix of
-       54 steps
-     - Both L1s hold nothing. L1 0 has one request open (age 16) and L1 1
-       two (ages 16 and 25). The home node lists the L2 as E on lines 1 and
-       3. No snoop is open. WBB entry 0 holds line 1, whose WRITE_BACK goes
-       to FREQ in the next step. 1 cycle without a finished request, mask
-       window 21, override on partition 1
+       often, stashes enabled and drawn at the default chance. A WRITE_BACK
+       that the home node stalls on FREQ while it may still snoop the line,
+       within 9 steps. Found with seed 33, prefix of 62 steps
+     - Both L1s hold nothing. L1 0 has two requests open (ages 3 and 24) and
+       L1 1 four (ages 19 to 47). The home node lists the L2 as E on lines 0,
+       2 and 3. No snoop is open. WBB entry 0 holds line 0, whose WRITE_BACK
+       goes to FREQ in the next step. 11 cycles without a finished request,
+       mask window 13, override on partition 1
    * - ``c``
-     - override mask 0001, snoops at 0.15, few silent drops, stores often.
-       A masked miss that evicts a valid line, a back-invalidation and 36
-       cycles without a finished request within 7 steps. Found with seed 26,
-       prefix of 211 steps
+     - override mask 0001, snoops at 0.15, few silent drops, stores often,
+       stashes enabled but none drawn. A masked miss that evicts a valid
+       line, a back-invalidation and 36 cycles without a finished request
+       within 7 steps. Found with seed 26, prefix of 211 steps
      - L1 0 holds line 2 in E with three requests open (ages 13, 54 and
        66). L1 1 holds nothing and has four requests open (ages 17 to 128).
        The home node lists the L2 as E on lines 1 to 3. No snoop is open and
@@ -301,16 +302,18 @@ simulation does not have.
        0, override on partition 0
    * - ``d``
      - override mask 0001, snoops at 0.35, silent drops and stores more
-       often. An owned line and a RD_SHARED of it by the other L1 within 9
-       steps. Found with seed 32, prefix of 52 steps
+       often, stashes disabled and none drawn. An owned line and a RD_SHARED
+       of it by the other L1 within 9 steps. Found with seed 32, prefix of
+       52 steps
      - L1 0 holds line 3 in M with two requests open (ages 26 and 31). L1 1
        holds nothing and has one request open (age 35). The home node lists
        the L2 as E on lines 0, 2 and 3. No snoop is open. WBB entry 0 holds
        line 0 as a victim whose L1 copies are being invalidated. 5 cycles
        without a finished request, mask window 23, override on partition 1
    * - ``e``
-     - as ``c``. A request at least 95 cycles old and a snoop at least 80
-       cycles old within 12 steps. Found with seed 29, prefix of 300 steps
+     - as ``c``, with stashes disabled. A request at least 95 cycles old and
+       a snoop at least 80 cycles old within 12 steps. Found with seed 29,
+       prefix of 300 steps
      - L1 0 holds line 1 in S with four requests open (ages 25 to 76). L1 1
        holds line 1 in S with two requests open (ages 29 and 94). The home
        node lists the L2 as S on lines 0 to 2 and E on line 3. Snoops are
@@ -318,21 +321,42 @@ simulation does not have.
        empty. 7 cycles without a finished request, mask window 0, override
        on partition 1
    * - ``g``
-     - override mask 0001, snoops and silent drops at 0.1, stores often. An
-       owned line and a RD_UNIQUE or WRITE_PARTIAL of it by the other L1
-       within 9 steps. Found with seed 32, prefix of 89 steps
-     - Both L1s hold nothing. L1 0 has two requests open (ages 22 and 63)
-       and L1 1 four (ages 2 to 36). The home node lists the L2 as E on
-       every line. A snoop is open on line 1 (age 10). The WBB is empty. 10
-       cycles without a finished request, mask window 0, override on
-       partition 1
+     - override mask 0001, snoops and silent drops at 0.1, stores often,
+       stashes enabled and drawn at the default chance. An owned line and a
+       RD_UNIQUE or WRITE_PARTIAL of it by the other L1 within 9 steps.
+       Found with seed 33, prefix of 124 steps
+     - L1 0 holds line 1 in E with three requests open (ages 8 to 65). L1 1
+       holds line 0 in E with two requests open (ages 36 and 81). The home
+       node lists the L2 as E on lines 0, 1 and 3. A snoop is open on line 1
+       (age 13). The WBB is empty. 10 cycles without a finished request,
+       mask window 0, override on partition 1
+   * - ``h``
+     - stashes at 0.5 of partitions 0 and 1 only, both enabled, snoops at
+       0.02, requests at 0.08. A stash answer, a fill allocation and a fill
+       dropped at T4 within 9 steps. Found with seed 40, prefix of 26 steps
+     - Both L1s hold nothing, and each has one request open (ages 1 and 4).
+       The home node lists the L2 as holding no line. Snoops (stashes) are
+       open on lines 0 and 1. The WBB is empty. 3 cycles without a finished
+       request, mask window 49, override on partition 0 with mask 1101
    * - ``f``
-     - seed 60, prefix of 101 steps, ``FREE_PART`` harness, no register
-       writes, snoops more often and more silent drops
-     - L1 0 holds nothing and has three requests open (ages 28, 55 and 84).
-       L1 1 holds nothing and has four requests open (ages 14 to 58). The
-       home node lists the L2 as E on lines 0 and 1. No snoop is open and
-       the WBB is empty. 30 cycles without a finished request
+     - seed 60, prefix of 101 steps, ``FREE_PART`` harness, no partition
+       register writes, stashes enabled and drawn at the default chance,
+       snoops more often and more silent drops
+     - L1 0 holds line 1 in E and line 3 in S with three requests open (ages
+       7 to 36). L1 1 holds nothing and has four requests open (ages 14 to
+       66). The home node lists the L2 as S on line 0 and E on lines 1 and
+       3. Snoops are open on lines 0 (age 32) and 1 (age 8). The WBB is
+       empty. 8 cycles without a finished request
+
+The stash choice changed the stimulus of every state, because the search
+draws every free input of the harness. States ``a``, ``b``, ``g`` and ``f``
+were searched again with stashes drawn and are new. States ``d`` and ``e``
+keep the stash inputs at zero, which leaves their stimulus as it was before
+the stash, and the search found the same states as before. State ``c`` keeps
+the stashes at zero but enables them, and its search also found the state it
+found before. With stashes drawn, the searches of ``c``, ``d`` and ``e``
+found no state within their eight seeds, because their covers came too
+rarely.
 
 Properties
 ----------
@@ -1070,103 +1094,112 @@ the top-level tests.
      - From start states
      - SVA twin
    * - ``p_single_writer``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
      - 28
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16
      - ``a_single_writer``
    * - ``p_home_view``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
      - 28
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16
      - ``a_home_view``
    * - ``p_inclusion``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
      - 28
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16
      - ``a_inclusion``
    * - ``p_one_response``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
      - 28
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16
      - ``a_one_response``
    * - ``p_upgrade_ack``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
      - 28
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16
      - ``a_upgrade_ack``
    * - ``p_probe_legal``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
      - 28
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16
      - ``a_probe_legal``
    * - ``p_fabric_legal``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
      - 28
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, over a snoop that meets a waiting WRITE_BACK and its answer from ``b``
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, over a snoop that meets a waiting WRITE_BACK and its answer from ``b``
      - in part, ``a_snoop_answer_open``, ``a_write_data_after_req`` and ``a_dn_beats`` of ``lt_fabric_chk``
    * - ``p_snoop_answer``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
      - 28
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, over a snoop that meets a waiting WRITE_BACK and its answer from ``b``
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, over a snoop that meets a waiting WRITE_BACK and its answer from ``b``
      - ``a_snoop_answer``
    * - ``p_way_mask``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
      - 28, vacuous (every allocation is inside the mask window)
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16. Vacuous from ``b`` and ``d``, whose mask windows (21 and 23 cycles) outlast their depths
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16. Vacuous from ``b``, ``d`` and ``h``, whose mask windows (13, 23 and 49 cycles) outlast their depths, so no fill allocation is checked against the override
      - ``a_way_mask``
    * - ``p_connect``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices. abc pdr (``pdr``, ``pdr_fab``)
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices. abc pdr (``pdr``, ``pdr_fab``)
      - proved by pdr on the RTL before the T0 arbiter change, not run again. 28 on this revision
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16
      - ``a_connect``
    * - ``p_fill_ready``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices. abc pdr (``pdr``, ``pdr_fab``)
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices. abc pdr (``pdr``, ``pdr_fab``)
      - proved by pdr on the RTL before the T0 arbiter change, not run again. 28 on this revision
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16
      - ``a_fill_ready``
    * - ``p_config_write``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices. abc pdr (``pdr``, ``pdr_fab``)
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices. abc pdr (``pdr``, ``pdr_fab``)
      - proved by pdr on the RTL before the T0 arbiter change, not run again. 28 on this revision
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16
      - none
    * - ``p_bank_prot_quiet``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices. ``stray``, Bitwuzla, and ``stray_evict``, Yices, with stray transfers
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices. ``stray``, Bitwuzla, and ``stray_evict``, Yices, with stray transfers
      - 28, and 62 on the scripted eviction with stray transfers
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16
      - ``a_bank_prot_quiet`` of ``lt_l2_chk``
    * - ``p_progress``
      - ``progress``, Yices, bound 48. ``bmc`` and the state tasks, bound 550
      - 59 in ``progress``. Vacuous in ``bmc``, whose depth is below its bound
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, vacuous (see `Known failures`_)
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, vacuous (see `Known failures`_)
      - ``a_progress``, at the bound of the specification
    * - ``p_txn_bound``
      - as ``p_progress``, bounds 96 and 3,613
      - 59 in ``progress``, vacuous there because no request can get 96 cycles old within 59 steps. Vacuous in ``bmc``
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, vacuous
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, vacuous
      - ``a_progress``, at the bound of the specification
    * - ``p_snoop_progress``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e`` and ``state_g``, Yices, bound 588
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices, bound 588
      - 28, vacuous
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, vacuous, the cover reaches 80 cycles
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, vacuous, the cover reaches 80 cycles
      - ``a_snoop_progress``, at the bound of the specification
    * - ``p_alloc_mask``
      - ``alloc``, Bitwuzla. ``state_alloc``, Yices
-     - 31 in ``alloc``
-     - ``f`` 20, with valid victims of two partitions
-     - ``a_alloc_mask``
+     - 31 in ``alloc``, vacuous for fills
+     - ``f`` 20, with valid victims of two partitions and a fill under a restricting mask
+     - ``a_alloc_mask``, and ``a_alloc_in_mask`` of ``lt_alloc_chk``
+   * - ``p_fill_push``, ``p_fill_alloc``, ``p_stash_error``
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
+     - 28, vacuous for fills at the CI depth of 20
+     - ``h`` 16 over stash answers, a stash of a missing partition, a fill allocation and a fill dropped at T4. From ``a`` to ``g`` 16 to 18, over stashes that the prover sends, with no fill shown by a cover
+     - in part, ``a_fill_push``, ``a_fill_one_outcome`` and ``a_stash_bad_part``
 
 The covers were reached from their states in these steps: from ``a``,
 ``c_shared_by_two`` (0), ``c_upgrade_of_shared`` and ``c_snoop_answered``
 (2). From ``b``, ``c_write_back`` and ``c_snoop_on_write_back`` (2) and
-``c_write_back_snoop_answered`` (15). From ``c``, ``c_progress_wait`` (2),
+``c_write_back_snoop_answered`` (11). From ``c``, ``c_progress_wait`` (2),
 ``c_masked_alloc`` and ``c_victim_masked_alloc`` (3) and
 ``c_back_invalidate`` (6). From ``d``, ``c_owned`` (0),
 ``c_owned_read_by_other`` and ``c_snoop_on_victim`` (2). From ``e``,
-``c_snoop_wait`` (0) and ``c_txn_wait`` (2). From ``g``, ``c_owned`` and
-``c_owned_written_by_other`` (2). From ``f`` in the environment of ``state_alloc``, ``c_free_masked_alloc`` and ``c_free_victim_alloc`` (14). Every cover
+``c_snoop_wait`` (0) and ``c_txn_wait`` (2). From ``g``, ``c_owned`` (0) and
+``c_owned_written_by_other`` (2). From ``h``, ``c_stash_answered`` (1),
+``c_fill_allocated`` (2), ``c_stash_bad_part`` (4) and ``c_fill_dropped_t4``
+(10). These are the steps of ``make formal-ci``, and those of ``f`` in the
+environment of ``state_alloc`` are in `Results`_. Every cover
 step is below the depth of the proof task of its state, at the full and at
-the CI depths. The answer of the snoop that meets the waiting WRITE_BACK
-(step 15 from ``b``) is the last step of ``state_b`` at the CI depth of 16.
+the CI depths. A separate cover run from state ``h`` to depth 28 reached
+``c_fill_present`` in step 17, which is past the depth of ``state_h``, so a
+fill that finds its line present is not checked by the proofs.
 
 Unbounded attempts
 ~~~~~~~~~~~~~~~~~~
@@ -1272,15 +1305,15 @@ revision's RTL.
      - 58 and 62, full depths only
      - 58 and 62
    * - ``state_a``
-     - 182
+     - 154
      - 2
      - 18 and 16
-     - 200 and 198
+     - 172 and 170
    * - ``state_b``
-     - 54
-     - 15
+     - 62
+     - 11
      - 18 and 16
-     - 72 and 70
+     - 80 and 78
    * - ``state_c``
      - 211
      - 6
@@ -1297,13 +1330,18 @@ revision's RTL.
      - 18 and 16
      - 318 and 316
    * - ``state_g``
-     - 89
+     - 124
      - 2
      - 16 and 14
-     - 105 and 103
+     - 140 and 138
+   * - ``state_h``
+     - 26
+     - 10
+     - 16 and 14
+     - 42 and 40
    * - ``state_alloc``
      - 101
-     - 14
+     - see `Results`_
      - 20, full depths only
      - 121
 

@@ -184,13 +184,13 @@ Results
    * - ``lt_msg`` (``make model``), ``STASH_BUDGET`` 0
      - 2,044,756
      - 7,878,058
-     - 578 s
+     - 161 s
      - pass, every cover reached
    * - ``lt_msg_stash`` (``make model``), ``DBE_BUDGET`` 0, ``PEER`` 1,
        ``CLEAN`` 0
      - 1,750,486
      - 7,813,738
-     - 657 s
+     - 157 s
      - pass, every cover reached
    * - ``lt_msg.m`` with every feature (the file's constants)
      - 7,902,462
@@ -203,14 +203,15 @@ Results
      - 33 s
      - error: UPGRADE acked without data for a line no longer held
 
-The two runs of ``make model`` were made one at a time with
-``run_model.sh`` and a time limit raised to 1,200 s, with two threads on a
-machine whose load was 25 to 45 on 8 cores while they ran. Both ran past
-the 300 s limit of ``make model`` at that load, so ``make model`` itself
-fails there by its time limit. Without the stash the run has the same
-states and rules as the model before the stash was added, which passed in
-118 s at a load of about 7 earlier the same day. The stash run has fewer
-states than that, but it was not timed on a quiet machine. The run with every feature stopped at a cover of that
+The run times depend on the load of the machine, which other jobs shared
+(8 cores). In one run of ``make model`` at a load of 12 to 25,
+``lt_msg_stash`` passed in 157 s, both pipeline runs passed, and ``lt_msg``
+failed at the 300 s limit after 2,040,000 states, so ``make model`` failed
+there by its time limit. ``lt_msg`` alone, run right after at a load of about
+10, passed in 161 s, the time in the table. At a load of 25 to 45, with the
+limit raised to 1,200 s, ``lt_msg`` took 578 s and ``lt_msg_stash`` 657 s.
+Without the stash the run has the same states and rules as the model before
+the stash was added. The run with every feature stopped at a cover of that
 first version of the model, before its liveness check. The run time of a
 full run includes the liveness proof. With two threads the count of states
 before an error changes from run to run (656,512 in another run of the
