@@ -250,9 +250,9 @@ sixteenth attempt 27 ps earlier on average at BC (from 20 ps later to 58 ps
 earlier than the registers' mean across the 130 macro clock pins) and 58 ps
 earlier at WC. The paths from the macros' outputs lose that much setup
 slack, and the worst setup slack of the block stayed above 590 ps at WC.
-No hold buffer is then needed in front of a macro pin, and in the
-seventeenth attempt all 6,181 hold buffers left in the routed netlist stand
-on paths from the inputs.
+No chain of hold buffers then ends at a macro pin, and in the
+seventeenth attempt 6,153 of the 6,181 hold buffers left in the routed
+netlist stand on paths from the inputs.
 
 Running the layout
 ------------------
