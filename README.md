@@ -47,7 +47,7 @@ This revision is Release 1.0. Its clean-clone CI run (`bash .ci/run`) passed eve
 | Document | Contents |
 | --- | --- |
 | `doc/interface.rst` | the specification: ports, channels, encodings, duties of the L1s and the home node, ordering, errors, partitioning, maintenance, reset, register map, targets |
-| `doc/units.rst` | the signals between the cluster units and the banks for errors, scrubbing, maintenance, partitioning and the registers |
+| `doc/units.rst` | the signals between the cluster units and the banks for errors, scrubbing, maintenance, partitioning, internal fills and the registers, and the bank's fill path |
 | `doc/design_review.rst` | the faults found in the plan, their fixes and the tests that cover them, and the top-level test of every row of the error table |
 | `doc/protocol_models.rst`, `doc/pipeline_model.rst` | the two Murphi models of the protocol and of one bank's pipeline |
 | `doc/formal.rst` | the proof harness, its start states and covers, and the proof results |
@@ -72,6 +72,7 @@ This revision is Release 1.0. Its clean-clone CI run (`bash .ci/run`) passed eve
 - lt_umon and lt_part: true-LRU shadow tags of every core on 32 sampled sets with hit counters by stack position, and an epoch allocation per bank (floors, marginal gain, contiguous masks) that feeds the banks' effective masks without a flush, with software overrides and their fallback. Per-partition hit, miss and inter-partition eviction counters with freeze and clear.
 - lt_maint: clean and clean-invalidate by address and by set/way, partition flush swept over every bank in parallel, and way disable by `WAY_ENABLE` or by the error threshold (the way leaves allocation, is swept, then leaves lookup). Cleans probe an exclusive L1, send WRITE_CLEAN and keep the line locked until the COMP.
 - The register block with the full register map, per-core partition IDs and the APB port.
+- Stashing of I/O writes into a named partition (`SNP_STASH` on FSNP with a partition field). The snoop tracker answers a stash I at once without a bank lookup and pushes an internal fill into the line's bank when `STASH_CTRL` enables the partition. Each bank keeps one fill entry per partition with a 256-cycle age drop, selects fills at the lowest T0 rank, and at T4 finds the line present, drops the fill (MSHR reserve of a quarter of the bank, a per-partition share of fill MSHRs, a victim way in the partition's mask, a WBB entry) or allocates a fill MSHR that sends READ_SHARED and installs the line in the named partition. Core requests that meet a fill MSHR merge or park as with any miss, and its completion acks the merged stores. Per-partition counters of stashes filled, present and dropped, and a protocol error for a stash to a partition the configuration lacks.
 
 ## Build and test
 
@@ -135,6 +136,7 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | unloaded hit, request transfer to first response beat | at most 14 cycles | 13 cycles | `make test` (`perf_hit_latency`) |
+| read of a stashed line, request transfer to first response beat, against the unloaded hit | reported | 13.0 cycles on average and 13 at worst over 32 reads, every one an L2 hit, against 13.0 and 13 for unloaded hits | `make test` (`perf_stash_latency`) |
 | random-address hits from four cores, L1s dropping clean lines silently | at least 0.85 of two lines per cycle | 0.881 | `make test` (`perf_random_hits`) |
 | the same with L1s that send EVICT | reported | 0.613 | `make test` (`perf_random_hits_evict`) |
 | all-miss loads, FDAT_UP cycles with a fill beat, 64-cycle home node | at least 0.80 | 0.978 | `make test` (`perf_all_miss`) |
@@ -144,7 +146,7 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | line coverage of the shipped RTL | at least 90% | 99.6% (4,242 of 4,258 lines, 29 excluded with their reasons) | `make coverage` |
 | branch coverage of the shipped RTL | at least 90% | 98.7% (1,705 of 1,728 branch points, 10 excluded) | `make coverage` |
 | cover points of the test plan | every listed bin hit | 279 of the 287 listed bins hit. The other 8 are known misses (see Known issues) | `make coverage` |
-| clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | met: worst setup slack 156 ps, no failing endpoint | `make synth` |
+| clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | met: worst setup slack 19 ps, no failing endpoint | `make synth` |
 | layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met on the release RTL (fourteenth attempt, one `make pnr` from scratch, with the shadow-tag macros moved 1 um off the M5 supply stripes and a hold margin of 50 ps): every net routed, no router DRC violation, worst setup slack 605.8 ps (WC) and 717.7 ps (BC), worst hold slack 31.5 ps (WC) and 19.2 ps (BC). The same setting passed on the RTL before the last T0 arbiter change (twelfth) and on a die of 522 um (fifteenth). The eleventh, with the tenth's setting, left 97 router DRC violations at the pins of two shadow-tag macros | `make pnr` |
 | layout netlist equal to its RTL | a proof | fourteenth attempt: each of the 15 units of the synthesized netlist proved equal to its RTL (`make pnr-eq-units`, 4 to 37 s each), and the routed netlist proved equal to the synthesized one, 153,007 points and 71 macros at their pins, in 56 s (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
 | routed layout netlist from unknown start values | one top-level test passes, every control output known out of reset | fourteenth attempt: `smoke_read_miss` and `rand_shared` (layout configuration) pass on the routed netlist with its clock tree and hold buffers, zero delay, with no unknown control output | `make pnr-gate` |
@@ -156,16 +158,16 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with two checker threads. With two threads the count of states before an error changes from run to run.
 
-`make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output, counted from the clock at the reset synchronizer, and no timing of the asynchronous reset pins before placement). The last run, on the design of this revision, gave 1,067,917 um2 in 1,079,877 cells, of which 721 are RAM macros, with 188,650 flip-flops, and this worst setup slack per path group:
+`make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output, counted from the clock at the reset synchronizer, and no timing of the asynchronous reset pins before placement). The last run, on the design of this revision with stashing, gave 1,069,870 um2 in 1,090,727 cells, of which 721 are RAM macros, with 190,220 flip-flops, and this worst setup slack per path group:
 
 | Path group | Worst slack | Make target |
 | --- | --- | --- |
-| input to register | 321 ps | `make synth` |
-| register to register | 156 ps | `make synth` |
-| register to output | 1,199 ps | `make synth` |
-| input to output | 748 ps | `make synth` |
+| input to register | 394 ps | `make synth` |
+| register to register | 19 ps | `make synth` |
+| register to output | 1,324 ps | `make synth` |
+| input to output | 765 ps | `make synth` |
 
-The clock is met with 156 ps and a total negative slack of 0, and the worst path runs from the fill-beat count of an MSHR into the T5 tag write row of its bank. That run was made on the design with the present T0 arbiter. The run before it, on the same design with the arbiter before it, met the clock with 91 ps, its worst path from the T4 hit way of a bank into the MSHR reservation of its directory recovery, and the design before this revision met it with 79 ps. Three runs were made on the way: with the directory-error probes, the per-line snoop hold and the two new SECDED arrays, -41 ps with 158 failing endpoints, all from the decoded maintenance sub-operation at T4 into the directory write row; with that decode moved to T3 and the T5 write rows loaded without an enable, -67 ps with 10 failing endpoints (the data unit's queue RAM read row and WBB flags, from the T4 hit way); and with the clean's rebuild of a directory entry from its acks added, which muxes the probe acks' prior states into the directory row of a merge pass, -91 ps with 26 failing endpoints and a total of -2,040 ps, all bits of the T5 directory write row, on the path from a COMP matched in the fabric unit through the same-cycle WBB release into the T4 decision. Two more runs mended it. First, the WBB takes every COMP and data-sent notice one cycle after it reaches the bank, decoded per entry into flops, so the release by a COMP starts from those flops. That run gave -199 ps with 193 failing endpoints and a total of -11,421 ps, from the decoded internal pass at T4 through the release by a clean's finish pass into the snoop and request rows, and on into the directory and tag write rows. Then the T4 match of the WBB was made to drop only entries released from outside the pipeline, because the finish pass is the only pass that releases an entry at its own T4 and reads none of those matches, which gave 124 ps. With the directory recovery added, a run gave -17 ps with 6 failing endpoints, all in the error log, from `apb_penable` through the log pop and the tail pointer into the log's entries. The tail is now taken from the registered head and count, which is the same address, and that run gave the figures above. The request payload RAM is read at T2 and corrected at T3, and the data unit's operation queue and the shadow tags are now RAM macros, so none of them is among the 2,000 worst endpoints. The slack of a path moves by tens of picoseconds between nearly identical runs, because the estimate leaves high-fanout nets unbuffered.
+The clock is met with 19 ps and no failing endpoint among the 2,000 listed. The worst path runs from a request buffer's line address through the response-slot count of the T0 arbiter. Release 1.0 met the clock with 156 ps. Two runs on the way to this one missed it. The first gave -481 ps from the APB address into the register read data, because the read multiplexer of lt_csr was a priority chain of overrides that the stash registers lengthened, and it is now an OR of each register's word under its exclusive select. The second gave -18.6 ps at one endpoint, from the T4 hit way through the push of the data unit's operation queue into the read row of its RAM. A read of that RAM while the queue is empty is never used, so its read enable no longer includes the push. The slack of a path moves by tens of picoseconds between nearly identical runs, because the estimate leaves high-fanout nets unbuffered.
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
