@@ -172,10 +172,10 @@ that it can be taken off.
 Results
 -------
 
-The figures below come from one ``make coverage`` run on the design of this
-revision, in a working tree rather than a clean clone: the four unit
-testbenches and the 51 tests of ``dv/coverage/coverage.list`` in the small
-configuration, every one of them passing, merged from 55 data files.
+The figures below come from one ``make coverage`` run on the design with
+internal fills and stashing, in a working tree rather than a clean clone: the
+four unit testbenches and the 67 tests of ``dv/coverage/coverage.list`` in the
+small configuration, every one of them passing, merged from 71 data files.
 
 .. list-table:: Coverage per unit (``make coverage``)
    :header-rows: 1
@@ -191,17 +191,17 @@ configuration, every one of them passing, merged from 55 data files.
      - 189/189 (100%)
      - 83/83 (100%)
    * - ``lt_tagpipe``
-     - 1326/1339 (99.0%)
-     - 399/407 (98.0%)
+     - 1488/1501 (99.1%)
+     - 457/465 (98.3%)
    * - ``lt_dir``
      - 108/108 (100%)
      - 47/47 (100%)
    * - ``lt_mshr``
      - 325/325 (100%)
-     - 127/127 (100%)
+     - 129/129 (100%)
    * - ``lt_replay``
-     - 135/135 (100%)
-     - 59/59 (100%)
+     - 136/136 (100%)
+     - 61/61 (100%)
    * - ``lt_data``
      - 169/169 (100%)
      - 116/116 (100%)
@@ -218,11 +218,11 @@ configuration, every one of them passing, merged from 55 data files.
      - 250/250 (100%)
      - 94/96 (97.9%)
    * - ``lt_fabric``
-     - 187/188 (99.5%)
+     - 192/193 (99.5%)
      - 81/83 (97.6%)
    * - ``lt_snoop_tracker``
-     - 197/198 (99.5%)
-     - 78/79 (98.7%)
+     - 241/242 (99.6%)
+     - 92/93 (98.9%)
    * - ``lt_umon``
      - 126/126 (100%)
      - 59/60 (98.3%)
@@ -236,8 +236,8 @@ configuration, every one of them passing, merged from 55 data files.
      - 168/168 (100%)
      - 70/70 (100%)
    * - ``lt_csr``
-     - 245/245 (100%)
-     - 141/141 (100%)
+     - 365/365 (100%)
+     - 99/99 (100%)
    * - common
      - 56/57 (98.2%)
      - 34/36 (94.4%)
@@ -245,27 +245,29 @@ configuration, every one of them passing, merged from 55 data files.
      - no points
      - no points
    * - Total (target 90% and 90%)
-     - 4242/4258 (99.6%)
-     - 1705/1728 (98.7%)
+     - 4574/4590 (99.7%)
+     - 1739/1762 (98.7%)
 
-The seven entries of the exclusions file remove 29 lines and 10 branch points:
+The eight entries of the exclusions file remove 30 lines and 12 branch points:
 the constant functions of the SECDED include file, which the encoder and the
-decoder share, and of the parameter include file, the saturation of the 32-bit event counters, and the saturation
-of ``MAINT_STATUS.WRITEBACKS``. 279 of the 287 cover points then listed were
-hit in that run, and the 8 others were known misses. Since that run, the five
-bins of a SNP_SHARED on a line that this L2 holds in S have left the list,
-because home-node duty 9 rules them out (Test plan, Bins left out). The three
-bins that random traffic hit only before the present T0 arbiter and the
+decoder share, and of the parameter include file, the saturation of the 32-bit
+event counters and of the stash counters, and the saturation of
+``MAINT_STATUS.WRITEBACKS``. All 304 listed cover points were hit in that run,
+and no known miss is left. Against Release 1.0, the five bins of a
+SNP_SHARED on a line that this L2 holds in S have left the list, because
+home-node duty 9 rules them out (Test plan, Bins left out). The three bins
+that random traffic hit only before the present T0 arbiter and the
 per-instance random streams of the testbench models (a SNP_INV that meets the
 L2's own read of a line held in I, a SNP_SHARED that meets the WBB entry of a
-dirty victim, and a full replay queue) are now aimed at by timed tests, and a
-Verilator run with coverage of those three tests alone hit all three. The list
-holds 282 bins and no known miss. The document Coverage holes, beside the
-list files, describes behaviour that an earlier, shorter list did not reach.
+dirty victim, and a full replay queue) are aimed at by timed tests, and 22
+bins of internal fills and stashing were added. The document Coverage holes,
+beside the list files, describes behaviour that an earlier, shorter list did
+not reach.
 
 The one-bank branches of the bank hash are not reached, because the list has
 no one-bank configuration. In that run, on eight cores shared with other
-simulation runs (a load average of about 30), Verilator translated the whole
-testbench with coverage in 482 s and compiled its C++ at ``-O0`` in 401 s,
-and ``make coverage`` took 2,020 s in all. The 17 timed cover-point tests
-took 5 to 43 s each, 181 s together on the list's two jobs.
+simulation runs, the C++ of the testbench with coverage compiled at ``-O0`` in
+127 s and ``make coverage`` took 664 s in all. Verilator reported 1 s for the
+translation, because it found its output of an earlier, failed build of the
+same sources. The run before it, on the register block before its last
+changes, translated in 94 s and took 870 s, with every listed bin hit as well.
