@@ -268,6 +268,6 @@ The one-bank branches of the bank hash are not reached, because the list has
 no one-bank configuration. In that run, on eight cores shared with other
 simulation runs, the C++ of the testbench with coverage compiled at ``-O0`` in
 127 s and ``make coverage`` took 664 s in all. Verilator reported 1 s for the
-translation, because it found its output of an earlier, failed build of the
-same sources. The run before it, on the register block before its last
+translation, after a build of the same sources in the same folder had stopped
+in the C++ compile for want of disk space. The run before it, on the register block before its last
 changes, translated in 94 s and took 870 s, with every listed bin hit as well.
