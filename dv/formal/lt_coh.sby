@@ -25,6 +25,8 @@ state_h state start_h bmc_state
 state_h_cover state start_h cover_state
 state_alloc state start_f bmc_state
 state_alloc_cover state start_f cover_state
+state_alloc_fill state start_i bmc_state
+state_alloc_fill_cover state start_i cover_state
 pdr
 kind
 pdr_coh pdr_group
@@ -75,6 +77,8 @@ state_g_cover: depth 12
 state_h_cover: depth 12
 state_alloc: depth 20
 state_alloc_cover: depth 20
+state_alloc_fill: depth 16
+state_alloc_fill_cover: depth 12
 kind: depth 20
 multiclock off
 
@@ -117,7 +121,9 @@ start_e: read_rtlil start_e.il
 start_g: read_rtlil start_g.il
 start_h: read_rtlil start_h.il
 start_f: read_rtlil start_f.il
+start_i: read_rtlil start_i.il
 start_f: cutpoint lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 lt_fv_top/t:* %i
+start_i: cutpoint lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 lt_fv_top/t:* %i
 ~state: prep -top lt_fv_top
 alloc: cutpoint lt_fv_top/w:u_l2.u_csr.csr_core_part_q %ci1 lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 %u lt_fv_top/t:* %i
 alloc_cover: cutpoint lt_fv_top/w:u_l2.u_csr.csr_core_part_q %ci1 lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 %u lt_fv_top/t:* %i
@@ -154,3 +160,4 @@ state: start_e.il
 state: start_g.il
 state: start_h.il
 state: start_f.il
+state: start_i.il

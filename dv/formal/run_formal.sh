@@ -70,7 +70,8 @@ state_d_cover product 12 cover:c_owned,c_owned_read_by_other,c_snoop_on_victim
 state_e_cover product 15 cover:c_txn_wait,c_snoop_wait
 state_g_cover product 12 cover:c_owned,c_owned_written_by_other
 state_h_cover product 12 cover:c_stash_answered,c_stash_bad_part,c_fill_allocated,c_fill_dropped_t4,c_fill_joined_by_store
-state_alloc_cover product - cover:c_free_victim_alloc,c_free_masked_alloc,c_free_fill_masked
+state_alloc_cover product - cover:c_free_victim_alloc,c_free_masked_alloc
+state_alloc_fill_cover product 12 cover:c_fill_allocated,c_free_fill_masked
 state_a product 16 pass
 state_b product 16 pass
 state_c product 12 pass
@@ -79,6 +80,7 @@ state_e product 16 pass
 state_g product 14 pass
 state_h product 14 pass
 state_alloc product - pass
+state_alloc_fill product 14 pass
 "
 
 # Failures of the present design that stay in as known issues, as task:property. None at present:
@@ -95,7 +97,7 @@ properties=$(sed -n 's/^ *\(p_[a-z_]*\) :$/\1/p' "$harness")
 checked_by() {
   case $1 in
     bmc | state_[a-h]) echo "$properties" | grep -vx p_alloc_mask ;;
-    alloc | state_alloc) echo p_alloc_mask ;;
+    alloc | state_alloc | state_alloc_fill) echo p_alloc_mask ;;
     stray | stray_evict) echo p_bank_prot_quiet ;;
     *) echo "p_progress p_txn_bound" ;;
   esac
