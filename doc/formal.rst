@@ -347,6 +347,13 @@ simulation does not have.
        66). The home node lists the L2 as S on line 0 and E on lines 1 and
        3. Snoops are open on lines 0 (age 32) and 1 (age 8). The WBB is
        empty. 8 cycles without a finished request
+   * - ``i``
+     - ``FREE_PART`` harness, options of ``h``. A stash answer and a fill
+       allocation within 9 steps. Found with seed 40, prefix of 25 steps
+     - Both L1s hold nothing and the home node lists the L2 as holding no
+       line. Stashes are open, and the fill queue holds a fill that
+       allocates in the next steps. The summary of the script was not kept
+       for this state
 
 The stash choice changed the stimulus of every state, because the search
 draws every free input of the harness. States ``a``, ``b``, ``g`` and ``f``
@@ -733,8 +740,11 @@ Runs
      - as ``alloc``, from start state ``f``, with the effective masks cut
        and the partition IDs of the registers
      - ``p_alloc_mask`` over misses that evict a valid line
+   * - ``state_alloc_fill``
+     - as ``state_alloc``, from start state ``i``
+     - ``p_alloc_mask`` over fills under a restricting mask
    * - ``state_a_cover`` to ``state_e_cover``, ``state_g_cover``,
-       ``state_h_cover``, ``state_alloc_cover``
+       ``state_h_cover``, ``state_alloc_cover``, ``state_alloc_fill_cover``
      - as the proof task of the same state
      - the covers of the table below, each of which must be reached
 
@@ -900,13 +910,22 @@ snoop of the line is open.
      - ``c_stash_answered``, ``c_stash_bad_part``, ``c_fill_allocated``,
        ``c_fill_dropped_t4``, ``c_fill_present``, ``c_fill_joined_by_store``
    * - ``state_alloc_cover``
-     - ``c_free_victim_alloc``, ``c_free_masked_alloc``, ``c_free_fill_masked``
+     - ``c_free_victim_alloc``, ``c_free_masked_alloc``
+   * - ``state_alloc_fill_cover``
+     - ``c_fill_allocated``, ``c_free_fill_masked``
 
 Set 0 holds at most three lines of the harness in its four ways, so no set
 of the proof is ever full. A miss evicts a valid line when its mask holds
 only ways with valid lines, which the cut masks of ``state_alloc`` allow. In
-state ``f`` the home node lists the L2 as holding lines 0 and 1 of set 0, and
-``state_alloc_cover`` reaches a miss that evicts a valid line in step 14.
+state ``f`` the home node lists the L2 as holding lines 0, 1 and 3, and
+``state_alloc_cover`` reaches a miss that evicts a valid line in step 2.
+
+State ``f`` holds seven open requests, and a fill, which T0 takes below every
+new request, did not reach T4 within the 20 steps of ``state_alloc_cover``
+in a run of ``make formal`` that listed ``c_free_fill_masked`` there. State
+``i`` is found instead in the same harness, with few requests and many
+stashes, and the prover reaches a fill under a restricting cut mask in
+step 3.
 
 The ``r3_copy`` task edits three lines of the staged copy
 (``dv/formal/r3_unfix.py``): a parked request keeps its response slot, and a
@@ -1176,7 +1195,7 @@ the top-level tests.
    * - ``p_alloc_mask``
      - ``alloc``, Bitwuzla. ``state_alloc``, Yices
      - 31 in ``alloc``, vacuous for fills
-     - ``f`` 20, with valid victims of two partitions and a fill under a restricting mask
+     - ``f`` 20, with valid victims of two partitions. ``i`` 16, with a fill under a restricting mask
      - ``a_alloc_mask``, and ``a_alloc_in_mask`` of ``lt_alloc_chk``
    * - ``p_fill_push``, ``p_fill_alloc``, ``p_stash_error``
      - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
@@ -1194,8 +1213,10 @@ The covers were reached from their states in these steps: from ``a``,
 ``c_snoop_wait`` (0) and ``c_txn_wait`` (2). From ``g``, ``c_owned`` (0) and
 ``c_owned_written_by_other`` (2). From ``h``, ``c_stash_answered`` (1),
 ``c_fill_allocated`` (2), ``c_stash_bad_part`` (4) and ``c_fill_dropped_t4``
-(10). These are the steps of ``make formal-ci``, and those of ``f`` in the
-environment of ``state_alloc`` are in `Results`_. Every cover
+(10). These are the steps of ``make formal-ci``. From ``f`` in the
+environment of ``state_alloc``, ``c_free_victim_alloc`` and
+``c_free_masked_alloc`` (2), and from ``i``, ``c_fill_allocated`` and
+``c_free_fill_masked`` (3), in ``make formal``. Every cover
 step is below the depth of the proof task of its state, at the full and at
 the CI depths. A separate cover run from state ``h`` to depth 28 reached
 ``c_fill_present`` in step 17, which is past the depth of ``state_h``, so a
@@ -1341,9 +1362,14 @@ revision's RTL.
      - 42 and 40
    * - ``state_alloc``
      - 101
-     - see `Results`_
+     - 2
      - 20, full depths only
      - 121
+   * - ``state_alloc_fill``
+     - 25
+     - 3
+     - 16 and 14
+     - 41 and 39
 
 Known failures
 --------------
@@ -1392,7 +1418,7 @@ What is left out
 * Traces that do not pass through a start state. From reset, every property
   is bounded to the depth of ``bmc``, which ends before the first owned line.
   Owned lines, evictions of valid lines, snoop races and long waits are
-  checked only after the seven simulated prefixes, to the depth of their
+  checked only after the nine simulated prefixes, to the depth of their
   tasks.
 * An unbounded proof of ``p_bank_prot_quiet``. With every choice free it is
   bounded to the depth of ``stray``, which is before the first probe or
