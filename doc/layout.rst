@@ -194,7 +194,9 @@ hold uncertainty at the macros' clock pins by 40 ps and lowers the minimum
 input delay by 40 ps before the stage's repair, and ``hold_margin_end.tcl``
 restores the SDC's values before the stage writes its constraints. The
 layout is therefore signed off against ``syn/lt_l2.sdc`` as written, with the
-hold uncertainty of 10 ps and the minimum input delay of 20 ps. At the clock
+hold uncertainty of 10 ps and the minimum input delay of 20 ps. Both hooks
+repeat these two values, so a change of either in the SDC must be made in
+the hooks as well. At the clock
 tree stage the raised margin is set before the tree is built, because the
 clock tree step weighs the slack of the data paths when it places its
 buffers.

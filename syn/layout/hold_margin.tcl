@@ -6,6 +6,8 @@
 # hold_margin_end.tcl takes this back before the stage writes its constraints, so the layout is
 # signed off against the SDC as written.
 set hold_extra 40.0
+
+# Repeat the SDC's hold uncertainty and minimum input delay, which both hooks must follow
 set hold_clock_uncertainty 10.0
 set hold_input_min 20.0
 

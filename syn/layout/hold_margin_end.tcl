@@ -1,6 +1,6 @@
 # End of the hold margin at macros and inputs
 
-# Restore the SDC's hold uncertainty and minimum input delay
+# Restore the SDC's hold uncertainty and minimum input delay, repeated from syn/lt_l2.sdc
 set hold_clock_uncertainty 10.0
 set hold_input_min 20.0
 
