@@ -498,7 +498,15 @@ hold margin to 50 ps, and the thirteenth ran beside it without the move.
      - every step passed: no router DRC violation, worst hold slack +34.0 ps
        at WC and +11.1 ps at BC, setup met by +150.0 ps and +658.4 ps,
        9,902 and 7,997 hold buffers inserted and 6,820 left (``make pnr``,
-       1,329 s). The figures are in the tables below
+       1,329 s)
+   * - nineteenth
+     - the RTL frozen for the release check, with the register block's
+       read as an AND-OR of its registers, one ``make pnr`` from scratch
+       with the seventeenth attempt's setting
+     - every step passed: no router DRC violation, worst hold slack +31.5 ps
+       at WC and +11.5 ps at BC, setup met by +631.1 ps and +753.3 ps,
+       6,224 and 3,850 hold buffers inserted and 4,274 left (``make pnr``,
+       934 s)
 
 In the sixth and seventh attempts the router's count fell from about 41,000
 after the first routing pass to 122 and 27, and rose again to 425 and 81 in
@@ -630,6 +638,23 @@ routed netlist (155,737 compare points) was proved equal to the synthesized
 one in 25 s. ``smoke_read_miss`` passed in 187 cycles and ``rand_shared`` in
 25,767 cycles with 5,807 value checks on the routed netlist, every control
 output known.
+
+The nineteenth attempt ran the same setting as one ``make pnr`` from
+scratch on the RTL frozen for the release check. It differs from the
+eighteenth attempt's in the register block, which now reads its registers as
+an AND-OR under exclusive selects, and in the tag pipeline's fill and
+arbiter timing. Every step passed. The worst setup slack at WC went back to
++631.1 ps, the worst hold slack is +11.5 ps at BC and +31.5 ps at WC, and hold
+repair inserted 6,224 buffers after the clock tree and 3,850 after global
+routing, of which 4,274 stand in the routed layout among 396,107 standard
+cells. The count moved by 7,825 inserted buffers between the two runs,
+because it follows the clock tree, which the clock tree step builds anew for
+every netlist. The whole ``make pnr`` took 934 s: 70 s of synthesis, 696 s of
+flow and 168 s of proofs and gate-level tests. Every unit proof took 1 s to
+18 s, the routed netlist (155,737 compare points) was proved equal to the
+synthesized one in 20 s, and ``smoke_read_miss`` (187 cycles) and
+``rand_shared`` (25,767 cycles, 5,807 value checks) passed on the routed
+netlist with every control output known.
 
 The table of the release check below gives the eighteenth attempt's figures
 beside those of the fourteenth, on the release RTL, and the third. The rest of this section describes the third
