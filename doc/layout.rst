@@ -647,9 +647,10 @@ arbiter timing. Every step passed. The worst setup slack at WC went back to
 +631.1 ps, the worst hold slack is +11.5 ps at BC and +31.5 ps at WC, and hold
 repair inserted 6,224 buffers after the clock tree and 3,850 after global
 routing, of which 4,274 stand in the routed layout among 396,107 standard
-cells. The count moved by 7,825 inserted buffers between the two runs,
-because it follows the clock tree, which the clock tree step builds anew for
-every netlist. The whole ``make pnr`` took 934 s: 70 s of synthesis, 696 s of
+cells. The count moved by 7,825 inserted buffers between the two runs.
+Their clock trees differ (a skew of 173.5 ps against 120.9 ps in the clock
+tree step's report), and what in the RTL changes moved the tree was not
+traced. The whole ``make pnr`` took 934 s: 70 s of synthesis, 696 s of
 flow and 168 s of proofs and gate-level tests. Every unit proof took 1 s to
 18 s, the routed netlist (155,737 compare points) was proved equal to the
 synthesized one in 20 s, and ``smoke_read_miss`` (187 cycles) and
