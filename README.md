@@ -181,7 +181,7 @@ Each line is a missed or unmeasured target, a waiver, a check that fails, or a w
 
 Checks that fail or are not met:
 
-- The later work of the requirements is not built: stashing of I/O writes into a named partition, a per-partition stride prefetcher throttled by the utility counters, way power-down with retention, per-partition bandwidth regulators on the fabric port, and lending of spare capacity to the peer cluster's L2. They follow Release 1.0.
+- The later work of the requirements other than stashing is not built: a per-partition stride prefetcher throttled by the utility counters, way power-down with retention, per-partition bandwidth regulators on the fabric port, and lending of spare capacity to the peer cluster's L2. The prefetcher comes next and reuses the internal fill path, whose queue is indexed by source so that a prefetch entry per partition is one more source.
 - 8 of the 287 cover points of the test plan are not hit by the coverage list (`make coverage`), so the test plan's rule that every listed bin is hit is not met. Five need a SNP_SHARED of a line that this L2 holds in S. The home model now follows home-node duty 9, which sends SNP_SHARED only for a line the home node lists this L2 as owning, so four of them (`snp_shared_x_tag_x_s` of `cg_snoop_lookup` and the three S rows of SNP_SHARED in `cg_snoop_tag`) can no longer be reached by a home node that follows its duties, and the fifth (`snp_shared_x_mshr_s_copy_x_s`) needs such a snoop to meet the refetch of a probing hit's clean line, which no test times. The test plan keeps these bins until it is decided whether they leave it. Each is listed in `dv/coverage/cover_points_known.list` with its reason, and `make coverage` reports them as known misses without failing, the way the runner treats a known failure. Nine other bins, which the coverage list hit before the directory recovery, the WBB's one-cycle COMP and the home model's duty 9 changed its timing, are now reached by seven timed tests that hold the window open (`dv/coverage/unhit.rst`). Three more, which random traffic hit before the present T0 arbiter and the per-instance random streams of the testbench models, were not hit in the `make coverage` run on this design: a SNP_INV whose lookup meets an MSHR reading a line held in I, a SNP_SHARED that meets the WBB entry of a dirty victim, and a full replay queue. No directed test times them yet, and they are listed as known misses with that reason.
 - The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`) on the RTL before the T0 arbiter change of this revision, and not again since. pdr on the other ten, on all of them at once and in five groups with the registers that stay constant removed, and k-induction with Yices at depth 20 gave no answer within 20 minutes each and found no counterexample (Formal verification, Unbounded attempts). From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from start states, which is sound as a bounded check of the traces through those states and says nothing of other traces. The proof script now finds each start state by simulating the harness until the covers of that state are reached (Formal verification, Start states), so the states follow RTL changes, but a change that makes a cover rarer than its state's search can find fails the proof step until the state's options are chosen again. The progress bounds of the free environment (550, 3,613 and 588 cycles for `p_progress`, `p_txn_bound` and `p_snoop_progress`, from the chains of the T0 arbiter) lie far past every start state's waits plus its depth, where the covers reach 36 cycles without a finished request, a request 95 cycles old and a snoop 80 cycles old, so these three properties are vacuous in `bmc` and in the state tasks. A progress bound that the depth reaches is checked only in the `progress` task, where core 0 reads alone (48 and 96 cycles, to depth 59). In simulations of the harness from reset (seeds 1 to 30 at the default chances and at a snoop chance of 0.3, 1,000 steps) the longest request wait was 341 cycles, the longest snoop wait 133 cycles and the longest stretch without a finished request 76 cycles, and no harness assertion failed. The request wait is longer than the 297 cycles seen before the present arbiter, and why was not traced. Start state b is now found at a WRITE_BACK that the home node stalls on FREQ while it may snoop the line, so `c_snoop_on_write_back` is reached from it. `r3_copy`, `stray_evict` and the allocation state run only in `make formal`, to keep `make formal-ci` short.
 - The chains of the T0 arbiter (Formal verification, Progress bounds) give no bound within the specification's figures. At the proof configuration a snoop's chain is 588 cycles against 500, and at the default configuration the same links give about 13,900 cycles for a request and 1,550 for a snoop. The chains also count only one suspension of each kind per urgent wait, although a completion of the request's core can take its response slot again, or a lookup of its line can be taken, during a suspension. Only the measured waits meet the specification (the testbench checks 2,000 and 500 cycles in every top-level test).
@@ -222,7 +222,7 @@ Weaknesses found by reading or by runs:
 - A WRITE_BACK or WRITE_CLEAN already offered to the fabric unit can no longer be cancelled by a snoop, so the home node drops its data as coming from a non-owner (the specification allows both outcomes).
 - A way-disable sweep ends with `MAINT_BUSY` clearing but sets neither `MAINT_STATUS.DONE` nor `IRQ_STATUS.MAINT_DONE`, which belong to commands. A set/way command naming a bank, set or way that the configuration lacks finishes at once without touching the cache.
 - lt_maint waits 128 cycles between taking a way out of allocation and its first sweep pass, which covers a mask update of up to 64 cycles in lt_part. A flush or set/way pass retries on a way locked by any MSHR, whatever its partition, so a flush under heavy miss traffic can take long.
-- A bit that flips in a shadow-tag row while an event of that row is in the monitor's stages 1 to 3 is overwritten without an event. A request payload word that goes bad after the T2 read of the pass that applies it is not seen. When a store replays after a clean-line double-bit error, a second flip in a payload word that its first pass already logged keeps the first class in the log. Mutant M33, which reports an already logged payload word again in a pass that also has a fresh word in error, survives because no test makes that sequence, and is waived as the second of the two waivers allowed.
+- A bit that flips in a shadow-tag row while an event of that row is in the monitor's stages 1 to 3 is overwritten without an event. A request payload word that goes bad after the T2 read of the pass that applies it is not seen. When a store replays after a clean-line double-bit error, a second flip in a payload word that its first pass already logged keeps the first class in the log. Mutant M33, which reports an already logged payload word again in a pass that also has a fresh word in error, is killed by `err_payload_replay`, which makes one payload word go bad before the store's first pass and another between its passes.
 - The allocation of an epoch sums the hit counters over 18 cycles while monitor events keep arriving, so a test that predicts the exact masks must stop traffic before the epoch ends. `part_umon_drops` needs the monitor queue to overflow under hits from four cores, which the specification does not require.
 - The count model of `part_counters` predicts hits only while every L2 line is E or M and every mask holds every way, so the counters are checked exactly only under those conditions.
 - `err_accept_random` learns the poison of a data double-bit error from the error log, because the testbench does not track whether the L2 copy is dirty. It accepts either outcome for a word that a store or an L1 copy may have replaced (reported as poison outcomes left open), does not check L1 hits, keeps at most one open error per set, and treats an error whose word changes and then stays unlogged for 2,000 cycles as rewritten. `err_accept_multi` runs the same traffic with up to three open errors per set, in different code words and never in the tag and directory entries of one way, and checks every L1 hit. It also requires a data double-bit error to be logged as recovered when the line's L2 copy is clean for sure, that is filled from the fabric before the injection and given no WRITE_BACK, M probe ack or WRITE_PARTIAL since. That holds for few errors (0 to 19 per run), and for every other line the poison is still learned from the log. Both tests keep the 2,000-cycle rule.
