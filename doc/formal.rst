@@ -350,10 +350,10 @@ simulation does not have.
    * - ``i``
      - ``FREE_PART`` harness, options of ``h``. A stash answer and a fill
        allocation within 9 steps. Found with seed 40, prefix of 25 steps
-     - Both L1s hold nothing and the home node lists the L2 as holding no
-       line. Stashes are open, and the fill queue holds a fill that
-       allocates in the next steps. The summary of the script was not kept
-       for this state
+     - Both L1s hold nothing. L1 1 has one request open (age 3). The home
+       node lists the L2 as holding no line. A stash is open on line 1 (age
+       3). The WBB is empty. 2 cycles without a finished request, no
+       partition register written
 
 The stash choice changed the stimulus of every state, because the search
 draws every free input of the harness. States ``a``, ``b``, ``g`` and ``f``
@@ -936,172 +936,233 @@ Results
 -------
 
 Every result is a bounded model check unless the table says it was proved.
-The figures were measured on the RTL of this revision, with the urgency hold
-of the T0 arbiter and the progress bounds of `Progress bounds`_, and with the
-present harness, models and start states. ``make formal-ci`` ran with one
-prover run at a time (``FORMAL_JOBS=1``) and passed in 2,888 s. ``make
-formal`` ran with two prover runs at once (``FORMAL_JOBS=2``) and
-``FORMAL_TIMEOUT=2400`` and passed in 4,032 s. The two runs overlapped on a
-machine that also ran other jobs (a load of 17 to 25 on 8 cores), so the run
-times vary between runs. The abc pdr and
-k-induction results are those of `Unbounded attempts`_.
+The figures were measured on the RTL of this revision, with the stash path,
+and with the present harness, models and start states, on a machine that
+also ran other jobs (a load of 8 to 25 on 8 cores), so the run times vary
+between runs. ``make formal-ci`` ran with three prover runs at once
+(``FORMAL_JOBS=3``) and passed in 1,282 s. It ran before start state ``i``
+was added, so the two tasks of ``i`` ran at their CI depths (12 and 14) with
+sby alone, on the same RTL and harness, and passed: ``c_fill_allocated`` and
+``c_free_fill_masked`` were reached in step 3, and ``p_alloc_mask`` held to
+depth 14 in 37 s. ``make formal`` ran with ``FORMAL_JOBS=3`` and
+``FORMAL_TIMEOUT=3000``. Its first run failed only because
+``state_alloc_cover`` did not reach ``c_free_fill_masked`` from state ``f``
+(see `Covers`_). State ``i`` was added for it, and the second run passed
+in 1,125 s, every task at its full depth. The abc pdr and k-induction
+results are those of `Unbounded attempts`_, which were not run again on
+this revision.
 
-.. list-table:: Tasks of ``make formal`` and ``make formal-ci`` on this revision
+.. list-table:: Tasks of ``make formal-ci`` and ``make formal`` on this revision
    :header-rows: 1
-   :widths: 18 10 10 12 30 10 10
+   :widths: 16 8 8 10 20 20 9 9
 
    * - Task
      - Depth
      - CI depth
      - Engine
-     - Result at both depths
-     - Run time
+     - Result at the CI depth
+     - Result at the full depth
      - CI run time
+     - Run time
    * - ``bmc``
      - 28
      - 20
      - Bitwuzla
      - every property bounded
-     - 357 s
-     - 306 s
+     - every property bounded
+     - 454 s
+     - 315 s
    * - ``progress``
      - 59
      - 52
      - Yices
-     - ``p_progress`` and ``p_txn_bound`` bounded
-     - 1,541 s
-     - 411 s
+     - every property bounded
+     - every property bounded
+     - 495 s
+     - 575 s
    * - ``r3_copy``
      - 58
      - none
      - Yices
-     - ``p_progress`` failed in step 57, as required
-     - 560 s
      - not run
+     - ``p_progress`` failed as required
+     - not run
+     - 197 s
    * - ``alloc``
      - 31
      - 20
      - Bitwuzla
-     - ``p_alloc_mask`` bounded
-     - 1,375 s
-     - 317 s
+     - every property bounded
+     - every property bounded
+     - 441 s
+     - 616 s
    * - ``stray``
      - 28
      - 20
      - Bitwuzla
-     - ``p_bank_prot_quiet`` bounded
-     - 422 s
-     - 302 s
+     - every property bounded
+     - every property bounded
+     - 252 s
+     - 196 s
    * - ``stray_evict``
      - 62
      - none
      - Yices
-     - ``p_bank_prot_quiet`` bounded
-     - 392 s
      - not run
+     - every property bounded
+     - not run
+     - 207 s
    * - ``state_a_cover``
      - 15
      - 15
      - Yices
      - every listed cover reached
-     - 104 s
-     - 116 s
+     - every listed cover reached
+     - 149 s
+     - 70 s
    * - ``state_b_cover``
      - 16
      - 16
      - Yices
      - every listed cover reached
-     - 158 s
-     - 164 s
+     - every listed cover reached
+     - 116 s
+     - 52 s
    * - ``state_c_cover``
      - 10
      - 10
      - Yices
      - every listed cover reached
-     - 98 s
-     - 64 s
+     - every listed cover reached
+     - 73 s
+     - 44 s
    * - ``state_d_cover``
      - 12
      - 12
      - Yices
      - every listed cover reached
-     - 64 s
-     - 57 s
+     - every listed cover reached
+     - 67 s
+     - 35 s
    * - ``state_e_cover``
      - 15
      - 15
      - Yices
      - every listed cover reached
-     - 111 s
-     - 88 s
+     - every listed cover reached
+     - 122 s
+     - 49 s
    * - ``state_g_cover``
      - 12
      - 12
      - Yices
      - every listed cover reached
-     - 75 s
-     - 49 s
+     - every listed cover reached
+     - 107 s
+     - 40 s
+   * - ``state_h_cover``
+     - 12
+     - 12
+     - Yices
+     - every listed cover reached but ``c_fill_joined_by_store``, a known miss
+     - every listed cover reached but ``c_fill_joined_by_store``, a known miss
+     - 86 s
+     - 31 s
    * - ``state_alloc_cover``
      - 20
      - none
      - Yices
-     - every listed cover reached
-     - 400 s
      - not run
+     - every listed cover reached
+     - not run
+     - 165 s
+   * - ``state_alloc_fill_cover``
+     - 12
+     - 12
+     - Yices
+     - every listed cover reached, with sby alone
+     - every listed cover reached
+     - not kept
+     - 32 s
    * - ``state_a``
      - 18
      - 16
      - Yices
      - every property bounded
-     - 94 s
-     - 65 s
+     - every property bounded
+     - 72 s
+     - 44 s
    * - ``state_b``
      - 18
      - 16
      - Yices
      - every property bounded
-     - 728 s
-     - 86 s
+     - every property bounded
+     - 76 s
+     - 56 s
    * - ``state_c``
      - 16
      - 12
      - Yices
      - every property bounded
-     - 81 s
-     - 66 s
+     - every property bounded
+     - 45 s
+     - 29 s
    * - ``state_d``
      - 16
      - 14
      - Yices
      - every property bounded
-     - 84 s
-     - 61 s
+     - every property bounded
+     - 64 s
+     - 33 s
    * - ``state_e``
      - 18
      - 16
      - Yices
      - every property bounded
-     - 102 s
-     - 76 s
+     - every property bounded
+     - 107 s
+     - 63 s
    * - ``state_g``
      - 16
      - 14
      - Yices
      - every property bounded
-     - 76 s
-     - 79 s
+     - every property bounded
+     - 101 s
+     - 78 s
+   * - ``state_h``
+     - 16
+     - 14
+     - Yices
+     - every property bounded
+     - every property bounded
+     - 80 s
+     - 69 s
    * - ``state_alloc``
      - 20
      - none
      - Yices
-     - ``p_alloc_mask`` bounded
-     - 87 s
      - not run
+     - every property bounded
+     - not run
+     - 62 s
+   * - ``state_alloc_fill``
+     - 16
+     - 14
+     - Yices
+     - every property bounded, with sby alone
+     - every property bounded
+     - 37 s
+     - 45 s
 
-Every task of ``make formal`` passed at its full depth, with no time-out, and
-every task of ``make formal-ci`` at its CI depth. The table below gives, per
-property, the deepest check of the runs above and the SVA twin that runs in
-the top-level tests.
+Every task of ``make formal-ci`` passed at its CI depth with no time-out,
+and the only cover that a task did not reach is the known miss of
+`Known failures`_. So did every task of the second run of ``make formal`` at its full depth.
+The table below gives, per property, the
+deepest check of the full depths and the SVA twin that runs in the
+top-level tests.
 
 .. list-table:: Results per property
    :header-rows: 1
