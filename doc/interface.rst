@@ -1080,11 +1080,12 @@ ends in exactly one of three outcomes:
      - ``STASH_DROPPED``
 
 Each bank has a fill queue with one entry per partition, which holds a line
-address. A push that finds its partition's entry full is dropped. An entry
-that has waited ``FILL_AGE_MAX`` (256) cycles since its push without being
-selected is dropped in that cycle, so a saturated bank sheds fills instead of
-holding them. Partitions never share an entry, so one partition's fills
-cannot crowd out another's.
+address. A push that finds its partition's entry full is dropped, unless the
+entry is freed in the same cycle by its selection or its age drop, in which
+case the push takes it. An entry that has not been selected is dropped in the
+``FILL_AGE_MAX``-th (256th) cycle after its push, so a saturated bank sheds
+fills instead of holding them. Partitions never share an entry, so one
+partition's fills cannot crowd out another's.
 
 The T0 arbiter selects a fill at the lowest rank, below new requests and
 below maintenance and scrub passes that are not urgent, round-robin over the
@@ -1096,15 +1097,19 @@ selected, and it is checked against busy sets like every other pass.
 At T4 the pass decides in this order:
 
 1. Present. A hit in any state, or a CAM match with an MSHR, a WBB entry, a
-   parked request or an open snoop of the line. Nothing else happens.
+   parked request or a snoop of the line in its probe phase in the bank.
+   Nothing else happens. A snoop that waits in the snoop tracker for its
+   lookup is not seen, so the fill can allocate and the snoop then meets a
+   fill MSHR whose read is outstanding.
 2. Resources. The fill takes an MSHR only while more than ``FILL_RESERVE``
    MSHRs of the bank are free, where ``FILL_RESERVE`` is a quarter of
    ``MSHRS_PER_BANK``, at least one. An MSHR that the bank holds for a parked
    request or a directory recovery does not count as free. While a fill of
-   another partition waits in the bank's queue, a partition that already
-   holds ``FILL_SHARE`` fill MSHRs in the bank, (``MSHRS_PER_BANK`` -
-   ``FILL_RESERVE``) / ``NUM_CORES`` and at least one, takes none, so freed
-   MSHRs go first to the partitions below their share. The fill also needs a
+   another partition waits in the bank's queue or is in the pipeline ahead
+   of its own T4, a partition that already holds ``FILL_SHARE`` fill MSHRs in
+   the bank, (``MSHRS_PER_BANK`` - ``FILL_RESERVE``) / ``NUM_CORES`` and at
+   least one, takes none, so freed MSHRs go first to the partitions below
+   their share. The fill also needs a
    victim way in the partition's effective mask of the bank that is neither
    locked by an MSHR nor held by a snoop, and a free WBB entry when the
    victim needs one. Without any of these the fill is dropped. A fill never
@@ -1116,10 +1121,11 @@ At T4 the pass decides in this order:
 An MSHR allocated by a fill (a fill MSHR) is an ordinary MSHR with no primary
 target, and it is never dropped. Core requests that meet it merge or wait as
 they would with a miss in flight (see `Ordering and meeting requests`_). A
-WRITE_PARTIAL merges while its READ_SHARED has not been sent, which turns
+WRITE_PARTIAL merges while the MSHR still holds its READ_SHARED, which turns
 the read into READ_UNIQUE, and is acked at completion. Once the READ_SHARED
-has been sent, a store waits for the completion and then runs as a hit on
-the line as the fill left it. Reads, UPGRADEs, WRITE_BACKs and EVICTs wait
+has transferred on FREQ, a store waits for the completion and then runs as a
+hit on the line as the fill left it. While the read waits inside the block
+for FREQ, either outcome is allowed, and the data are the same. Reads, UPGRADEs, WRITE_BACKs and EVICTs wait
 and replay after the completion pass.
 
 The completion pass of a fill MSHR works as for a miss, for whatever
@@ -1158,9 +1164,9 @@ state I and no data, without a bank lookup, and frees the entry when that
 response transfers. The answer waits only for FSRSP, whose arbiter serves
 snoop responses and COMP_ACKs in turn, so a stash never waits on a bank and
 never takes an MSHR from the tracker's side. When ``STASH_CTRL.ENABLE`` is
-set for the partition, the tracker then pushes a fill into the bank of the
-line's hash. Otherwise the stash is dropped and counted in
-``STASH_DROPPED`` of its partition.
+set for the partition in the cycle in which the answer transfers, the
+tracker then pushes a fill into the bank of the line's hash. Otherwise the
+stash is dropped and counted in ``STASH_DROPPED`` of its partition.
 
 A stash that names a partition the configuration lacks (``fab_snp_part``
 at or above ``NUM_CORES``) is answered I like any stash, pushes no fill, is
@@ -1184,7 +1190,9 @@ because the reset clears the counters.
      - present. The MSHR's read returns the data that the home node holds
        when it serves the read
    * - the fill MSHR of an earlier stash of the line, of any partition
-     - present. The line is filled once, into the earlier stash's partition
+     - present. The line is filled once, into the earlier stash's partition.
+       When two stashes of the line to different partitions wait in the
+       queue together, which reaches T4 first is free
    * - a WBB entry of the line (a WRITE_BACK waiting for its COMP, or a clean
        victim still invalidating L1 copies)
      - present. The line is not brought back

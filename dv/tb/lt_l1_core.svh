@@ -253,6 +253,13 @@ class lt_l1_core;
     bit half;
     if (find_way(a) >= 0 || line_out(a, 0) || line_out(a, 1) || free_txns() < 1) return 0;
     half = (mask[31:0] == '0);
+
+    // Keep only the beat that goes out, since a WRITE_PARTIAL carries one beat and the model records what was sent
+    if (mask[31:0] != '0 && mask[63:32] != '0) begin
+      $display("[%0d] core %0d: WRITE_PARTIAL mask %h of line %h has bytes in both beats, only beat 0 is sent", cycle,
+               core, mask, a);
+      mask[63:32] = '0;
+    end
     t = new_txn(OP_WRITE_PARTIAL, a);
     txns[t].store_data = data;
     txns[t].store_mask = mask;
@@ -520,8 +527,8 @@ class lt_l1_core;
              core, outstanding, req_q.size(), pack_q.size(), cmd_q[core].size());
     foreach (txns[t])
       if (txns[t].busy)
-        $display("    txn %0d %s line %h bank %0d %s at cycle %0d", t, opname(txns[t].opcode), txns[t].addr,
-                 bank_of(txns[t].addr), txns[t].sent ? "accepted" : "not yet accepted", txns[t].issued);
+        $display("    txn %0d %s line %h bank %0d %s", t, opname(txns[t].opcode), txns[t].addr, bank_of(txns[t].addr),
+                 txns[t].sent ? $sformatf("accepted at cycle %0d", txns[t].issued) : "not yet accepted");
   endfunction
 
   // Forget a sent read in the per-line count

@@ -1,7 +1,7 @@
 // Top-level tests: stashing of I/O writes
 
   class lt_tests_stash extends lt_tb_steps;
-    // Line g of a test's set, each in a bank and set of its own while g is below the bank and set count
+    // Pick line g of a test, in a bank and set of its own while g is below the number of sets
     static function addr_t stash_line(int g, int tag_base = 50);
       return make_addr(g % NUM_BANKS, (g / NUM_BANKS) % SETS_PER_BANK, tag_base + g);
     endfunction
@@ -153,7 +153,7 @@
       reg_expect(REG_PROT_ERR_INFO, want);
       reg_expect(REG_IRQ_STATUS, 1 << IRQ_PROTOCOL, 1 << IRQ_PROTOCOL);
 
-      // A second one keeps the first in PROT_ERR_INFO
+      // Send a second one, which leaves the first in PROT_ERR_INFO
       stash(b, MAX_CORES - 1);
       wait_cycles(20);
       reg_expect(REG_PROT_ERR_STATUS, 1 << PROT_STASH_BAD_PART, 32'h1f);
@@ -183,9 +183,12 @@
       n = 0;
       for (int p = 0; p < NUM_CORES; p++) stash(stash_line(n++), p);
       stash_settle();
-      for (int p = 0; p < NUM_CORES; p++) expect_stash_counts(p, 1, 0, 0, "before the freeze");
+      for (int p = 0; p < NUM_CORES; p++) begin
+        expect_stash_counts(p, 1, 0, 0, "before the freeze");
+        reg_expect(REG_STASH_COUNTER_BASE + STASH_COUNTER_STRIDE * p + 12, 0);
+      end
 
-      // Frozen: fills and drops happen, nothing is counted
+      // Freeze, then fill and drop with nothing counted
       reg_write(REG_COUNTER_CTRL, 1 << COUNTER_FREEZE_BIT);
       reg_expect(REG_COUNTER_CTRL, 1 << COUNTER_FREEZE_BIT);
       stash_enable(8'h01);
@@ -193,22 +196,135 @@
       stash_settle();
       for (int p = 0; p < NUM_CORES; p++) expect_stash_counts(p, 1, 0, 0, "while frozen");
 
-      // Thawed: counting goes on from the held values
+      // Thaw, and count on from the held values
       reg_write(REG_COUNTER_CTRL, 0);
       for (int p = 0; p < NUM_CORES; p++) stash(stash_line(n++), p);
       stash_settle();
       expect_stash_counts(0, 2, 0, 0, "after the freeze");
       for (int p = 1; p < NUM_CORES; p++) expect_stash_counts(p, 1, 0, 1, "after the freeze");
 
-      // Cleared: every counter reads zero, and counting restarts
+      // Clear every counter, then count again from zero
       reg_write(REG_COUNTER_CTRL, 1 << COUNTER_CLEAR_BIT);
-      stash_counters_zeroed();
       for (int p = 0; p < MAX_CORES; p++) expect_stash_counts(p, 0, 0, 0, "after CLEAR");
+
+      // Check the fourth word of each partition's block, which reads zero
+      for (int p = 0; p < MAX_CORES; p++) reg_expect(REG_STASH_COUNTER_BASE + STASH_COUNTER_STRIDE * p + 12, 0);
       stash_enable(all_parts());
       for (int p = 0; p < NUM_CORES; p++) stash(stash_line(n++), p);
       stash_settle();
       for (int p = 0; p < NUM_CORES; p++) expect_stash_counts(p, 1, 0, 0, "after CLEAR and one stash");
       stash_check_sums();
+    endtask
+
+    // Check that a fill is no demand access. Its victim of another partition is counted, and HITS, MISSES and the
+    // monitors do not move
+    static task test_stash_not_demand();
+      addr_t a;
+      addr_t b;
+      int set;
+      longint since;
+      longint first[2][4];
+      longint last[2][4];
+      logic [31:0] drops;
+      logic [1023:0] row;
+      int changed;
+      reset_dut();
+      evict_mode = 0;
+      set = SHADOW_STRIDE;
+      a = make_addr(0, set, 70);
+      b = make_addr(0, set, 71);
+
+      // Give partitions 0 and 1 way 0 alone, with the monitors on and no epoch
+      reg_write(REG_PART_EPOCH, 32'hffff_ffff);
+      reg_write(REG_CTRL, (1 << CTRL_PART_EN) | (1 << CTRL_UMON_EN));
+      reg_write(REG_PART_OVERRIDE_BASE, (1 << OVERRIDE_EN_BIT) | 1);
+      reg_write(REG_PART_OVERRIDE_BASE + PART_OVERRIDE_STRIDE, (1 << OVERRIDE_EN_BIT) | 1);
+      stash_enable(all_parts());
+      load(0, a);
+      wait_idle();
+      wait_cycles(20);
+
+      // Stash a line of the same set into partition 1, whose only way holds core 0's line
+      shadow_snapshot();
+      for (int p = 0; p < 2; p++) for (int k = 0; k < 4; k++) part_counter(p, k, first[p][k]);
+      reg_read(REG_UMON_DROPS, drops);
+      since = cycle;
+      stash(b, 1);
+      wait_filled(b, since);
+      wait_idle();
+      for (int p = 0; p < 2; p++) for (int k = 0; k < 4; k++) part_counter(p, k, last[p][k]);
+      expect_int(last[1][0] - first[1][0], 0, "HITS of partition 1 after its fill");
+      expect_int(last[1][1] - first[1][1], 0, "MISSES of partition 1 after its fill");
+      expect_int(last[0][2] - first[0][2], 1, "EVICTED_BY_OTHERS of partition 0 after partition 1's fill took its line");
+      expect_int(last[1][3] - first[1][3], 1, "EVICTED_OTHERS of partition 1 after its fill took partition 0's line");
+      expect_int(last[0][0] - first[0][0] + last[0][1] - first[0][1], 0, "HITS and MISSES of partition 0");
+      expect_int(ref_model.l1_of(a, 0), ST_I, "core 0's state of the line its partition lost");
+      changed = 0;
+      for (int r = 0; r < SHADOW_ROWS; r++) begin
+        peek(ARR_SHADOW, 0, r, row);
+        if (row !== shadow_first[r]) changed++;
+      end
+      expect_int(changed, 0, "shadow-tag rows changed by the fill");
+      reg_expect(REG_UMON_DROPS, drops);
+      expect_stash_counts(1, 1, 0, 0, "after the fill");
+
+      // Read the stashed line from core 1 and the lost line from core 0
+      load(1, b);
+      load(0, a);
+      wait_idle();
+      part_counter(1, 0, last[1][0]);
+      part_counter(0, 1, last[0][1]);
+      expect_int(last[1][0] - first[1][0], 1, "HITS of partition 1 for its stashed line");
+      expect_int(last[0][1] - first[0][1], 1, "MISSES of partition 0 for its lost line");
+
+      // Check that the demand reads did reach the monitors, so the check above could see a change
+      changed = 0;
+      for (int r = 0; r < SHADOW_ROWS; r++) begin
+        peek(ARR_SHADOW, 0, r, row);
+        if (row !== shadow_first[r]) changed++;
+      end
+      if (changed == 0) fail("no shadow-tag row changed after two demand reads of a sampled set");
+      stash_check_sums();
+    endtask
+
+    // A stash queued while the port is down transfers in the first connected cycle
+    static task test_stash_at_connect();
+      addr_t a;
+      longint connected_at;
+      int ticket;
+      reset_dut();
+      snoop_at_connect = 1;
+      for (int round = 0; round < 3; round++) begin
+        a = stash_line(round);
+
+        // Reset, and queue the I/O write once the home node has dropped this L2
+        reset_stash_view();
+        in_reset = 1;
+        rst_n <= 1'b0;
+        ref_model.reset_l1();
+        while (fab_coh_ack) @(posedge clk);
+        ticket = home.model.io_request(a, round % NUM_CORES);
+        wait_cycles(8);
+        rst_n <= 1'b1;
+        @(posedge clk);
+        in_reset = 0;
+
+        // Find the first connected cycle and enable stashing as early as the APB port allows
+        connected_at = -1;
+        fork
+          stash_enable(all_parts());
+        join_none
+        while (connected_at < 0) begin
+          @(posedge clk);
+          if (fab_coh_req && fab_coh_ack) connected_at = cycle;
+        end
+        wait_stash(ticket);
+        $display("[%0d] round %0d: port connected at cycle %0d, SNP_STASH of line %h taken at cycle %0d", cycle, round,
+                 connected_at, a, home.model.stash_last[a].cycle);
+        expect_int(home.model.stash_last[a].cycle, connected_at, "cycle of the SNP_STASH transfer");
+        stash_settle();
+        stash_check_sums($sformatf("after round %0d", round));
+      end
     endtask
 
     // Read latency of stashed lines against the unloaded hit latency
@@ -264,7 +380,7 @@
       expect_int(home.model.reads_accepted - reads_before, 0, "fabric reads for stashed lines");
       expect_int(hits_after - hits_before, NUM_CORES * lines, "HITS for the stashed lines");
 
-      // Unloaded hits of lines a core brought in itself, as perf_hit_latency measures them
+      // Measure unloaded hits of lines a core brought in itself, as perf_hit_latency does
       hit_worst = 0;
       hit_total = 0;
       for (int i = 0; i < 8; i++) begin
@@ -278,6 +394,7 @@
         hit_total += hit_latency_last;
         if (hit_latency_last > hit_worst) hit_worst = hit_latency_last;
       end
+      stash_check_sums();
       $display("FIGURE perf_stash_latency: stashed lines read in %0.1f cycles on average, worst %0d, from request transfer to first beat (%0d reads, every one an L2 hit); unloaded hits %0.1f on average, worst %0d",
                real'(total) / (NUM_CORES * lines), worst, NUM_CORES * lines, real'(hit_total) / 8, hit_worst);
     endtask
@@ -291,6 +408,8 @@
         "stash_bad_part": test_stash_bad_part();
         "stash_counters_freeze": test_stash_counters_freeze();
         "perf_stash_latency": test_perf_stash_latency();
+        "stash_at_connect": test_stash_at_connect();
+        "stash_not_demand": test_stash_not_demand();
         default: found = 0;
       endcase
     endtask

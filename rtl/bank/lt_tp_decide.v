@@ -522,8 +522,8 @@ module lt_tp_decide (
   end
 
   // Internal fill row
-  // Every resource check reads a flag registered a cycle ahead, so the row adds little to the
-  // request row's depth.
+  // The resource checks read flops and flags registered a cycle ahead, so the row adds little
+  // to the depth of the request row.
   wire [STATE_W-1:0] fill_victim_state = victim_tag[TAG_STATE_LSB+:STATE_W];
   wire fill_victim_dirty = (fill_victim_state == ST_M);
   wire fill_victim_wbb = (fill_victim_state != ST_I) && (fill_victim_dirty || victim_pres != 0);
@@ -1002,7 +1002,9 @@ module lt_tp_decide (
 
   // Data-pipe operation
   always @(*) begin
-    tp_dop_valid_t4 = req_dop || cs_dop || (is_mnt && mnt_dop_valid_t4) || fill_victim_t4;
+    // Select the fill's victim read by the pass kind, because one more input on the OR of the
+    // other rows lengthened the WBB release path into the data queue push.
+    tp_dop_valid_t4 = is_fill ? fill_victim_t4 : (req_dop || cs_dop || (is_mnt && mnt_dop_valid_t4));
     tp_dop_kind_t4 = req_dop_kind;
     tp_dop_way_t4 = req_dop_way;
     tp_dop_core_t4 = core_t4;

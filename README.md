@@ -47,7 +47,7 @@ This revision is Release 1.0. Its clean-clone CI run (`bash .ci/run`) passed eve
 | Document | Contents |
 | --- | --- |
 | `doc/interface.rst` | the specification: ports, channels, encodings, duties of the L1s and the home node, ordering, errors, partitioning, maintenance, reset, register map, targets |
-| `doc/units.rst` | the signals between the cluster units and the banks for errors, scrubbing, maintenance, partitioning and the registers |
+| `doc/units.rst` | the signals between the cluster units and the banks for errors, scrubbing, maintenance, partitioning, internal fills and the registers, and the bank's fill path |
 | `doc/design_review.rst` | the faults found in the plan, their fixes and the tests that cover them, and the top-level test of every row of the error table |
 | `doc/protocol_models.rst`, `doc/pipeline_model.rst` | the two Murphi models of the protocol and of one bank's pipeline |
 | `doc/formal.rst` | the proof harness, its start states and covers, and the proof results |
@@ -72,6 +72,7 @@ This revision is Release 1.0. Its clean-clone CI run (`bash .ci/run`) passed eve
 - lt_umon and lt_part: true-LRU shadow tags of every core on 32 sampled sets with hit counters by stack position, and an epoch allocation per bank (floors, marginal gain, contiguous masks) that feeds the banks' effective masks without a flush, with software overrides and their fallback. Per-partition hit, miss and inter-partition eviction counters with freeze and clear.
 - lt_maint: clean and clean-invalidate by address and by set/way, partition flush swept over every bank in parallel, and way disable by `WAY_ENABLE` or by the error threshold (the way leaves allocation, is swept, then leaves lookup). Cleans probe an exclusive L1, send WRITE_CLEAN and keep the line locked until the COMP.
 - The register block with the full register map, per-core partition IDs and the APB port.
+- Stashing of I/O writes into a named partition (`SNP_STASH` on FSNP with a partition field). The snoop tracker answers a stash I at once without a bank lookup and pushes an internal fill into the line's bank when `STASH_CTRL` enables the partition. Each bank keeps one fill entry per partition with a 256-cycle age drop, selects fills at the lowest T0 rank, and at T4 finds the line present, drops the fill (MSHR reserve of a quarter of the bank, a per-partition share of fill MSHRs, a victim way in the partition's mask, a WBB entry) or allocates a fill MSHR that sends READ_SHARED and installs the line in the named partition. Core requests that meet a fill MSHR merge or park as with any miss, and its completion acks the merged stores. Per-partition counters of stashes filled, present and dropped, and a protocol error for a stash to a partition the configuration lacks.
 
 ## Build and test
 
@@ -135,6 +136,7 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | unloaded hit, request transfer to first response beat | at most 14 cycles | 13 cycles | `make test` (`perf_hit_latency`) |
+| read of a stashed line, request transfer to first response beat, against the unloaded hit | reported | 13.0 cycles on average and 13 at worst over 32 reads, every one an L2 hit, against 13.0 and 13 for unloaded hits | `make test` (`perf_stash_latency`) |
 | random-address hits from four cores, L1s dropping clean lines silently | at least 0.85 of two lines per cycle | 0.881 | `make test` (`perf_random_hits`) |
 | the same with L1s that send EVICT | reported | 0.613 | `make test` (`perf_random_hits_evict`) |
 | all-miss loads, FDAT_UP cycles with a fill beat, 64-cycle home node | at least 0.80 | 0.978 | `make test` (`perf_all_miss`) |
@@ -144,7 +146,7 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | line coverage of the shipped RTL | at least 90% | 99.6% (4,242 of 4,258 lines, 29 excluded with their reasons) | `make coverage` |
 | branch coverage of the shipped RTL | at least 90% | 98.7% (1,705 of 1,728 branch points, 10 excluded) | `make coverage` |
 | cover points of the test plan | every listed bin hit | 279 of the 287 listed bins hit. The other 8 are known misses (see Known issues) | `make coverage` |
-| clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | met: worst setup slack 156 ps, no failing endpoint | `make synth` |
+| clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | met: worst setup slack 19 ps, no failing endpoint | `make synth` |
 | layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met on the release RTL (fourteenth attempt, one `make pnr` from scratch, with the shadow-tag macros moved 1 um off the M5 supply stripes and a hold margin of 50 ps): every net routed, no router DRC violation, worst setup slack 605.8 ps (WC) and 717.7 ps (BC), worst hold slack 31.5 ps (WC) and 19.2 ps (BC). The same setting passed on the RTL before the last T0 arbiter change (twelfth) and on a die of 522 um (fifteenth). The eleventh, with the tenth's setting, left 97 router DRC violations at the pins of two shadow-tag macros | `make pnr` |
 | layout netlist equal to its RTL | a proof | fourteenth attempt: each of the 15 units of the synthesized netlist proved equal to its RTL (`make pnr-eq-units`, 4 to 37 s each), and the routed netlist proved equal to the synthesized one, 153,007 points and 71 macros at their pins, in 56 s (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
 | routed layout netlist from unknown start values | one top-level test passes, every control output known out of reset | fourteenth attempt: `smoke_read_miss` and `rand_shared` (layout configuration) pass on the routed netlist with its clock tree and hold buffers, zero delay, with no unknown control output | `make pnr-gate` |
@@ -156,16 +158,16 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with two checker threads. With two threads the count of states before an error changes from run to run.
 
-`make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output, counted from the clock at the reset synchronizer, and no timing of the asynchronous reset pins before placement). The last run, on the design of this revision, gave 1,067,917 um2 in 1,079,877 cells, of which 721 are RAM macros, with 188,650 flip-flops, and this worst setup slack per path group:
+`make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output, counted from the clock at the reset synchronizer, and no timing of the asynchronous reset pins before placement). The last run, on the design of this revision with stashing, gave 1,069,870 um2 in 1,090,727 cells, of which 721 are RAM macros, with 190,220 flip-flops, and this worst setup slack per path group:
 
 | Path group | Worst slack | Make target |
 | --- | --- | --- |
-| input to register | 321 ps | `make synth` |
-| register to register | 156 ps | `make synth` |
-| register to output | 1,199 ps | `make synth` |
-| input to output | 748 ps | `make synth` |
+| input to register | 394 ps | `make synth` |
+| register to register | 19 ps | `make synth` |
+| register to output | 1,324 ps | `make synth` |
+| input to output | 765 ps | `make synth` |
 
-The clock is met with 156 ps and a total negative slack of 0, and the worst path runs from the fill-beat count of an MSHR into the T5 tag write row of its bank. That run was made on the design with the present T0 arbiter. The run before it, on the same design with the arbiter before it, met the clock with 91 ps, its worst path from the T4 hit way of a bank into the MSHR reservation of its directory recovery, and the design before this revision met it with 79 ps. Three runs were made on the way: with the directory-error probes, the per-line snoop hold and the two new SECDED arrays, -41 ps with 158 failing endpoints, all from the decoded maintenance sub-operation at T4 into the directory write row; with that decode moved to T3 and the T5 write rows loaded without an enable, -67 ps with 10 failing endpoints (the data unit's queue RAM read row and WBB flags, from the T4 hit way); and with the clean's rebuild of a directory entry from its acks added, which muxes the probe acks' prior states into the directory row of a merge pass, -91 ps with 26 failing endpoints and a total of -2,040 ps, all bits of the T5 directory write row, on the path from a COMP matched in the fabric unit through the same-cycle WBB release into the T4 decision. Two more runs mended it. First, the WBB takes every COMP and data-sent notice one cycle after it reaches the bank, decoded per entry into flops, so the release by a COMP starts from those flops. That run gave -199 ps with 193 failing endpoints and a total of -11,421 ps, from the decoded internal pass at T4 through the release by a clean's finish pass into the snoop and request rows, and on into the directory and tag write rows. Then the T4 match of the WBB was made to drop only entries released from outside the pipeline, because the finish pass is the only pass that releases an entry at its own T4 and reads none of those matches, which gave 124 ps. With the directory recovery added, a run gave -17 ps with 6 failing endpoints, all in the error log, from `apb_penable` through the log pop and the tail pointer into the log's entries. The tail is now taken from the registered head and count, which is the same address, and that run gave the figures above. The request payload RAM is read at T2 and corrected at T3, and the data unit's operation queue and the shadow tags are now RAM macros, so none of them is among the 2,000 worst endpoints. The slack of a path moves by tens of picoseconds between nearly identical runs, because the estimate leaves high-fanout nets unbuffered.
+The clock is met with 19 ps and no failing endpoint among the 2,000 listed. The worst path runs from a request buffer's line address through the response-slot count of the T0 arbiter. Release 1.0 met the clock with 156 ps. Two runs on the way to this one missed it. The first gave -481 ps from the APB address into the register read data, because the read multiplexer of lt_csr was a priority chain of overrides that the stash registers lengthened, and it is now an OR of each register's word under its exclusive select. The second gave -18.6 ps at one endpoint, from the T4 hit way through the push of the data unit's operation queue into the read row of its RAM. A read of that RAM while the queue is empty is never used, so its read enable no longer includes the push. The slack of a path moves by tens of picoseconds between nearly identical runs, because the estimate leaves high-fanout nets unbuffered.
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
@@ -179,7 +181,7 @@ Each line is a missed or unmeasured target, a waiver, a check that fails, or a w
 
 Checks that fail or are not met:
 
-- The later work of the requirements is not built: stashing of I/O writes into a named partition, a per-partition stride prefetcher throttled by the utility counters, way power-down with retention, per-partition bandwidth regulators on the fabric port, and lending of spare capacity to the peer cluster's L2. They follow Release 1.0.
+- The later work of the requirements other than stashing is not built: a per-partition stride prefetcher throttled by the utility counters, way power-down with retention, per-partition bandwidth regulators on the fabric port, and lending of spare capacity to the peer cluster's L2. The prefetcher comes next and reuses the internal fill path, whose queue is indexed by source so that a prefetch entry per partition is one more source.
 - 8 of the 287 cover points of the test plan are not hit by the coverage list (`make coverage`), so the test plan's rule that every listed bin is hit is not met. Five need a SNP_SHARED of a line that this L2 holds in S. The home model now follows home-node duty 9, which sends SNP_SHARED only for a line the home node lists this L2 as owning, so four of them (`snp_shared_x_tag_x_s` of `cg_snoop_lookup` and the three S rows of SNP_SHARED in `cg_snoop_tag`) can no longer be reached by a home node that follows its duties, and the fifth (`snp_shared_x_mshr_s_copy_x_s`) needs such a snoop to meet the refetch of a probing hit's clean line, which no test times. The test plan keeps these bins until it is decided whether they leave it. Each is listed in `dv/coverage/cover_points_known.list` with its reason, and `make coverage` reports them as known misses without failing, the way the runner treats a known failure. Nine other bins, which the coverage list hit before the directory recovery, the WBB's one-cycle COMP and the home model's duty 9 changed its timing, are now reached by seven timed tests that hold the window open (`dv/coverage/unhit.rst`). Three more, which random traffic hit before the present T0 arbiter and the per-instance random streams of the testbench models, were not hit in the `make coverage` run on this design: a SNP_INV whose lookup meets an MSHR reading a line held in I, a SNP_SHARED that meets the WBB entry of a dirty victim, and a full replay queue. No directed test times them yet, and they are listed as known misses with that reason.
 - The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`) on the RTL before the T0 arbiter change of this revision, and not again since. pdr on the other ten, on all of them at once and in five groups with the registers that stay constant removed, and k-induction with Yices at depth 20 gave no answer within 20 minutes each and found no counterexample (Formal verification, Unbounded attempts). From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from start states, which is sound as a bounded check of the traces through those states and says nothing of other traces. The proof script now finds each start state by simulating the harness until the covers of that state are reached (Formal verification, Start states), so the states follow RTL changes, but a change that makes a cover rarer than its state's search can find fails the proof step until the state's options are chosen again. The progress bounds of the free environment (550, 3,613 and 588 cycles for `p_progress`, `p_txn_bound` and `p_snoop_progress`, from the chains of the T0 arbiter) lie far past every start state's waits plus its depth, where the covers reach 36 cycles without a finished request, a request 95 cycles old and a snoop 80 cycles old, so these three properties are vacuous in `bmc` and in the state tasks. A progress bound that the depth reaches is checked only in the `progress` task, where core 0 reads alone (48 and 96 cycles, to depth 59). In simulations of the harness from reset (seeds 1 to 30 at the default chances and at a snoop chance of 0.3, 1,000 steps) the longest request wait was 341 cycles, the longest snoop wait 133 cycles and the longest stretch without a finished request 76 cycles, and no harness assertion failed. The request wait is longer than the 297 cycles seen before the present arbiter, and why was not traced. Start state b is now found at a WRITE_BACK that the home node stalls on FREQ while it may snoop the line, so `c_snoop_on_write_back` is reached from it. `r3_copy`, `stray_evict` and the allocation state run only in `make formal`, to keep `make formal-ci` short.
 - The chains of the T0 arbiter (Formal verification, Progress bounds) give no bound within the specification's figures. At the proof configuration a snoop's chain is 588 cycles against 500, and at the default configuration the same links give about 13,900 cycles for a request and 1,550 for a snoop. The chains also count only one suspension of each kind per urgent wait, although a completion of the request's core can take its response slot again, or a lookup of its line can be taken, during a suspension. Only the measured waits meet the specification (the testbench checks 2,000 and 500 cycles in every top-level test).
@@ -220,7 +222,7 @@ Weaknesses found by reading or by runs:
 - A WRITE_BACK or WRITE_CLEAN already offered to the fabric unit can no longer be cancelled by a snoop, so the home node drops its data as coming from a non-owner (the specification allows both outcomes).
 - A way-disable sweep ends with `MAINT_BUSY` clearing but sets neither `MAINT_STATUS.DONE` nor `IRQ_STATUS.MAINT_DONE`, which belong to commands. A set/way command naming a bank, set or way that the configuration lacks finishes at once without touching the cache.
 - lt_maint waits 128 cycles between taking a way out of allocation and its first sweep pass, which covers a mask update of up to 64 cycles in lt_part. A flush or set/way pass retries on a way locked by any MSHR, whatever its partition, so a flush under heavy miss traffic can take long.
-- A bit that flips in a shadow-tag row while an event of that row is in the monitor's stages 1 to 3 is overwritten without an event. A request payload word that goes bad after the T2 read of the pass that applies it is not seen. When a store replays after a clean-line double-bit error, a second flip in a payload word that its first pass already logged keeps the first class in the log. Mutant M33, which reports an already logged payload word again in a pass that also has a fresh word in error, survives because no test makes that sequence, and is waived as the second of the two waivers allowed.
+- A bit that flips in a shadow-tag row while an event of that row is in the monitor's stages 1 to 3 is overwritten without an event. A request payload word that goes bad after the T2 read of the pass that applies it is not seen. When a store replays after a clean-line double-bit error, a second flip in a payload word that its first pass already logged keeps the first class in the log. Mutant M33, which reports an already logged payload word again in a pass that also has a fresh word in error, is killed by `err_payload_replay`, which makes one payload word go bad before the store's first pass and another between its passes.
 - The allocation of an epoch sums the hit counters over 18 cycles while monitor events keep arriving, so a test that predicts the exact masks must stop traffic before the epoch ends. `part_umon_drops` needs the monitor queue to overflow under hits from four cores, which the specification does not require.
 - The count model of `part_counters` predicts hits only while every L2 line is E or M and every mask holds every way, so the counters are checked exactly only under those conditions.
 - `err_accept_random` learns the poison of a data double-bit error from the error log, because the testbench does not track whether the L2 copy is dirty. It accepts either outcome for a word that a store or an L1 copy may have replaced (reported as poison outcomes left open), does not check L1 hits, keeps at most one open error per set, and treats an error whose word changes and then stays unlogged for 2,000 cycles as rewritten. `err_accept_multi` runs the same traffic with up to three open errors per set, in different code words and never in the tag and directory entries of one way, and checks every L1 hit. It also requires a data double-bit error to be logged as recovered when the line's L2 copy is clean for sure, that is filled from the fabric before the injection and given no WRITE_BACK, M probe ack or WRITE_PARTIAL since. That holds for few errors (0 to 19 per run), and for every other line the poison is still learned from the log. Both tests keep the 2,000-cycle rule.
