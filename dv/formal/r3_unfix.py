@@ -20,9 +20,9 @@ EDITS = [
      "1'b1"),
     # A woken request takes no new slot
     ("rtl/bank/lt_tp_arb.v",
-     r"sel_valid_t0 && sel_rsp_t0 && sel_core_t0",
+     r"sel_rsp_t0 && sel_core_t0",
      1,
-     "sel_valid_t0 && sel_rsp_t0 && !tp_wake_take && sel_core_t0"),
+     "sel_rsp_t0 && !tp_wake_take && sel_core_t0"),
 ]
 
 for name, pattern, count, replacement in EDITS:
