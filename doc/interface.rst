@@ -2147,7 +2147,8 @@ Register fields
      - 0
      - W1S
      - clears every partition counter, every stash counter and
-       ``UMON_DROPS``
+       ``UMON_DROPS``. A register read after the write returns the cleared
+       values
    * -
      - FREEZE
      - 1
@@ -2203,4 +2204,6 @@ core holds ``core_rsp_ready`` low against an offered response. The snoop bound d
 L1, those in which the core with an open request to the snooped line has a
 response offered on RSP and holds ``core_rsp_ready`` low, and those in which
 a core that holds the snooped line, or has an unanswered probe of it, holds
-``core_prb_ready`` low against an offered probe.
+``core_prb_ready`` low against an offered probe. It counts from the FSNP
+transfer and leaves out the cycles in which the home node holds
+``fab_srsp_ready`` low against an offered response.
