@@ -361,10 +361,12 @@ Results
 -------
 
 The layout block passes the release check on the RTL with the stash. The
-eighteenth attempt ran ``make pnr`` on it from scratch, as one run, with the
-hold margin of 10 ps and 50 ps at the macros and inputs (Hold margin), and
-every step passed with 17,899 hold buffers inserted, where the margin of
-50 ps everywhere had inserted 68,928 on the release RTL. The sixteenth and
+twentieth attempt ran ``make pnr`` on the RTL frozen for the check from
+scratch, as one run, with the hold margin of 10 ps and 50 ps at the macros
+and inputs (Hold margin), and every step passed with 9,844 hold buffers
+inserted, where the margin of 50 ps everywhere had inserted 68,928 on the
+release RTL. The eighteenth and nineteenth attempts passed with the same
+setting on earlier states of the stash RTL, with 17,899 and 10,074. The sixteenth and
 seventeenth attempts tried that margin from one placement of the release RTL
 with the widened FSNP port, at 20 ps and at 10 ps. On the release RTL the
 fourteenth attempt ran ``make pnr`` from scratch, as one run, and every
@@ -507,6 +509,14 @@ hold margin to 50 ps, and the thirteenth ran beside it without the move.
        at WC and +11.5 ps at BC, setup met by +631.1 ps and +753.3 ps,
        6,224 and 3,850 hold buffers inserted and 4,274 left (``make pnr``,
        934 s)
+   * - twentieth
+     - the RTL frozen for the release check after the data unit's queue RAM
+       read enable changed, one ``make pnr`` from scratch with the
+       seventeenth attempt's setting
+     - every step passed: no router DRC violation, worst hold slack +24.2 ps
+       at WC and +9.5 ps at BC, setup met by +571.6 ps and +701.4 ps,
+       5,177 and 4,667 hold buffers inserted and 4,524 left (``make pnr``,
+       656 s). The figures are in the tables below
 
 In the sixth and seventh attempts the router's count fell from about 41,000
 after the first routing pass to 122 and 27, and rose again to 425 and 81 in
@@ -657,7 +667,29 @@ synthesized one in 20 s, and ``smoke_read_miss`` (187 cycles) and
 ``rand_shared`` (25,767 cycles, 5,807 value checks) passed on the routed
 netlist with every control output known.
 
-The table of the release check below gives the eighteenth attempt's figures
+The twentieth attempt is the release check of this revision. It ran the
+same setting as one ``make pnr`` from scratch on the RTL frozen after the
+data unit's operation queue RAM took its read enable without the T4 push,
+the only change of the RTL from the nineteenth attempt's. Every step passed.
+The worst hold slack is +9.5 ps at BC and +24.2 ps at WC, both at the
+syndrome register of the request buffer's T5 stage
+(``u_rbuf.rb_err_syndrome_t5[22]``), so the routed slack of a
+register-to-register path fell 0.5 ps below the margin of 10 ps. The worst
+setup slack is +571.6 ps at WC, at the output ``fab_snp_ready``. Hold repair
+inserted 5,177 buffers after the clock tree and 4,667 after global routing,
+4,524 stand in the routed layout, and the block has 384,828 standard cells,
+where the margin of 50 ps everywhere had inserted 68,928 buffers and left
+440,054 standard cells on the release RTL (fourteenth attempt). A first run
+on that commit stopped in global routing, because the disk had filled up and
+the route guides could not be written (ODB-0307), and it was run again from
+scratch. The run that passed took 656 s on a lightly loaded machine: 45 s of
+synthesis, 490 s of flow and 121 s of proofs and gate-level tests. Every unit
+proof took up to 12 s, the routed netlist (155,737 compare points) was proved
+equal to the synthesized one in 15 s, and ``smoke_read_miss`` (187 cycles)
+and ``rand_shared`` (25,767 cycles, 5,807 value checks) passed on the routed
+netlist with every control output known.
+
+The table of the release check below gives the twentieth attempt's figures
 beside those of the fourteenth, on the release RTL, and the third. The rest of this section describes the third
 attempt, which ran on the RTL with the shadow tags of the utility monitors
 protected by SECDED (five ``fakeregfile_128x64`` macros of 304 bits a row,
@@ -695,22 +727,22 @@ synthesis log, which it now reads, and was run again on the same log.
    :widths: 28 18 18 18 18
 
    * - Figure
-     - Eighteenth attempt
+     - Twentieth attempt
      - Fourteenth attempt
      - Third attempt
      - Make target
    * - cells after synthesis, of them RAM macros
-     - 337,611, 71
+     - 337,471, 71
      - 332,973, 71
      - 327,029, 69
      - ``make pnr-syn``
    * - area after synthesis
-     - 90,908 um2
+     - 90,906 um2
      - 90,243 um2
      - 88,955 um2
      - ``make pnr-syn``
    * - worst setup slack at WC, synthesis estimate before placement
-     - -185 ps, 6 failing endpoints
+     - +159 ps, no failing endpoint
      - +204 ps, no failing endpoint
      - +337 ps, no failing endpoint
      - ``make pnr-syn``
@@ -720,27 +752,27 @@ synthesis log, which it now reads, and was run again on the same log.
      - 478.05 um by 478.05 um
      - ``make pnr-report``
    * - standard cells, macros, fill, decap and tap cells
-     - 403,939, 71, 544,447
+     - 384,828, 71, 537,184
      - 440,054, 71, 539,786
      - 370,739, 69, 689,371
      - ``make pnr-report``
    * - area of standard cells and of macros
-     - 53,811 um2 and 43,603 um2
+     - 52,295 um2 and 43,603 um2
      - 56,834 um2 and 43,603 um2
      - 50,280 um2 and 43,398 um2
      - ``make pnr-report``
    * - utilization of the core
-     - 37.1%
+     - 36.5%
      - 38.5%
      - 41.7%
      - ``make pnr-report``
    * - hold buffers inserted after the clock tree and after global routing
-     - 9,902 and 7,997
+     - 5,177 and 4,667
      - 67,187 and 1,741
      - 1,498 and 6,804
      - ``make pnr-flow`` (repair logs)
    * - hold buffers left in the routed layout
-     - 6,820
+     - 4,524
      - not counted
      - not counted
      - ``make pnr-report``
@@ -750,27 +782,27 @@ synthesis log, which it now reads, and was run again on the same log.
      - 0
      - ``make pnr-report``
    * - signal nets, unrouted nets
-     - 412,436, none unrouted
+     - 393,328, none unrouted
      - 448,540, none unrouted
      - 379,143, none unrouted
      - ``make pnr-report``
    * - worst setup slack at WC, total negative slack
-     - +150.0 ps, 0 ps
+     - +571.6 ps, 0 ps
      - +605.8 ps, 0 ps
      - +584.3 ps, 0 ps
      - ``make pnr-report``
    * - worst hold slack at WC, total negative slack
-     - +34.0 ps, 0 ps
+     - +24.2 ps, 0 ps
      - +31.5 ps, 0 ps
      - +18.2 ps, 0 ps
      - ``make pnr-report``
    * - worst setup slack at BC, total negative slack
-     - +658.4 ps, 0 ps
+     - +701.4 ps, 0 ps
      - +717.7 ps, 0 ps
      - +708.5 ps, 0 ps
      - ``make pnr-report``
    * - worst hold slack at BC, total negative slack
-     - +11.1 ps, 0 ps
+     - +9.5 ps, 0 ps
      - +19.2 ps, 0 ps
      - +5.8 ps, 0 ps
      - ``make pnr-report``
@@ -780,7 +812,7 @@ synthesis log, which it now reads, and was run again on the same log.
      - 15 of 15
      - ``make pnr-eq-units``
    * - routed netlist proved equal to the synthesized netlist
-     - yes, 155,737 compare points in 25 s
+     - yes, 155,737 compare points in 15 s
      - yes, 153,007 compare points in 56 s
      - yes, 148,909 compare points in 85 s
      - ``make pnr-eq-routed``
@@ -790,7 +822,7 @@ synthesis log, which it now reads, and was run again on the same log.
      - 2 of 2, every control output known
      - ``make pnr-gate``
    * - run time of ``make pnr``
-     - 1,329 s
+     - 656 s
      - 3,355 s
      - about 65 minutes, steps run apart
      - ``make pnr``
@@ -803,38 +835,38 @@ by the final report of the flow.
    :widths: 36 16 16 16 16
 
    * - Stage
-     - Eighteenth attempt
+     - Twentieth attempt
      - Peak memory
      - Fourteenth attempt
      - Peak memory
    * - netlist read-in (``1_synth``)
-     - 2 s
+     - 1 s
      - 0.7 GB
      - 7 s
      - 0.6 GB
    * - floorplan (``2_1_floorplan``)
-     - 22 s
+     - 14 s
      - 1.8 GB
      - 86 s
      - 1.8 GB
    * - macro placement (``2_2_floorplan_macro``)
-     - 19 s
+     - 11 s
      - 1.4 GB
      - 43 s
      - 1.3 GB
    * - tap cells (``2_3_floorplan_tapcell``)
-     - 2 s
+     - 1 s
      - 0.6 GB
      - 4 s
      - 0.6 GB
    * - power grid (``2_4_floorplan_pdn``)
-     - 6 s
-     - 0.8 GB
+     - 2 s
+     - 0.6 GB
      - 16 s
      - 0.8 GB
    * - global placement without pins (``3_1_place_gp_skip_io``)
-     - 16 s
-     - 0.8 GB
+     - 8 s
+     - 0.7 GB
      - 33 s
      - 0.7 GB
    * - pin placement (``3_2_place_iop``)
@@ -843,53 +875,53 @@ by the final report of the flow.
      - 6 s
      - 0.6 GB
    * - global placement (``3_3_place_gp``)
-     - 170 s
-     - 3.4 GB
+     - 71 s
+     - 3.2 GB
      - 455 s
      - 3.2 GB
    * - repair of the placed design (``3_4_place_resized``)
-     - 49 s
+     - 20 s
      - 2.3 GB
      - 103 s
      - 2.2 GB
    * - detailed placement (``3_5_place_dp``)
-     - 64 s
-     - 2.5 GB
+     - 34 s
+     - 2.4 GB
      - 168 s
      - 2.4 GB
    * - clock tree and timing repair (``4_1_cts``)
-     - 179 s
-     - 4.0 GB
+     - 64 s
+     - 4.2 GB
      - 445 s
      - 4.0 GB
    * - global routing and timing repair (``5_1_grt``)
-     - 136 s
-     - 4.3 GB
+     - 58 s
+     - 4.2 GB
      - 323 s
      - 4.4 GB
    * - detailed routing (``5_2_route``)
-     - 162 s
-     - 6.3 GB
+     - 93 s
+     - 6.0 GB
      - 414 s
      - 6.1 GB
    * - fill cells (``5_3_fillcell``)
-     - 7 s
-     - 2.3 GB
+     - 3 s
+     - 2.2 GB
      - 15 s
      - 2.3 GB
    * - fill check (``6_1_fill``)
-     - 5 s
-     - 2.5 GB
+     - 3 s
+     - 2.4 GB
      - 11 s
      - 2.5 GB
    * - final report (``6_report``)
-     - 76 s
-     - 4.1 GB
+     - 29 s
+     - 4.0 GB
      - 218 s
      - 4.2 GB
    * - GDS merge (``6_1_merge``)
-     - 44 s
-     - 2.7 GB
+     - 43 s
+     - 2.6 GB
      - 141 s
      - 2.7 GB
 
