@@ -155,8 +155,8 @@ beside it. Every setting that is not the platform's default is listed here.
    * - hold and setup margin of timing repair (``HOLD_SLACK_MARGIN``,
        ``SETUP_SLACK_MARGIN``)
      - 10 ps and 10 ps
-     - register-to-register paths keep their hold slack from the estimate
-       of global routing to the routed layout (Hold margin)
+     - register-to-register paths lost at most 2 ps of hold slack from the
+       estimate of global routing to the routed layout (Hold margin)
    * - hold margin at the macros' input pins and on the paths from the
        inputs, while the clock tree and global routing stages repair hold
        (``hold_margin.tcl``, ``hold_margin_end.tcl``)
@@ -1018,8 +1018,13 @@ Known limits
 - The inputs keep a hold margin of 50 ps during repair, because the hold
   slack of an input path carries the skew between the reset synchronizer's
   clock leaf, from which the input delays count, and the capture register's
-  leaf, and the estimate of global routing does not foretell it. Nearly all
-  hold buffers of the layout stand on these paths.
+  leaf, and the estimate of global routing does not foretell it. In the
+  seventeenth and eighteenth attempts nearly all hold buffers left in the
+  layout stood on these paths.
+- The margin of 10 ps for register-to-register paths leaves little room. In
+  the twentieth attempt the routed hold slack at BC was +9.5 ps, 0.5 ps below
+  the margin, so a path that loses more than the margin after routing would
+  fail the check, and the margin would then have to be raised for it.
 - The macros get their clock early only because the clock tree step weighs
   the raised hold margin at their clock pins. No constraint asks for it, so
   a change of the tree's builder can take it away, and the macros' input
