@@ -240,9 +240,11 @@ The margin of 50 ps everywhere therefore padded some 47,000
 register-to-register paths at BC that had between 10 ps and 50 ps of slack,
 and these paths keep their slack after routing. In the sixteenth and
 seventeenth attempts, with margins of 20 ps and 10 ps, the worst routed hold
-slack of a register-to-register path was 18.1 ps and 10.7 ps, and with
-10 ps on the RTL with the stash it was 11.1 ps, 11.5 ps and 9.5 ps in the
-eighteenth to twentieth.
+slack of a register-to-register path was 18.1 ps and 10.7 ps. With 10 ps on
+the RTL with the stash the worst routed hold slack of the block was 11.1 ps,
+11.5 ps and 9.5 ps in the eighteenth to twentieth, and in the eighteenth and
+twentieth it lay at a register-to-register path (the nineteenth's endpoint
+was not looked up).
 
 In that probe the macros' clock pins got their clock 9.5 ps later than the
 registers on average at BC, and a payload macro's write clock came 47 ps
