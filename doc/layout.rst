@@ -196,10 +196,9 @@ restores the SDC's values before the stage writes its constraints. The
 layout is therefore signed off against ``syn/lt_l2.sdc`` as written, with the
 hold uncertainty of 10 ps and the minimum input delay of 20 ps. Both hooks
 repeat these two values, so a change of either in the SDC must be made in
-the hooks as well. At the clock
-tree stage the raised margin is set before the tree is built, because the
-clock tree step weighs the slack of the data paths when it places its
-buffers.
+the hooks as well. At the clock tree stage the raised margin is set before
+the tree is built, because the clock tree step weighs the slack of the data
+paths when it places its buffers.
 
 The two kinds are those whose hold slack fell after routing in the earlier
 attempts. With a margin of 10 ps a write data pin of a request payload macro
@@ -211,9 +210,9 @@ synchronizer, so the hold slack of an input path carries the skew between
 that leaf and the capture register's, and the macros ask 50 ps of hold at
 both corners, because their one timing view is read at both.
 
-A probe of the placed design after the clock tree was built, with the old
-tree and before any hold repair, counted the endpoints below 50 ps of hold
-slack.
+A probe of the placed design after a clock tree was built without the
+raised margin, before any hold repair, counted the endpoints below 50 ps of
+hold slack.
 
 .. list-table:: Endpoints below 50 ps of hold slack after the clock tree, before hold repair
    :header-rows: 1
@@ -240,7 +239,8 @@ The margin of 50 ps everywhere therefore padded some 47,000
 register-to-register paths at BC that had between 10 ps and 50 ps of slack,
 and these paths keep their slack after routing. In the sixteenth and
 seventeenth attempts, with margins of 20 ps and 10 ps, the worst routed hold
-slack of a register-to-register path was 18.1 ps and 10.7 ps. With 10 ps on
+slack of the block was 18.1 ps, at a register-to-register path, and 10.7 ps.
+With 10 ps on
 the RTL with the stash the worst routed hold slack of the block was 11.1 ps,
 11.5 ps and 9.5 ps in the eighteenth to twentieth, and in the eighteenth and
 twentieth it lay at a register-to-register path (the nineteenth's endpoint
@@ -254,10 +254,10 @@ their clock earlier than the registers instead: on the routed layout of the
 sixteenth attempt 27 ps earlier on average at BC (from 20 ps later to 58 ps
 earlier than the registers' mean across the 130 macro clock pins) and 58 ps
 earlier at WC. The paths from the macros' outputs lose that much setup
-slack, and the worst setup slack of the block stayed above 590 ps at WC.
-No chain of hold buffers then ends at a macro pin, and in the
-seventeenth attempt 6,153 of the 6,181 hold buffers left in the routed
-netlist stand on paths from the inputs.
+slack, and the worst setup slack of the block stayed above 590 ps at WC in
+that attempt. In the seventeenth and eighteenth attempts no chain of hold
+buffers ended at a macro pin, and 6,153 of the 6,181 and 6,752 of the 6,820
+hold buffers left in the routed netlist stood on paths from the inputs.
 
 Running the layout
 ------------------
