@@ -147,9 +147,9 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | branch coverage of the shipped RTL | at least 90% | 98.7% (1,705 of 1,728 branch points, 10 excluded) | `make coverage` |
 | cover points of the test plan | every listed bin hit | 279 of the 287 listed bins hit. The other 8 are known misses (see Known issues) | `make coverage` |
 | clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | met: worst setup slack 19 ps, no failing endpoint | `make synth` |
-| layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met on the release RTL (fourteenth attempt, one `make pnr` from scratch, with the shadow-tag macros moved 1 um off the M5 supply stripes and a hold margin of 50 ps): every net routed, no router DRC violation, worst setup slack 605.8 ps (WC) and 717.7 ps (BC), worst hold slack 31.5 ps (WC) and 19.2 ps (BC). The same setting passed on the RTL before the last T0 arbiter change (twelfth) and on a die of 522 um (fifteenth). The eleventh, with the tenth's setting, left 97 router DRC violations at the pins of two shadow-tag macros | `make pnr` |
-| layout netlist equal to its RTL | a proof | fourteenth attempt: each of the 15 units of the synthesized netlist proved equal to its RTL (`make pnr-eq-units`, 4 to 37 s each), and the routed netlist proved equal to the synthesized one, 153,007 points and 71 macros at their pins, in 56 s (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
-| routed layout netlist from unknown start values | one top-level test passes, every control output known out of reset | fourteenth attempt: `smoke_read_miss` and `rand_shared` (layout configuration) pass on the routed netlist with its clock tree and hold buffers, zero delay, with no unknown control output | `make pnr-gate` |
+| layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met on the RTL of this revision (twentieth attempt, one `make pnr` from scratch): every net routed, no router DRC violation, worst setup slack 571.6 ps (WC) and 701.4 ps (BC), worst hold slack 24.2 ps (WC) and 9.5 ps (BC), with 9,844 hold buffers inserted (68,928 on Release 1.0) | `make pnr` |
+| layout netlist equal to its RTL | a proof | twentieth attempt: each of the 15 units of the synthesized netlist proved equal to its RTL (`make pnr-eq-units`, up to 12 s each), and the routed netlist proved equal to the synthesized one, 155,737 points, in 15 s (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
+| routed layout netlist from unknown start values | one top-level test passes, every control output known out of reset | twentieth attempt: `smoke_read_miss` (187 cycles) and `rand_shared` (25,767 cycles, layout configuration) pass on the routed netlist with its clock tree and hold buffers, zero delay, with no unknown control output | `make pnr-gate` |
 | message model | no error, under 5 minutes | 2,044,756 states, 7,878,058 rules fired in 185 s, no error | `make model` |
 | pipeline model, clean run (2 ways) | no error, under 5 minutes | 1,381,194 states, 3,658,969 rules fired in 61 s, no error | `make model` |
 | pipeline model, snoop run (2 ways, 3 lines, per-line snoop hold) | no error, under 5 minutes | 1,544,590 states, 4,331,160 rules fired in 180 s, no error | `make model` |
@@ -171,7 +171,7 @@ The clock is met with 19 ps and no failing endpoint among the 2,000 listed. The 
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
-The layout block and its attempts are described in `doc/layout.rst`. The fourteenth, on the release RTL, ran as one `make pnr` from scratch in 3,355 s on a shared machine beside another layout run: 259 s of synthesis, 2,639 s of flow, then the proofs and the gate-level tests. Its die is 514.63 by 514.63 um, with 440,054 standard cells and 71 macros.
+The layout block and its attempts are described in `doc/layout.rst`. The twentieth, on the RTL of this revision, ran as one `make pnr` from scratch in 656 s: 45 s of synthesis, 490 s of flow, then 121 s of proofs and gate-level tests, with 384,828 standard cells and 71 macros. The hold margin of repair is 10 ps, and 50 ps only at the macros' input pins and on paths from the inputs while the clock tree and global routing stages repair hold. The hooks that raise it restore the constraints before each stage writes them, so the layout is signed off against `syn/lt_l2.sdc` as written. A probe after the clock tree had shown that the 50 ps margin everywhere padded about 47,000 register paths with 10 to 50 ps of hold slack, which lose at most about 2 ps after routing, while the macro pins and the inputs lost up to 39 ps.
 
 In the last clean-clone run of `bash .ci/run`, on the release design before the last fixes of its documents and of the error tests' poison model, the four unit testbenches passed, the top-level list gave 307 passed and 0 failed, the Verilator list passed its 16 tests, lint and elab passed, 31 mutants were killed and M23 and M33 waived, `make coverage` passed with 279 of the 287 cover points hit and 8 known misses, and `make formal-ci` passed with every start-state cover reached. After it, the poison model of the error tests changed (the 24 lines of `err_accept_random` and `err_accept_multi` were run again and pass). The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on.
 
@@ -196,7 +196,7 @@ Known failures of the test list: none. No line of `dv/tests/tests.list` is marke
 
 Weaknesses found by reading or by runs:
 
-- The layout passes `make pnr` with two workarounds at the shadow-tag macros (`fakeregfile_128x64`), whose M4 supply rails begin 0.024 um past their pins. V4 is kept off the signal pins of every macro before detailed routing, although only this macro needs it, and each shadow-tag macro is moved after macro placement so that its pins stand at least 1 um from the M5 supply stripes. The move follows the eleventh attempt, whose 97 router DRC violations lay at the pins of two shadow-tag macros 0.204 um from a stripe pair, but the thirteenth attempt routed clean without it with four such macros 0.258 um from a pair, so the runs do not show that it is needed. The hold margin of 50 ps makes hold repair insert about 69,000 buffers (440,054 standard cells on the release RTL against 382,497 in the ninth attempt with 10 ps), and the routed hold slack still fell up to 38.7 ps below it: at one input in the twelfth attempt (`fab_up_data[121]` into `u_fabric`, +11.3 ps at WC), whose slack is set by the skew between the reset synchronizer's clock leaf, from which input delays count, and the capture flop's, and to +19.2 ps at BC at a payload macro's write data pin on the release RTL. The router's check is the only DRC check of the layout, and neither LVS nor an analysis of the power grid has been run. The fake macros have one timing view, which the flow reads at both corners. The layout covers one bank, so wires between four banks and the cluster units are measured nowhere. The hold uncertainty of the layout is 10 ps, against 50 ps for setup, because hold compares launch and capture on the same edge.
+- The layout passes `make pnr` with two workarounds at the shadow-tag macros (`fakeregfile_128x64`), whose M4 supply rails begin 0.024 um past their pins. V4 is kept off the signal pins of every macro before detailed routing, although only this macro needs it, and each shadow-tag macro is moved after macro placement so that its pins stand at least 1 um from the M5 supply stripes. The move follows the eleventh attempt, whose 97 router DRC violations lay at the pins of two shadow-tag macros 0.204 um from a stripe pair, but the thirteenth attempt routed clean without it with four such macros 0.258 um from a pair, so the runs do not show that it is needed. Nearly every hold buffer that remains stands on an input path, because the input delays count from the reset synchronizer's clock leaf, so those paths carry that leaf's skew to the capture flop. With the raised margin set before the clock tree is built, the tree gives the macros an earlier clock (27 ps on average at BC), which keeps hold buffers off their pins, but that is the tree builder's choice and no constraint holds it. The worst hold slack at BC (+9.5 ps) lies 0.5 ps below the margin of repair. The hooks repeat the SDC's hold uncertainty (10 ps) and minimum input delay (20 ps), so a change of either in the SDC must be made in the hooks too. The hold-buffer count changed between nearly identical runs (17,899, 10,074 and 9,844 with their clock trees), which was not traced. Each `make pnr` writes about 13 GB. The router's check is the only DRC check of the layout, and neither LVS nor an analysis of the power grid has been run. The fake macros have one timing view, which the flow reads at both corners. The layout covers one bank, so wires between four banks and the cluster units are measured nowhere. The hold uncertainty of the layout is 10 ps, against 50 ps for setup, because hold compares launch and capture on the same edge.
 - A directory recovery keeps an MSHR of its bank from the cycle one frees until its pass, also for a double-bit error that the pass of the line itself found and probes for, in which case the recovery pass then finds nothing to do. The bank runs with one MSHR fewer for that time. The recovery queue holds eight entries per bank, and only new requests, request-buffer recoveries, maintenance and scrub passes are held while it is short of room, so a burst of errors found by completions, snoops and wakes alone could still fill it. `a_rec_never_lost` checks that this never happens, and no run has hit it. `a_rec_bound` (64 cycles) counts only cycles in which the recovery holds its MSHR or an unreserved one is free, so the wait for the first free MSHR is bounded by the MSHR lifetimes and not by this assertion. A recovery whose read of a clean line finds a data double-bit error refetches the line with READ_SHARED, like an EVICT on a rebuilt entry, as the specification's error section now states. Whether any test makes that double fault has not been checked.
 - Ten of the bins of requests that meet a directory entry rebuilt after a double-bit error are reached only by `dir_dbe_rebuilt_requests`, which sends each request after a miss on another line of the set has found the error and holds core 3's probe acks meanwhile, so that a directory recovery of the entry cannot end before the request arrives. Each request goes out only once core 3 has the fill of its miss and the directory recovery's probe of the line, whose ack it holds. All ten were hit by it in the `make coverage` run on this revision with the directory recovery, which ran the test before it waited for that probe, and again in a Verilator run of the test with coverage after that change. The eleventh, a RD_UNIQUE on an M line, is reached in the same way by `dir_dbe_rebuilt_unique_m`.
 - The ack-queue bin of `cg_queue_full` counts a core as full when every transaction ID has an ack waiting in the ack queue or offered on RSP. `flow_ack_queue_full` found the oldest ack taken out of the queue's places while it waits on RSP, so with 32 IDs the queue itself held at most 31.
