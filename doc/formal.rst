@@ -936,23 +936,22 @@ Results
 -------
 
 Every result is a bounded model check unless the table says it was proved.
-The figures were measured on the RTL of this revision, with the stash path,
-and with the present harness, models and start states, on a machine that
-also ran other jobs (a load of 8 to 25 on 8 cores), so the run times vary
-between runs. ``make formal-ci`` ran with three prover runs at once
-(``FORMAL_JOBS=3``) and passed in 1,282 s. It ran before start state ``i``
-was added, so the two tasks of ``i`` ran at their CI depths (12 and 14) with
-sby alone, on the same RTL and harness, and passed: ``c_fill_allocated`` and
-``c_free_fill_masked`` were reached in step 3, and ``p_alloc_mask`` held to
-depth 14 in 37 s. ``make formal`` ran with ``FORMAL_JOBS=3`` and
-``FORMAL_TIMEOUT=3000``. Its first run failed only because
+The figures were measured with the stash path and with the present harness,
+models and start states, on a machine that also ran other jobs (a load of 2
+to 25 on 8 cores), so the run times vary between runs. ``make formal-ci``
+ran with three prover runs at once (``FORMAL_JOBS=3``) on the RTL of this
+revision and passed in 383 s at a load of 2 to 6. ``make formal`` ran with
+``FORMAL_JOBS=3`` and ``FORMAL_TIMEOUT=3000`` on the RTL of the first
+landing of the stash path, before later changes to the bank's fill queue and
+arbiter, the MSHRs and the register block. Its first run failed only because
 ``state_alloc_cover`` did not reach ``c_free_fill_masked`` from state ``f``
-(see `Covers`_). State ``i`` was added for it, and the second run passed
-in 1,125 s, every task at its full depth. The abc pdr and k-induction
-results are those of `Unbounded attempts`_, which were not run again on
-this revision.
+(see `Covers`_). State ``i`` was added for it, and the second run passed in
+1,125 s, every task at its full depth. An earlier ``make formal-ci`` on that
+RTL, before state ``i``, passed in 1,282 s. The start states were the same
+on both RTL versions. The abc pdr and k-induction results are those of
+`Unbounded attempts`_, which were not run again on this revision.
 
-.. list-table:: Tasks of ``make formal-ci`` and ``make formal`` on this revision
+.. list-table:: Tasks of ``make formal-ci`` on this revision and ``make formal`` on the first landing
    :header-rows: 1
    :widths: 16 8 8 10 20 20 9 9
 
@@ -970,7 +969,7 @@ this revision.
      - Bitwuzla
      - every property bounded
      - every property bounded
-     - 454 s
+     - 101 s
      - 315 s
    * - ``progress``
      - 59
@@ -978,7 +977,7 @@ this revision.
      - Yices
      - every property bounded
      - every property bounded
-     - 495 s
+     - 120 s
      - 575 s
    * - ``r3_copy``
      - 58
@@ -994,7 +993,7 @@ this revision.
      - Bitwuzla
      - every property bounded
      - every property bounded
-     - 441 s
+     - 95 s
      - 616 s
    * - ``stray``
      - 28
@@ -1002,7 +1001,7 @@ this revision.
      - Bitwuzla
      - every property bounded
      - every property bounded
-     - 252 s
+     - 88 s
      - 196 s
    * - ``stray_evict``
      - 62
@@ -1018,7 +1017,7 @@ this revision.
      - Yices
      - every listed cover reached
      - every listed cover reached
-     - 149 s
+     - 51 s
      - 70 s
    * - ``state_b_cover``
      - 16
@@ -1026,7 +1025,7 @@ this revision.
      - Yices
      - every listed cover reached
      - every listed cover reached
-     - 116 s
+     - 43 s
      - 52 s
    * - ``state_c_cover``
      - 10
@@ -1034,7 +1033,7 @@ this revision.
      - Yices
      - every listed cover reached
      - every listed cover reached
-     - 73 s
+     - 30 s
      - 44 s
    * - ``state_d_cover``
      - 12
@@ -1042,7 +1041,7 @@ this revision.
      - Yices
      - every listed cover reached
      - every listed cover reached
-     - 67 s
+     - 30 s
      - 35 s
    * - ``state_e_cover``
      - 15
@@ -1050,7 +1049,7 @@ this revision.
      - Yices
      - every listed cover reached
      - every listed cover reached
-     - 122 s
+     - 49 s
      - 49 s
    * - ``state_g_cover``
      - 12
@@ -1058,7 +1057,7 @@ this revision.
      - Yices
      - every listed cover reached
      - every listed cover reached
-     - 107 s
+     - 41 s
      - 40 s
    * - ``state_h_cover``
      - 12
@@ -1066,7 +1065,7 @@ this revision.
      - Yices
      - every listed cover reached but ``c_fill_joined_by_store``, a known miss
      - every listed cover reached but ``c_fill_joined_by_store``, a known miss
-     - 86 s
+     - 30 s
      - 31 s
    * - ``state_alloc_cover``
      - 20
@@ -1080,9 +1079,9 @@ this revision.
      - 12
      - 12
      - Yices
-     - every listed cover reached, with sby alone
      - every listed cover reached
-     - not kept
+     - every listed cover reached
+     - 35 s
      - 32 s
    * - ``state_a``
      - 18
@@ -1090,7 +1089,7 @@ this revision.
      - Yices
      - every property bounded
      - every property bounded
-     - 72 s
+     - 33 s
      - 44 s
    * - ``state_b``
      - 18
@@ -1098,7 +1097,7 @@ this revision.
      - Yices
      - every property bounded
      - every property bounded
-     - 76 s
+     - 36 s
      - 56 s
    * - ``state_c``
      - 16
@@ -1106,7 +1105,7 @@ this revision.
      - Yices
      - every property bounded
      - every property bounded
-     - 45 s
+     - 23 s
      - 29 s
    * - ``state_d``
      - 16
@@ -1114,7 +1113,7 @@ this revision.
      - Yices
      - every property bounded
      - every property bounded
-     - 64 s
+     - 26 s
      - 33 s
    * - ``state_e``
      - 18
@@ -1122,7 +1121,7 @@ this revision.
      - Yices
      - every property bounded
      - every property bounded
-     - 107 s
+     - 35 s
      - 63 s
    * - ``state_g``
      - 16
@@ -1130,7 +1129,7 @@ this revision.
      - Yices
      - every property bounded
      - every property bounded
-     - 101 s
+     - 30 s
      - 78 s
    * - ``state_h``
      - 16
@@ -1138,7 +1137,7 @@ this revision.
      - Yices
      - every property bounded
      - every property bounded
-     - 80 s
+     - 28 s
      - 69 s
    * - ``state_alloc``
      - 20
@@ -1152,17 +1151,16 @@ this revision.
      - 16
      - 14
      - Yices
-     - every property bounded, with sby alone
      - every property bounded
-     - 37 s
+     - every property bounded
+     - 23 s
      - 45 s
 
 Every task of ``make formal-ci`` passed at its CI depth with no time-out,
-and the only cover that a task did not reach is the known miss of
-`Known failures`_. So did every task of the second run of ``make formal`` at its full depth.
-The table below gives, per property, the
-deepest check of the full depths and the SVA twin that runs in the
-top-level tests.
+and so did every task of the second run of ``make formal`` at its full
+depth. The only cover that a task did not reach is the known miss of
+`Known failures`_. The table below gives, per property, the deepest check
+of the full depths and the SVA twin that runs in the top-level tests.
 
 .. list-table:: Results per property
    :header-rows: 1
