@@ -936,22 +936,21 @@ Results
 -------
 
 Every result is a bounded model check unless the table says it was proved.
-The figures were measured with the stash path and with the present harness,
-models and start states, on a machine that also ran other jobs (a load of 2
-to 25 on 8 cores), so the run times vary between runs. ``make formal-ci``
-ran with three prover runs at once (``FORMAL_JOBS=3``) on the RTL of this
-revision and passed in 383 s at a load of 2 to 6. ``make formal`` ran with
-``FORMAL_JOBS=3`` and ``FORMAL_TIMEOUT=3000`` on the RTL of the first
-landing of the stash path, before later changes to the bank's fill queue and
-arbiter, the MSHRs and the register block. Its first run failed only because
-``state_alloc_cover`` did not reach ``c_free_fill_masked`` from state ``f``
-(see `Covers`_). State ``i`` was added for it, and the second run passed in
-1,125 s, every task at its full depth. An earlier ``make formal-ci`` on that
-RTL, before state ``i``, passed in 1,282 s. The start states were the same
-on both RTL versions. The abc pdr and k-induction results are those of
-`Unbounded attempts`_, which were not run again on this revision.
+The figures were measured on the RTL of this revision, with the stash path,
+and with the present harness, models and start states, on a machine that
+also ran other jobs, so the run times vary between runs. ``make formal-ci``
+ran with three prover runs at once (``FORMAL_JOBS=3``) and passed in 383 s
+at a load of 2 to 6 on 8 cores. ``make formal`` ran after it with
+``FORMAL_JOBS=3`` and ``FORMAL_TIMEOUT=3000`` and passed in 994 s at a load of 2 to 41. On
+the RTL of the first landing of the stash path, before later changes to the
+bank's fill queue and arbiter, the MSHRs and the register block, a first run
+of ``make formal`` failed only because ``state_alloc_cover`` did not reach
+``c_free_fill_masked`` from state ``f`` (see `Covers`_), and state ``i`` was
+added for it. The start states were the same on both RTL versions. The abc
+pdr and k-induction results are those of `Unbounded attempts`_, which were
+not run again on this revision.
 
-.. list-table:: Tasks of ``make formal-ci`` on this revision and ``make formal`` on the first landing
+.. list-table:: Tasks of ``make formal-ci`` and ``make formal`` on this revision
    :header-rows: 1
    :widths: 16 8 8 10 20 20 9 9
 
@@ -970,7 +969,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - every property bounded
      - every property bounded
      - 101 s
-     - 315 s
+     - 262 s
    * - ``progress``
      - 59
      - 52
@@ -978,7 +977,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - every property bounded
      - every property bounded
      - 120 s
-     - 575 s
+     - 362 s
    * - ``r3_copy``
      - 58
      - none
@@ -986,7 +985,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - not run
      - ``p_progress`` failed as required
      - not run
-     - 197 s
+     - 154 s
    * - ``alloc``
      - 31
      - 20
@@ -994,7 +993,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - every property bounded
      - every property bounded
      - 95 s
-     - 616 s
+     - 464 s
    * - ``stray``
      - 28
      - 20
@@ -1002,7 +1001,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - every property bounded
      - every property bounded
      - 88 s
-     - 196 s
+     - 185 s
    * - ``stray_evict``
      - 62
      - none
@@ -1010,7 +1009,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - not run
      - every property bounded
      - not run
-     - 207 s
+     - 191 s
    * - ``state_a_cover``
      - 15
      - 15
@@ -1018,7 +1017,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - every listed cover reached
      - every listed cover reached
      - 51 s
-     - 70 s
+     - 58 s
    * - ``state_b_cover``
      - 16
      - 16
@@ -1026,7 +1025,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - every listed cover reached
      - every listed cover reached
      - 43 s
-     - 52 s
+     - 54 s
    * - ``state_c_cover``
      - 10
      - 10
@@ -1034,7 +1033,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - every listed cover reached
      - every listed cover reached
      - 30 s
-     - 44 s
+     - 41 s
    * - ``state_d_cover``
      - 12
      - 12
@@ -1042,7 +1041,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - every listed cover reached
      - every listed cover reached
      - 30 s
-     - 35 s
+     - 38 s
    * - ``state_e_cover``
      - 15
      - 15
@@ -1050,7 +1049,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - every listed cover reached
      - every listed cover reached
      - 49 s
-     - 49 s
+     - 62 s
    * - ``state_g_cover``
      - 12
      - 12
@@ -1058,7 +1057,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - every listed cover reached
      - every listed cover reached
      - 41 s
-     - 40 s
+     - 50 s
    * - ``state_h_cover``
      - 12
      - 12
@@ -1066,7 +1065,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - every listed cover reached but ``c_fill_joined_by_store``, a known miss
      - every listed cover reached but ``c_fill_joined_by_store``, a known miss
      - 30 s
-     - 31 s
+     - 39 s
    * - ``state_alloc_cover``
      - 20
      - none
@@ -1074,7 +1073,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - not run
      - every listed cover reached
      - not run
-     - 165 s
+     - 232 s
    * - ``state_alloc_fill_cover``
      - 12
      - 12
@@ -1082,7 +1081,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - every listed cover reached
      - every listed cover reached
      - 35 s
-     - 32 s
+     - 45 s
    * - ``state_a``
      - 18
      - 16
@@ -1090,7 +1089,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - every property bounded
      - every property bounded
      - 33 s
-     - 44 s
+     - 62 s
    * - ``state_b``
      - 18
      - 16
@@ -1098,7 +1097,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - every property bounded
      - every property bounded
      - 36 s
-     - 56 s
+     - 80 s
    * - ``state_c``
      - 16
      - 12
@@ -1106,7 +1105,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - every property bounded
      - every property bounded
      - 23 s
-     - 29 s
+     - 44 s
    * - ``state_d``
      - 16
      - 14
@@ -1114,7 +1113,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - every property bounded
      - every property bounded
      - 26 s
-     - 33 s
+     - 48 s
    * - ``state_e``
      - 18
      - 16
@@ -1122,7 +1121,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - every property bounded
      - every property bounded
      - 35 s
-     - 63 s
+     - 76 s
    * - ``state_g``
      - 16
      - 14
@@ -1130,7 +1129,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - every property bounded
      - every property bounded
      - 30 s
-     - 78 s
+     - 64 s
    * - ``state_h``
      - 16
      - 14
@@ -1138,7 +1137,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - every property bounded
      - every property bounded
      - 28 s
-     - 69 s
+     - 53 s
    * - ``state_alloc``
      - 20
      - none
@@ -1146,7 +1145,7 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - not run
      - every property bounded
      - not run
-     - 62 s
+     - 47 s
    * - ``state_alloc_fill``
      - 16
      - 14
@@ -1154,13 +1153,13 @@ on both RTL versions. The abc pdr and k-induction results are those of
      - every property bounded
      - every property bounded
      - 23 s
-     - 45 s
+     - 33 s
 
-Every task of ``make formal-ci`` passed at its CI depth with no time-out,
-and so did every task of the second run of ``make formal`` at its full
-depth. The only cover that a task did not reach is the known miss of
-`Known failures`_. The table below gives, per property, the deepest check
-of the full depths and the SVA twin that runs in the top-level tests.
+Every task of ``make formal-ci`` passed at its CI depth and every task of
+``make formal`` at its full depth, with no time-out. The only cover that a
+task did not reach is the known miss of `Known failures`_. The table below
+gives, per property, the deepest check of the full depths and the SVA twin
+that runs in the top-level tests.
 
 .. list-table:: Results per property
    :header-rows: 1
