@@ -941,8 +941,8 @@ and with the present harness, models and start states, on a machine that
 also ran other jobs, so the run times vary between runs. ``make formal-ci``
 ran with three prover runs at once (``FORMAL_JOBS=3``) and passed in 383 s
 at a load of 2 to 6 on 8 cores. ``make formal`` ran after it with
-``FORMAL_JOBS=3`` and ``FORMAL_TIMEOUT=3000`` and passed in 994 s at a load of 2 to 41. On
-the RTL of the first landing of the stash path, before later changes to the
+``FORMAL_JOBS=3`` and ``FORMAL_TIMEOUT=3000`` and passed in 994 s at a
+load of 2 to 41. On the RTL of the first landing of the stash path, before later changes to the
 bank's fill queue and arbiter, the MSHRs and the register block, a first run
 of ``make formal`` failed only because ``state_alloc_cover`` did not reach
 ``c_free_fill_masked`` from state ``f`` (see `Covers`_), and state ``i`` was
