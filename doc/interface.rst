@@ -872,8 +872,9 @@ The home node model of the testbench must behave as follows.
     line, at most two by duty 9.
 11. It sends SNP_STASH only for a line that it does not list this L2 as
     holding, and only after the I/O write of that line has completed at the
-    home node. It treats the READ_SHARED that may follow as a new
-    transaction. Duty 1's rule that snoops go only to listed holders does
+    home node. The stash belongs to the I/O write's transaction, which stays
+    open until the stash's answer arrives. It treats the READ_SHARED that may
+    follow as a new transaction. Duty 1's rule that snoops go only to listed holders does
     not apply to SNP_STASH.
 
 Without duties 9 and 10 a home node could keep the lines of one set busy
