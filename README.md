@@ -40,7 +40,7 @@ active-low asynchronous reset.
 
 ## Release
 
-This revision is Release 1.0. Its clean-clone CI run (`bash .ci/run`) passed every step, `make coverage` and the proof run of CI (`make formal-ci`) included, and `make pnr` passed every step as one run from scratch on the same RTL, constraints and layout settings. `make formal` at the full depths and `make synth` also passed on that RTL (Measured results). No known issue below is a data corruption or a hang. The features that the requirements leave for later work are not built yet (see Known issues).
+This revision is Release 1.1, which adds stashing of I/O writes into a named partition on a new internal fill path. A clean-clone run of `bash .ci/run` on its design passed every step, `make coverage` (every listed cover point hit) and the proof run of CI (`make formal-ci`) included, `make pnr` passed every step as one run from scratch on the same RTL, constraints and layout settings, and `make synth`, `make formal` at the full depths and the two runs of `make model` also passed on that RTL (Measured results). With stashing idle, the figures of Release 1.0 hold. No known issue below is a data corruption or a hang. The stride prefetcher, way power-down, the bandwidth regulators and capacity lending are not built yet (see Known issues).
 
 ## Documents
 
@@ -85,7 +85,7 @@ You need Verilator 5.052, slang, Verible, GNU make, a C++ compiler, Python 3, Sy
 | `make test` | the four unit testbenches and the top-level test list in the team's simulator, and a list of tests of every group but the timed one in Verilator |
 | `make coverage` | line and branch coverage of the shipped RTL in Verilator (the unit testbenches and `dv/coverage/coverage.list`), checked against 90% of lines and 90% of branches and against the test plan's cover points (`doc/coverage.rst`) |
 | `make formal-ci` | every proof task and cover of `make formal` at the shorter depths that CI runs |
-| `make mutants` | runs the deliberate test bugs of every unit on the table's CI line, all 33 rows |
+| `make mutants` | runs the deliberate test bugs of every unit on the table's CI line, all 43 rows |
 | `make synth` | synthesizes the default configuration at the slow corner against the 320 MHz clock, with the RAM macros, and prints area and the worst slack of each path group (outside CI) |
 | `make pnr` | the release check (outside CI): synthesis, placement and routing of the layout block on ASAP7 at the slow and fast corners, its sign-off figures, the proofs that each unit of the synthesized netlist equals its RTL and that the routed netlist equals the synthesized one (`make pnr-eq`), and top-level tests on the routed netlist from unknown start values (`make pnr-gate`), see `doc/layout.rst` |
 | `make model` | checks the message model and two runs of the pipeline model with rumur (outside CI) |
@@ -97,21 +97,21 @@ The top-level tests are listed in `dv/tests/tests.list` with the configuration o
 
 Each test group of the testbench (`dv/tests/lt_tests_<group>.svh`) is a class of static test methods, and the steps that take time are static methods of a class that the test classes extend, so Verilator builds every test as a function of its own. The runner translates, then compiles the split C++ at `-O0` in four compile units per job. The Verilator list (`dv/tests/verilator.list`) runs tests of every group but the timed one in the small and c2w8b1 configurations, and `make coverage` builds the small configuration once more with coverage and runs its own list there, which holds every test of the timed group.
 
-CI runs `bash .ci/run` on a clean clone. It starts `make test-top-verilator`, `make coverage`, `make lint` and `make formal-ci` in the background, runs `make elab` and `make test-unit`, and then runs `make mutants` beside `make test-top`. Every log is printed. The last line, `ci: N passed, N failed`, adds up the unit testbenches, the top-level list, the mutants, the Verilator list and the coverage runs, and a step that stops without its count line (a missing tool, a failed build, a crash or a time-out) counts as one failure. Lint, elab and the proofs count through their exit status. CI aims at half an hour. These are the times of each step in the last clean-clone run, on an otherwise idle 8-core machine, each from the start of the run to the end of the step, because the steps overlap:
+CI runs `bash .ci/run` on a clean clone. It starts `make test-top-verilator`, `make coverage`, `make lint` and `make formal-ci` in the background, runs `make elab` and `make test-unit`, and then runs `make mutants` beside `make test-top`. Every log is printed. The last line, `ci: N passed, N failed`, adds up the unit testbenches, the top-level list, the mutants, the Verilator list and the coverage runs, and a step that stops without its count line (a missing tool, a failed build, a crash or a time-out) counts as one failure. Lint, elab and the proofs count through their exit status. CI aims at half an hour. These are the times of each step in the last clean-clone run, each from the start of the run to the end of the step, because the steps overlap:
 
 | Step | Clean-clone run, 8 cores shared with other runs |
 | --- | --- |
-| `make elab` | 10 s |
-| `make test-unit` | 20 s |
-| `make lint` | 1,015 s |
-| `make mutants` (33 rows) | 1,115 s |
-| `make test-top` (307 lines) | 1,765 s |
-| `make test-top-verilator` (16 tests in two configurations) | 1,933 s |
-| `make coverage` (4 unit testbenches and 51 top-level tests) | 2,110 s |
-| `make formal-ci` | 2,274 s |
-| `bash .ci/run` | 2,274 s |
+| `make elab` | 6 s |
+| `make test-unit` | 10 s |
+| `make lint` | 486 s |
+| `make mutants` (43 rows) | 828 s |
+| `make test-top` (388 lines) | 1,115 s |
+| `make test-top-verilator` (23 tests in two configurations) | 1,218 s |
+| `make coverage` (4 unit testbenches and 68 top-level tests) | 1,335 s |
+| `make formal-ci` | 1,373 s |
+| `bash .ci/run` | 1,373 s |
 
-That run, on the release design before the last fixes of its documents and of the error tests' poison model, passed every step and ended with `ci: 414 passed, 0 failed`. It shared the machine with the proof runs of the full depths and with simulations, so its times are upper bounds, and at 2,274 s it is above the half hour that CI aims at. On an idle 8-core machine an earlier revision took 1,501 s.
+That run, on the design of this revision before the last changes of its documents and of the proof document's results, passed every step and ended with `ci: 529 passed, 0 failed`. It shared the 8-core machine with a run of `make formal` at the full depths and with simulations (a load of 25 to 42), so its times are upper bounds, and at 1,373 s it is within the half hour that CI aims at.
 
 ## Verification
 
@@ -143,18 +143,18 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | the same with dirty victims | reported | 0.912 | `make test` (`perf_all_miss_dirty`) |
 | longest request wait and longest snoop wait with one set under a flood of snoops, of requests, and of both with RSP and PRB back-pressure, requests counted without their own core's RSP refusals and snoops as the snoop bound counts them | at most 2,000 and 500 cycles | snoop flood 575 and 205 (default), 529 and 133 (c8w8b4). Request flood 741 and 177 (default), 1,348 and 107 (c8w8b4). Both with back-pressure 678 and 200 (default), 1,581 and 133 (c8w8b4, seed 1) and 1,448 and 132 (c8w8b4, seed 15) | `make test` (`fair_snoop_flood`, `fair_request_flood`, `fair_flood_stalls`) |
 | isolation, victim hit rate shared over alone (Equation 4.1 of Understanding Cache Interference, Section 4.7.2), streaming aggressor on core 3 | at least 0.98 | 0.9965 (default), 0.9965 (8 cores, 16 ways) | `make test` (`part_isolation`) |
-| line coverage of the shipped RTL | at least 90% | 99.6% (4,242 of 4,258 lines, 29 excluded with their reasons) | `make coverage` |
-| branch coverage of the shipped RTL | at least 90% | 98.7% (1,705 of 1,728 branch points, 10 excluded) | `make coverage` |
-| cover points of the test plan | every listed bin hit | 279 of the 287 listed bins hit. The other 8 are known misses (see Known issues) | `make coverage` |
+| line coverage of the shipped RTL | at least 90% | 99.7% (4,574 of 4,590 lines, 30 excluded with their reasons) | `make coverage` |
+| branch coverage of the shipped RTL | at least 90% | 98.7% (1,739 of 1,762 branch points, 12 excluded) | `make coverage` |
+| cover points of the test plan | every listed bin hit | 304 of the 304 listed bins hit, 22 of them for internal fills and stashing | `make coverage` |
 | clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | met: worst setup slack 19 ps, no failing endpoint | `make synth` |
 | layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met on the RTL of this revision (twentieth attempt, one `make pnr` from scratch): every net routed, no router DRC violation, worst setup slack 571.6 ps (WC) and 701.4 ps (BC), worst hold slack 24.2 ps (WC) and 9.5 ps (BC), with 9,844 hold buffers inserted (68,928 on Release 1.0) | `make pnr` |
 | layout netlist equal to its RTL | a proof | twentieth attempt: each of the 15 units of the synthesized netlist proved equal to its RTL (`make pnr-eq-units`, up to 12 s each), and the routed netlist proved equal to the synthesized one, 155,737 points, in 15 s (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
 | routed layout netlist from unknown start values | one top-level test passes, every control output known out of reset | twentieth attempt: `smoke_read_miss` (187 cycles) and `rand_shared` (25,767 cycles, layout configuration) pass on the routed netlist with its clock tree and hold buffers, zero delay, with no unknown control output | `make pnr-gate` |
-| message model | no error, under 5 minutes | 2,044,756 states, 7,878,058 rules fired in 185 s, no error | `make model` |
+| message model, two runs | no error, under 5 minutes each | without the stash 2,044,756 states and 7,878,058 rules fired in 161 s; with the stash and fill MSHR and without the double-bit error, the peer's unique reads and the clean, 1,750,486 states and 7,813,738 rules fired in 157 s; no error, every cover reached. At a load of 12 to 25 the run without the stash passed the 300 s limit and `make model` failed by its time limit (see Known issues) | `make model` |
 | pipeline model, clean run (2 ways) | no error, under 5 minutes | 1,381,194 states, 3,658,969 rules fired in 61 s, no error | `make model` |
 | pipeline model, snoop run (2 ways, 3 lines, per-line snoop hold) | no error, under 5 minutes | 1,544,590 states, 4,331,160 rules fired in 180 s, no error | `make model` |
-| proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank | bounded, with the depth stated and every cover reached | `make formal-ci` passed on this revision's RTL with the T0 arbiter's urgency hold (2,888 s with one prover run at a time): progress 52, bmc, alloc and stray 20, the start-state tasks 12 to 16, and every start-state cover reached, including a snoop of a WRITE_BACK that waits on FREQ and its answer. `make formal` passed on the same RTL (4,032 s with two prover runs at once and no time-out): bmc 28, progress 59, alloc 31, stray 28 and stray_evict 62 bounded, r3_copy fails at step 57 as required, every start-state cover reached, and the state tasks of a, b, c, d, e and g bounded to 18, 18, 16, 16, 18 and 16 and state_alloc to 20, every task within its time limit. `p_progress` and `p_txn_bound` are checked against a reachable bound (48 and 96 cycles) only in the progress task, where core 0 reads alone; elsewhere these and `p_snoop_progress` are vacuous (see Known issues). abc pdr proved `p_fill_ready`, `p_config_write` and `p_connect` on the RTL before the T0 arbiter change | `make formal`, `make formal-ci` |
-| deliberate test bugs (mutants) | every row killed, at most two waived | 31 of 33 killed, M23 and M33 waived (see Known issues). M30 left the table because its line is gone | `make mutants` (all 33 rows) |
+| proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank | bounded, with the depth stated and every cover reached | on the RTL of this revision, with SNP_STASH among the home node's choices: `make formal-ci` passed (383 s alone with three prover runs at once, 1,373 s in the clean-clone CI run), and `make formal` passed (994 s with three prover runs at once): bmc 28, progress 59, alloc 31, stray 28 and stray_evict 62 bounded, r3_copy fails at step 58 as required, the state tasks bounded at their full depths (among them state_h for stashes and fills and state_alloc_fill for a fill under a cut mask), and every listed cover reached but `c_fill_joined_by_store`, a known miss (see Known issues). `p_progress` and `p_txn_bound` are checked against a reachable bound (48 and 96 cycles) only in the progress task, where core 0 reads alone; elsewhere these and `p_snoop_progress` are vacuous (see Known issues). abc pdr proved `p_fill_ready`, `p_config_write` and `p_connect` on the RTL of Release 1.0 before its last T0 arbiter change, and was not run again | `make formal`, `make formal-ci` |
+| deliberate test bugs (mutants) | every row killed, at most two waived | 42 of 43 killed, M23 waived (see Known issues). M36 to M45 were drawn on the lines of internal fills and stashing, and M33 is killed by a directed test. M30 left the table because its line is gone | `make mutants` (all 43 rows) |
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with two checker threads. With two threads the count of states before an error changes from run to run.
 
@@ -173,7 +173,7 @@ The first synthesis run of the design gave -1,831 ps. The tag, directory and PLR
 
 The layout block and its attempts are described in `doc/layout.rst`. The twentieth, on the RTL of this revision, ran as one `make pnr` from scratch in 656 s: 45 s of synthesis, 490 s of flow, then 121 s of proofs and gate-level tests, with 384,828 standard cells and 71 macros. The hold margin of repair is 10 ps, and 50 ps only at the macros' input pins and on paths from the inputs while the clock tree and global routing stages repair hold. The hooks that raise it restore the constraints before each stage writes them, so the layout is signed off against `syn/lt_l2.sdc` as written. A probe after the clock tree had shown that the 50 ps margin everywhere padded about 47,000 register paths with 10 to 50 ps of hold slack, which lose at most about 2 ps after routing, while the macro pins and the inputs lost up to 39 ps.
 
-In the last clean-clone run of `bash .ci/run`, on the release design before the last fixes of its documents and of the error tests' poison model, the four unit testbenches passed, the top-level list gave 307 passed and 0 failed, the Verilator list passed its 16 tests, lint and elab passed, 31 mutants were killed and M23 and M33 waived, `make coverage` passed with 279 of the 287 cover points hit and 8 known misses, and `make formal-ci` passed with every start-state cover reached. After it, the poison model of the error tests changed (the 24 lines of `err_accept_random` and `err_accept_multi` were run again and pass). The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on.
+In the last clean-clone run of `bash .ci/run`, on the design of this revision, the four unit testbenches passed, the top-level list gave 388 passed and 0 failed, the Verilator list passed its 23 tests, lint and elab passed, 42 mutants were killed and M23 waived, `make coverage` passed with all 304 listed cover points hit, and `make formal-ci` passed. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on.
 
 ## Known issues
 
