@@ -205,7 +205,7 @@ Weaknesses found by reading or by runs:
 - `fill_age_drop` saturates T0 with scrub passes at interval 1, because requests held by RSP back-pressure wait for response slots and leave T0 idle. A store that merges before the fill's read is sent needs the other reads of the bank held on FREQ (`fill_join_store_before`), because holding FREQ alone leaves the read in the register. The WBB case of `fill_present_cases` meets a clean-invalidate's WRITE_BACK held on FREQ, because with a victim's COMP held the home model queues the I/O write behind the WRITE_BACK. The flood part of `fill_share` cannot see the queue and checks the share rule only through the one freed MSHR of each role (the checker `a_fill_share` checks it in every test). A clean victim with a data double-bit error is never read by a fill, as for a miss, so `fill_victim_error` accepts no log entry for it.
 - The testbench's install check judges a stashed line's way against `EFF_MASK` only when no mask-changing register write came within 500 cycles, no epoch runs, the way is enabled and its tag entry has no open injected error. It needs the RAM models, so it judges nothing on the gate-level netlist. The I/O agent writes full lines only, and the random tests stash only into partitions the configuration has. No stash variant resets in mid-traffic, and `perf_stash_latency` measures unloaded reads only.
 - The cover group of fills that requests join counts a read as sent at its FREQ transfer, so a store that meets a fill whose read waits inside the block counts as meeting an unsent read whether it merged or waited. Of the error bins with a fill as finder, only a tag double-bit error in a dirty way is listed.
-- The change since Release 1.0 repeats indexed selections of the snoop tracker's entries and reset loops that other units have (found by a duplicate search and read). They were left as they are, because the RTL was frozen for the release check.
+- The change since Release 1.0 repeats some code that the design already had. In lt_csr_counters, `stash_add` is `saturating_add` with a wider step, and one function with the wider step input would serve both. The snoop tracker's indexed selections of its entries and the reset loops of the fill queue repeat patterns of other units. The fill pass is pipeline kind code 0, which was the idle kind, so the testbench's error coverage files errors found by a fill pass under recovery. These were left as they are, because the RTL was frozen for the release check and a change would have needed `make synth` and `make pnr` again.
 - The layout passes `make pnr` with two workarounds at the shadow-tag macros (`fakeregfile_128x64`), whose M4 supply rails begin 0.024 um past their pins. V4 is kept off the signal pins of every macro before detailed routing, although only this macro needs it, and each shadow-tag macro is moved after macro placement so that its pins stand at least 1 um from the M5 supply stripes. The move follows the eleventh attempt, whose 97 router DRC violations lay at the pins of two shadow-tag macros 0.204 um from a stripe pair, but the thirteenth attempt routed clean without it with four such macros 0.258 um from a pair, so the runs do not show that it is needed. Nearly every hold buffer that remains stands on an input path, because the input delays count from the reset synchronizer's clock leaf, so those paths carry that leaf's skew to the capture flop. With the raised margin set before the clock tree is built, the tree gives the macros an earlier clock (27 ps on average at BC), which keeps hold buffers off their pins, but that is the tree builder's choice and no constraint holds it. The worst hold slack at BC (+9.5 ps) lies 0.5 ps below the margin of repair. The hooks repeat the SDC's hold uncertainty (10 ps) and minimum input delay (20 ps), so a change of either in the SDC must be made in the hooks too. The hold-buffer count changed between nearly identical runs (17,899, 10,074 and 9,844 with their clock trees), which was not traced. Each `make pnr` writes about 13 GB. The router's check is the only DRC check of the layout, and neither LVS nor an analysis of the power grid has been run. The fake macros have one timing view, which the flow reads at both corners. The layout covers one bank, so wires between four banks and the cluster units are measured nowhere. The hold uncertainty of the layout is 10 ps, against 50 ps for setup, because hold compares launch and capture on the same edge.
 - A directory recovery keeps an MSHR of its bank from the cycle one frees until its pass, also for a double-bit error that the pass of the line itself found and probes for, in which case the recovery pass then finds nothing to do. The bank runs with one MSHR fewer for that time. The recovery queue holds eight entries per bank, and only new requests, request-buffer recoveries, maintenance and scrub passes are held while it is short of room, so a burst of errors found by completions, snoops and wakes alone could still fill it. `a_rec_never_lost` checks that this never happens, and no run has hit it. `a_rec_bound` (64 cycles) counts only cycles in which the recovery holds its MSHR or an unreserved one is free, so the wait for the first free MSHR is bounded by the MSHR lifetimes and not by this assertion. A recovery whose read of a clean line finds a data double-bit error refetches the line with READ_SHARED, like an EVICT on a rebuilt entry, as the specification's error section now states. Whether any test makes that double fault has not been checked.
 - Ten of the bins of requests that meet a directory entry rebuilt after a double-bit error are reached only by `dir_dbe_rebuilt_requests`, which sends each request after a miss on another line of the set has found the error and holds core 3's probe acks meanwhile, so that a directory recovery of the entry cannot end before the request arrives. Each request goes out only once core 3 has the fill of its miss and the directory recovery's probe of the line, whose ack it holds. All ten were hit by it in the `make coverage` run on this revision with the directory recovery, which ran the test before it waited for that probe, and again in a Verilator run of the test with coverage after that change. The eleventh, a RD_UNIQUE on an M line, is reached in the same way by `dir_dbe_rebuilt_unique_m`.
