@@ -1056,8 +1056,9 @@ Internal fills
 --------------
 
 An internal fill asks a bank to bring one line into the cache for a named
-partition, with no core waiting for it. In this release every fill comes
-from a stash (see `Stashing`_). A fill is a hint until it holds an MSHR. It
+partition, with no core waiting for it. A fill comes from a stash (see
+`Stashing`_) or from the prefetcher (see `Stride prefetcher`_), its source. A
+fill is a hint until it holds an MSHR. It
 can be dropped in the fill queue or at its own T4 pass, never later, and it
 ends in exactly one of three outcomes:
 
@@ -1070,18 +1071,19 @@ ends in exactly one of three outcomes:
      - Counted in
    * - filled
      - its pass took an MSHR
-     - ``STASH_FILLED``
+     - ``STASH_FILLED`` or ``PREF_FILLED``
    * - present
      - its pass found the line in the tag array in any state, or an MSHR, a
        WBB entry, a parked request or an open snoop of the line in its bank
-     - ``STASH_PRESENT``
+     - ``STASH_PRESENT`` or ``PREF_PRESENT``
    * - dropped
      - its partition's fill entry was full, it waited 256 cycles in the
        queue, or its pass found no resources
-     - ``STASH_DROPPED``
+     - ``STASH_DROPPED`` or ``PREF_DROPPED``
 
-Each bank has a fill queue with one entry per partition, which holds a line
-address. A push that finds its partition's entry full is dropped, unless the
+Each bank has a fill queue with two entries per partition, a stash entry and
+a prefetch entry, each of which holds a line address. A push that finds its
+entry full is dropped, unless the
 entry is freed in the same cycle by its selection or its age drop, in which
 case the push takes it. An entry that has not been selected is dropped in the
 ``FILL_AGE_MAX``-th (256th) cycle after its push, so a saturated bank sheds
@@ -1090,7 +1092,8 @@ partition's fills cannot crowd out another's.
 
 The T0 arbiter selects a fill at the lowest rank, below new requests and
 below maintenance and scrub passes that are not urgent, round-robin over the
-partitions. A fill needs no credit and no response slot. It never makes
+partitions, and within a partition the stash entry ahead of the prefetch
+entry. A fill needs no credit and no response slot. It never makes
 another pass urgent, never holds one back, and is counted neither by the
 urgency hold nor by the starvation bounds. Its entry is freed when it is
 selected, and it is checked against busy sets like every other pass.
@@ -1216,6 +1219,258 @@ because the reset clears the counters.
        flight
      - the pass waits for the fill MSHR to complete, then cleans or removes
        the line
+
+Stride prefetcher
+-----------------
+
+Each partition has a stride prefetcher that watches the misses of its cores
+and the first hits of the lines it brought in, finds streams of a fixed stride
+inside 4 KiB pages, and requests the lines ahead of each stream as internal
+fills of source prefetch. Its requests travel the fill path of
+`Internal fills`_ and are hints. The prefetcher is invisible in the data: a
+read returns what it would return without it. ``PREF_CTRL`` enables it per
+partition and sets the largest distance, and a throttle driven by the utility
+monitors scales that distance down for a partition whose last ways still
+earn hits. After reset every prefetcher is off.
+
+Prefetched lines
+~~~~~~~~~~~~~~~~
+
+Each tag entry carries a prefetched bit beside the tag, state and partition ID,
+under the same SECDED code. The directory's copy of the tag entry leaves the
+bit out, so a tag entry restored from that copy after a double-bit error has
+the bit clear.
+
+* The completion pass of a prefetch fill MSHR that gained no merged store
+  writes the bit set. Every other install writes it clear, a prefetch fill
+  with a merged store included.
+* A pass that rewrites the entry of a line that stays (an SBE write-back, a
+  state change by a snoop, a clean or a directory recovery) keeps the bit.
+* The first demand hit clears it. A demand hit is a pass of an RD_SHARED,
+  RD_UNIQUE, UPGRADE or WRITE_PARTIAL that finds the line in a state that
+  serves it without a fabric read (the ``HITS`` condition), at its first
+  lookup or at a replay. That pass writes the tag entry back with the bit
+  clear in its array-write cycle, which uses the tag array's write port and
+  takes no lookup slot, and it is counted in ``PREF_FIRST_HIT`` of the
+  partition stored with the line. A hit of any core's partition clears the
+  bit.
+
+The bit changes neither the line's state, its data, nor any response.
+
+Reports
+~~~~~~~
+
+At the first lookup of a demand access (a request counted in ``HITS`` or
+``MISSES``, see `Counters and the isolation measure`_), the bank reports it
+to the prefetcher when the requester's partition has ``PREF_CTRL.EN`` set and
+the access either misses (it is counted in ``MISSES``) or hits a line whose
+prefetched bit is set. A report holds the line address and the requester's
+partition. Replays make no report, and neither do WRITE_BACK, EVICT, snoops,
+maintenance, scrub passes or fills.
+
+Each bank has a report queue of ``PREF_RPT_DEPTH`` (two) entries. A report
+that finds the queue full is dropped and counted in ``PREF_REPORTS_DROPPED``
+of its partition. The prefetcher takes at most one report per cycle, from
+the banks with a report waiting in turn, so the reports of one bank reach it
+in order and reports of different banks can arrive out of order. A write to
+``PREF_CTRL`` takes effect for reports within four cycles, and a report in
+those cycles follows either value.
+
+Streams and training
+~~~~~~~~~~~~~~~~~~~~
+
+Each partition has ``PREF_STREAMS`` (four) stream entries. A line address LA
+lies in page LA[``LA_W`` - 1:6] at offset LA[5:0], so a page is 64 lines.
+An entry holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - valid, page
+     - the 4 KiB page of the stream
+   * - last
+     - offset of the last report that moved the stream
+   * - stride
+     - signed, -8 to +8 lines, 0 while none is known
+   * - confidence
+     - 0 to 3. The stream is confident at 2 or more
+   * - furthest
+     - offset of the furthest line requested, or ``last`` when none is
+       ahead of it
+   * - LRU order
+     - among the partition's four entries
+
+A report of partition p with page P and offset o is applied as follows. When
+no valid entry of p holds page P, the first invalid entry, or else the least
+recently used one, is replaced by a stream of page P with last and furthest o,
+stride 0 and confidence 0. Otherwise that entry becomes the most recently
+used, and with d = o - last the first of these rules that applies is taken:
+
+1. Window. The stream is confident and o lies ahead of last, not beyond
+   furthest, in the direction of the stride. Last becomes o, the confidence
+   rises by one up to 3 and the stride is kept.
+2. Lag. The stride is not 0 and o lies at or behind last by at most
+   ``PREF_LAG_MAX`` (eight) lines in the direction of the stride, or d is 0.
+   Nothing changes. The report queues of four banks hold up to eight reports,
+   so a stream's reports can arrive that far out of order.
+3. Match. d equals the stride. Last becomes o and the confidence rises by
+   one up to 3.
+4. New stride. d lies in -8 to +8. The stride becomes d, the confidence 1,
+   and last and furthest become o.
+5. Otherwise the stride and the confidence become 0, and last and furthest
+   become o.
+
+After rules 1 and 3, furthest becomes last when it does not lie ahead of
+last. A stride therefore has to be seen twice in a row, over three reports of
+one page, before its stream is confident. Two streams interleaved in one page
+share one entry, and they make it confident only where their reports form one
+stride. The four entries of a partition serve four pages at a time, and a
+fifth page replaces the least recently used stream.
+
+Issue
+~~~~~
+
+A confident stream of a partition with ``PREF_CTRL.EN`` set and a distance D
+above zero (see `Throttle`_) has a candidate n = furthest + stride when n lies
+inside the page (offset 0 to 63) and within D strides of last, that is (n -
+last) x sign(stride) <= D x abs(stride). The prefetcher requests at most one
+line per cycle over the whole block. Partitions take turns, and within a
+partition the streams with a candidate take turns. A request sets furthest
+to n and pushes a fill of the line into the fill queue of the line's bank (by
+the bank hash of `Address map and bank hash`_), as source prefetch and named
+partition p. The lines last + k x stride for k = 1 to D are therefore
+requested in order, each once while the stream stays in its window, and a
+stream stops at the page's edge. The next page is trained afresh.
+
+The prefetcher does not request a line while the prefetch entry of its
+partition in the line's bank is occupied or has a push on its way, so its
+pushes never find their entry full, and that stream waits. A request is a
+hint from then on, and it ends in exactly one of the outcomes of
+`Internal fills`_, counted in ``PREF_FILLED``, ``PREF_PRESENT`` or
+``PREF_DROPPED`` of its partition.
+
+Throttle
+~~~~~~~~
+
+The distance of partition p is ``PREF_CTRL.MAX`` scaled by a step that the
+throttle sets for p. With M = ``PREF_CTRL.MAX``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Step
+     - Distance
+     - Chosen when
+   * - full
+     - M
+     - 8 x A x H_tail <= H_all, or the monitors are off
+   * - half
+     - M / 2, at least 1 when M > 0
+     - 4 x A x H_tail <= H_all
+   * - quarter
+     - M / 4, at least 1 when M > 0
+     - 2 x A x H_tail <= H_all
+   * - zero
+     - 0
+     - otherwise
+
+Divisions round down, and the first row that holds is taken. At the end of
+every epoch (every ``PART_EPOCH`` cycles, whether ``CTRL.PART_EN`` is set or
+not) while ``CTRL.UMON_EN`` is set, the throttle sets the step of every
+partition from:
+
+* A, the smallest number of ways in an effective mask of p over the banks,
+  as ``EFF_MASK`` holds them in the cycle in which the epoch ends. An
+  override is therefore included, and with ``CTRL.PART_EN`` clear A is the
+  smallest number of enabled ways of a bank.
+* H_tail, the sum over the cores whose ``CORE_PART`` is p of their
+  shadow-tag hit counts at stack position A - 1, and H_all, the same sum over
+  positions 0 to A - 1, both as they stand at the epoch's end, before the
+  allocation halves them.
+
+A partition with no core has H_all = 0 and gets the full step. After reset,
+and in every cycle in which ``CTRL.UMON_EN`` is clear, every step is full. A
+new step takes effect within 64 cycles of the epoch's end, and a change of
+``PREF_CTRL.MAX`` within four cycles. ``PREF_DISTANCE`` reads the distance
+in force and its step. Hits spread evenly over A ways give A x H_tail =
+H_all and the zero step, while a stream that never hits keeps the full one.
+
+A prefetch meeting its line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A prefetch fill meets its line as a stash fill does (table in `Stashing`_),
+with its outcome counted in the ``PREF_*`` counters. These cases add to it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - The prefetch fill's pass finds
+     - Outcome
+   * - a stash and a prefetch of the line in the fill queue together
+     - the stash entry of a partition goes first. Whichever reaches T4 first
+       can fill, and the other is present
+   * - a parked request of the line in the request buffer, or a demand miss
+       of the line accepted before the pass
+     - present, or order free as for a stash
+   * - a demand read of the line after the pass, before the completion
+     - the read waits on the fill MSHR, replays after the completion pass
+       as a hit, clears the prefetched bit and counts a first hit
+   * - a WRITE_PARTIAL after the pass, while the read is READ_SHARED
+     - merges as into any fill MSHR. The line is installed M with the
+       prefetched bit clear, and the store counts as a miss
+   * - a flush of the named partition or a way disable in flight
+     - as for a stash. A prefetch still in the fill queue when the command is
+       accepted is not being filled, so it can fill after the command
+
+Mode changes, errors and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Event
+     - Effect on the prefetcher
+   * - ``PREF_CTRL.EN`` of p cleared
+     - banks stop reporting for p, the prefetcher discards p's queued reports
+       as it takes them (they are not counted), invalidates p's streams and
+       requests nothing more for p. Prefetches already pushed go on and are
+       counted. When EN is set again p's streams start empty
+   * - ``PREF_CTRL.MAX`` changed
+     - the new distance applies to later requests. Lines already requested
+       beyond it are not cancelled
+   * - ``CORE_PART`` changed
+     - a report carries the partition its request was accepted with
+   * - flush of a partition, way disable, ``WAY_ENABLE``, a mask change or
+       an override
+     - streams and queued reports are kept. Prefetch fills in flight are
+       covered as every fill is, and a prefetch allocates under the mask in
+       force at its own T4
+   * - SBE in the tag entry of a prefetched line
+     - corrected and written back with the bit
+   * - DBE in that tag entry
+     - restored from the directory copy with the bit clear, so the line's
+       next hit counts no first hit and makes no report
+   * - SBE or DBE in a data word of a prefetched line
+     - as for any clean line. A hit that finds a double-bit error has already
+       cleared the bit and counted a first hit at its T4, and its refetch is
+       a replay and makes no report
+   * - poison in a prefetch fill's data
+     - the line is installed poisoned with the bit set, and reads carry the
+       poison
+   * - reset
+     - streams, report queues, fill queues and steps are cleared, steps to
+       full, ``PREF_CTRL`` and the prefetch counters to zero. Prefetch MSHRs
+       are lost with every other MSHR
+
+Prefetch fills are not demand accesses. They change neither ``HITS`` nor
+``MISSES`` and send nothing to the utility monitors, while the first hit of a
+prefetched line is a hit like any other and goes to the monitors.
 
 Errors and poison
 -----------------
@@ -1585,6 +1840,15 @@ and the snoop tracker can count one partition's outcomes in the same cycle,
 and every one of them is counted. ``COUNTER_CTRL`` clears and freezes them
 with the other partition counters.
 
+Each partition also has five 32-bit prefetch counters, which stop at their
+maximum and follow ``COUNTER_CTRL`` in the same way. ``PREF_FILLED``,
+``PREF_PRESENT`` and ``PREF_DROPPED`` count the outcomes of the partition's
+prefetches, ``PREF_FIRST_HIT`` the first demand hits of prefetched lines that
+the partition's ID is stored with, and ``PREF_REPORTS_DROPPED`` the reports
+of its demand accesses dropped at a full report queue (see
+`Stride prefetcher`_). Every prefetch is counted in exactly one of the first
+three while the counters are not frozen.
+
 Isolation is measured as in Equation 4.1 of the reference thesis
 (Understanding Cache Interference, Section 4.7.2): the victim's hit rate,
 HITS / (HITS + MISSES), when it shares the cache, divided by its hit rate
@@ -1699,6 +1963,12 @@ configuration lacks read zero and ignore writes.
    * - 0x0AC
      - ``STASH_CTRL``
      - stash enable per partition
+   * - 0x0C0 + 4p
+     - ``PREF_CTRL[p]``
+     - prefetcher enable and maximum distance of partition p
+   * - 0x0E0 + 4p
+     - ``PREF_DISTANCE[p]``
+     - distance in force of partition p
    * - 0x100 + 4(8b + p)
      - ``EFF_MASK[b][p]``
      - effective way mask of bank b and partition p
@@ -1753,6 +2023,11 @@ configuration lacks read zero and ignore writes.
      - stash counter k of partition p: 0 ``STASH_FILLED``, 1
        ``STASH_PRESENT``, 2 ``STASH_DROPPED``. Offset 0x400 + 16p + 12 reads
        zero
+   * - 0x500 + 32p + 4k
+     - ``PREF_COUNTER[p][k]``
+     - prefetch counter k of partition p: 0 ``PREF_FILLED``, 1
+       ``PREF_PRESENT``, 2 ``PREF_DROPPED``, 3 ``PREF_FIRST_HIT``, 4
+       ``PREF_REPORTS_DROPPED``. Offsets 0x500 + 32p + 20 to 28 read zero
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -1774,8 +2049,8 @@ Register fields
    * - ``VERSION``
      - VERSION
      - 31:0
-     - RO, 0x00010001
-     - major 1, minor 1
+     - RO, 0x00010002
+     - major 1, minor 2
    * - ``CONFIG``
      - CORES
      - 3:0
@@ -1982,6 +2257,26 @@ Register fields
      - RW, 0
      - bit p lets stashes of partition p push a fill. Bits of partitions the
        configuration lacks read zero
+   * - ``PREF_CTRL[p]``
+     - EN
+     - 0
+     - RW, 0
+     - run the prefetcher of partition p (see `Stride prefetcher`_)
+   * -
+     - MAX
+     - 12:8
+     - RW, 0
+     - largest distance, 0 to 31 strides
+   * - ``PREF_DISTANCE[p]``
+     - DISTANCE
+     - 4:0
+     - RO, 0
+     - distance in force, ``PREF_CTRL.MAX`` scaled by the step
+   * -
+     - STEP
+     - 9:8
+     - RO, 0
+     - throttle step: 0 full, 1 half, 2 quarter, 3 zero
    * - ``EFF_MASK[b][p]``
      - MASK
      - 15:0
@@ -2143,18 +2438,23 @@ Register fields
      - 31:0
      - RO, 0
      - see `Counters and the isolation measure`_
+   * - ``PREF_COUNTER[p][k]``
+     - COUNT
+     - 31:0
+     - RO, 0
+     - see `Counters and the isolation measure`_
    * - ``COUNTER_CTRL``
      - CLEAR
      - 0
      - W1S
-     - clears every partition counter, every stash counter and
+     - clears every partition counter, every stash and prefetch counter and
        ``UMON_DROPS``. A register read after the write returns the cleared
        values
    * -
      - FREEZE
      - 1
      - RW, 0
-     - partition and stash counters hold their values
+     - partition, stash and prefetch counters hold their values
    * - ``CE_COUNT[b][g]``
      - COUNT0 to COUNT3
      - 7:0, 15:8, 23:16, 31:24
@@ -2192,9 +2492,34 @@ measures them.
        that sends the first fill beat 64 cycles after it accepts the read.
        The run with dirty victims is reported beside it
 
-These three targets hold with ``STASH_CTRL`` zero and no stash sent. The
+These three targets hold with ``STASH_CTRL`` zero and no stash sent, and with
+``PREF_CTRL`` zero. The
 read latency of a stashed line, from acceptance to beat 0, is reported
 beside the unloaded hit latency and has no target of its own.
+
+The prefetcher has targets of its own, also measured by ``make test``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Measure
+     - Target
+   * - streaming loads
+     - one core reads through many pages at stride +1, and in a second run
+       at stride -2, with all of its ``RB_SLOTS`` x ``NUM_BANKS`` (16)
+       request slots in use, against the 64-cycle home node. The average
+       read latency, from acceptance to beat 0, with ``PREF_CTRL.MAX`` 31 and
+       ``CTRL.UMON_EN`` clear is at most half of that with the prefetcher off
+   * - throttle
+     - a partition whose hits spread evenly over the ways of its mask gets
+       the zero step at the first epoch end after its traffic fills the
+       mask, while a streaming partition keeps the full step, with computed
+       masks, with an override of two ways and with ``CTRL.PART_EN`` clear
+   * - isolation
+     - the isolation run with the aggressor's prefetcher at distance 31 keeps
+       the victim at 0.98 or more, and reports the share of the aggressor's
+       reports dropped
 
 Every request's response must also have fully transferred within 2,000
 cycles of its acceptance, and every snoop must be answered within 500 cycles,

@@ -967,15 +967,123 @@ zero. lt_csr records a
 ``PROT_STASH_BAD_PART`` in ``PROT_ERR_INFO`` after every other cause of the
 same cycle, bank reports included.
 
+Prefetcher
+----------
+
+lt_prefetch takes the banks' reports, trains the stream tables and pushes
+prefetch fills into the banks' fill queues. lt_part sets each partition's
+throttle step, and lt_csr holds ``PREF_CTRL``, reads ``PREF_DISTANCE`` and
+counts the prefetch outcomes that the banks report. Per-partition buses are
+flattened with partition *p* in bits ``[p*W +: W]``, and per-bank buses as
+elsewhere on this page.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 16 38
+
+   * - Signal
+     - From, to
+     - Width
+     - Meaning
+   * - ``csr_pref_enable``
+     - lt_csr, to lt_prefetch and every bank
+     - ``NUM_CORES``
+     - level, ``PREF_CTRL.EN`` of each partition. A bank registers it once
+       before T4 uses it
+   * - ``csr_pref_max``
+     - lt_csr, to lt_prefetch
+     - ``NUM_CORES`` x ``PREF_DIST_W``
+     - level, ``PREF_CTRL.MAX``
+   * - ``part_pref_step``
+     - lt_part, to lt_prefetch and lt_csr
+     - ``NUM_CORES`` x ``PREF_STEP_W``
+     - level, the throttle step (``PREF_STEP_FULL`` to ``PREF_STEP_ZERO``),
+       registered
+   * - ``pf_distance``
+     - lt_prefetch, to lt_csr
+     - ``NUM_CORES`` x ``PREF_DIST_W``
+     - level, the distance in force, registered, read as
+       ``PREF_DISTANCE.DISTANCE``
+   * - ``bk_pref_rpt_valid``, ``bk_pref_rpt_pop``
+     - bank, lt_prefetch
+     - 1 per bank each
+     - the head of the bank's report queue is valid, and lt_prefetch takes
+       it in this cycle (a pop only while valid)
+   * - ``bk_pref_rpt_addr``, ``bk_pref_rpt_part``
+     - bank, to lt_prefetch
+     - ``LA_W``, ``PART_W`` per bank
+     - line address and partition of that report, from flops
+   * - ``bk_pref_busy``
+     - bank, to lt_prefetch
+     - ``NUM_CORES`` per bank
+     - level, the prefetch entry of partition *p* in the bank holds a fill
+       (the entry's valid flop). lt_prefetch also treats an entry as busy in
+       the two cycles after its own push to it, whatever the flag says
+   * - ``pf_fill_valid``
+     - lt_prefetch, to the banks
+     - ``NUM_BANKS``
+     - pulse from a flop, a prefetch fill is pushed into bank *b* (bit *b*),
+       at most one bit set. Each bank sees its bit as ``bk_pfill_valid``
+   * - ``pf_fill_part``, ``pf_fill_addr``
+     - lt_prefetch, to every bank
+     - ``PART_W``, ``LA_W``
+     - partition and line address of that fill, from flops, seen as
+       ``bk_pfill_part`` and ``bk_pfill_addr``
+   * - ``bk_ifill_evt_src``
+     - bank, to lt_csr_counters
+     - 1 per bank
+     - source of the fill whose T4 outcome ``bk_ifill_evt_valid`` reports
+       (``FILL_SRC_STASH`` or ``FILL_SRC_PREF``)
+   * - ``bk_pfill_qdrop``
+     - bank, to lt_csr_counters
+     - ``NUM_CORES`` per bank
+     - pulse per partition in the cycle after a prefetch fill of that
+       partition was dropped in the queue, as ``bk_ifill_qdrop`` does for
+       stashes
+   * - ``bk_pref_hit_valid``, ``bk_pref_hit_part``
+     - bank, to lt_csr_counters
+     - 1, ``PART_W`` per bank
+     - pulse in the cycle after the T4 of a demand hit that cleared a
+       prefetched bit, with the partition stored with the line
+       (``PREF_FIRST_HIT``)
+   * - ``bk_pref_rdrop_valid``, ``bk_pref_rdrop_part``
+     - bank, to lt_csr_counters
+     - 1, ``PART_W`` per bank
+     - pulse in the cycle after a report was dropped at a full queue, with
+       the requester's partition (``PREF_REPORTS_DROPPED``)
+
+In a bank, the T4 of a request's first lookup decides the report and the
+cycle after it writes the report queue, so a report reaches the queue's head
+two cycles after its T4 at the earliest. The queue's full flag is a flop, so
+a report that finds both entries valid is dropped even when lt_prefetch pops
+one in the same cycle. The tag array word of a way is the tag entry with the
+prefetched bit above it (``TAG_WORD_W`` = ``TAG_ENTRY_W`` + 1) under one
+SECDED code, and the directory keeps its copy of the ``TAG_ENTRY_W`` bits
+only. The fill queue keeps the prefetch entries as its second row
+(``FILL_SRC_PREF``), and the T0 arbiter, the share rule, the T4 fill row and
+the fill MSHR serve both rows alike. A fill MSHR remembers its source, and
+its completion pass sets the prefetched bit when the source is prefetch and no
+store merged.
+
+lt_prefetch is pipelined so that no path crosses more than one of these
+steps per cycle: taking a report from the rotation into a register; matching
+its page against the partition's four entries; applying the training rules
+and writing the entry; finding each stream's candidate and its bank; choosing
+one candidate and loading the push flops. A report that trains an entry in
+the cycle in which that entry's candidate is chosen is applied after the
+request, so furthest is never moved back. lt_part computes the steps in its
+epoch sequence, from the counters summed per partition before the halving,
+with shifts and adds only.
+
 Bank fill path
 --------------
 
 The fill queue (lt_tp_fill) sits in lt_tagpipe beside the request buffer. It
 has one entry per source and partition, entry ``s * NUM_CORES + p``, which
-holds a line address and an age. In this release the stash is the only source
-(``FILL_SOURCES`` is 1), and a second source adds one more row of entries
-without changing the arbiter or the T4 row. A push goes to the stash entry of
-``bk_ifill_part``. It is dropped when that entry is full, unless the entry is
+holds a line address and an age. The stash (``FILL_SRC_STASH``) and the
+prefetcher (``FILL_SRC_PREF``) are the two sources. A stash push goes to the
+stash entry of ``bk_ifill_part``, and a prefetch push to the prefetch entry
+of ``bk_pfill_part``; both can come in one cycle. It is dropped when that entry is full, unless the entry is
 freed in the same cycle by its selection at T0 or by its age drop, in which
 case the push takes it. The age counts from zero in the cycle after the push,
 and the entry is dropped in the cycle in which its age reaches 255, the 256th

@@ -24,8 +24,9 @@ localparam [REQ_OP_W-1:0] OP_DIR_RECOVER = 3'd6;
 localparam [REQ_OP_W-1:0] OP_FILL = 3'd7;
 
 // Fill queue sources, each with one entry per partition
-localparam FILL_SOURCES = 1;
+localparam FILL_SOURCES = 2;
 localparam FILL_SRC_STASH = 0;
+localparam FILL_SRC_PREF = 1;
 
 // Maintenance pass kinds carried to T4 with OPK_MAINT
 localparam MNT_SUB_W = 2;

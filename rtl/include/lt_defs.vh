@@ -146,6 +146,26 @@ localparam FILL_AGE_MAX = 256;
 localparam FILL_AGE_W = 9;
 localparam STASH_CNT_KINDS = 3;
 
+// Stride prefetcher: streams, training, distance and counters
+localparam PREF_STREAMS = 4;
+localparam PREF_STREAM_W = 2;
+localparam PREF_OFFSET_W = 6;
+localparam PREF_STRIDE_W = 5;
+localparam PREF_STRIDE_MAX = 8;
+localparam PREF_CONF_W = 2;
+localparam PREF_CONF_MAX = 3;
+localparam PREF_CONF_SURE = 2;
+localparam PREF_LAG_MAX = 8;
+localparam PREF_DIST_W = 5;
+localparam PREF_DIST_MAX = 31;
+localparam PREF_RPT_DEPTH = 2;
+localparam PREF_STEP_W = 2;
+localparam [PREF_STEP_W-1:0] PREF_STEP_FULL = 2'd0;
+localparam [PREF_STEP_W-1:0] PREF_STEP_HALF = 2'd1;
+localparam [PREF_STEP_W-1:0] PREF_STEP_QUARTER = 2'd2;
+localparam [PREF_STEP_W-1:0] PREF_STEP_ZERO = 2'd3;
+localparam PREF_CNT_KINDS = 5;
+
 // Maintenance passes into a bank
 localparam MNT_OP_W = 1;
 localparam [MNT_OP_W-1:0] MNT_CLEAN = 1'b0;

@@ -43,6 +43,10 @@ localparam PLRU_CODE_W = PLRU_W + PLRU_ECC_W;
 
 // Tag entry per way: tag, state, partition ID
 localparam TAG_ENTRY_W = TAG_W + STATE_W + PART_W;
+
+// Tag array word: the prefetched bit above the tag entry
+localparam TAG_WORD_W = TAG_ENTRY_W + 1;
+localparam TAG_PF_BIT = TAG_ENTRY_W;
 localparam TAG_ECC_W = lt_ecc_bits(TAG_ENTRY_W);
 localparam TAG_CODE_W = TAG_ENTRY_W + TAG_ECC_W;
 

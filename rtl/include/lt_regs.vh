@@ -25,6 +25,12 @@ localparam [APB_ADDR_W-1:0] REG_UMON_DROPS = 12'h0A8;
 localparam [APB_ADDR_W-1:0] REG_STASH_CTRL = 12'h0AC;
 localparam [APB_ADDR_W-1:0] REG_STASH_COUNTER_BASE = 12'h400;
 
+// Stride prefetcher: PREF_CTRL at 0x0C0 + 4*part, PREF_DISTANCE at 0x0E0 + 4*part,
+// counters at 0x500 + 32*part + {filled, present, dropped, first hit, reports dropped}
+localparam [APB_ADDR_W-1:0] REG_PREF_CTRL_BASE = 12'h0C0;
+localparam [APB_ADDR_W-1:0] REG_PREF_DISTANCE_BASE = 12'h0E0;
+localparam [APB_ADDR_W-1:0] REG_PREF_COUNTER_BASE = 12'h500;
+
 // Effective way masks, read only: 0x100 + 4*(bank*8 + part)
 localparam [APB_ADDR_W-1:0] REG_EFF_MASK_BASE = 12'h100;
 
@@ -53,7 +59,7 @@ localparam [APB_ADDR_W-1:0] REG_CE_COUNT_BASE = 12'h300;
 
 // Register values
 localparam [31:0] LT_ID_VALUE = 32'h4C54_4C32;
-localparam [31:0] LT_VERSION_VALUE = 32'h0001_0001;
+localparam [31:0] LT_VERSION_VALUE = 32'h0001_0002;
 
 // CTRL bits
 localparam CTRL_PART_EN = 0;
@@ -108,6 +114,14 @@ localparam STASH_COUNTER_STRIDE = 16;
 localparam [APB_ADDR_W-1:0] CNT_STASH_FILLED = 12'h000;
 localparam [APB_ADDR_W-1:0] CNT_STASH_PRESENT = 12'h004;
 localparam [APB_ADDR_W-1:0] CNT_STASH_DROPPED = 12'h008;
+localparam PREF_CTRL_STRIDE = 4;
+localparam PREF_DISTANCE_STRIDE = 4;
+localparam PREF_COUNTER_STRIDE = 32;
+localparam [APB_ADDR_W-1:0] CNT_PREF_FILLED = 12'h000;
+localparam [APB_ADDR_W-1:0] CNT_PREF_PRESENT = 12'h004;
+localparam [APB_ADDR_W-1:0] CNT_PREF_DROPPED = 12'h008;
+localparam [APB_ADDR_W-1:0] CNT_PREF_FIRST_HIT = 12'h00C;
+localparam [APB_ADDR_W-1:0] CNT_PREF_REPORTS_DROPPED = 12'h010;
 
 // CONFIG fields
 localparam CONFIG_CORES_LSB = 0;
@@ -217,6 +231,16 @@ localparam MAINT_STATUS_WRITEBACKS_W = 16;
 // STASH_CTRL fields: an enable bit per partition
 localparam STASH_ENABLE_LSB = 0;
 localparam STASH_ENABLE_W = 8;
+
+// PREF_CTRL fields: enable and maximum distance
+localparam PREF_EN_BIT = 0;
+localparam PREF_MAX_LSB = 8;
+localparam PREF_MAX_W = 5;
+
+// PREF_DISTANCE fields: distance in force and the throttle's step
+localparam PREF_DISTANCE_LSB = 0;
+localparam PREF_DISTANCE_W = 5;
+localparam PREF_STEP_LSB = 8;
 
 // COUNTER_CTRL bits
 localparam COUNTER_CLEAR_BIT = 0;
