@@ -20,4 +20,5 @@ rtl/chk/lt_coh_chk.sv
 rtl/chk/lt_alloc_chk.sv
 rtl/chk/lt_umon_chk.sv
 rtl/chk/lt_part_chk.sv
+rtl/chk/lt_prefetch_chk.sv
 rtl/chk/lt_part_alloc_chk.sv

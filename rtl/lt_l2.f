@@ -34,6 +34,8 @@ rtl/cluster/lt_csr_counters.v
 rtl/cluster/lt_umon.v
 rtl/cluster/lt_part_alloc.v
 rtl/cluster/lt_part.v
+rtl/cluster/lt_prefetch_stream.v
+rtl/cluster/lt_prefetch.v
 rtl/cluster/lt_ras_scrub.v
 rtl/cluster/lt_ras.v
 rtl/cluster/lt_ingress.v
