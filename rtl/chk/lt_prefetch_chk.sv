@@ -84,6 +84,16 @@ module lt_prefetch_chk #(
   logic [NUM_CORES*PREF_DIST_W-1:0] distance_last;
   always_ff @(posedge clk) distance_last <= pf_distance;
 
+  // Inputs of the last cycle, which the registered outputs of this cycle follow
+  logic reset_last;
+  logic [NUM_CORES-1:0] enable_last;
+  logic [NUM_CORES*PREF_DIST_W-1:0] max_last;
+  always_ff @(posedge clk) begin
+    reset_last  <= !rst_n;
+    enable_last <= csr_pref_enable;
+    max_last    <= csr_pref_max;
+  end
+
   // Flattened index of a stream
   function automatic int stream_index(input logic [PART_W-1:0] part,
                                       input logic [PREF_STREAM_W-1:0] stream);
@@ -203,26 +213,24 @@ module lt_prefetch_chk #(
   // Stream tables
   for (genvar part = 0; part < NUM_CORES; part++) begin : g_part
     logic [PREF_DIST_W-1:0] distance;
-    logic [PREF_DIST_W-1:0] max_distance;
     logic [S-1:0] valid;
     assign distance = pf_distance[part*PREF_DIST_W+:PREF_DIST_W];
-    assign max_distance = csr_pref_max[part*PREF_DIST_W+:PREF_DIST_W];
     assign valid = pf_stream_valid[part*S+:S];
 
     a_distance_max :
-    assert property (@(posedge clk) disable iff (!rst_n || !clocked) $past(
-        rst_n
-    ) |-> distance <= $past(
-        max_distance
-    ))
-    else $error("lt_prefetch_chk: partition %0d distance above its maximum", part);
+    assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+        reset_last || (distance <= max_last[part*PREF_DIST_W+:PREF_DIST_W]))
+    else
+      $error(
+          "lt_prefetch_chk: partition %0d distance %0d above its maximum %0d",
+          part,
+          distance,
+          max_last[part*PREF_DIST_W+:PREF_DIST_W]
+      );
 
     a_disabled_empty :
-    assert property (@(posedge clk) disable iff (!rst_n || !clocked) $past(
-        rst_n
-    ) && $past(
-        !csr_pref_enable[part]
-    ) |-> valid == '0)
+    assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+        reset_last || enable_last[part] || (valid == '0))
     else $error("lt_prefetch_chk: disabled partition %0d keeps a stream", part);
 
     for (genvar stream = 0; stream < S; stream++) begin : g_stream
