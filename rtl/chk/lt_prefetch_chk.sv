@@ -84,14 +84,20 @@ module lt_prefetch_chk #(
   logic [NUM_CORES*PREF_DIST_W-1:0] distance_last;
   always_ff @(posedge clk) distance_last <= pf_distance;
 
-  // Inputs of the last cycle, which the registered outputs of this cycle follow
-  logic reset_last;
+  // Inputs of the last two cycles, which the registered state of this cycle follows
   logic [NUM_CORES-1:0] enable_last;
+  logic [NUM_CORES-1:0] enable_before;
   logic [NUM_CORES*PREF_DIST_W-1:0] max_last;
-  always_ff @(posedge clk) begin
-    reset_last  <= !rst_n;
-    enable_last <= csr_pref_enable;
-    max_last    <= csr_pref_max;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_last <= '0;
+      enable_before <= '0;
+      max_last <= '0;
+    end else begin
+      enable_last <= csr_pref_enable;
+      enable_before <= enable_last;
+      max_last <= csr_pref_max;
+    end
   end
 
   // Flattened index of a stream
@@ -170,7 +176,7 @@ module lt_prefetch_chk #(
 
   a_pick_enabled :
   assert property (@(posedge clk) disable iff (!rst_n || !clocked)
-      pf_pick_valid |-> (int'(pf_pick_part) < NUM_CORES) && csr_pref_enable[int'(pf_pick_part)])
+      pf_pick_valid |-> (int'(pf_pick_part) < NUM_CORES) && enable_last[int'(pf_pick_part)])
   else $error("lt_prefetch_chk: pick for disabled partition %0d", pf_pick_part);
 
   // A picked line is the next one of its stream, inside the page and the distance of the last cycle
@@ -219,7 +225,7 @@ module lt_prefetch_chk #(
 
     a_distance_max :
     assert property (@(posedge clk) disable iff (!rst_n || !clocked)
-        reset_last || (distance <= max_last[part*PREF_DIST_W+:PREF_DIST_W]))
+        distance <= max_last[part*PREF_DIST_W+:PREF_DIST_W])
     else
       $error(
           "lt_prefetch_chk: partition %0d distance %0d above its maximum %0d",
@@ -230,7 +236,7 @@ module lt_prefetch_chk #(
 
     a_disabled_empty :
     assert property (@(posedge clk) disable iff (!rst_n || !clocked)
-        reset_last || enable_last[part] || (valid == '0))
+        enable_before[part] || (valid == '0))
     else $error("lt_prefetch_chk: disabled partition %0d keeps a stream", part);
 
     for (genvar stream = 0; stream < S; stream++) begin : g_stream

@@ -119,12 +119,15 @@ module lt_prefetch (
     end
   end
 
-  // Register each partition's distance
+  // Register each partition's enable and distance
+  reg [NUM_CORES-1:0] pf_enable_q;
   reg [NUM_CORES*PREF_DIST_W-1:0] pf_distance_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pf_enable_q   <= {NUM_CORES{1'b0}};
       pf_distance_q <= {NUM_CORES * PREF_DIST_W{1'b0}};
     end else begin
+      pf_enable_q <= csr_pref_enable;
       for (part = 0; part < NUM_CORES; part = part + 1) begin
         pf_distance_q[part*PREF_DIST_W+:PREF_DIST_W] <= distance_of(
             csr_pref_max[part*PREF_DIST_W+:PREF_DIST_W],
@@ -136,25 +139,25 @@ module lt_prefetch (
 
   assign pf_distance = pf_distance_q;
 
-  // Push flops, and the two pushes before them
-  // A bank's busy flag shows a push only after the bank has written its entry, so an entry
-  // counts as busy from the push on and for the two cycles after it.
+  // Push flops, and the push before them
+  // A bank's busy flag can show a push two cycles late, so the candidates of a cycle treat an
+  // entry as busy while it takes the push of this cycle or of the last one.
   reg [NUM_BANKS-1:0] pf_fill_valid_q;
   reg [PART_W-1:0] pf_fill_part_q;
   reg [LA_W-1:0] pf_fill_addr_q;
-  reg [NUM_BANKS-1:0] pf_sent1_valid_q;
-  reg [PART_W-1:0] pf_sent1_part_q;
-  reg [NUM_BANKS-1:0] pf_sent2_valid_q;
-  reg [PART_W-1:0] pf_sent2_part_q;
+  reg [NUM_BANKS-1:0] pf_sent_valid_q;
+  reg [PART_W-1:0] pf_sent_part_q;
 
-  reg [NUM_BANKS*NUM_CORES-1:0] pf_busy;
+  reg [NUM_CORES*NUM_BANKS-1:0] pf_busy;
+  reg [NUM_CORES*NUM_BANKS-1:0] pf_pushing;
   always @(*) begin
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
       for (part = 0; part < NUM_CORES; part = part + 1) begin
+        pf_pushing[part*NUM_BANKS+bank] = pf_fill_valid_q[bank] &&
+            (pf_fill_part_q == part[PART_W-1:0]);
         pf_busy[part*NUM_BANKS+bank] = bk_pref_busy[bank*NUM_CORES+part] ||
-            (pf_fill_valid_q[bank] && (pf_fill_part_q == part[PART_W-1:0])) ||
-            (pf_sent1_valid_q[bank] && (pf_sent1_part_q == part[PART_W-1:0])) ||
-            (pf_sent2_valid_q[bank] && (pf_sent2_part_q == part[PART_W-1:0]));
+            pf_pushing[part*NUM_BANKS+bank] ||
+            (pf_sent_valid_q[bank] && (pf_sent_part_q == part[PART_W-1:0]));
       end
     end
   end
@@ -194,11 +197,12 @@ module lt_prefetch (
       ) u_stream (
           .clk(clk),
           .rst_n(rst_n),
-          .ps_enable(csr_pref_enable[table_part]),
+          .ps_enable(pf_enable_q[table_part]),
           .ps_distance(pf_distance_q[table_part*PREF_DIST_W+:PREF_DIST_W]),
           .ps_rpt_valid(pf_part_rpt_valid),
           .ps_rpt_addr(pf_rpt_addr_q),
           .ps_busy(pf_busy[table_part*NUM_BANKS+:NUM_BANKS]),
+          .ps_pushing(pf_pushing[table_part*NUM_BANKS+:NUM_BANKS]),
           .ps_grant(pf_part_grant[table_part]),
           .ps_ready(pf_ready[table_part]),
           .ps_pick_addr(pf_part_addr[table_part*LA_W+:LA_W]),
@@ -263,21 +267,17 @@ module lt_prefetch (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pf_fill_valid_q  <= {NUM_BANKS{1'b0}};
-      pf_fill_part_q   <= {PART_W{1'b0}};
-      pf_fill_addr_q   <= {LA_W{1'b0}};
-      pf_sent1_valid_q <= {NUM_BANKS{1'b0}};
-      pf_sent1_part_q  <= {PART_W{1'b0}};
-      pf_sent2_valid_q <= {NUM_BANKS{1'b0}};
-      pf_sent2_part_q  <= {PART_W{1'b0}};
+      pf_fill_valid_q <= {NUM_BANKS{1'b0}};
+      pf_fill_part_q  <= {PART_W{1'b0}};
+      pf_fill_addr_q  <= {LA_W{1'b0}};
+      pf_sent_valid_q <= {NUM_BANKS{1'b0}};
+      pf_sent_part_q  <= {PART_W{1'b0}};
     end else begin
-      pf_fill_valid_q  <= pf_pick_onehot;
-      pf_fill_part_q   <= pf_pick_part;
-      pf_fill_addr_q   <= pf_pick_addr;
-      pf_sent1_valid_q <= pf_fill_valid_q;
-      pf_sent1_part_q  <= pf_fill_part_q;
-      pf_sent2_valid_q <= pf_sent1_valid_q;
-      pf_sent2_part_q  <= pf_sent1_part_q;
+      pf_fill_valid_q <= pf_pick_onehot;
+      pf_fill_part_q  <= pf_pick_part;
+      pf_fill_addr_q  <= pf_pick_addr;
+      pf_sent_valid_q <= pf_fill_valid_q;
+      pf_sent_part_q  <= pf_fill_part_q;
     end
   end
 

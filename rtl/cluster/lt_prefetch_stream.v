@@ -8,6 +8,7 @@ module lt_prefetch_stream (
     ps_rpt_valid,
     ps_rpt_addr,
     ps_busy,
+    ps_pushing,
     ps_grant,
     ps_ready,
     ps_pick_addr,
@@ -52,6 +53,7 @@ module lt_prefetch_stream (
   localparam [RULE_W-1:0] RULE_MATCH = 3'd3;
   localparam [RULE_W-1:0] RULE_NEW = 3'd4;
   localparam [RULE_W-1:0] RULE_RESET = 3'd5;
+  localparam FIELDS_W = 1 + OFF_W + PREF_STRIDE_W + PREF_CONF_W + OFF_W;
 
   input wire clk;
   input wire rst_n;
@@ -60,6 +62,7 @@ module lt_prefetch_stream (
   input wire ps_rpt_valid;
   input wire [LA_W-1:0] ps_rpt_addr;
   input wire [NUM_BANKS-1:0] ps_busy;
+  input wire [NUM_BANKS-1:0] ps_pushing;
   input wire ps_grant;
   output wire ps_ready;
   output reg [LA_W-1:0] ps_pick_addr;
@@ -145,6 +148,59 @@ module lt_prefetch_stream (
     end
   endfunction
 
+  // Return the entry after a rule, with whether the candidate found from the old entry still holds
+  // The furthest passed in is the stream's, or the line that issue requests in this cycle.
+  function automatic [FIELDS_W-1:0] trained;
+    input [RULE_W-1:0] rule;
+    input [OFF_W-1:0] last;
+    input [PREF_STRIDE_W-1:0] stride;
+    input [PREF_CONF_W-1:0] conf;
+    input [OFF_W-1:0] furthest;
+    input [OFF_W-1:0] offset;
+    reg keep;
+    reg [OFF_W-1:0] new_last;
+    reg [PREF_STRIDE_W-1:0] new_stride;
+    reg [PREF_CONF_W-1:0] new_conf;
+    reg [OFF_W-1:0] new_furthest;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A new stride lies in -8 to +8, so its low bits are the whole value.
+    reg signed [DIFF_W-1:0] delta;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      delta = offset_diff(offset, last);
+      keep = 1'b0;
+      new_last = offset;
+      new_stride = stride;
+      new_conf = conf;
+      new_furthest = offset;
+      case (rule)
+        RULE_WINDOW: begin
+          keep = 1'b1;
+          new_conf = conf_up(conf);
+          if (ahead_of(stride, furthest, offset)) new_furthest = furthest;
+        end
+        RULE_LAG: begin
+          keep = 1'b1;
+          new_last = last;
+          new_furthest = furthest;
+        end
+        RULE_MATCH: begin
+          new_conf = conf_up(conf);
+          if (ahead_of(stride, furthest, offset)) new_furthest = furthest;
+        end
+        RULE_NEW: begin
+          new_stride = delta[PREF_STRIDE_W-1:0];
+          new_conf   = {{(PREF_CONF_W - 1) {1'b0}}, 1'b1};
+        end
+        default: begin
+          new_stride = {PREF_STRIDE_W{1'b0}};
+          new_conf   = {PREF_CONF_W{1'b0}};
+        end
+      endcase
+      trained = {keep, new_last, new_stride, new_conf, new_furthest};
+    end
+  endfunction
+
   // Stream entries and their LRU ranks, 0 the most recently used
   reg [S-1:0] ps_valid_q;
   reg [S*PAGE_W-1:0] ps_page_q;
@@ -154,12 +210,13 @@ module lt_prefetch_stream (
   reg [S*OFF_W-1:0] ps_furthest_q;
   reg [S*PREF_STREAM_W-1:0] ps_rank_q;
 
-  // Candidates of each stream, computed one cycle ahead
+  // Candidates of each stream with a free entry in their bank, found one cycle ahead
   reg [S-1:0] ps_cand_valid_q;
   reg [S*OFF_W-1:0] ps_cand_off_q;
   reg [S*BANK_W-1:0] ps_cand_bank_q;
 
   integer stream;
+  integer bank;
 
   // Match stage: the report's page against the entries
   wire [PAGE_W-1:0] ps_page_m = ps_rpt_addr[LA_W-1:OFF_W];
@@ -263,51 +320,27 @@ module lt_prefetch_stream (
   );
   wire [RULE_W-1:0] ps_rule_t =
       ps_alloc_t ? RULE_ALLOC : (ps_pick_t ? ps_rule_issue_t : ps_rule_plain_t);
-  wire [OFF_W-1:0] ps_further_t = ps_pick_t ? ps_cand_off_t : ps_furthest_t;
 
-  reg [OFF_W-1:0] ps_new_last_t;
-  reg [PREF_STRIDE_W-1:0] ps_new_stride_t;
-  reg [PREF_CONF_W-1:0] ps_new_conf_t;
-  reg [OFF_W-1:0] ps_new_furthest_t;
-  reg ps_new_cand_t;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // A new stride lies in -8 to +8, so its low bits are the whole value.
-  wire signed [DIFF_W-1:0] ps_delta_t = offset_diff(ps_off_t_q, ps_last_t);
-  /* verilator lint_on UNUSEDSIGNAL */
-  always @(*) begin
-    ps_new_last_t = ps_off_t_q;
-    ps_new_stride_t = ps_stride_t;
-    ps_new_conf_t = ps_conf_t;
-    ps_new_furthest_t = ps_off_t_q;
-    ps_new_cand_t = 1'b0;
-    case (ps_rule_t)
-      RULE_WINDOW: begin
-        ps_new_conf_t = conf_up(ps_conf_t);
-        ps_new_cand_t = 1'b1;
-        if (ahead_of(ps_stride_t, ps_further_t, ps_off_t_q)) ps_new_furthest_t = ps_further_t;
-      end
-      RULE_LAG: begin
-        ps_new_last_t = ps_last_t;
-        ps_new_furthest_t = ps_further_t;
-        ps_new_cand_t = 1'b1;
-      end
-      RULE_MATCH: begin
-        ps_new_conf_t = conf_up(ps_conf_t);
-        if (ahead_of(ps_stride_t, ps_further_t, ps_off_t_q)) ps_new_furthest_t = ps_further_t;
-      end
-      RULE_NEW: begin
-        ps_new_stride_t = ps_delta_t[PREF_STRIDE_W-1:0];
-        ps_new_conf_t   = {{(PREF_CONF_W - 1) {1'b0}}, 1'b1};
-      end
-      default: begin
-        ps_new_stride_t = {PREF_STRIDE_W{1'b0}};
-        ps_new_conf_t   = {PREF_CONF_W{1'b0}};
-      end
-    endcase
-  end
+  wire [FIELDS_W-1:0] ps_fields_plain_t = trained(
+      ps_rule_plain_t, ps_last_t, ps_stride_t, ps_conf_t, ps_furthest_t, ps_off_t_q
+  );
+  wire [FIELDS_W-1:0] ps_fields_issue_t = trained(
+      ps_rule_issue_t, ps_last_t, ps_stride_t, ps_conf_t, ps_cand_off_t, ps_off_t_q
+  );
+  wire [FIELDS_W-1:0] ps_fields_t = ps_alloc_t ? trained(
+      RULE_ALLOC, ps_last_t, ps_stride_t, ps_conf_t, ps_furthest_t, ps_off_t_q
+  ) : (ps_pick_t ? ps_fields_issue_t : ps_fields_plain_t);
+
+  wire ps_new_cand_t;
+  wire [OFF_W-1:0] ps_new_last_t;
+  wire [PREF_STRIDE_W-1:0] ps_new_stride_t;
+  wire [PREF_CONF_W-1:0] ps_new_conf_t;
+  wire [OFF_W-1:0] ps_new_furthest_t;
+  assign {ps_new_cand_t, ps_new_last_t, ps_new_stride_t, ps_new_conf_t, ps_new_furthest_t} =
+      ps_fields_t;
 
   assign ps_train_valid = ps_write_t;
-  assign ps_train_rule  = ps_rule_t;
+  assign ps_train_rule = ps_rule_t;
 
   // Candidate stage: the next line of each confident stream, inside the page and the distance
   reg [S-1:0] ps_cand_c;
@@ -339,6 +372,10 @@ module lt_prefetch_stream (
       ps_cand_off_c[stream*OFF_W+:OFF_W] = ps_next_c[OFF_W-1:0];
       ps_cand_bank_c[stream*BANK_W+:BANK_W] =
           lt_bank_of({ps_page_q[stream*PAGE_W+:PAGE_W], ps_next_c[OFF_W-1:0]});
+      for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+        if (ps_cand_bank_c[stream*BANK_W+:BANK_W] == bank[BANK_W-1:0])
+          ps_cand_c[stream] = ps_cand_c[stream] && !ps_busy[bank];
+      end
     end
   end
 
@@ -349,15 +386,16 @@ module lt_prefetch_stream (
     if (ps_write_t && !ps_new_cand_t) ps_stale = ps_stale | ps_entry_t;
   end
 
-  // Issue: the streams with a candidate and a free entry in its bank take turns
+  // Issue: the streams whose candidate had a free entry take turns
+  // The push flops of this cycle were loaded after the candidates were found, so a candidate
+  // for the bank and partition being pushed now waits.
   reg [S-1:0] ps_eligible;
-  integer bank;
   always @(*) begin
     for (stream = 0; stream < S; stream = stream + 1) begin
       ps_eligible[stream] = 1'b0;
       for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
         if (ps_cand_bank_q[stream*BANK_W+:BANK_W] == bank[BANK_W-1:0])
-          ps_eligible[stream] = ps_cand_valid_q[stream] && ps_enable && !ps_busy[bank];
+          ps_eligible[stream] = ps_cand_valid_q[stream] && ps_enable && !ps_pushing[bank];
       end
     end
   end
