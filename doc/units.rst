@@ -1018,7 +1018,9 @@ elsewhere on this page.
      - ``NUM_CORES`` per bank
      - level, the prefetch entry of partition *p* in the bank holds a fill
        (the entry's valid flop). lt_prefetch also treats an entry as busy in
-       the two cycles after its own push to it, whatever the flag says
+       the cycle of its own push to it and in the two cycles after, whatever
+       the flag says, so the flag must show a push by the second cycle after
+       it
    * - ``pf_fill_valid``
      - lt_prefetch, to the banks
      - ``NUM_BANKS``
@@ -1068,10 +1070,21 @@ store merged.
 lt_prefetch is pipelined so that no path crosses more than one of these
 steps per cycle: taking a report from the rotation into a register; matching
 its page against the partition's four entries; applying the training rules
-and writing the entry; finding each stream's candidate and its bank; choosing
-one candidate and loading the push flops. A report that trains an entry in
-the cycle in which that entry's candidate is chosen is applied after the
-request, so furthest is never moved back. lt_part computes the steps in its
+and writing the entry; finding each stream's candidate, its bank and whether
+that bank's entry is free; choosing one candidate and loading the push flops.
+A report that trains an entry in the cycle in which that entry's candidate is
+chosen is applied after the request, so furthest is never moved back.
+
+A report popped in cycle t trains its entry in cycle t + 2, and when it makes
+the stream confident, the stream's first line is on ``pf_fill_valid`` in cycle
+t + 5 at the earliest. A stream requests at most one line every second cycle,
+because its candidate is found again after each request, and the streams of
+all partitions share the one push per cycle. lt_prefetch registers
+``csr_pref_enable``, so a partition can still push in the cycle after its
+level falls, and never later. A candidate found before a training write that
+moves ``last`` by a window report, or that changes nothing, stays valid,
+because its line is still the stream's next one. Any other write to the entry
+drops it for one cycle. lt_part computes the steps in its
 epoch sequence, from the counters summed per partition before the halving,
 with shifts and adds only.
 
