@@ -8,6 +8,7 @@ rtl/common/lt_ram_1p.v
 rtl/common/lt_ram_1r1w.v
 rtl/bank/lt_tp_rbuf.v
 rtl/bank/lt_tp_fill.v
+rtl/bank/lt_tp_pref.v
 rtl/bank/lt_tp_arb.v
 rtl/bank/lt_tp_decide.v
 rtl/bank/lt_tp_mnt.v

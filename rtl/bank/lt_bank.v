@@ -103,7 +103,22 @@ module lt_bank (
     bk_ifill_evt_valid,
     bk_ifill_evt_outcome,
     bk_ifill_evt_part,
+    bk_ifill_evt_src,
     bk_ifill_qdrop,
+    bk_pfill_valid,
+    bk_pfill_part,
+    bk_pfill_addr,
+    bk_pfill_qdrop,
+    bk_pref_busy,
+    csr_pref_enable,
+    bk_pref_rpt_valid,
+    bk_pref_rpt_pop,
+    bk_pref_rpt_addr,
+    bk_pref_rpt_part,
+    bk_pref_hit_valid,
+    bk_pref_hit_part,
+    bk_pref_rdrop_valid,
+    bk_pref_rdrop_part,
     bk_mnt_valid,
     bk_mnt_ready,
     bk_mnt_op,
@@ -267,7 +282,22 @@ module lt_bank (
   output wire bk_ifill_evt_valid;
   output wire [FILL_OUT_W-1:0] bk_ifill_evt_outcome;
   output wire [PART_W-1:0] bk_ifill_evt_part;
+  output wire bk_ifill_evt_src;
   output wire [NUM_CORES-1:0] bk_ifill_qdrop;
+  input wire bk_pfill_valid;
+  input wire [PART_W-1:0] bk_pfill_part;
+  input wire [LA_W-1:0] bk_pfill_addr;
+  output wire [NUM_CORES-1:0] bk_pfill_qdrop;
+  output wire [NUM_CORES-1:0] bk_pref_busy;
+  input wire [NUM_CORES-1:0] csr_pref_enable;
+  output wire bk_pref_rpt_valid;
+  input wire bk_pref_rpt_pop;
+  output wire [LA_W-1:0] bk_pref_rpt_addr;
+  output wire [PART_W-1:0] bk_pref_rpt_part;
+  output wire bk_pref_hit_valid;
+  output wire [PART_W-1:0] bk_pref_hit_part;
+  output wire bk_pref_rdrop_valid;
+  output wire [PART_W-1:0] bk_pref_rdrop_part;
 
   input wire bk_mnt_valid;
   output wire bk_mnt_ready;
@@ -651,7 +681,22 @@ module lt_bank (
       .bk_ifill_evt_valid(bk_ifill_evt_valid),
       .bk_ifill_evt_outcome(bk_ifill_evt_outcome),
       .bk_ifill_evt_part(bk_ifill_evt_part),
+      .bk_ifill_evt_src(bk_ifill_evt_src),
       .bk_ifill_qdrop(bk_ifill_qdrop),
+      .bk_pfill_valid(bk_pfill_valid),
+      .bk_pfill_part(bk_pfill_part),
+      .bk_pfill_addr(bk_pfill_addr),
+      .bk_pfill_qdrop(bk_pfill_qdrop),
+      .bk_pref_busy(bk_pref_busy),
+      .csr_pref_enable(csr_pref_enable),
+      .bk_pref_rpt_valid(bk_pref_rpt_valid),
+      .bk_pref_rpt_pop(bk_pref_rpt_pop),
+      .bk_pref_rpt_addr(bk_pref_rpt_addr),
+      .bk_pref_rpt_part(bk_pref_rpt_part),
+      .bk_pref_hit_valid(bk_pref_hit_valid),
+      .bk_pref_hit_part(bk_pref_hit_part),
+      .bk_pref_rdrop_valid(bk_pref_rdrop_valid),
+      .bk_pref_rdrop_part(bk_pref_rdrop_part),
       .bk_mnt_valid(bk_mnt_valid),
       .bk_mnt_ready(bk_mnt_ready),
       .bk_mnt_op(bk_mnt_op),

@@ -46,7 +46,22 @@ module lt_tagpipe (
     bk_ifill_evt_valid,
     bk_ifill_evt_outcome,
     bk_ifill_evt_part,
+    bk_ifill_evt_src,
     bk_ifill_qdrop,
+    bk_pfill_valid,
+    bk_pfill_part,
+    bk_pfill_addr,
+    bk_pfill_qdrop,
+    bk_pref_busy,
+    csr_pref_enable,
+    bk_pref_rpt_valid,
+    bk_pref_rpt_pop,
+    bk_pref_rpt_addr,
+    bk_pref_rpt_part,
+    bk_pref_hit_valid,
+    bk_pref_hit_part,
+    bk_pref_rdrop_valid,
+    bk_pref_rdrop_part,
     bk_mnt_valid,
     bk_mnt_ready,
     bk_mnt_op,
@@ -321,7 +336,22 @@ module lt_tagpipe (
   output reg bk_ifill_evt_valid;
   output reg [FILL_OUT_W-1:0] bk_ifill_evt_outcome;
   output reg [PART_W-1:0] bk_ifill_evt_part;
+  output reg bk_ifill_evt_src;
   output wire [NUM_CORES-1:0] bk_ifill_qdrop;
+  input wire bk_pfill_valid;
+  input wire [PART_W-1:0] bk_pfill_part;
+  input wire [LA_W-1:0] bk_pfill_addr;
+  output wire [NUM_CORES-1:0] bk_pfill_qdrop;
+  output wire [NUM_CORES-1:0] bk_pref_busy;
+  input wire [NUM_CORES-1:0] csr_pref_enable;
+  output wire bk_pref_rpt_valid;
+  input wire bk_pref_rpt_pop;
+  output wire [LA_W-1:0] bk_pref_rpt_addr;
+  output wire [PART_W-1:0] bk_pref_rpt_part;
+  output wire bk_pref_hit_valid;
+  output wire [PART_W-1:0] bk_pref_hit_part;
+  output wire bk_pref_rdrop_valid;
+  output wire [PART_W-1:0] bk_pref_rdrop_part;
 
   input wire bk_mnt_valid;
   output wire bk_mnt_ready;
@@ -613,6 +643,7 @@ module lt_tagpipe (
   reg [MSHR_KIND_W-1:0] sh_kind_q[0:M-1];
   reg [NUM_CORES-1:0] sh_probed_q[0:M-1];
   reg [M-1:0] sh_respond_q;
+  reg [M-1:0] sh_pref_q;
   wire [M*LA_W-1:0] sh_addr_flat;
   wire [M*CORE_W-1:0] sh_core_flat;
 
@@ -632,8 +663,8 @@ module lt_tagpipe (
   reg [MSHR_W-1:0] mshr_t1, mshr_t2, mshr_t3, mshr_t4;
   reg [LA_W-1:0] addr_t1, addr_t2, addr_t3, addr_t4, addr_t5;
   reg [CORE_W-1:0] core_t1, core_t2, core_t3, core_t4;
-  reg [PART_W-1:0] part_t3;
-  reg [PART_W-1:0] fill_part_t1, fill_part_t2, fill_part_t3, fill_part_t4;
+  reg [PART_W-1:0] part_t1, part_t2, part_t3, part_t4;
+  reg pref_t1, pref_t2, pref_t3, pref_t4;
   reg rsp_t1, rsp_t2, rsp_t3, rsp_t4;
   reg replay_t1, replay_t2, replay_t3, replay_t4;
   reg [SNP_ENTRY_W-1:0] snp_entry_t1, snp_entry_t2, snp_entry_t3, snp_entry_t4;
@@ -758,10 +789,15 @@ module lt_tagpipe (
       .bk_ifill_part(bk_ifill_part),
       .bk_ifill_addr(bk_ifill_addr),
       .bk_ifill_qdrop(bk_ifill_qdrop),
+      .bk_pfill_valid(bk_pfill_valid),
+      .bk_pfill_part(bk_pfill_part),
+      .bk_pfill_addr(bk_pfill_addr),
+      .bk_pfill_qdrop(bk_pfill_qdrop),
+      .bk_pref_busy(bk_pref_busy),
       .fill_sel_t0(sel_valid_t0 && sel_kind_t0 == OPK_FILL),
       .fill_sel_entry_t0(sel_fill_entry_t0),
       .fill_alloc_t4(fill_alloc_t4),
-      .fill_alloc_part_t4(fill_part_t4),
+      .fill_alloc_part_t4(part_t4),
       .fill_cpl_t4(fill_cpl_t4),
       .fill_cpl_part_t4(fill_cpl_part_t4),
       .fill_pipe_valid({
@@ -769,7 +805,7 @@ module lt_tagpipe (
         valid_t1 && kind_t1 == OPK_FILL,
         sel_valid_t0 && sel_kind_t0 == OPK_FILL
       }),
-      .fill_pipe_part({fill_part_t2, fill_part_t1, sel_fill_part_t0}),
+      .fill_pipe_part({part_t2, part_t1, sel_fill_part_t0}),
       .fill_valid(fill_valid),
       .fill_new(fill_new),
       .fill_addr(fill_addr),
@@ -875,7 +911,8 @@ module lt_tagpipe (
     mshr_t1 <= sel_mshr_t0;
     addr_t1 <= sel_addr_t0;
     core_t1 <= sel_core_t0;
-    fill_part_t1 <= sel_fill_part_t0;
+    part_t1 <= sel_fill_part_t0;
+    pref_t1 <= (sel_fill_entry_t0 >= FILL_SRC_PREF * NUM_CORES);
     rsp_t1 <= sel_rsp_t0;
     replay_t1 <= tp_wake_take;
     snp_entry_t1 <= bk_snp_entry;
@@ -896,7 +933,8 @@ module lt_tagpipe (
     mshr_t2 <= mshr_t1;
     addr_t2 <= addr_t1;
     core_t2 <= core_t1;
-    fill_part_t2 <= fill_part_t1;
+    part_t2 <= part_t1;
+    pref_t2 <= pref_t1;
     rsp_t2 <= rsp_t1;
     replay_t2 <= replay_t1;
     snp_entry_t2 <= snp_entry_t1;
@@ -912,9 +950,9 @@ module lt_tagpipe (
 
     kind_t3 <= kind_t2;
     slot_t3 <= slot_t2;
-    // Read the partition a stage early, because a slot in the pipe is never rewritten
-    part_t3 <= (kind_t2 == OPK_FILL) ? fill_part_t2 : rb_part[slot_t2*PART_W+:PART_W];
-    fill_part_t3 <= fill_part_t2;
+    // Read the requester's partition at T2, because a slot in the pipe is never rewritten
+    part_t3 <= (kind_t2 == OPK_FILL) ? part_t2 : rb_part[slot_t2*PART_W+:PART_W];
+    pref_t3 <= pref_t2;
     mshr_t3 <= mshr_t2;
     addr_t3 <= addr_t2;
     core_t3 <= core_t2;
@@ -936,7 +974,8 @@ module lt_tagpipe (
     mshr_t4 <= mshr_t3;
     addr_t4 <= addr_t3;
     core_t4 <= core_t3;
-    fill_part_t4 <= fill_part_t3;
+    part_t4 <= part_t3;
+    pref_t4 <= pref_t3;
     rsp_t4 <= rsp_t3;
     replay_t4 <= replay_t3;
     snp_entry_t4 <= snp_entry_t3;
@@ -991,23 +1030,32 @@ module lt_tagpipe (
   // the set is selected before the write has landed.
   reg tag_wr_t5;
   reg [NUM_WAYS*TAG_ENTRY_W-1:0] tag_wr_row_t5;
+  reg [NUM_WAYS-1:0] pf_wr_row_t4;
+  reg [NUM_WAYS-1:0] pf_wr_row_t5;
+  wire pf_clear_t4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) tag_wr_t5 <= 1'b0;
-    else tag_wr_t5 <= tag_wr_t4;
+    else tag_wr_t5 <= tag_wr_t4 || pf_clear_t4;
   end
 
   // Load the row in every cycle, because the array takes it only with tag_wr_t5
   // An enable would put the late T4 write decision on every bit of the row.
   always @(posedge clk) begin
     tag_wr_row_t5 <= tag_wr_row_t4;
+    pf_wr_row_t5  <= pf_wr_row_t4;
   end
 
-  // Encode the written row
-  wire [NUM_WAYS*TAG_ECC_W-1:0] tag_wr_ecc_t5;
+  // Encode the written row, each way's word the prefetched bit above the tag entry
+  wire [NUM_WAYS*TAG_WORD_W-1:0] tag_wr_word_t5;
+  wire [ NUM_WAYS*TAG_ECC_W-1:0] tag_wr_ecc_t5;
   genvar gway;
   generate
     for (gway = 0; gway < NUM_WAYS; gway = gway + 1) begin : g_enc
+      assign tag_wr_word_t5[gway*TAG_WORD_W+:TAG_WORD_W] = {
+        pf_wr_row_t5[gway], tag_wr_row_t5[gway*TAG_ENTRY_W+:TAG_ENTRY_W]
+      };
+
       lt_secded_enc #(
           .NUM_CORES(NUM_CORES),
           .NUM_WAYS(NUM_WAYS),
@@ -1015,9 +1063,9 @@ module lt_tagpipe (
           .SETS_PER_BANK(SETS_PER_BANK),
           .MSHRS_PER_BANK(MSHRS_PER_BANK),
           .PA_WIDTH(PA_WIDTH),
-          .DATA_W(TAG_ENTRY_W)
+          .DATA_W(TAG_WORD_W)
       ) u_enc (
-          .data_in(tag_wr_row_t5[gway*TAG_ENTRY_W+:TAG_ENTRY_W]),
+          .data_in(tag_wr_word_t5[gway*TAG_WORD_W+:TAG_WORD_W]),
           .ecc_out(tag_wr_ecc_t5[gway*TAG_ECC_W+:TAG_ECC_W])
       );
     end
@@ -1026,7 +1074,7 @@ module lt_tagpipe (
   always @(*) begin
     for (way = 0; way < NUM_WAYS; way = way + 1) begin
       tag_wr_code_t5[way*TAG_CODE_W+:TAG_CODE_W] = {
-        tag_wr_ecc_t5[way*TAG_ECC_W+:TAG_ECC_W], tag_wr_row_t5[way*TAG_ENTRY_W+:TAG_ENTRY_W]
+        tag_wr_ecc_t5[way*TAG_ECC_W+:TAG_ECC_W], tag_wr_word_t5[way*TAG_WORD_W+:TAG_WORD_W]
       };
     end
   end
@@ -1102,6 +1150,7 @@ module lt_tagpipe (
 
   // T2 SECDED correction of every way
   wire [NUM_WAYS*TAG_ENTRY_W-1:0] tag_corr_t2;
+  wire [NUM_WAYS-1:0] pf_corr_t2;
   wire [NUM_WAYS-1:0] tag_sbe_t2;
   wire [NUM_WAYS-1:0] tag_dbe_t2;
   wire [NUM_WAYS*TAG_ECC_W-1:0] tag_syn_t2;
@@ -1115,11 +1164,11 @@ module lt_tagpipe (
           .SETS_PER_BANK(SETS_PER_BANK),
           .MSHRS_PER_BANK(MSHRS_PER_BANK),
           .PA_WIDTH(PA_WIDTH),
-          .DATA_W(TAG_ENTRY_W)
+          .DATA_W(TAG_WORD_W)
       ) u_dec (
-          .data_in(tag_code_t2[gway*TAG_CODE_W+:TAG_ENTRY_W]),
-          .ecc_in(tag_code_t2[gway*TAG_CODE_W+TAG_ENTRY_W+:TAG_ECC_W]),
-          .data_out(tag_corr_t2[gway*TAG_ENTRY_W+:TAG_ENTRY_W]),
+          .data_in(tag_code_t2[gway*TAG_CODE_W+:TAG_WORD_W]),
+          .ecc_in(tag_code_t2[gway*TAG_CODE_W+TAG_WORD_W+:TAG_ECC_W]),
+          .data_out({pf_corr_t2[gway], tag_corr_t2[gway*TAG_ENTRY_W+:TAG_ENTRY_W]}),
           .sbe(tag_sbe_t2[gway]),
           .dbe(tag_dbe_t2[gway]),
           .syndrome(tag_syn_t2[gway*TAG_ECC_W+:TAG_ECC_W])
@@ -1151,6 +1200,7 @@ module lt_tagpipe (
   end
 
   reg [NUM_WAYS*TAG_ENTRY_W-1:0] tag_corr_t3;
+  reg [NUM_WAYS-1:0] pf_corr_t3;
   reg [NUM_WAYS-1:0] tag_sbe_t3;
   reg [NUM_WAYS-1:0] tag_dbe_t3;
   reg [NUM_WAYS*TAG_ECC_W-1:0] tag_syn_t3;
@@ -1158,6 +1208,7 @@ module lt_tagpipe (
 
   always @(posedge clk) begin
     tag_corr_t3 <= tag_corr_t2;
+    pf_corr_t3  <= pf_corr_t2;
     tag_sbe_t3  <= tag_sbe_t2;
     tag_dbe_t3  <= tag_dbe_t2;
     tag_syn_t3  <= tag_syn_t2;
@@ -1166,6 +1217,7 @@ module lt_tagpipe (
 
   // T3 recovery from the other copy, compare and victim choice
   reg [NUM_WAYS*TAG_ENTRY_W-1:0] tag_fixed_t3;
+  reg [NUM_WAYS-1:0] pf_fixed_t3;
   reg [NUM_WAYS*DIR_ENTRY_W-1:0] dir_fixed_t3;
   reg [NUM_WAYS-1:0] valid_ways_t3;
   reg [NUM_WAYS-1:0] hit_ways_t3;
@@ -1194,6 +1246,10 @@ module lt_tagpipe (
       tag_fixed_t3[way*TAG_ENTRY_W+:TAG_ENTRY_W] = tag_entry;
       dir_fixed_t3[way*DIR_ENTRY_W+:DIR_ENTRY_W] = dir_entry;
       valid_ways_t3[way] = (tag_entry[TAG_STATE_LSB+:STATE_W] != ST_I);
+
+      // The directory's copy has no prefetched bit, and an invalid way keeps none
+      pf_fixed_t3[way] = pf_corr_t3[way] && !tag_dbe_t3[way] && bk_way_enable[way] &&
+          valid_ways_t3[way];
       hit_ways_t3[way] = valid_ways_t3[way] &&
           (tag_entry[TAG_TAG_LSB+:TAG_W] == addr_t3[LA_W-1:BANK_BITS+SET_W]);
     end
@@ -1230,7 +1286,20 @@ module lt_tagpipe (
   assign tp_locked_ways_t3 = locked_t3;
   assign tp_alloc_mask_t3  = alloc_mask_t3 & bk_way_enable;
 
+  // Take the stored partition of the hit line
+  reg [PART_W-1:0] hit_part_t3;
+  always @(*) begin
+    hit_part_t3 = {PART_W{1'b0}};
+    for (way = 0; way < NUM_WAYS; way = way + 1) begin
+      if (hit_ways_t3[way])
+        hit_part_t3 = hit_part_t3 | tag_fixed_t3[way*TAG_ENTRY_W+TAG_PART_LSB+:PART_W];
+    end
+  end
+
   reg [NUM_WAYS*TAG_ENTRY_W-1:0] tag_row_t4;
+  reg [NUM_WAYS-1:0] pf_row_t4;
+  reg hit_pf_t4;
+  reg [PART_W-1:0] hit_part_t4;
   reg [NUM_WAYS*DIR_ENTRY_W-1:0] dir_row_t4;
   reg fix_t4;
   reg hit_t4;
@@ -1247,6 +1316,9 @@ module lt_tagpipe (
 
   always @(posedge clk) begin
     tag_row_t4 <= tag_fixed_t3;
+    pf_row_t4 <= pf_fixed_t3;
+    hit_pf_t4 <= (hit_ways_t3 & pf_fixed_t3) != {NUM_WAYS{1'b0}};
+    hit_part_t4 <= hit_part_t3;
     dir_row_t4 <= dir_fixed_t3;
     fix_t4 <= |((tag_sbe_t3 | tag_dbe_t3 | dir_sbe_t3 | dir_dbe_t3) & bk_way_enable);
     hit_t4 <= hit_t3;
@@ -1336,7 +1408,7 @@ module lt_tagpipe (
       .snp_poison_t4(snp_poison_t4),
       .opcode_t4(rb_opcode[slot_t4*REQ_OP_W+:REQ_OP_W]),
       .txn_t4(rb_txn[slot_t4*TXN_W+:TXN_W]),
-      .part_t4(rb_part[slot_t4*PART_W+:PART_W]),
+      .part_t4(part_t4),
       .req_data_t4(req_data_t4),
       .req_mask_t4(req_mask_t4),
       .req_poison_t4(req_poison_t4),
@@ -1358,7 +1430,6 @@ module lt_tagpipe (
       .cam_wbb_t4(cam_wbb_t4),
       .parked_t4(parked_t4),
       .snooped_t4(snooped_t4),
-      .fill_part_t4(fill_part_t4),
       .fill_room_t4(mshr_fill_room),
       .fill_block_t4(fill_block),
       .mnt_sub_t4(mnt_sub_t4),
@@ -1527,7 +1598,7 @@ module lt_tagpipe (
   assign tp_wbb_snoop_entry_t4 = snp_entry_t4;
   assign tp_wbb_snoop_type_t4 = snp_type_t4;
   assign bk_snp_result_entry = snp_entry_t4;
-  assign bk_evt_part = (kind_t4 == OPK_MSHR_CPL) ? sh_part_t4 : rb_part[slot_t4*PART_W+:PART_W];
+  assign bk_evt_part = (kind_t4 == OPK_MSHR_CPL) ? sh_part_t4 : part_t4;
   assign bk_evt_core = core_t4;
   assign bk_evt_addr = addr_t4;
 
@@ -1549,7 +1620,7 @@ module lt_tagpipe (
   assign bk_evt_evict_valid = valid_t4 && (kind_t4 == OPK_REQ || kind_t4 == OPK_FILL) &&
       alloc_t4 && alloc_kind_t4 == MSHR_MISS && victim_state_t4 != ST_I;
   assign bk_evt_evict_owner = victim_owner_t4;
-  assign bk_evt_evict_part = (kind_t4 == OPK_FILL) ? fill_part_t4 : rb_part[slot_t4*PART_W+:PART_W];
+  assign bk_evt_evict_part = part_t4;
 
   // Report every fill pass at T5
   always @(posedge clk or negedge rst_n) begin
@@ -1557,12 +1628,69 @@ module lt_tagpipe (
       bk_ifill_evt_valid <= 1'b0;
       bk_ifill_evt_outcome <= FILL_DROPPED;
       bk_ifill_evt_part <= {PART_W{1'b0}};
+      bk_ifill_evt_src <= 1'b0;
     end else begin
       bk_ifill_evt_valid <= valid_t4 && kind_t4 == OPK_FILL;
       bk_ifill_evt_outcome <= fill_outcome_t4;
-      bk_ifill_evt_part <= fill_part_t4;
+      bk_ifill_evt_part <= part_t4;
+      bk_ifill_evt_src <= pref_t4;
     end
   end
+
+  // Write the prefetched bits of the row
+  // The completion pass of a miss or fill MSHR installs a new line, which is prefetched only
+  // when a prefetch fill completes with no merged store. Every other write keeps the bits read,
+  // except the one a demand hit clears.
+  reg cpl_install_t4;
+  reg cpl_pf_t4;
+  integer merge;
+
+  always @(*) begin
+    cpl_install_t4 = valid_t4 && kind_t4 == OPK_MSHR_CPL && sh_kind_t4 == MSHR_MISS;
+    cpl_pf_t4 = sh_pref_q[mshr_t4];
+    for (merge = 0; merge < MERGE_MAX; merge = merge + 1) begin
+      if (mshr_cpl_acks[merge*(1+CORE_W+TXN_W)+CORE_W+TXN_W]) cpl_pf_t4 = 1'b0;
+    end
+    for (way = 0; way < NUM_WAYS; way = way + 1) begin
+      if (cpl_install_t4 && sh_way_t4 == way[WAY_W-1:0]) pf_wr_row_t4[way] = cpl_pf_t4;
+      else pf_wr_row_t4[way] = pf_row_t4[way] && !(pf_clear_t4 && hit_way_t4 == way[WAY_W-1:0]);
+    end
+  end
+
+  // Clear the bit at a demand hit, first lookup or replay, in the T5 tag write
+  wire [REQ_OP_W-1:0] req_opcode_t4 = rb_opcode[slot_t4*REQ_OP_W+:REQ_OP_W];
+  wire demand_t4 = valid_t4 && kind_t4 == OPK_REQ && (req_opcode_t4 == OP_RD_SHARED ||
+      req_opcode_t4 == OP_RD_UNIQUE || req_opcode_t4 == OP_UPGRADE ||
+      req_opcode_t4 == OP_WRITE_PARTIAL);
+  assign pf_clear_t4 = demand_t4 && bk_evt_hit && hit_pf_t4;
+
+  // Report misses and first hits of the first lookup
+  lt_tp_pref #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_pref (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_pref_enable(csr_pref_enable),
+      .rpt_lookup_t4(bk_evt_valid),
+      .rpt_want_t4(bk_evt_miss || hit_pf_t4),
+      .rpt_addr_t4(addr_t4),
+      .rpt_part_t4(part_t4),
+      .first_hit_t4(pf_clear_t4),
+      .first_hit_part_t4(hit_part_t4),
+      .bk_pref_rpt_valid(bk_pref_rpt_valid),
+      .bk_pref_rpt_pop(bk_pref_rpt_pop),
+      .bk_pref_rpt_addr(bk_pref_rpt_addr),
+      .bk_pref_rpt_part(bk_pref_rpt_part),
+      .bk_pref_hit_valid(bk_pref_hit_valid),
+      .bk_pref_hit_part(bk_pref_hit_part),
+      .bk_pref_rdrop_valid(bk_pref_rdrop_valid),
+      .bk_pref_rdrop_part(bk_pref_rdrop_part)
+  );
 
   // Count fill MSHRs from their allocation to their completion pass
   assign fill_cpl_t4 = cpl_t4 && sh_opcode_t4 == OP_FILL;
@@ -1595,10 +1723,12 @@ module lt_tagpipe (
     if (!rst_n) begin
       sh_valid_q   <= {M{1'b0}};
       sh_respond_q <= {M{1'b0}};
+      sh_pref_q    <= {M{1'b0}};
     end else begin
       if (cpl_t4) sh_valid_q[mshr_t4] <= 1'b0;
       if (alloc_t4) begin
         sh_valid_q[alloc_idx_t4] <= 1'b1;
+        sh_pref_q[alloc_idx_t4] <= fill_alloc_t4 && pref_t4;
         sh_respond_q[alloc_idx_t4] <= (tp_mshr_alloc_opcode_t4 != OP_WRITE_PARTIAL) &&
             (tp_mshr_alloc_opcode_t4 != OP_DIR_RECOVER) && (tp_mshr_alloc_opcode_t4 != OP_FILL) &&
             (tp_mshr_alloc_opcode_t4 != OP_EVICT) && (tp_mshr_alloc_opcode_t4 != OP_WRITE_BACK);
@@ -1671,7 +1801,6 @@ module lt_tagpipe (
   assign tp_rec_found_t4 = dir_dbe_t4;
 
   // Check the payload only in the pass that stores the request's data or merges it into an MSHR
-  wire [REQ_OP_W-1:0] req_opcode_t4 = rb_opcode[slot_t4*REQ_OP_W+:REQ_OP_W];
   assign pay_apply_t4 = valid_t4 && (kind_t4 == OPK_REQ) && (tp_mshr_merge_t4 ||
       (tp_mshr_alloc_t4 && req_opcode_t4 == OP_WRITE_PARTIAL) ||
       (tp_dop_valid_t4 && (tp_dop_kind_t4 == DOP_RMW || tp_dop_kind_t4 == DOP_WR_LINE)));

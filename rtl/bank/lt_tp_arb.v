@@ -689,7 +689,7 @@ module lt_tp_arb (
   // Select by priority
   always @(*) begin
     sel_valid_t0 = 1'b0;
-    sel_kind_t0 = OPK_FILL;
+    sel_kind_t0 = OPK_IDLE;
     sel_slot_t0 = {SLOT_W{1'b0}};
     sel_mshr_t0 = {MSHR_W{1'b0}};
     sel_addr_t0 = {LA_W{1'b0}};

@@ -38,7 +38,6 @@ module lt_tp_decide (
     cam_wbb_t4,
     parked_t4,
     snooped_t4,
-    fill_part_t4,
     fill_room_t4,
     fill_block_t4,
     mnt_sub_t4,
@@ -238,7 +237,6 @@ module lt_tp_decide (
   input wire [WBB_ENTRIES-1:0] cam_wbb_t4;
   input wire parked_t4;
   input wire snooped_t4;
-  input wire [PART_W-1:0] fill_part_t4;
   input wire fill_room_t4;
   input wire [NUM_CORES-1:0] fill_block_t4;
   input wire [MNT_SUB_W-1:0] mnt_sub_t4;
@@ -544,7 +542,7 @@ module lt_tp_decide (
   always @(*) begin
     fill_blocked = 1'b0;
     for (fill_part = 0; fill_part < NUM_CORES; fill_part = fill_part + 1) begin
-      if (fill_part_t4 == fill_part[PART_W-1:0]) fill_blocked = fill_block_t4[fill_part];
+      if (part_t4 == fill_part[PART_W-1:0]) fill_blocked = fill_block_t4[fill_part];
     end
     fill_in_tag = hit_t4;
     fill_in_mshr = (cam_mshr_t4 != {M{1'b0}});
@@ -1129,7 +1127,7 @@ module lt_tp_decide (
   assign tp_mshr_alloc_opcode_t4 = tp_rec_alloc_t4 ? OP_DIR_RECOVER : is_fill ? OP_FILL :
       req_alloc_writeback ? OP_WRITE_PARTIAL : opcode_t4;
   assign tp_mshr_alloc_slot_t4 = slot_t4;
-  assign tp_mshr_alloc_part_t4 = is_fill ? fill_part_t4 : part_t4;
+  assign tp_mshr_alloc_part_t4 = part_t4;
   assign tp_mshr_alloc_addr_t4 = tp_rec_alloc_t4 ? mnt_wbb_addr_t4 : addr_t4;
   assign tp_mshr_alloc_victim_idx_t4 = ev_free_idx;
   assign tp_mshr_alloc_data_t4 = req_data_t4;

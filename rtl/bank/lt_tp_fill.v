@@ -7,6 +7,11 @@ module lt_tp_fill (
     bk_ifill_part,
     bk_ifill_addr,
     bk_ifill_qdrop,
+    bk_pfill_valid,
+    bk_pfill_part,
+    bk_pfill_addr,
+    bk_pfill_qdrop,
+    bk_pref_busy,
     fill_sel_t0,
     fill_sel_entry_t0,
     fill_alloc_t4,
@@ -47,6 +52,11 @@ module lt_tp_fill (
   input wire [PART_W-1:0] bk_ifill_part;
   input wire [LA_W-1:0] bk_ifill_addr;
   output reg [NUM_CORES-1:0] bk_ifill_qdrop;
+  input wire bk_pfill_valid;
+  input wire [PART_W-1:0] bk_pfill_part;
+  input wire [LA_W-1:0] bk_pfill_addr;
+  output reg [NUM_CORES-1:0] bk_pfill_qdrop;
+  output wire [NUM_CORES-1:0] bk_pref_busy;
 
   input wire fill_sel_t0;
   input wire [FILL_ENTRY_W-1:0] fill_sel_entry_t0;
@@ -73,6 +83,7 @@ module lt_tp_fill (
   reg [FILL_ENTRIES-1:0] accept;
   reg [FILL_ENTRIES-1:0] valid_next;
   reg [NUM_CORES-1:0] drop;
+  reg [NUM_CORES-1:0] pref_drop;
   reg [FILL_ENTRIES-1:0] new_q;
   integer source;
   integer part;
@@ -88,14 +99,19 @@ module lt_tp_fill (
       aged[entry]  = valid_q[entry] && (age_q[entry] == AGE_LAST) && !taken[entry];
     end
     drop = {NUM_CORES{1'b0}};
+    pref_drop = {NUM_CORES{1'b0}};
     for (source = 0; source < FILL_SOURCES; source = source + 1) begin
       for (part = 0; part < NUM_CORES; part = part + 1) begin
         entry = source * NUM_CORES + part;
-        pushed[entry] = (source == FILL_SRC_STASH) && bk_ifill_valid &&
-            (bk_ifill_part == part[PART_W-1:0]);
+        if (source == FILL_SRC_PREF)
+          pushed[entry] = bk_pfill_valid && (bk_pfill_part == part[PART_W-1:0]);
+        else pushed[entry] = bk_ifill_valid && (bk_ifill_part == part[PART_W-1:0]);
         accept[entry] = pushed[entry] && (!valid_q[entry] || taken[entry] || aged[entry]);
         valid_next[entry] = accept[entry] || (valid_q[entry] && !taken[entry] && !aged[entry]);
-        if (aged[entry] || (pushed[entry] && !accept[entry])) drop[part] = 1'b1;
+        if (aged[entry] || (pushed[entry] && !accept[entry])) begin
+          if (source == FILL_SRC_PREF) pref_drop[part] = 1'b1;
+          else drop[part] = 1'b1;
+        end
       end
     end
   end
@@ -105,6 +121,7 @@ module lt_tp_fill (
       valid_q <= {FILL_ENTRIES{1'b0}};
       new_q <= {FILL_ENTRIES{1'b0}};
       bk_ifill_qdrop <= {NUM_CORES{1'b0}};
+      bk_pfill_qdrop <= {NUM_CORES{1'b0}};
       for (update = 0; update < FILL_ENTRIES; update = update + 1) begin
         age_q[update] <= {FILL_AGE_W{1'b0}};
       end
@@ -112,6 +129,7 @@ module lt_tp_fill (
       valid_q <= valid_next;
       new_q <= accept;
       bk_ifill_qdrop <= drop;
+      bk_pfill_qdrop <= pref_drop;
       for (update = 0; update < FILL_ENTRIES; update = update + 1) begin
         if (accept[update]) age_q[update] <= {FILL_AGE_W{1'b0}};
         else if (valid_q[update]) age_q[update] <= age_q[update] + 1'b1;
@@ -121,7 +139,8 @@ module lt_tp_fill (
 
   always @(posedge clk) begin
     for (update = 0; update < FILL_ENTRIES; update = update + 1) begin
-      if (accept[update]) addr_q[update] <= bk_ifill_addr;
+      if (accept[update])
+        addr_q[update] <= (update / NUM_CORES == FILL_SRC_PREF) ? bk_pfill_addr : bk_ifill_addr;
     end
   end
 
@@ -132,7 +151,8 @@ module lt_tp_fill (
     end
   endgenerate
   assign fill_valid = valid_q;
-  assign fill_new   = new_q;
+  assign fill_new = new_q;
+  assign bk_pref_busy = valid_q[FILL_SRC_PREF*NUM_CORES+:NUM_CORES];
 
   // Count fill MSHRs per partition and register the share rule for T4
   // The T4 pass reads one flag per partition. The count already holds the allocation of the

@@ -18,7 +18,8 @@ module lt_alloc_chk #(
     input logic [MSHR_KIND_W-1:0] tp_mshr_alloc_kind_t4,
     input logic [PART_W-1:0] tp_mshr_alloc_part_t4,
     input logic [WAY_W-1:0] tp_mshr_alloc_way_t4,
-    input logic alloc_fill_t4
+    input logic alloc_fill_t4,
+    input logic alloc_pref_t4
 );
   // The victim is chosen at T3 from the mask of that cycle
   logic [NUM_CORES*NUM_WAYS-1:0] mask_t4;
@@ -50,6 +51,10 @@ module lt_alloc_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       tp_mshr_alloc_t4 && alloc_fill_t4 && part_mask_t4 != '1);
 
+  c_pref_alloc :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tp_mshr_alloc_t4 && alloc_pref_t4 && part_mask_t4 != '1);
+
 endmodule
 
 bind lt_bank lt_alloc_chk #(
@@ -67,7 +72,8 @@ bind lt_bank lt_alloc_chk #(
     .tp_mshr_alloc_kind_t4(tp_mshr_alloc_kind_t4),
     .tp_mshr_alloc_part_t4(tp_mshr_alloc_part_t4),
     .tp_mshr_alloc_way_t4(tp_mshr_alloc_way_t4),
-    .alloc_fill_t4(tp_mshr_alloc_opcode_t4 == OP_FILL)
+    .alloc_fill_t4(tp_mshr_alloc_opcode_t4 == OP_FILL),
+    .alloc_pref_t4(tp_mshr_alloc_opcode_t4 == OP_FILL && u_tagpipe.pref_t4)
 );
 
 /* verilator lint_on SYNCASYNCNET */

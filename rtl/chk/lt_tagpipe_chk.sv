@@ -91,18 +91,20 @@ module lt_tagpipe_chk #(
     input logic urgent_taken,
     input logic urgent_request,
     input logic snoop_hold,
-    input logic fill_push,
-    input logic [PART_W-1:0] fill_push_part,
+    input logic [FILL_SOURCES-1:0] fill_push,
+    input logic [FILL_SOURCES*PART_W-1:0] fill_push_part,
     input logic [FILL_SOURCES*NUM_CORES-1:0] fill_entry_valid,
     input logic [FILL_SOURCES*NUM_CORES-1:0] fill_entry_new,
     input logic [FILL_SOURCES*NUM_CORES-1:0] fill_entry_taken,
     input logic [FILL_SOURCES*NUM_CORES-1:0] fill_entry_aged,
     input logic [FILL_SOURCES*NUM_CORES-1:0] fill_entry_rejected,
-    input logic [NUM_CORES-1:0] fill_qdrop,
+    input logic [FILL_SOURCES*NUM_CORES-1:0] fill_qdrop,
     input logic fill_evt_valid,
     input logic [PART_W-1:0] fill_evt_part,
+    input logic fill_evt_src,
     input logic [3:0] fill_stage,
     input logic [4*PART_W-1:0] fill_stage_part,
+    input logic [3:0] fill_stage_src,
     input logic fill_alloc_t4,
     input logic fill_in_tag,
     input logic fill_in_mshr,
@@ -117,7 +119,22 @@ module lt_tagpipe_chk #(
     input logic [MSHR_W-1:0] tp_mshr_merge_idx_t4,
     input logic park_on_mshr_t4,
     input logic park_store_t4,
-    input logic [MSHR_W-1:0] park_mshr_t4
+    input logic [MSHR_W-1:0] park_mshr_t4,
+    input logic cpl_pass_t4,
+    input logic [MSHR_W-1:0] cpl_mshr_t4,
+    input logic [WAY_W-1:0] cpl_way_t4,
+    input logic [NUM_WAYS-1:0] pf_row_t4,
+    input logic [NUM_WAYS-1:0] pf_wr_row_t4,
+    input logic pf_clear_t4,
+    input logic tag_wr_t5,
+    input logic first_lookup_t4,
+    input logic rpt_push_t5,
+    input logic [1:0] rpt_valid,
+    input logic bk_pref_rpt_pop,
+    input logic bk_pref_rpt_valid,
+    input logic bk_pref_hit_valid,
+    input logic bk_pref_rdrop_valid,
+    input logic fill_present_t4
 );
 
   // Select nothing before the init sweep ends
@@ -434,41 +451,53 @@ module lt_tagpipe_chk #(
   // A fill is live from its push until its queue drop or its T4 outcome leaves the bank. It is
   // then in the queue, in a queue drop reported in the next cycle, in T1 to T4, or in the T5
   // outcome register, so a partition with none of these has no live fill.
-  int live[NUM_CORES];
-  logic [NUM_CORES-1:0] fill_quiet;
+  // Each source and partition is followed on its own, so a stash and a prefetch of one
+  // partition cannot hide each other's lost outcome.
+  int live[FillEntries];
+  logic [FillEntries-1:0] fill_quiet;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int part = 0; part < NUM_CORES; part++) live[part] <= 0;
+      for (int entry = 0; entry < FillEntries; entry++) live[entry] <= 0;
     end else begin
-      for (int part = 0; part < NUM_CORES; part++) begin
-        live[part] <= live[part] + ((fill_push && int'(fill_push_part) == part) ? 1 : 0) -
-            (fill_qdrop[part] ? 1 : 0) - ((fill_evt_valid && int'(fill_evt_part) == part) ? 1 : 0);
+      for (int source = 0; source < FILL_SOURCES; source++) begin
+        for (int part = 0; part < NUM_CORES; part++) begin
+          live[source*NUM_CORES+part] <= live[source*NUM_CORES+part] +
+              ((fill_push[source] && int'(fill_push_part[source*PART_W+:PART_W]) == part) ? 1 : 0) -
+              (fill_qdrop[source*NUM_CORES+part] ? 1 : 0) -
+              ((fill_evt_valid && int'(fill_evt_src) == source && int'(fill_evt_part) == part) ? 1 : 0);
+        end
       end
     end
   end
 
   always_comb begin
-    for (int part = 0; part < NUM_CORES; part++) begin
-      fill_quiet[part] = !fill_qdrop[part] && !(fill_evt_valid && int'(fill_evt_part) == part);
-      for (int source = 0; source < FILL_SOURCES; source++) begin
-        if (fill_entry_valid[source*NUM_CORES+part]) fill_quiet[part] = 1'b0;
-      end
-      for (int stage = 0; stage < 4; stage++) begin
-        if (fill_stage[stage] && int'(fill_stage_part[stage*PART_W+:PART_W]) == part)
-          fill_quiet[part] = 1'b0;
+    for (int source = 0; source < FILL_SOURCES; source++) begin
+      for (int part = 0; part < NUM_CORES; part++) begin
+        fill_quiet[source*NUM_CORES+part] = !fill_qdrop[source*NUM_CORES+part] &&
+            !(fill_evt_valid && int'(fill_evt_src) == source && int'(fill_evt_part) == part) &&
+            !fill_entry_valid[source*NUM_CORES+part];
+        for (int stage = 0; stage < 4; stage++) begin
+          if (fill_stage[stage] && int'(fill_stage_src[stage]) == source &&
+              int'(fill_stage_part[stage*PART_W+:PART_W]) == part)
+            fill_quiet[source*NUM_CORES+part] = 1'b0;
+        end
       end
     end
   end
 
   generate
-    for (genvar part = 0; part < NUM_CORES; part++) begin : g_fill_part
+    for (genvar entry = 0; entry < FillEntries; entry++) begin : g_fill_part
       a_fill_one_outcome :
       assert property (@(posedge clk) disable iff (!rst_n)
-          live[part] >= 0 && live[part] <= LiveMax && (fill_quiet[part] -> live[part] == 0))
+          live[entry] >= 0 && live[entry] <= LiveMax &&
+          (fill_quiet[entry] -> live[entry] == 0))
       else
         $error(
-            "lt_tagpipe_chk: partition %0d has %0d fills without an outcome in %m", part, live[part]
+            "lt_tagpipe_chk: source %0d partition %0d has %0d fills without an outcome in %m",
+            entry / NUM_CORES,
+            entry % NUM_CORES,
+            live[entry]
         );
     end
   endgenerate
@@ -583,6 +612,74 @@ module lt_tagpipe_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       park_on_mshr_t4 && !park_store_t4 && fill_mshr[park_mshr_t4]);
 
+  // Prefetched bit
+  // Keep which MSHRs are prefetch fills and which of them gained a store
+  logic [MSHRS-1:0] pref_mshr;
+  logic [MSHRS-1:0] pref_merged;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pref_mshr   <= '0;
+      pref_merged <= '0;
+    end else begin
+      if (tp_mshr_alloc_t4) begin
+        pref_mshr[tp_mshr_alloc_idx_t4]   <= fill_alloc_t4 && fill_stage_src[3];
+        pref_merged[tp_mshr_alloc_idx_t4] <= 1'b0;
+      end
+      if (tp_mshr_merge_t4) pref_merged[tp_mshr_merge_idx_t4] <= 1'b1;
+    end
+  end
+
+  generate
+    for (genvar way = 0; way < NUM_WAYS; way++) begin : g_pf_way
+      a_pf_set_by_prefetch :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          valid_t4 && pf_wr_row_t4[way] && !pf_row_t4[way] |->
+          cpl_pass_t4 && int'(cpl_way_t4) == way && pref_mshr[cpl_mshr_t4] &&
+          !pref_merged[cpl_mshr_t4])
+      else $error("lt_tagpipe_chk: prefetched bit of way %0d set by another pass in %m", way);
+    end
+  endgenerate
+
+  a_pf_clear_written :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_clear_t4 |=> tag_wr_t5 && bk_pref_hit_valid)
+  else $error("lt_tagpipe_chk: first hit did not write its tag entry back in %m");
+
+  // Report queue
+  a_rpt_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rpt_valid[1] |-> rpt_valid[0])
+  else $error("lt_tagpipe_chk: report queue holds a second entry without a head in %m");
+
+  a_rpt_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpt_push_t5 && rpt_valid[1] |=> bk_pref_rdrop_valid)
+  else $error("lt_tagpipe_chk: report pushed into a full queue in %m");
+
+  a_rpt_first_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) rpt_push_t5 |-> $past(first_lookup_t4))
+  else $error("lt_tagpipe_chk: report pushed without a first lookup in %m");
+
+  a_rpt_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) bk_pref_rpt_pop |-> bk_pref_rpt_valid)
+  else $error("lt_tagpipe_chk: report popped from an empty queue in %m");
+
+  c_pref_filled :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_alloc_t4 && fill_stage_src[3]);
+
+  c_pref_present :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fill_stage[3] && fill_stage_src[3] && fill_present_t4);
+
+  c_pref_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fill_stage[3] && fill_stage_src[3] && !fill_present_t4 && !fill_alloc_t4);
+
+  c_pref_first_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) pf_clear_t4);
+
+  c_pref_report_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) bk_pref_rdrop_valid);
+
 endmodule
 
 bind lt_tagpipe lt_tagpipe_chk #(
@@ -675,23 +772,25 @@ bind lt_tagpipe lt_tagpipe_chk #(
     .urgent_taken((u_arb.turn_first && u_arb.turn_taken) || (u_arb.wake_first && tp_wake_take)),
     .urgent_request(u_arb.urgent_hold),
     .snoop_hold(u_arb.snoop_hold),
-    .fill_push(bk_ifill_valid),
-    .fill_push_part(bk_ifill_part),
+    .fill_push({bk_pfill_valid, bk_ifill_valid}),
+    .fill_push_part({bk_pfill_part, bk_ifill_part}),
     .fill_entry_valid(u_fill.valid_q),
     .fill_entry_new(u_fill.new_q),
     .fill_entry_taken(u_fill.taken),
     .fill_entry_aged(u_fill.aged),
     .fill_entry_rejected(u_fill.pushed & ~u_fill.accept),
-    .fill_qdrop(bk_ifill_qdrop),
+    .fill_qdrop({bk_pfill_qdrop, bk_ifill_qdrop}),
     .fill_evt_valid(bk_ifill_evt_valid),
     .fill_evt_part(bk_ifill_evt_part),
+    .fill_evt_src(bk_ifill_evt_src),
     .fill_stage({
       valid_t4 && kind_t4 == OPK_FILL,
       valid_t3 && kind_t3 == OPK_FILL,
       valid_t2 && kind_t2 == OPK_FILL,
       valid_t1 && kind_t1 == OPK_FILL
     }),
-    .fill_stage_part({fill_part_t4, fill_part_t3, fill_part_t2, fill_part_t1}),
+    .fill_stage_part({part_t4, part_t3, part_t2, part_t1}),
+    .fill_stage_src({pref_t4, pref_t3, pref_t2, pref_t1}),
     .fill_alloc_t4(fill_alloc_t4),
     .fill_in_tag(u_decide.fill_in_tag),
     .fill_in_mshr(u_decide.fill_in_mshr),
@@ -706,7 +805,22 @@ bind lt_tagpipe lt_tagpipe_chk #(
     .tp_mshr_merge_idx_t4(tp_mshr_merge_idx_t4),
     .park_on_mshr_t4(tp_park_t4 && tp_park_wake_t4 == WAKE_MSHR),
     .park_store_t4(rb_opcode[slot_t4*REQ_OP_W+:REQ_OP_W] == OP_WRITE_PARTIAL),
-    .park_mshr_t4(tp_park_mshr_t4)
+    .park_mshr_t4(tp_park_mshr_t4),
+    .cpl_pass_t4(cpl_install_t4),
+    .cpl_mshr_t4(mshr_t4),
+    .cpl_way_t4(sh_way_t4),
+    .pf_row_t4(pf_row_t4),
+    .pf_wr_row_t4(pf_wr_row_t4),
+    .pf_clear_t4(pf_clear_t4),
+    .tag_wr_t5(tag_wr_t5),
+    .first_lookup_t4(valid_t4 && kind_t4 == OPK_REQ && !replay_t4),
+    .rpt_push_t5(u_pref.push_t5),
+    .rpt_valid(u_pref.valid_q),
+    .bk_pref_rpt_pop(bk_pref_rpt_pop),
+    .bk_pref_rpt_valid(bk_pref_rpt_valid),
+    .bk_pref_hit_valid(bk_pref_hit_valid),
+    .bk_pref_rdrop_valid(bk_pref_rdrop_valid),
+    .fill_present_t4(u_decide.fill_present)
 );
 
 /* verilator lint_on SYNCASYNCNET */

@@ -1,15 +1,15 @@
 // Bank-internal encodings
 
 // Pipeline operation kinds
-// A valid pass of kind 0 is an internal fill, and an empty stage carries the same code.
+// An empty stage carries OPK_IDLE, so no valid pass shares its code.
 localparam OPK_W = 3;
-localparam [OPK_W-1:0] OPK_FILL = 3'd0;
+localparam [OPK_W-1:0] OPK_IDLE = 3'd0;
 localparam [OPK_W-1:0] OPK_REQ = 3'd1;
 localparam [OPK_W-1:0] OPK_MSHR_CPL = 3'd2;
 localparam [OPK_W-1:0] OPK_SNP_LOOKUP = 3'd3;
 localparam [OPK_W-1:0] OPK_SNP_CPL = 3'd4;
 localparam [OPK_W-1:0] OPK_RECOVER = 3'd5;
-localparam [OPK_W-1:0] OPK_INIT = 3'd6;
+localparam [OPK_W-1:0] OPK_FILL = 3'd6;
 localparam [OPK_W-1:0] OPK_MAINT = 3'd7;
 
 // Internal pass kinds at MNT_SUB_RECOVER

@@ -47,8 +47,8 @@ localparam TAG_ENTRY_W = TAG_W + STATE_W + PART_W;
 // Tag array word: the prefetched bit above the tag entry
 localparam TAG_WORD_W = TAG_ENTRY_W + 1;
 localparam TAG_PF_BIT = TAG_ENTRY_W;
-localparam TAG_ECC_W = lt_ecc_bits(TAG_ENTRY_W);
-localparam TAG_CODE_W = TAG_ENTRY_W + TAG_ECC_W;
+localparam TAG_ECC_W = lt_ecc_bits(TAG_WORD_W);
+localparam TAG_CODE_W = TAG_WORD_W + TAG_ECC_W;
 
 // Directory entry per way: presence, exclusive flag, copy of the tag entry
 localparam DIR_ENTRY_W = NUM_CORES + 1 + TAG_ENTRY_W;
