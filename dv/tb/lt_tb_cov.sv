@@ -89,6 +89,7 @@ module lt_tb_cov_bank
   localparam logic [3:0] FIND_VICTIM_READ = 4'd6;
   localparam logic [3:0] FIND_RECOVERY = 4'd7;
   localparam logic [3:0] FIND_FILL = 4'd8;
+  localparam logic [3:0] FIND_IDLE = 4'd9;
 
   // Maintenance operations
   localparam logic [2:0] MOP_CLEAN_ADDR = 3'd0;
@@ -148,7 +149,8 @@ module lt_tb_cov_bank
       OPK_SNP_LOOKUP, OPK_SNP_CPL: return FIND_SNOOP;
       OPK_MAINT: return (sub == MNT_SUB_SCRUB) ? FIND_SCRUB : FIND_MAINTENANCE;
       OPK_FILL: return FIND_FILL;
-      default: return FIND_RECOVERY;
+      OPK_RECOVER: return FIND_RECOVERY;
+      default: return FIND_IDLE;
     endcase
   endfunction
 

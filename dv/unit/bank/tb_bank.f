@@ -7,6 +7,7 @@ rtl/common/lt_fifo.v
 rtl/common/lt_rr_arb.v
 rtl/bank/lt_tp_rbuf.v
 rtl/bank/lt_tp_fill.v
+rtl/bank/lt_tp_pref.v
 rtl/bank/lt_tp_arb.v
 rtl/bank/lt_tp_decide.v
 rtl/bank/lt_tp_mnt.v

@@ -148,6 +148,21 @@ module tb_bank;
   wire [FILL_OUT_W-1:0] bk_ifill_evt_outcome;
   wire [PART_W-1:0] bk_ifill_evt_part;
   wire [NUM_CORES-1:0] bk_ifill_qdrop;
+  wire bk_ifill_evt_src;
+  reg bk_pfill_valid;
+  reg [PART_W-1:0] bk_pfill_part;
+  reg [LA_W-1:0] bk_pfill_addr;
+  wire [NUM_CORES-1:0] bk_pfill_qdrop;
+  wire [NUM_CORES-1:0] bk_pref_busy;
+  reg [NUM_CORES-1:0] csr_pref_enable;
+  wire bk_pref_rpt_valid;
+  reg bk_pref_rpt_pop;
+  wire [LA_W-1:0] bk_pref_rpt_addr;
+  wire [PART_W-1:0] bk_pref_rpt_part;
+  wire bk_pref_hit_valid;
+  wire [PART_W-1:0] bk_pref_hit_part;
+  wire bk_pref_rdrop_valid;
+  wire [PART_W-1:0] bk_pref_rdrop_part;
 
   // Maintenance and scrub passes
   reg bk_mnt_valid;
@@ -281,6 +296,21 @@ module tb_bank;
       .bk_ifill_evt_outcome(bk_ifill_evt_outcome),
       .bk_ifill_evt_part(bk_ifill_evt_part),
       .bk_ifill_qdrop(bk_ifill_qdrop),
+      .bk_ifill_evt_src(bk_ifill_evt_src),
+      .bk_pfill_valid(bk_pfill_valid),
+      .bk_pfill_part(bk_pfill_part),
+      .bk_pfill_addr(bk_pfill_addr),
+      .bk_pfill_qdrop(bk_pfill_qdrop),
+      .bk_pref_busy(bk_pref_busy),
+      .csr_pref_enable(csr_pref_enable),
+      .bk_pref_rpt_valid(bk_pref_rpt_valid),
+      .bk_pref_rpt_pop(bk_pref_rpt_pop),
+      .bk_pref_rpt_addr(bk_pref_rpt_addr),
+      .bk_pref_rpt_part(bk_pref_rpt_part),
+      .bk_pref_hit_valid(bk_pref_hit_valid),
+      .bk_pref_hit_part(bk_pref_hit_part),
+      .bk_pref_rdrop_valid(bk_pref_rdrop_valid),
+      .bk_pref_rdrop_part(bk_pref_rdrop_part),
       .bk_mnt_valid(bk_mnt_valid),
       .bk_mnt_ready(bk_mnt_ready),
       .bk_mnt_op(bk_mnt_op),
@@ -2534,6 +2564,11 @@ module tb_bank;
     bk_ifill_valid = 1'b0;
     bk_ifill_part = '0;
     bk_ifill_addr = '0;
+    bk_pfill_valid = 1'b0;
+    bk_pfill_part = '0;
+    bk_pfill_addr = '0;
+    csr_pref_enable = '0;
+    bk_pref_rpt_pop = 1'b0;
     fill_second = 1'b0;
     for (int core = 0; core < NUM_CORES; core++) credits[core] = RB_SLOTS;
 
