@@ -156,7 +156,8 @@ module tb_bank;
   wire [NUM_CORES-1:0] bk_pref_busy;
   reg [NUM_CORES-1:0] csr_pref_enable;
   wire bk_pref_rpt_valid;
-  reg bk_pref_rpt_pop;
+  bit rpt_auto_pop = 1'b1;
+  wire bk_pref_rpt_pop = rpt_auto_pop && bk_pref_rpt_valid;
   wire [LA_W-1:0] bk_pref_rpt_addr;
   wire [PART_W-1:0] bk_pref_rpt_part;
   wire bk_pref_hit_valid;
@@ -2083,13 +2084,75 @@ module tb_bank;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (bk_ifill_evt_valid) fill_outcomes[bk_ifill_evt_part][bk_ifill_evt_outcome]++;
+      if (bk_ifill_evt_valid && bk_ifill_evt_src == 1'b0)
+        fill_outcomes[bk_ifill_evt_part][bk_ifill_evt_outcome]++;
       for (int part = 0; part < NUM_CORES; part++) begin
         if (bk_ifill_qdrop[part]) fill_qdrops[part]++;
       end
       if (bk_rd_valid && bk_rd_ready) rd_opcode_of[bk_rd_addr] = bk_rd_opcode;
     end
   end
+
+  // Prefetch monitor: outcomes, queue drops, first hits, reports taken and dropped
+  typedef struct {
+    logic [LA_W-1:0] addr;
+    logic [PART_W-1:0] part;
+  } report_t;
+  int pref_outcomes[NUM_CORES][FILL_DROPPED+1];
+  int pref_qdrops[NUM_CORES];
+  int pref_first_hits[NUM_CORES];
+  int pref_rdrops[NUM_CORES];
+  report_t rpt_log[$];
+  bit evt_src_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (bk_ifill_evt_valid) evt_src_log.push_back(bk_ifill_evt_src);
+      if (bk_ifill_evt_valid && bk_ifill_evt_src == 1'b1)
+        pref_outcomes[bk_ifill_evt_part][bk_ifill_evt_outcome]++;
+      for (int part = 0; part < NUM_CORES; part++) begin
+        if (bk_pfill_qdrop[part]) pref_qdrops[part]++;
+      end
+      if (bk_pref_hit_valid) pref_first_hits[bk_pref_hit_part]++;
+      if (bk_pref_rdrop_valid) pref_rdrops[bk_pref_rdrop_part]++;
+      if (bk_pref_rpt_pop) begin
+        report_t report;
+        report.addr = bk_pref_rpt_addr;
+        report.part = bk_pref_rpt_part;
+        rpt_log.push_back(report);
+      end
+    end
+  end
+
+  // Push one prefetch fill for a cycle
+  task automatic push_pfill(input int part, input logic [LA_W-1:0] addr);
+    bk_pfill_valid <= 1'b1;
+    bk_pfill_part  <= PART_W'(part);
+    bk_pfill_addr  <= addr;
+    @(posedge clk);
+    bk_pfill_valid <= 1'b0;
+  endtask
+
+  function automatic int pref_total(input int part);
+    return pref_outcomes[part][FILL_FILLED] + pref_outcomes[part][FILL_PRESENT] +
+        pref_outcomes[part][FILL_DROPPED];
+  endfunction
+
+  // Wait for a number of prefetch T4 outcomes of a partition
+  task automatic wait_pref(input int part, input int count);
+    longint start = cycle;
+    while (pref_total(part) < count) begin
+      @(posedge clk);
+      if (cycle - start > WATCHDOG) begin
+        check(1'b0, $sformatf("prefetch of partition %0d timed out", part));
+        return;
+      end
+    end
+  endtask
+
+  function automatic bit way_pf(input int set, input int way);
+    return dut.u_tagpipe.u_tag_ram.mem[set][way*TAG_CODE_W+TAG_PF_BIT];
+  endfunction
 
   // Push one fill for a cycle
   task automatic push_fill(input int part, input logic [LA_W-1:0] addr);
@@ -2510,6 +2573,171 @@ module tb_bank;
   endtask
 
   // Main sequence
+  // A prefetch fill sets the prefetched bit, and the first demand hit clears it and reports
+  task automatic test_pref_first_hit;
+    logic [LA_W-1:0] addr = line_in_set(7, 340);
+    logic [LA_W-1:0] other = line_in_set(7, 341);
+    logic [LA_W-1:0] quiet = line_in_set(7, 342);
+    int filled = pref_outcomes[1][FILL_FILLED];
+    int stash_total = fill_total(1);
+    int hits = pref_first_hits[1];
+    int reports;
+    int way;
+    $display("[%0d] test a prefetch fill, its first hit and the reports", cycle);
+    csr_pref_enable = 'b1;
+    push_pfill(1, addr);
+    #1;
+    check(bk_pref_busy == 'b10, "prefetch entry busy after its push");
+    wait_pref(1, pref_total(1) + 1);
+    check(pref_outcomes[1][FILL_FILLED] == filled + 1, "prefetch of an absent line fills");
+    check(fill_total(1) == stash_total, "prefetch outcome not reported as a stash");
+    wait_mshrs_idle;
+    check(bk_pref_busy == '0, "prefetch entry free after its pass");
+    way = way_of(addr);
+    check(way >= 0, "prefetched line in the tag array");
+    if (way >= 0) begin
+      check(way_pf(7, way), "prefetch completion sets the prefetched bit");
+      check(way_part(7, way) == 1, "prefetched line carries the named partition");
+    end
+
+    reports = rpt_log.size();
+    read_line(0, OP_RD_SHARED, 20, addr, GRANT_E);
+    repeat (4) @(posedge clk);
+    check(pref_first_hits[1] == hits + 1, "first hit counted for the line's partition");
+    if (way >= 0) check(!way_pf(7, way), "first hit clears the prefetched bit");
+    check(rpt_log.size() == reports + 1, "first hit of an enabled partition reported");
+    if (rpt_log.size() == reports + 1)
+      check(rpt_log[reports].addr == addr && rpt_log[reports].part == 0,
+            "report holds the line and the requester's partition");
+    evict_line(0, 21, addr);
+
+    read_line(0, OP_RD_SHARED, 22, addr, GRANT_E);
+    repeat (4) @(posedge clk);
+    check(pref_first_hits[1] == hits + 1, "second hit counts no first hit");
+    check(rpt_log.size() == reports + 1, "hit of a line without the bit makes no report");
+    evict_line(0, 23, addr);
+
+    read_line(0, OP_RD_SHARED, 24, other, GRANT_E);
+    repeat (4) @(posedge clk);
+    check(rpt_log.size() == reports + 2 && rpt_log[rpt_log.size()-1].addr == other,
+          "miss of an enabled partition reported");
+    evict_line(0, 25, other);
+
+    csr_pref_enable = '0;
+    repeat (2) @(posedge clk);
+    read_line(0, OP_RD_SHARED, 26, quiet, GRANT_E);
+    repeat (4) @(posedge clk);
+    check(rpt_log.size() == reports + 2, "miss of a disabled partition makes no report");
+    evict_line(0, 27, quiet);
+    wait_mshrs_idle;
+  endtask
+
+  // A third report behind two unpopped ones is dropped and counted
+  task automatic test_pref_report_full;
+    logic [LA_W-1:0] lines[3];
+    int drops = pref_rdrops[0];
+    int reports = rpt_log.size();
+    $display("[%0d] test the report queue full", cycle);
+    for (int index = 0; index < 3; index++) lines[index] = line_in_set(8 + index, 350 + index);
+    csr_pref_enable = 'b1;
+    rpt_auto_pop = 1'b0;
+    repeat (2) @(posedge clk);
+    for (int index = 0; index < 3; index++) send(0, OP_RD_SHARED, 30 + index, lines[index], '0, '0);
+    for (int index = 0; index < 3; index++) wait_rsp(0, 30 + index);
+    repeat (4) @(posedge clk);
+    check(dut.u_tagpipe.u_pref.valid_q == 2'b11, "two reports wait in the queue");
+    check(pref_rdrops[0] == drops + 1, "third report dropped at the full queue");
+    rpt_auto_pop = 1'b1;
+    repeat (4) @(posedge clk);
+    check(rpt_log.size() == reports + 2, "both queued reports taken");
+    if (rpt_log.size() == reports + 2)
+      check(rpt_log[reports].addr == lines[0] && rpt_log[reports+1].addr == lines[1],
+            "reports leave in order");
+    csr_pref_enable = '0;
+    for (int index = 0; index < 3; index++) evict_line(0, 33 + index, lines[index]);
+    wait_mshrs_idle;
+  endtask
+
+  // A store that merges into a prefetch fill leaves the bit clear
+  task automatic test_pref_store_merge;
+    logic [LA_W-1:0] other = line_in_set(11, 360);
+    logic [LA_W-1:0] addr = line_in_set(12, 361);
+    logic [LINE_W-1:0] store = {16{32'h5AFE_0003}};
+    logic [LINE_W/8-1:0] mask = '0;
+    logic [LINE_W-1:0] merged;
+    int way;
+    $display("[%0d] test a store merging into a prefetch fill", cycle);
+    bk_rd_ready <= 1'b0;
+    send(0, OP_RD_SHARED, 36, other, '0, '0);
+    while (!bk_rd_valid) @(posedge clk);
+    push_pfill(1, addr);
+    wait_pref(1, pref_total(1) + 1);
+    mask[16+:8] = '1;
+    merged = expected_line(addr);
+    for (int byte_index = 0; byte_index < LINE_W / 8; byte_index++) begin
+      if (mask[byte_index]) merged[byte_index*8+:8] = store[byte_index*8+:8];
+    end
+    golden[addr] = merged;
+    send(0, OP_WRITE_PARTIAL, 37, addr, store, mask);
+    repeat (12) @(posedge clk);
+    bk_rd_ready <= 1'b1;
+    wait_rsp(0, 36);
+    wait_ack(0, 37);
+    wait_mshrs_idle;
+    way = way_of(addr);
+    check(way >= 0 && way_state(12, way) == ST_M, "merged prefetch installs M");
+    if (way >= 0) check(!way_pf(12, way), "merged prefetch leaves the bit clear");
+    evict_line(0, 38, other);
+  endtask
+
+  // Queue drops of the prefetch row, stash first within a partition, and a tag DBE
+  task automatic test_pref_queue_and_errors;
+    logic [LA_W-1:0] first = line_in_set(13, 370);
+    logic [LA_W-1:0] second = line_in_set(13, 371);
+    logic [LA_W-1:0] stashed = line_in_set(14, 372);
+    logic [LA_W-1:0] fetched = line_in_set(15, 373);
+    int drops = pref_qdrops[1];
+    int stash_drops = fill_qdrops[1];
+    int hits;
+    int way;
+    $display("[%0d] test prefetch queue drops, row order and a tag DBE", cycle);
+    force dut.u_tagpipe.u_arb.fill_held_q = '1;
+    push_pfill(1, first);
+    push_pfill(1, second);
+    repeat (2) @(posedge clk);
+    check(pref_qdrops[1] == drops + 1, "prefetch push onto a full entry dropped");
+    check(fill_qdrops[1] == stash_drops, "prefetch drop not reported as a stash drop");
+    release dut.u_tagpipe.u_arb.fill_held_q;
+    wait_pref(1, pref_total(1) + 1);
+    wait_mshrs_idle;
+
+    force dut.u_tagpipe.u_arb.fill_held_q = '1;
+    evt_src_log.delete();
+    bk_ifill_valid <= 1'b1;
+    bk_ifill_part  <= PART_W'(1);
+    bk_ifill_addr  <= stashed;
+    push_pfill(1, fetched);
+    bk_ifill_valid <= 1'b0;
+    repeat (2) @(posedge clk);
+    release dut.u_tagpipe.u_arb.fill_held_q;
+    wait_pref(1, pref_total(1) + 1);
+    wait_mshrs_idle;
+    check(evt_src_log.size() == 2 && evt_src_log[0] == 1'b0 && evt_src_log[1] == 1'b1,
+          "stash entry goes ahead of the prefetch entry of its partition");
+
+    way = way_of(fetched);
+    check(way >= 0 && way_pf(15, way), "second prefetch sets the bit");
+    if (way >= 0) flip_tag(15, way, 0, 2);
+    hits = pref_first_hits[1];
+    read_line(1, OP_RD_SHARED, 39, fetched, GRANT_E);
+    repeat (4) @(posedge clk);
+    check(pref_first_hits[1] == hits, "tag restored from the directory copy counts no first hit");
+    way = way_of(fetched);
+    check(way >= 0 && !way_pf(15, way), "restored tag has the bit clear");
+    evict_line(1, 40, fetched);
+    wait_mshrs_idle;
+  endtask
+
   initial begin
     bk_err_ready <= 1'b1;
     bk_mnt_valid = 1'b0;
@@ -2568,7 +2796,6 @@ module tb_bank;
     bk_pfill_part = '0;
     bk_pfill_addr = '0;
     csr_pref_enable = '0;
-    bk_pref_rpt_pop = 1'b0;
     fill_second = 1'b0;
     for (int core = 0; core < NUM_CORES; core++) credits[core] = RB_SLOTS;
 
@@ -2622,6 +2849,10 @@ module tb_bank;
     test_fill_present_kinds;
     test_fill_wbb_cases;
     test_fill_snoop_probe;
+    test_pref_first_hit;
+    test_pref_report_full;
+    test_pref_store_merge;
+    test_pref_queue_and_errors;
 
     repeat (20) @(posedge clk);
     if (failed != 0) $error("bank testbench saw %0d failed checks", failed);
