@@ -83,6 +83,7 @@ module lt_tp_fill (
   reg [FILL_ENTRIES-1:0] accept;
   reg [FILL_ENTRIES-1:0] valid_next;
   reg [NUM_CORES-1:0] drop;
+  reg [NUM_CORES-1:0] stash_drop;
   reg [NUM_CORES-1:0] pref_drop;
   reg [FILL_ENTRIES-1:0] new_q;
   integer source;
@@ -98,9 +99,10 @@ module lt_tp_fill (
       taken[entry] = fill_sel_t0 && (fill_sel_entry_t0 == entry[FILL_ENTRY_W-1:0]);
       aged[entry]  = valid_q[entry] && (age_q[entry] == AGE_LAST) && !taken[entry];
     end
-    drop = {NUM_CORES{1'b0}};
-    pref_drop = {NUM_CORES{1'b0}};
+    stash_drop = {NUM_CORES{1'b0}};
+    pref_drop  = {NUM_CORES{1'b0}};
     for (source = 0; source < FILL_SOURCES; source = source + 1) begin
+      drop = {NUM_CORES{1'b0}};
       for (part = 0; part < NUM_CORES; part = part + 1) begin
         entry = source * NUM_CORES + part;
         if (source == FILL_SRC_PREF)
@@ -108,11 +110,10 @@ module lt_tp_fill (
         else pushed[entry] = bk_ifill_valid && (bk_ifill_part == part[PART_W-1:0]);
         accept[entry] = pushed[entry] && (!valid_q[entry] || taken[entry] || aged[entry]);
         valid_next[entry] = accept[entry] || (valid_q[entry] && !taken[entry] && !aged[entry]);
-        if (aged[entry] || (pushed[entry] && !accept[entry])) begin
-          if (source == FILL_SRC_PREF) pref_drop[part] = 1'b1;
-          else drop[part] = 1'b1;
-        end
+        if (aged[entry] || (pushed[entry] && !accept[entry])) drop[part] = 1'b1;
       end
+      if (source == FILL_SRC_PREF) pref_drop = drop;
+      else stash_drop = drop;
     end
   end
 
@@ -128,7 +129,7 @@ module lt_tp_fill (
     end else begin
       valid_q <= valid_next;
       new_q <= accept;
-      bk_ifill_qdrop <= drop;
+      bk_ifill_qdrop <= stash_drop;
       bk_pfill_qdrop <= pref_drop;
       for (update = 0; update < FILL_ENTRIES; update = update + 1) begin
         if (accept[update]) age_q[update] <= {FILL_AGE_W{1'b0}};
