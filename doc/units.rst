@@ -1065,6 +1065,15 @@ the fill MSHR serve both rows alike. A fill MSHR remembers its source, and
 its completion pass sets the prefetched bit when the source is prefetch and no
 store merged.
 
+The report queue is lt_tp_pref inside lt_tagpipe, and the fill MSHR's source
+is kept in the tag pipeline's copy of the MSHR fields. A demand hit that finds
+the bit set writes the row back at T5, the cycle in which every tag write of
+the pipeline lands, so it adds no pass and leaves the hit's data path alone.
+The bit is read as clear in a way whose state is I, so a way that is
+invalidated keeps no stale bit for the next line it holds. An empty pipeline
+stage carries the kind code ``OPK_IDLE``, and a fill pass has its own code
+``OPK_FILL``.
+
 lt_prefetch is pipelined so that no path crosses more than one of these
 steps per cycle: taking a report from the rotation into a register; matching
 its page against the partition's four entries; applying the training rules
@@ -1162,9 +1171,9 @@ that binds them.
      - Rule
    * - ``a_fill_one_outcome``
      - lt_tagpipe_chk
-     - every push of a partition is reported once, as a queue drop or a T4
-       outcome, and a partition with no fill in the queue, the pipe or the
-       outcome register has none outstanding
+     - every push of a source and partition is reported once, as a queue drop
+       or a T4 outcome of that source, and a source and partition with no fill
+       in the queue, the pipe or the outcome register has none outstanding
    * - ``a_fill_age``, ``a_fill_age_drop``
      - lt_tagpipe_chk
      - no entry waits more than ``FILL_AGE_MAX`` cycles, and an age drop
@@ -1186,9 +1195,29 @@ that binds them.
      - lt_alloc_chk
      - a fill allocates inside the named partition's effective mask, as any
        miss does
+   * - ``a_pf_set_by_prefetch``
+     - lt_tagpipe_chk
+     - a prefetched bit goes from clear to set only at the completion pass of
+       a prefetch fill MSHR that gained no store, in that MSHR's way
+   * - ``a_pf_clear_written``
+     - lt_tagpipe_chk
+     - a demand hit that clears the bit writes the tag row in the next cycle
+       and reports the first hit
+   * - ``a_rpt_no_overflow``, ``a_rpt_in_order``
+     - lt_tagpipe_chk
+     - a report that meets two valid entries is dropped and reported, and the
+       second entry is never valid without the head
+   * - ``a_rpt_first_lookup``, ``a_rpt_pop_valid``
+     - lt_tagpipe_chk
+     - a report is pushed only in the cycle after the T4 of a first lookup,
+       and a pop comes only while the head is valid
 
 Cover properties in lt_tagpipe_chk show a fill allocated, a fill present for
 each kind of match, a fill dropped at T4 for each reason in the order above,
 an age drop, a push onto a full entry, a store merged into a fill MSHR, and a
-store and a read parked on one. ``c_fill_alloc`` in lt_alloc_chk shows a fill
-allocated under a mask narrower than all ways.
+store and a read parked on one. ``c_pref_filled``, ``c_pref_present``,
+``c_pref_dropped``, ``c_pref_first_hit`` and ``c_pref_report_dropped`` show a
+prefetch filled, present and dropped at T4, a first hit clearing the bit, and a
+report dropped at a full queue. ``c_fill_alloc`` and ``c_pref_alloc`` in
+lt_alloc_chk show a fill and a prefetch fill allocated under a mask narrower
+than all ways.
