@@ -5,20 +5,29 @@
 
 module lt_part_chk #(
     parameter int NUM_CORES = 4,
-    parameter int NUM_WAYS  = 16,
-    parameter int NUM_BANKS = 4
+    parameter int NUM_WAYS = 16,
+    parameter int NUM_BANKS = 4,
+    parameter int STEP_W = 2
 ) (
     input logic clk,
     input logic rst_n,
     input logic csr_part_en,
+    input logic csr_umon_en,
     input logic part_epoch_end,
     input logic [NUM_BANKS-1:0] part_rerun,
     input logic part_run_q,
     input logic part_run_epoch_q,
     input logic part_halve,
     input logic [NUM_BANKS*NUM_WAYS-1:0] mnt_alloc_ways,
-    input logic [NUM_BANKS*NUM_CORES*NUM_WAYS-1:0] part_eff_mask
+    input logic [NUM_BANKS*NUM_CORES*NUM_WAYS-1:0] part_eff_mask,
+    input logic part_thr_decide,
+    input logic [NUM_CORES*STEP_W-1:0] part_thr_step_next,
+    input logic [NUM_CORES*STEP_W-1:0] part_pref_step
 );
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lt_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   // Bound on the cycles from the last start of a run to its end, below the 64 the masks may take
   localparam int RUN_BOUND = 60;
 
@@ -94,6 +103,50 @@ module lt_part_chk #(
   c_epoch :
   cover property (@(posedge clk) disable iff (!rst_n) part_halve);
 
+  // Every throttle step is full while the monitors are off
+  a_step_full_off :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) $past(
+      rst_n
+  ) && $past(
+      !csr_umon_en
+  ) |-> part_pref_step == {NUM_CORES{PREF_STEP_FULL}})
+  else $error("lt_part_chk: throttle step not full with the monitors off");
+
+  // A step changes only at a throttle decision or when the monitors are turned off
+  a_step_source :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) $past(
+      rst_n
+  ) && part_pref_step != $past(
+      part_pref_step
+  ) |-> $past(
+      part_thr_decide || !csr_umon_en
+  ))
+  else $error("lt_part_chk: throttle step changed outside a decision");
+
+  // Each step is chosen by some decision
+  logic [3:0] step_chosen;
+  always_comb begin
+    step_chosen = '0;
+    for (int part = 0; part < NUM_CORES; part++) begin
+      if (part_thr_decide) step_chosen[part_thr_step_next[part*STEP_W+:STEP_W]] = 1'b1;
+    end
+  end
+
+  c_step_full :
+  cover property (@(posedge clk) disable iff (!rst_n) step_chosen[PREF_STEP_FULL]);
+
+  c_step_half :
+  cover property (@(posedge clk) disable iff (!rst_n) step_chosen[PREF_STEP_HALF]);
+
+  c_step_quarter :
+  cover property (@(posedge clk) disable iff (!rst_n) step_chosen[PREF_STEP_QUARTER]);
+
+  c_step_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) step_chosen[PREF_STEP_ZERO]);
+
+  c_step_without_partitioning :
+  cover property (@(posedge clk) disable iff (!rst_n) part_thr_decide && !csr_part_en);
+
   c_rerun :
   cover property (@(posedge clk) disable iff (!rst_n) part_rerun != '0);
 
@@ -101,19 +154,24 @@ endmodule
 
 bind lt_part lt_part_chk #(
     .NUM_CORES(NUM_CORES),
-    .NUM_WAYS (NUM_WAYS),
-    .NUM_BANKS(NUM_BANKS)
+    .NUM_WAYS(NUM_WAYS),
+    .NUM_BANKS(NUM_BANKS),
+    .STEP_W(PREF_STEP_W)
 ) u_lt_part_chk (
     .clk(clk),
     .rst_n(rst_n),
     .csr_part_en(csr_part_en),
+    .csr_umon_en(csr_umon_en),
     .part_epoch_end(part_epoch_end),
     .part_rerun(part_rerun),
     .part_run_q(part_run_q),
     .part_run_epoch_q(part_run_epoch_q),
     .part_halve(part_halve),
     .mnt_alloc_ways(mnt_alloc_ways),
-    .part_eff_mask(part_eff_mask)
+    .part_eff_mask(part_eff_mask),
+    .part_thr_decide(part_thr_decide),
+    .part_thr_step_next(part_thr_step_next),
+    .part_pref_step(part_pref_step)
 );
 
 /* verilator lint_on SYNCASYNCNET */

@@ -17,7 +17,8 @@ module lt_part (
     part_eff_mask,
     part_fallback,
     part_epochs,
-    part_busy
+    part_busy,
+    part_pref_step
 );
   parameter NUM_CORES = 4;
   parameter NUM_WAYS = 16;
@@ -41,6 +42,10 @@ module lt_part (
   localparam EPOCH_W = APB_DATA_W;
   localparam EPOCHS_W = PART_STATUS_EPOCHS_W;
   localparam POS_W = WAY_W + 1;
+  localparam HIT_SUM_W = GAIN_W + POS_W;
+  localparam PRODUCT_W = GAIN_W + POS_W;
+  localparam SCALED_W = PRODUCT_W + 3;
+  localparam STEP_BLOCK_W = NUM_CORES * PREF_STEP_W;
 
   input wire clk;
   input wire rst_n;
@@ -59,6 +64,7 @@ module lt_part (
   output wire [NUM_CORES-1:0] part_fallback;
   output wire [EPOCHS_W-1:0] part_epochs;
   output wire part_busy;
+  output wire [STEP_BLOCK_W-1:0] part_pref_step;
 
   // Epoch timer, restarted one cycle after a write so that it loads the new length
   reg [EPOCH_W-1:0] part_timer_q;
@@ -77,7 +83,11 @@ module lt_part (
     end
   end
 
-  wire part_epoch_end = part_timer_end && !part_restart_q && csr_part_en && csr_umon_en;
+  // The throttle runs at every timer end while the monitors are on, and the allocation only with
+  // partitioning on as well. Both share the sum of the counters.
+  wire part_timer_done = part_timer_end && !part_restart_q;
+  wire part_epoch_end = part_timer_done && csr_part_en && csr_umon_en;
+  wire part_thr_start = part_timer_done && csr_umon_en;
 
   // Enabled ways per bank as the last cycle saw them
   reg [NUM_BANKS*NUM_WAYS-1:0] part_ways_q;
@@ -116,7 +126,7 @@ module lt_part (
   localparam integer SUM_LAST_COUNT = NUM_WAYS + 1;
   localparam [POS_W-1:0] SUM_LAST = SUM_LAST_COUNT[POS_W-1:0];
   wire part_any_rerun = (part_rerun != {NUM_BANKS{1'b0}});
-  wire part_sum_restart = part_epoch_end || (part_any_rerun && !part_run_q);
+  wire part_sum_restart = part_thr_start || (part_any_rerun && !part_run_q);
   wire part_sum_last = part_sum_busy_q && (part_sum_pos_q == SUM_LAST);
   wire part_run_done = part_run_q && !part_sum_busy_q && !part_epoch_end && !part_any_rerun &&
       ((part_bank_busy & part_run_banks_q) == {NUM_BANKS{1'b0}});
@@ -162,7 +172,8 @@ module lt_part (
     end
   end
 
-  assign part_halve = part_sum_last && part_run_epoch_q;
+  // Halve only at the end of an epoch run, never after a sum for the throttle alone
+  assign part_halve = part_sum_last && part_run_q && part_run_epoch_q;
 
   // Sum the hit counters of each partition's cores, one stack position per cycle
   // Stage one picks every core's counter at the position, stage two adds them per partition.
@@ -308,6 +319,208 @@ module lt_part (
   assign part_eff_mask = part_eff_mask_q;
   assign part_fallback = part_fallback_q;
   assign part_epochs   = part_epochs_q;
+
+  // Prefetch throttle
+  // At each timer end A is taken from the effective masks as they stand, and the sum pipe above
+  // delivers the partition sums of one stack position per cycle. H_all and H_tail gather from
+  // those, a shift-and-add forms A x H_tail one multiplier bit per cycle, and the last cycle compares.
+  localparam THR_STATE_W = 2;
+  localparam [THR_STATE_W-1:0] THR_IDLE = 2'd0;
+  localparam [THR_STATE_W-1:0] THR_GATHER = 2'd1;
+  localparam [THR_STATE_W-1:0] THR_MULTIPLY = 2'd2;
+  localparam [THR_STATE_W-1:0] THR_DECIDE = 2'd3;
+  localparam integer THR_LAST_POS_COUNT = NUM_WAYS - 1;
+  localparam integer THR_MUL_LAST_COUNT = POS_W - 1;
+  localparam [POS_W-1:0] THR_LAST_POS = THR_LAST_POS_COUNT[POS_W-1:0];
+  localparam [POS_W-1:0] THR_MUL_LAST = THR_MUL_LAST_COUNT[POS_W-1:0];
+
+  // Return the number of set bits
+  function automatic [POS_W-1:0] count_ways;
+    input [NUM_WAYS-1:0] ways;
+    integer bit_index;
+    begin
+      count_ways = {POS_W{1'b0}};
+      for (bit_index = 0; bit_index < NUM_WAYS; bit_index = bit_index + 1)
+      count_ways = count_ways + ways[bit_index];
+    end
+  endfunction
+
+  // Return the step for A x H_tail against H_all
+  function automatic [PREF_STEP_W-1:0] throttle_step;
+    input [PRODUCT_W-1:0] product;
+    input [HIT_SUM_W-1:0] hits_all;
+    reg [SCALED_W-1:0] all_wide;
+    begin
+      all_wide = {{(SCALED_W - HIT_SUM_W) {1'b0}}, hits_all};
+      if ({product, 3'b000} <= all_wide) throttle_step = PREF_STEP_FULL;
+      else if ({1'b0, product, 2'b00} <= all_wide) throttle_step = PREF_STEP_HALF;
+      else if ({2'b00, product, 1'b0} <= all_wide) throttle_step = PREF_STEP_QUARTER;
+      else throttle_step = PREF_STEP_ZERO;
+    end
+  endfunction
+
+  reg [THR_STATE_W-1:0] part_thr_state_q;
+  reg [NUM_BANKS*NUM_CORES*POS_W-1:0] part_thr_count_q;
+  reg [NUM_CORES*POS_W-1:0] part_thr_ways_q;
+  reg [NUM_CORES*GAIN_W-1:0] part_thr_sum_q;
+  reg [POS_W-1:0] part_thr_pos_q;
+  reg part_thr_sum_valid_q;
+  reg part_thr_seen_q;
+  reg [NUM_CORES*HIT_SUM_W-1:0] part_thr_all_q;
+  reg [NUM_CORES*GAIN_W-1:0] part_thr_tail_q;
+  reg [NUM_CORES*PRODUCT_W-1:0] part_thr_mcand_q;
+  reg [NUM_CORES*POS_W-1:0] part_thr_mplier_q;
+  reg [NUM_CORES*PRODUCT_W-1:0] part_thr_product_q;
+  reg [POS_W-1:0] part_thr_mul_q;
+  reg [STEP_BLOCK_W-1:0] part_pref_step_q;
+
+  // Count the ways of every effective mask at the timer end
+  reg [NUM_BANKS*NUM_CORES*POS_W-1:0] part_thr_count_next;
+  integer mask_index;
+  always @(*) begin
+    for (mask_index = 0; mask_index < NUM_BANKS * NUM_CORES; mask_index = mask_index + 1) begin
+      part_thr_count_next[mask_index*POS_W+:POS_W] =
+          count_ways(part_eff_mask_q[mask_index*NUM_WAYS+:NUM_WAYS]);
+    end
+  end
+
+  // Take the smallest count over the banks
+  reg [NUM_CORES*POS_W-1:0] part_thr_ways_next;
+  reg [POS_W-1:0] part_thr_least;
+  always @(*) begin
+    for (part = 0; part < NUM_CORES; part = part + 1) begin
+      part_thr_least = part_thr_count_q[part*POS_W+:POS_W];
+      for (bank = 1; bank < NUM_BANKS; bank = bank + 1) begin
+        if (part_thr_count_q[(bank*NUM_CORES+part)*POS_W+:POS_W] < part_thr_least)
+          part_thr_least = part_thr_count_q[(bank*NUM_CORES+part)*POS_W+:POS_W];
+      end
+      part_thr_ways_next[part*POS_W+:POS_W] = part_thr_least;
+    end
+  end
+
+  // Gather H_all over positions below A and H_tail at position A - 1
+  // Position 0 restarts both, so a sum restarted by a rerun is gathered again from its start.
+  reg [NUM_CORES*HIT_SUM_W-1:0] part_thr_all_next;
+  reg [NUM_CORES*GAIN_W-1:0] part_thr_tail_next;
+  reg [HIT_SUM_W-1:0] part_thr_base;
+  reg [GAIN_W-1:0] part_thr_gain;
+  always @(*) begin
+    for (part = 0; part < NUM_CORES; part = part + 1) begin
+      part_thr_gain = part_thr_sum_q[part*GAIN_W+:GAIN_W];
+      part_thr_base = part_thr_all_q[part*HIT_SUM_W+:HIT_SUM_W];
+      if (part_thr_pos_q == {POS_W{1'b0}}) part_thr_base = {HIT_SUM_W{1'b0}};
+      if (part_thr_pos_q >= part_thr_ways_q[part*POS_W+:POS_W]) part_thr_gain = {GAIN_W{1'b0}};
+      part_thr_all_next[part*HIT_SUM_W+:HIT_SUM_W] =
+          part_thr_base + {{(HIT_SUM_W - GAIN_W) {1'b0}}, part_thr_gain};
+
+      part_thr_tail_next[part*GAIN_W+:GAIN_W] = part_thr_tail_q[part*GAIN_W+:GAIN_W];
+      if (part_thr_pos_q == {POS_W{1'b0}}) part_thr_tail_next[part*GAIN_W+:GAIN_W] = {GAIN_W{1'b0}};
+      if ((part_thr_pos_q + 1'b1) == part_thr_ways_q[part*POS_W+:POS_W])
+        part_thr_tail_next[part*GAIN_W+:GAIN_W] = part_thr_sum_q[part*GAIN_W+:GAIN_W];
+    end
+  end
+
+  // Add one partial product per cycle
+  reg [NUM_CORES*PRODUCT_W-1:0] part_thr_product_next;
+  reg [STEP_BLOCK_W-1:0] part_thr_step_next;
+  always @(*) begin
+    for (part = 0; part < NUM_CORES; part = part + 1) begin
+      part_thr_product_next[part*PRODUCT_W+:PRODUCT_W] = part_thr_product_q[part*PRODUCT_W+:PRODUCT_W];
+      if (part_thr_mplier_q[part*POS_W])
+        part_thr_product_next[part*PRODUCT_W+:PRODUCT_W] =
+            part_thr_product_q[part*PRODUCT_W+:PRODUCT_W] +
+            part_thr_mcand_q[part*PRODUCT_W+:PRODUCT_W];
+      part_thr_step_next[part*PREF_STEP_W+:PREF_STEP_W] = throttle_step(
+          part_thr_product_q[part*PRODUCT_W+:PRODUCT_W], part_thr_all_q[part*HIT_SUM_W+:HIT_SUM_W]);
+    end
+  end
+
+  wire part_thr_take = part_thr_sum_valid_q && (part_thr_state_q == THR_GATHER);
+  wire part_thr_gathered = part_thr_take && part_thr_seen_q && (part_thr_pos_q == THR_LAST_POS);
+  wire part_thr_decide = (part_thr_state_q == THR_DECIDE) && csr_umon_en;
+
+  // Copy the partition sums of the sum pipe, so the gather starts from flops
+  // The mask counts are taken in the cycle of the timer end and A one cycle later, both ahead of
+  // the first position, which leaves the sum pipe three cycles after the start.
+  reg  part_thr_load_q;
+  always @(posedge clk) begin
+    part_thr_sum_q <= part_sum_next;
+    part_thr_pos_q <= part_pick_pos_q;
+    if (part_thr_start) part_thr_count_q <= part_thr_count_next;
+    if (part_thr_load_q) part_thr_ways_q <= part_thr_ways_next;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) part_thr_load_q <= 1'b0;
+    else part_thr_load_q <= part_thr_start;
+  end
+
+  // Step through gather, multiply and decide
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_thr_state_q <= THR_IDLE;
+      part_thr_sum_valid_q <= 1'b0;
+      part_thr_seen_q <= 1'b0;
+      part_thr_all_q <= {NUM_CORES * HIT_SUM_W{1'b0}};
+      part_thr_tail_q <= {NUM_CORES * GAIN_W{1'b0}};
+      part_thr_mcand_q <= {NUM_CORES * PRODUCT_W{1'b0}};
+      part_thr_mplier_q <= {NUM_CORES * POS_W{1'b0}};
+      part_thr_product_q <= {NUM_CORES * PRODUCT_W{1'b0}};
+      part_thr_mul_q <= {POS_W{1'b0}};
+      part_pref_step_q <= {NUM_CORES{PREF_STEP_FULL}};
+    end else begin
+      part_thr_sum_valid_q <= part_pick_valid_q;
+
+      if (!csr_umon_en) begin
+        part_thr_state_q <= THR_IDLE;
+      end else if (part_thr_start) begin
+        part_thr_state_q <= THR_GATHER;
+        part_thr_seen_q  <= 1'b0;
+      end else begin
+        case (part_thr_state_q)
+          THR_GATHER: begin
+            if (part_thr_take) begin
+              part_thr_all_q  <= part_thr_all_next;
+              part_thr_tail_q <= part_thr_tail_next;
+              if (part_thr_pos_q == {POS_W{1'b0}}) part_thr_seen_q <= 1'b1;
+            end
+            if (part_thr_gathered) begin
+              for (part = 0; part < NUM_CORES; part = part + 1) begin
+                part_thr_mcand_q[part*PRODUCT_W+:PRODUCT_W] <= {
+                  {(PRODUCT_W - GAIN_W) {1'b0}}, part_thr_tail_next[part*GAIN_W+:GAIN_W]
+                };
+              end
+              part_thr_mplier_q <= part_thr_ways_q;
+              part_thr_product_q <= {NUM_CORES * PRODUCT_W{1'b0}};
+              part_thr_mul_q <= {POS_W{1'b0}};
+              part_thr_state_q <= THR_MULTIPLY;
+            end
+          end
+          THR_MULTIPLY: begin
+            part_thr_product_q <= part_thr_product_next;
+            for (part = 0; part < NUM_CORES; part = part + 1) begin
+              part_thr_mcand_q[part*PRODUCT_W+:PRODUCT_W] <= {
+                part_thr_mcand_q[part*PRODUCT_W+:PRODUCT_W-1], 1'b0
+              };
+              part_thr_mplier_q[part*POS_W+:POS_W] <= {
+                1'b0, part_thr_mplier_q[part*POS_W+1+:POS_W-1]
+              };
+            end
+            part_thr_mul_q <= part_thr_mul_q + 1'b1;
+            if (part_thr_mul_q == THR_MUL_LAST) part_thr_state_q <= THR_DECIDE;
+          end
+          THR_DECIDE: part_thr_state_q <= THR_IDLE;
+          default: part_thr_state_q <= THR_IDLE;
+        endcase
+      end
+
+      // Hold every step full while the monitors are off
+      if (!csr_umon_en) part_pref_step_q <= {NUM_CORES{PREF_STEP_FULL}};
+      else if (part_thr_decide) part_pref_step_q <= part_thr_step_next;
+    end
+  end
+
+  assign part_pref_step = part_pref_step_q;
 
   // Stay busy until the last masks of a run have passed the two registers after the engines
   reg [1:0] part_busy_tail_q;
