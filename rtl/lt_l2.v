@@ -326,6 +326,26 @@ module lt_l2 (
   wire [PART_W-1:0] fab_stash_drop_part;
   wire [NUM_CORES-1:0] csr_stash_enable;
 
+  // Prefetch reports, fills and outcomes between the banks, lt_prefetch and the counters
+  wire [NUM_CORES-1:0] csr_pref_enable;
+  wire [NUM_CORES*PREF_DIST_W-1:0] csr_pref_max;
+  wire [NUM_CORES*PREF_STEP_W-1:0] part_pref_step;
+  wire [NUM_CORES*PREF_DIST_W-1:0] pf_distance;
+  wire [NUM_BANKS-1:0] bk_pref_rpt_valid;
+  wire [NUM_BANKS-1:0] bk_pref_rpt_pop;
+  wire [NUM_BANKS*LA_W-1:0] bk_pref_rpt_addr;
+  wire [NUM_BANKS*PART_W-1:0] bk_pref_rpt_part;
+  wire [NUM_BANKS*NUM_CORES-1:0] bk_pref_busy;
+  wire [NUM_BANKS-1:0] pf_fill_valid;
+  wire [PART_W-1:0] pf_fill_part;
+  wire [LA_W-1:0] pf_fill_addr;
+  wire [NUM_BANKS-1:0] bk_ifill_evt_src;
+  wire [NUM_BANKS*NUM_CORES-1:0] bk_pfill_qdrop;
+  wire [NUM_BANKS-1:0] bk_pref_hit_valid;
+  wire [NUM_BANKS*PART_W-1:0] bk_pref_hit_part;
+  wire [NUM_BANKS-1:0] bk_pref_rdrop_valid;
+  wire [NUM_BANKS*PART_W-1:0] bk_pref_rdrop_part;
+
   // Maintenance passes into the banks
   wire [NUM_BANKS-1:0] bk_mnt_valid;
   wire [NUM_BANKS*MNT_OP_W-1:0] bk_mnt_op;
@@ -385,6 +405,7 @@ module lt_l2 (
   wire [APB_DATA_W-1:0] umon_drops;
   wire [NUM_CORES*PART_CNT_KINDS*PART_CNT_W-1:0] cnt_value;
   wire [NUM_CORES*STASH_CNT_KINDS*PART_CNT_W-1:0] cnt_stash_value;
+  wire [NUM_CORES*PREF_CNT_KINDS*PART_CNT_W-1:0] cnt_pref_value;
   wire [ERRLOG_COUNT_W-1:0] ras_errlog_count;
   wire ras_errlog_overflow;
   wire [APB_DATA_W-1:0] ras_errlog_data0;
@@ -445,7 +466,12 @@ module lt_l2 (
       .csr_counter_freeze(csr_counter_freeze),
       .cnt_value(cnt_value),
       .cnt_stash_value(cnt_stash_value),
+      .cnt_pref_value(cnt_pref_value),
       .csr_stash_enable(csr_stash_enable),
+      .csr_pref_enable(csr_pref_enable),
+      .csr_pref_max(csr_pref_max),
+      .part_pref_step(part_pref_step),
+      .pf_distance(pf_distance),
       .csr_scrub_en(csr_scrub_en),
       .csr_scrub_interval(csr_scrub_interval),
       .csr_ce_threshold(csr_ce_threshold),
@@ -669,7 +695,8 @@ module lt_l2 (
       .part_eff_mask(part_eff_mask),
       .part_fallback(part_fallback),
       .part_epochs(part_epochs),
-      .part_busy(part_busy)
+      .part_busy(part_busy),
+      .part_pref_step(part_pref_step)
   );
 
   lt_csr_counters #(
@@ -690,15 +717,47 @@ module lt_l2 (
       .bk_evt_evict_owner(bk_evt_evict_owner),
       .bk_evt_evict_part(bk_evt_evict_part),
       .bk_ifill_evt_valid(bk_ifill_evt_valid),
+      .bk_ifill_evt_src(bk_ifill_evt_src),
       .bk_ifill_evt_outcome(bk_ifill_evt_outcome),
       .bk_ifill_evt_part(bk_ifill_evt_part),
       .bk_ifill_qdrop(bk_ifill_qdrop),
+      .bk_pfill_qdrop(bk_pfill_qdrop),
+      .bk_pref_hit_valid(bk_pref_hit_valid),
+      .bk_pref_hit_part(bk_pref_hit_part),
+      .bk_pref_rdrop_valid(bk_pref_rdrop_valid),
+      .bk_pref_rdrop_part(bk_pref_rdrop_part),
       .fab_stash_drop_valid(fab_stash_drop_valid),
       .fab_stash_drop_part(fab_stash_drop_part),
       .csr_counter_clear(csr_counter_clear),
       .csr_counter_freeze(csr_counter_freeze),
       .cnt_value(cnt_value),
-      .cnt_stash_value(cnt_stash_value)
+      .cnt_stash_value(cnt_stash_value),
+      .cnt_pref_value(cnt_pref_value)
+  );
+
+  // Stride prefetcher
+  lt_prefetch #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_BANKS(NUM_BANKS),
+      .SETS_PER_BANK(SETS_PER_BANK),
+      .MSHRS_PER_BANK(MSHRS_PER_BANK),
+      .PA_WIDTH(PA_WIDTH)
+  ) u_prefetch (
+      .clk(clk),
+      .rst_n(l2_rst_n),
+      .csr_pref_enable(csr_pref_enable),
+      .csr_pref_max(csr_pref_max),
+      .part_pref_step(part_pref_step),
+      .pf_distance(pf_distance),
+      .bk_pref_rpt_valid(bk_pref_rpt_valid),
+      .bk_pref_rpt_pop(bk_pref_rpt_pop),
+      .bk_pref_rpt_addr(bk_pref_rpt_addr),
+      .bk_pref_rpt_part(bk_pref_rpt_part),
+      .bk_pref_busy(bk_pref_busy),
+      .pf_fill_valid(pf_fill_valid),
+      .pf_fill_part(pf_fill_part),
+      .pf_fill_addr(pf_fill_addr)
   );
 
   // Core requests and probe acks
@@ -1021,9 +1080,24 @@ module lt_l2 (
           .bk_ifill_part(fab_ifill_part),
           .bk_ifill_addr(fab_ifill_addr),
           .bk_ifill_evt_valid(bk_ifill_evt_valid[bank]),
+          .bk_ifill_evt_src(bk_ifill_evt_src[bank]),
           .bk_ifill_evt_outcome(bk_ifill_evt_outcome[bank*FILL_OUT_W+:FILL_OUT_W]),
           .bk_ifill_evt_part(bk_ifill_evt_part[bank*PART_W+:PART_W]),
           .bk_ifill_qdrop(bk_ifill_qdrop[bank*NUM_CORES+:NUM_CORES]),
+          .csr_pref_enable(csr_pref_enable),
+          .bk_pref_rpt_valid(bk_pref_rpt_valid[bank]),
+          .bk_pref_rpt_pop(bk_pref_rpt_pop[bank]),
+          .bk_pref_rpt_addr(bk_pref_rpt_addr[bank*LA_W+:LA_W]),
+          .bk_pref_rpt_part(bk_pref_rpt_part[bank*PART_W+:PART_W]),
+          .bk_pref_busy(bk_pref_busy[bank*NUM_CORES+:NUM_CORES]),
+          .bk_pfill_valid(pf_fill_valid[bank]),
+          .bk_pfill_part(pf_fill_part),
+          .bk_pfill_addr(pf_fill_addr),
+          .bk_pfill_qdrop(bk_pfill_qdrop[bank*NUM_CORES+:NUM_CORES]),
+          .bk_pref_hit_valid(bk_pref_hit_valid[bank]),
+          .bk_pref_hit_part(bk_pref_hit_part[bank*PART_W+:PART_W]),
+          .bk_pref_rdrop_valid(bk_pref_rdrop_valid[bank]),
+          .bk_pref_rdrop_part(bk_pref_rdrop_part[bank*PART_W+:PART_W]),
           .bk_mnt_valid(bk_mnt_valid[bank]),
           .bk_mnt_ready(bk_mnt_ready[bank]),
           .bk_mnt_op(bk_mnt_op[bank*MNT_OP_W+:MNT_OP_W]),

@@ -124,17 +124,18 @@ module lt_l2_chk #(
         umon_err_word
     );
 
-  // Stash counters fall only by a clear and hold while frozen
+  // Stash and prefetch counters fall only by a clear and hold while frozen
   // A clear zeroes the counters one cycle after its registered pulse, and a freeze zeroes the step
-  // one cycle after its registered level, which reaches the counters a cycle later.
-  localparam int STASH_COUNTERS = NUM_CORES * STASH_CNT_KINDS;
+  // one cycle after its registered level, which reaches the counters a cycle later. The stash
+  // counters are numbered first, then the prefetch counters.
+  localparam int STASH_COUNTERS = NUM_CORES * STASH_CNT_KINDS + NUM_CORES * PREF_CNT_KINDS;
   logic [STASH_COUNTERS*PART_CNT_W-1:0] stash_value;
   logic [STASH_COUNTERS*PART_CNT_W-1:0] stash_value_prev;
   logic stash_clear_prev;
   logic stash_freeze_prev;
   logic stash_freeze_prev2;
   logic clocked_twice;
-  assign stash_value = u_counters.cnt_stash_value_q;
+  assign stash_value = {u_counters.cnt_pref_value_q, u_counters.cnt_stash_value_q};
   always_ff @(posedge clk) stash_value_prev <= stash_value;
   always_ff @(posedge clk or negedge l2_rst_n) begin
     if (!l2_rst_n) begin
@@ -160,17 +161,17 @@ module lt_l2_chk #(
     assert property (@(posedge clk) disable iff (!rst_n || !l2_rst_n || !clocked_twice)
         !stash_clear_prev |-> now_value >= prev_value)
     else
-      $error("lt_l2_chk: stash counter %0d fell from %0d to %0d", counter, prev_value, now_value);
+      $error("lt_l2_chk: stash or prefetch counter %0d fell from %0d to %0d", counter, prev_value, now_value);
 
     a_stash_counter_frozen :
     assert property (@(posedge clk) disable iff (!rst_n || !l2_rst_n || !clocked_twice)
         stash_freeze_prev2 && !stash_clear_prev |-> now_value == prev_value)
-    else $error("lt_l2_chk: stash counter %0d moved while frozen", counter);
+    else $error("lt_l2_chk: stash or prefetch counter %0d moved while frozen", counter);
 
     a_stash_counter_cleared :
     assert property (@(posedge clk) disable iff (!rst_n || !l2_rst_n || !clocked_twice)
         stash_clear_prev |-> now_value == '0)
-    else $error("lt_l2_chk: stash counter %0d not cleared", counter);
+    else $error("lt_l2_chk: stash or prefetch counter %0d not cleared", counter);
   end
 
   // Two banks report outcomes of one partition in one cycle

@@ -39,7 +39,12 @@ module lt_csr (
     csr_counter_freeze,
     cnt_value,
     cnt_stash_value,
+    cnt_pref_value,
     csr_stash_enable,
+    csr_pref_enable,
+    csr_pref_max,
+    part_pref_step,
+    pf_distance,
     csr_scrub_en,
     csr_scrub_interval,
     csr_ce_threshold,
@@ -90,6 +95,7 @@ module lt_csr (
   localparam EFF_MASK_W = NUM_BANKS * NUM_CORES * NUM_WAYS;
   localparam CNT_VALUE_W = NUM_CORES * PART_CNT_KINDS * PART_CNT_W;
   localparam STASH_VALUE_W = NUM_CORES * STASH_CNT_KINDS * PART_CNT_W;
+  localparam PREF_VALUE_W = NUM_CORES * PREF_CNT_KINDS * PART_CNT_W;
   localparam CE_VALUE_W = NUM_BANKS * NUM_WAYS * CE_COUNT_W;
   localparam CE_GROUP_W = 2;
   localparam INDEX_REG_W = 3;
@@ -137,7 +143,12 @@ module lt_csr (
   output wire csr_counter_freeze;
   input wire [CNT_VALUE_W-1:0] cnt_value;
   input wire [STASH_VALUE_W-1:0] cnt_stash_value;
+  input wire [PREF_VALUE_W-1:0] cnt_pref_value;
   output wire [NUM_CORES-1:0] csr_stash_enable;
+  output wire [NUM_CORES-1:0] csr_pref_enable;
+  output wire [NUM_CORES*PREF_DIST_W-1:0] csr_pref_max;
+  input wire [NUM_CORES*PREF_STEP_W-1:0] part_pref_step;
+  input wire [NUM_CORES*PREF_DIST_W-1:0] pf_distance;
   output wire csr_scrub_en;
   output wire [SCRUB_INTERVAL_W-1:0] csr_scrub_interval;
   output wire [CE_THRESHOLD_W-1:0] csr_ce_threshold;
@@ -200,6 +211,8 @@ module lt_csr (
   reg [MAINT_BANK_W-1:0] csr_maint_bank_q;
   reg csr_counter_freeze_q;
   reg [NUM_CORES-1:0] csr_stash_enable_q;
+  reg [NUM_CORES-1:0] csr_pref_enable_q;
+  reg [NUM_CORES*PREF_DIST_W-1:0] csr_pref_max_q;
 
   // APB phases
   wire csr_access = apb_psel && apb_penable;
@@ -257,6 +270,9 @@ module lt_csr (
   wire csr_sel_counter = (csr_addr[APB_ADDR_W-1:7] == REG_PART_COUNTER_BASE[APB_ADDR_W-1:7]);
   wire csr_sel_ce_count = (csr_addr[APB_ADDR_W-1:6] == REG_CE_COUNT_BASE[APB_ADDR_W-1:6]);
   wire csr_sel_stash_counter = (csr_addr[APB_ADDR_W-1:7] == REG_STASH_COUNTER_BASE[APB_ADDR_W-1:7]);
+  wire csr_sel_pref_ctrl = (csr_addr[APB_ADDR_W-1:5] == REG_PREF_CTRL_BASE[APB_ADDR_W-1:5]);
+  wire csr_sel_pref_distance = (csr_addr[APB_ADDR_W-1:5] == REG_PREF_DISTANCE_BASE[APB_ADDR_W-1:5]);
+  wire csr_sel_pref_counter = (csr_addr[APB_ADDR_W-1:8] == REG_PREF_COUNTER_BASE[APB_ADDR_W-1:8]);
 
   wire csr_mapped = csr_sel_id || csr_sel_version || csr_sel_config || csr_sel_ctrl || csr_sel_status
       || csr_sel_irq_status || csr_sel_irq_enable || csr_sel_prot_status || csr_sel_prot_info
@@ -265,7 +281,8 @@ module lt_csr (
       || csr_sel_errlog_pop || csr_sel_maint_cmd || csr_sel_maint_lo || csr_sel_maint_hi
       || csr_sel_maint_setway || csr_sel_maint_status || csr_sel_counter_ctrl || csr_sel_core_part
       || csr_sel_override || csr_sel_floor || csr_sel_eff_mask || csr_sel_way_enable
-      || csr_sel_counter || csr_sel_ce_count || csr_sel_stash_ctrl || csr_sel_stash_counter;
+      || csr_sel_counter || csr_sel_ce_count || csr_sel_stash_ctrl || csr_sel_stash_counter
+      || csr_sel_pref_ctrl || csr_sel_pref_distance || csr_sel_pref_counter;
 
   // Bank indices that the configuration has
   wire csr_way_bank_ok = ({1'b0, csr_enable_bank} < NUM_BANKS[BANK_REG_W:0]);
@@ -278,6 +295,9 @@ module lt_csr (
   localparam TABLE_WORDS = 32;
   localparam BANK_WORDS = 1 << BANK_REG_W;
   localparam CE_WORDS = BANK_WORDS * (1 << CE_GROUP_W);
+  localparam PREF_KIND_WORDS = PREF_COUNTER_STRIDE / 4;
+  localparam PREF_WORDS = INDEX_WORDS * PREF_KIND_WORDS;
+  localparam PREF_INDEX_W = INDEX_REG_W + 3;
 
   // Return a word under its select
   function automatic [APB_DATA_W-1:0] csr_pick;
@@ -385,6 +405,9 @@ module lt_csr (
   reg [TABLE_WORDS*APB_DATA_W-1:0] csr_stash_counter_words;
   reg [BANK_WORDS*APB_DATA_W-1:0] csr_way_enable_words;
   reg [CE_WORDS*APB_DATA_W-1:0] csr_ce_words;
+  reg [INDEX_WORDS*APB_DATA_W-1:0] csr_pref_ctrl_words;
+  reg [INDEX_WORDS*APB_DATA_W-1:0] csr_pref_distance_words;
+  reg [PREF_WORDS*APB_DATA_W-1:0] csr_pref_counter_words;
   integer part;
   integer bank;
   integer kind;
@@ -398,6 +421,9 @@ module lt_csr (
     csr_stash_counter_words = {TABLE_WORDS * APB_DATA_W{1'b0}};
     csr_way_enable_words = {BANK_WORDS * APB_DATA_W{1'b0}};
     csr_ce_words = {CE_WORDS * APB_DATA_W{1'b0}};
+    csr_pref_ctrl_words = {INDEX_WORDS * APB_DATA_W{1'b0}};
+    csr_pref_distance_words = {INDEX_WORDS * APB_DATA_W{1'b0}};
+    csr_pref_counter_words = {PREF_WORDS * APB_DATA_W{1'b0}};
     for (part = 0; part < NUM_CORES; part = part + 1) begin
       csr_core_part_words[part*APB_DATA_W+CORE_PART_LSB+:PART_W] = csr_core_part_q[part*PART_W+:PART_W];
       csr_override_words[part*APB_DATA_W+OVERRIDE_MASK_LSB+:NUM_WAYS] =
@@ -415,6 +441,17 @@ module lt_csr (
       for (kind = 0; kind < STASH_CNT_KINDS; kind = kind + 1) begin
         csr_stash_counter_words[(part*4+kind)*APB_DATA_W+:APB_DATA_W] =
             cnt_stash_value[(part*STASH_CNT_KINDS+kind)*PART_CNT_W+:PART_CNT_W];
+      end
+      csr_pref_ctrl_words[part*APB_DATA_W+PREF_EN_BIT] = csr_pref_enable_q[part];
+      csr_pref_ctrl_words[part*APB_DATA_W+PREF_MAX_LSB+:PREF_MAX_W] =
+          csr_pref_max_q[part*PREF_DIST_W+:PREF_DIST_W];
+      csr_pref_distance_words[part*APB_DATA_W+PREF_DISTANCE_LSB+:PREF_DISTANCE_W] =
+          pf_distance[part*PREF_DIST_W+:PREF_DIST_W];
+      csr_pref_distance_words[part*APB_DATA_W+PREF_STEP_LSB+:PREF_STEP_W] =
+          part_pref_step[part*PREF_STEP_W+:PREF_STEP_W];
+      for (kind = 0; kind < PREF_CNT_KINDS; kind = kind + 1) begin
+        csr_pref_counter_words[(part*PREF_KIND_WORDS+kind)*APB_DATA_W+:APB_DATA_W] =
+            cnt_pref_value[(part*PREF_CNT_KINDS+kind)*PART_CNT_W+:PART_CNT_W];
       end
     end
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
@@ -441,6 +478,12 @@ module lt_csr (
   wire [APB_DATA_W-1:0] csr_way_enable_word =
       csr_way_enable_words[csr_enable_bank*APB_DATA_W+:APB_DATA_W];
   wire [APB_DATA_W-1:0] csr_ce_word = csr_ce_words[csr_ce_index*APB_DATA_W+:APB_DATA_W];
+  wire [PREF_INDEX_W-1:0] csr_pref_index = csr_addr[PREF_INDEX_W+1:2];
+  wire [APB_DATA_W-1:0] csr_pref_ctrl_word = csr_pref_ctrl_words[csr_index*APB_DATA_W+:APB_DATA_W];
+  wire [APB_DATA_W-1:0] csr_pref_distance_word =
+      csr_pref_distance_words[csr_index*APB_DATA_W+:APB_DATA_W];
+  wire [APB_DATA_W-1:0] csr_pref_counter_word =
+      csr_pref_counter_words[csr_pref_index*APB_DATA_W+:APB_DATA_W];
 
   // OR the selected words
   reg [APB_DATA_W-1:0] csr_rdata_next;
@@ -479,6 +522,9 @@ module lt_csr (
     csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_stash_counter, csr_stash_counter_word);
     csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_way_enable, csr_way_enable_word);
     csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_ce_count, csr_ce_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_pref_ctrl, csr_pref_ctrl_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_pref_distance, csr_pref_distance_word);
+    csr_rdata_next = csr_rdata_next | csr_pick(csr_sel_pref_counter, csr_pref_counter_word);
   end
 
   // Capture the read while the slave is selected
@@ -524,6 +570,8 @@ module lt_csr (
       csr_maint_bank_q <= {MAINT_BANK_W{1'b0}};
       csr_counter_freeze_q <= 1'b0;
       csr_stash_enable_q <= {NUM_CORES{1'b0}};
+      csr_pref_enable_q <= {NUM_CORES{1'b0}};
+      csr_pref_max_q <= {NUM_CORES * PREF_DIST_W{1'b0}};
     end else begin
       if (csr_write) begin
         if (csr_sel_ctrl) begin
@@ -559,6 +607,10 @@ module lt_csr (
               csr_override_en_q[core] <= csr_wdata[OVERRIDE_EN_BIT];
             end
             if (csr_sel_floor) csr_floor_q[core*FLOOR_W+:FLOOR_W] <= csr_wdata[FLOOR_LSB+:FLOOR_W];
+            if (csr_sel_pref_ctrl) begin
+              csr_pref_enable_q[core] <= csr_wdata[PREF_EN_BIT];
+              csr_pref_max_q[core*PREF_DIST_W+:PREF_DIST_W] <= csr_wdata[PREF_MAX_LSB+:PREF_MAX_W];
+            end
           end
         end
       end
@@ -582,6 +634,8 @@ module lt_csr (
   assign csr_epoch_len = csr_epoch_q;
   assign csr_counter_freeze = csr_counter_freeze_q;
   assign csr_stash_enable = csr_stash_enable_q;
+  assign csr_pref_enable = csr_pref_enable_q;
+  assign csr_pref_max = csr_pref_max_q;
   assign csr_scrub_en = csr_scrub_en_q;
   assign csr_scrub_interval = csr_scrub_interval_q;
   assign csr_ce_threshold = csr_ce_threshold_q;
