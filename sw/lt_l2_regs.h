@@ -23,6 +23,8 @@
 #define LT_REG_PART_STATUS            0x0A4u
 #define LT_REG_UMON_DROPS             0x0A8u
 #define LT_REG_STASH_CTRL             0x0ACu
+#define LT_REG_PREF_CTRL_BASE         0x0C0u
+#define LT_REG_PREF_DISTANCE_BASE     0x0E0u
 #define LT_REG_EFF_MASK_BASE          0x100u
 
 /* Reliability */
@@ -46,6 +48,7 @@
 #define LT_REG_COUNTER_CTRL           0x280u
 #define LT_REG_CE_COUNT_BASE          0x300u
 #define LT_REG_STASH_COUNTER_BASE     0x400u
+#define LT_REG_PREF_COUNTER_BASE      0x500u
 
 /* Indexed registers */
 #define LT_REG_CORE_PART(core)        (LT_REG_CORE_PART_BASE + 4u * (core))
@@ -56,6 +59,9 @@
 #define LT_REG_PART_COUNTER(part, kind) (LT_REG_PART_COUNTER_BASE + 16u * (part) + (kind))
 #define LT_REG_CE_COUNT(bank, way)    (LT_REG_CE_COUNT_BASE + 16u * (bank) + 4u * ((way) / 4u))
 #define LT_REG_STASH_COUNTER(part, kind) (LT_REG_STASH_COUNTER_BASE + 16u * (part) + (kind))
+#define LT_REG_PREF_CTRL(part)        (LT_REG_PREF_CTRL_BASE + 4u * (part))
+#define LT_REG_PREF_DISTANCE(part)    (LT_REG_PREF_DISTANCE_BASE + 4u * (part))
+#define LT_REG_PREF_COUNTER(part, kind) (LT_REG_PREF_COUNTER_BASE + 32u * (part) + (kind))
 
 /* Counter kinds */
 #define LT_CNT_HITS                   0x0u
@@ -68,9 +74,16 @@
 #define LT_CNT_STASH_PRESENT          0x4u
 #define LT_CNT_STASH_DROPPED          0x8u
 
+/* Prefetch counter kinds */
+#define LT_CNT_PREF_FILLED            0x00u
+#define LT_CNT_PREF_PRESENT           0x04u
+#define LT_CNT_PREF_DROPPED           0x08u
+#define LT_CNT_PREF_FIRST_HIT         0x0Cu
+#define LT_CNT_PREF_REPORTS_DROPPED   0x10u
+
 /* Register values */
 #define LT_ID_VALUE                   0x4C544C32u
-#define LT_VERSION_VALUE              0x00010001u
+#define LT_VERSION_VALUE              0x00010002u
 
 /* CONFIG */
 #define LT_CONFIG_CORES_SHIFT         0
@@ -269,6 +282,23 @@
 #define LT_STASH_ENABLE_SHIFT         0
 #define LT_STASH_ENABLE_MASK          (0xFFu << LT_STASH_ENABLE_SHIFT)
 #define LT_STASH_ENABLE(part)         (1u << (LT_STASH_ENABLE_SHIFT + (part)))
+
+/* PREF_CTRL */
+#define LT_PREF_EN_SHIFT              0
+#define LT_PREF_EN_MASK               (1u << LT_PREF_EN_SHIFT)
+#define LT_PREF_MAX_SHIFT             8
+#define LT_PREF_MAX_MASK              (0x1Fu << LT_PREF_MAX_SHIFT)
+#define LT_PREF_DIST_MAX              31u
+
+/* PREF_DISTANCE */
+#define LT_PREF_DISTANCE_SHIFT        0
+#define LT_PREF_DISTANCE_MASK         (0x1Fu << LT_PREF_DISTANCE_SHIFT)
+#define LT_PREF_STEP_SHIFT            8
+#define LT_PREF_STEP_MASK             (0x3u << LT_PREF_STEP_SHIFT)
+#define LT_PREF_STEP_FULL             0u
+#define LT_PREF_STEP_HALF             1u
+#define LT_PREF_STEP_QUARTER          2u
+#define LT_PREF_STEP_ZERO             3u
 
 /* COUNTER_CTRL */
 #define LT_COUNTER_CLEAR_SHIFT        0
