@@ -1389,8 +1389,9 @@ partition from:
   smallest number of enabled ways of a bank.
 * H_tail, the sum over the cores whose ``CORE_PART`` is p of their
   shadow-tag hit counts at stack position A - 1, and H_all, the same sum over
-  positions 0 to A - 1, both as they stand at the epoch's end, before the
-  allocation halves them.
+  positions 0 to A - 1, both before the allocation halves them. The counts
+  are read in the ``NUM_WAYS`` cycles after the epoch's end, position k in
+  the (k + 1)-th, so a hit counted in those cycles can be included.
 
 A partition with no core has H_all = 0 and gets the full step. After reset,
 and in every cycle in which ``CTRL.UMON_EN`` is clear, every step is full. A

@@ -1073,7 +1073,12 @@ one candidate and loading the push flops. A report that trains an entry in
 the cycle in which that entry's candidate is chosen is applied after the
 request, so furthest is never moved back. lt_part computes the steps in its
 epoch sequence, from the counters summed per partition before the halving,
-with shifts and adds only.
+with shifts and adds only. The sum of the allocation serves the throttle too,
+and it runs at every end of the epoch timer while ``CTRL.UMON_EN`` is set,
+while the allocation and the halving still need ``CTRL.PART_EN`` as well. A
+is taken from ``part_eff_mask`` in the cycle of the timer's end, and A x H_tail
+is formed one multiplier bit per cycle, so the step is written about 30 cycles
+after the epoch's end.
 
 Bank fill path
 --------------
