@@ -161,7 +161,12 @@ module lt_l2_chk #(
     assert property (@(posedge clk) disable iff (!rst_n || !l2_rst_n || !clocked_twice)
         !stash_clear_prev |-> now_value >= prev_value)
     else
-      $error("lt_l2_chk: stash or prefetch counter %0d fell from %0d to %0d", counter, prev_value, now_value);
+      $error(
+          "lt_l2_chk: stash or prefetch counter %0d fell from %0d to %0d",
+          counter,
+          prev_value,
+          now_value
+      );
 
     a_stash_counter_frozen :
     assert property (@(posedge clk) disable iff (!rst_n || !l2_rst_n || !clocked_twice)
