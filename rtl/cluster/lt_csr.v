@@ -295,9 +295,10 @@ module lt_csr (
   localparam TABLE_WORDS = 32;
   localparam BANK_WORDS = 1 << BANK_REG_W;
   localparam CE_WORDS = BANK_WORDS * (1 << CE_GROUP_W);
-  localparam PREF_KIND_WORDS = PREF_COUNTER_STRIDE / 4;
+  localparam PREF_KIND_W = 3;
+  localparam PREF_KIND_WORDS = 1 << PREF_KIND_W;
   localparam PREF_WORDS = INDEX_WORDS * PREF_KIND_WORDS;
-  localparam PREF_INDEX_W = INDEX_REG_W + 3;
+  localparam PREF_INDEX_W = INDEX_REG_W + PREF_KIND_W;
 
   // Return a word under its select
   function automatic [APB_DATA_W-1:0] csr_pick;
