@@ -287,6 +287,8 @@ module lt_tagpipe (
   localparam [SET_W-1:0] LAST_SET = {SET_W{1'b1}};
   localparam FILL_ENTRIES = FILL_SOURCES * NUM_CORES;
   localparam FILL_ENTRY_W = lt_index_bits(FILL_ENTRIES);
+  localparam PREF_ENTRY_BASE = FILL_SRC_PREF * NUM_CORES;
+  localparam [FILL_ENTRY_W-1:0] PREF_ENTRY_FIRST = PREF_ENTRY_BASE[FILL_ENTRY_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -912,7 +914,7 @@ module lt_tagpipe (
     addr_t1 <= sel_addr_t0;
     core_t1 <= sel_core_t0;
     part_t1 <= sel_fill_part_t0;
-    pref_t1 <= (sel_fill_entry_t0 >= FILL_SRC_PREF * NUM_CORES);
+    pref_t1 <= (sel_fill_entry_t0 >= PREF_ENTRY_FIRST);
     rsp_t1 <= sel_rsp_t0;
     replay_t1 <= tp_wake_take;
     snp_entry_t1 <= bk_snp_entry;
