@@ -210,9 +210,8 @@ Later work review
 -----------------
 
 The internal fill path, stashing and the stride prefetcher were reviewed in
-the same way before their RTL was written. Only stashing and the fill path
-are built. Rows L2 to L5 belong to the stride prefetcher, and their fixes are
-in the architecture, waiting for it.
+the same way before their RTL was written. Rows L2 to L5 belong to the
+stride prefetcher.
 
 .. list-table::
    :header-rows: 1
@@ -246,9 +245,9 @@ in the architecture, waiting for it.
        fill queue, served round-robin by partition, and a partition that
        holds its share of fill MSHRs takes none while another partition's
        fill waits.
-     - not built: the case needs the stride prefetcher. The per-partition
-       stash entries and the share rule are part of the fill path
-       (``fill_share``)
+     - ``fill_pref_stash_share`` (stashes into partition 0 of one bank
+       alone, beside a stream without prefetching and beside it with its
+       prefetcher at distance 31), ``fill_share``
    * - L3
      - A partition of 12 ways whose hits spread evenly has H_tail = H_all /
        12, and the unscaled throttle gave half the maximum degree instead of
@@ -257,7 +256,9 @@ in the architecture, waiting for it.
      - medium (performance)
      - The throttle test is scaled by the way count A of the partition's
        effective mask, override included, smallest over the banks.
-     - not built (stride prefetcher)
+     - the throttle unit bench (even, streaming and override cases against
+       the formula), ``part_pref_throttle``, ``part_pref_throttle_override``,
+       ``part_pref_throttle_off``
    * - L4
      - A core with 16 loads in flight and lines requested 7 ahead still
        waits about 0.7 of its latency without prefetching, so a degree of 7
@@ -265,7 +266,7 @@ in the architecture, waiting for it.
      - medium (performance)
      - A distance of up to 31 strides ahead, set per partition, replaces
        the degree, and the acceptance test states its load pattern.
-     - not built (stride prefetcher)
+     - ``perf_pref_stream_up``, ``perf_pref_stream_down``
    * - L5
      - In the isolation run cores 0 to 2 hit at about 1.7 lookups per
        cycle, so a prefetcher trained by every demand access at one per
@@ -276,8 +277,10 @@ in the architecture, waiting for it.
      - Banks report only misses and first hits of prefetched lines, of
        partitions with the prefetcher on, through a two-entry queue. A
        report inside a stream's requested window confirms it without
-       changing the stride.
-     - not built (stride prefetcher)
+       changing the stride, and a report up to eight lines behind the last
+       one leaves the stream alone.
+     - ``part_isolation_pref`` (reports the share of reports dropped), the
+       unit bench of lt_prefetch (reports of two banks out of order)
    * - Minor
      - A stash that names a partition the configuration lacks has no free
        code in the protocol-error cause field.
