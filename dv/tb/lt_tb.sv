@@ -449,6 +449,7 @@ module lt_tb;
 `include "lt_tb_tasks.svh"
 `include "lt_tb_err.svh"
 `include "lt_tb_stash.svh"
+`include "lt_tb_pref.svh"
 
 `include "lt_tests.svh"
 `include "lt_tests_err.svh"
@@ -460,6 +461,7 @@ module lt_tb;
 `include "lt_tests_fair.svh"
 `include "lt_tests_stash.svh"
 `include "lt_tests_fill.svh"
+`include "lt_tests_pref.svh"
 
   // Run the test named by +TEST from the group that holds it
   task automatic run_test(string name);
@@ -474,6 +476,7 @@ module lt_tb;
     if (!found) run_test_fair(name, found);
     if (!found) run_test_stash(name, found);
     if (!found) run_test_fill(name, found);
+    if (!found) run_test_pref(name, found);
     if (!found) fail($sformatf("unknown test %s", name));
   endtask
 

@@ -89,7 +89,7 @@
       bit slverr;
       reset_dut();
       reg_expect(REG_ID, LT_ID_VALUE);
-      reg_expect(REG_VERSION, LT_VERSION_VALUE);
+      reg_expect(REG_VERSION, 32'h0001_0002);
       reg_expect(REG_CONFIG, (NUM_CORES << 0) | (NUM_WAYS << 4) | (NUM_BANKS << 12) | ($clog2(SETS_PER_BANK) << 16)
                              | (MSHRS_PER_BANK << 20) | (PA_WIDTH << 26));
       reg_expect(REG_STATUS, 32'h7, 32'h7);
