@@ -569,6 +569,135 @@ meets a fill MSHR whose read has left the MSHR but not yet transferred counts
 as ``store_x_unsent`` whether it merged or waited, so the bin does not tell
 the two apart.
 
+Stride prefetcher
+-----------------
+
+The prefetcher tests run one read at a time from the L1 models and wait for
+the prefetches that each read starts before the next, so that the
+specification's training and issue rules give the exact lines that must be
+requested and every counter that must move. A stream is trained by three
+reads of one page, and with a distance of D each later read lets it request
+up to D strides ahead of itself, never past the page's edge. The monitor of
+``dv/tb/lt_tb_pref.svh`` counts the fabric reads that no core was waiting
+for, which without stashes are the prefetches filled. The scoreboard checks
+every read against the reference model, so the prefetcher must be invisible
+in the data. Where the resources of a configuration can drop a prefetch,
+the tests check that every prefetch ended in exactly one of
+``PREF_FILLED``, ``PREF_PRESENT`` and ``PREF_DROPPED``, that every hit was
+the first hit of a prefetched line, and that the hits and misses add up to
+the reads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``pref_strides``
+     - streams at stride +1, -1, +8 and -8 at distance 2, each in a page of
+       its own. Each line of the window must be read once from the fabric,
+       ahead of the core's read of it, and no other line. The first three
+       reads of a stream miss and every later read is a first hit, with
+       ``PREF_FILLED``, ``PREF_FIRST_HIT``, ``HITS`` and ``MISSES`` exact
+   * - ``pref_page_cross``
+     - streams of stride +1 and -1 through the edge of their page. Nothing
+       of the next page may be read before a core asks for it, and the next
+       page must train afresh from three misses
+   * - ``pref_two_streams``
+     - two cores of one partition interleaving streams of stride 4 into one
+       of stride 2 in one page, which must prefetch at stride 2, streams at
+       offsets 0 and 40 of one page, which must request nothing, and streams
+       in two pages, which must both prefetch
+   * - ``pref_lru_replace``
+     - four trained streams and a fifth page, which must replace the least
+       recently used stream while the other three keep requesting. The
+       replaced stream's first hits must count and train it again
+   * - ``pref_disabled``
+     - a stream and a burst of misses with ``PREF_CTRL`` clear, which must
+       leave every prefetch counter at zero with no fabric read beyond the
+       cores', one partition enabled alone, and ``EN`` cleared and set again,
+       after which the stream must start empty
+   * - ``pref_report_drop``
+     - bursts of misses of one partition from every core in every bank,
+       which must fill the report queues and count
+       ``PREF_REPORTS_DROPPED``, at distance 0 and 31
+   * - ``pref_present_cases``
+     - prefetches at distance 1 that find their line in the tag array, in a
+       core's MSHR whose fill the home node holds, in a WBB entry whose COMP
+       is held, parked for want of an MSHR and under a snoop whose probe ack
+       is held. Each must count in ``PREF_PRESENT`` with no fabric read
+   * - ``pref_store_merge``
+     - a WRITE_PARTIAL that meets a prefetch MSHR while its READ_SHARED waits
+       inside the block behind reads held on FREQ, where the specification
+       allows a merge (READ_UNIQUE, no first hit) or a wait (a first hit
+       after the fill), and one that meets it after the READ_SHARED, which
+       must wait and then count the first hit
+   * - ``pref_store_first``
+     - a RD_UNIQUE and a WRITE_PARTIAL of another partition as the first
+       accesses to prefetched lines, granted E (first hits, and a report only
+       from the prefetcher's own partition) and granted S (misses with a
+       READ_UNIQUE and the bit clear after the install)
+   * - ``pref_errors``
+     - single-bit errors in the prefetched bit, the tag and a data word of a
+       prefetched line, which must keep the bit and count the first hit, a
+       tag double-bit error, which must restore the entry with the bit clear
+       and count no first hit, a data double-bit error, which must count the
+       first hit and refetch, and poisoned fill data, installed with the bit
+       set. Each error must be logged
+   * - ``pref_flush_disable``
+     - a partition flush and a way disable with prefetch fills held at the
+       home node. The flush must wait for them and remove every line of the
+       partition, the sweep must leave no line in the disabled way, and the
+       streams must survive both
+   * - ``pref_reset``
+     - reset with a trained stream and two prefetch fills in flight, then a
+       ``PREF_CTRL`` write and a read that transfer in the first cycle after
+       the init sweep. The counters must be zero, the old stream gone, and
+       the new page must prefetch from its third read, or from its fourth
+       when the first read's report followed the old ``PREF_CTRL`` value
+   * - ``pref_max_change``
+     - ``PREF_CTRL.MAX`` lowered from 31 to 8, 0 and 4 under a stream.
+       ``PREF_DISTANCE`` must follow within four cycles, and lines already
+       requested are not requested again
+   * - ``pref_regs``
+     - ``VERSION``, the fields and reset values of ``PREF_CTRL``,
+       ``PREF_DISTANCE`` and the five counters at their offsets for every
+       partition, the ignored writes to read-only registers, and the counters
+       under ``COUNTER_CTRL.FREEZE`` and ``CLEAR``
+
+``cg_pref_report`` is sampled every cycle in every bank. A report at the head
+of a bank's queue is taken, or waits while the prefetcher takes another
+bank's, and a report that finds the queue full is dropped.
+``cg_pref_outcome`` is sampled at every outcome a bank reports for a
+prefetch fill, one cycle after its T4, with the place where a present
+prefetch found its line taken from the T4 flags of the cycle before, and at
+every first hit. ``cg_pref_reset`` is sampled as reset is asserted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Bins
+     - Tests
+   * - ``cg_pref_report``: ``taken``
+     - every prefetcher test
+   * - ``cg_pref_report``: ``waiting``, ``dropped``
+     - ``pref_report_drop``
+   * - ``cg_pref_outcome``: ``filled``, ``first_hit``
+     - ``pref_strides`` and every stream test
+   * - ``cg_pref_outcome``: ``present_tag``, ``present_mshr``,
+       ``present_wbb``, ``present_parked``, ``present_snoop``
+     - ``pref_present_cases``
+   * - ``cg_pref_outcome``: ``dropped``
+     - ``pref_report_drop`` at distance 31
+   * - ``cg_pref_reset``: ``cp_fills``
+     - ``pref_reset``
+
+``cg_pref_outcome::cp_outcome::dropped_queue`` is not listed, because the
+prefetcher never pushes into an occupied entry, so a prefetch leaves the
+queue only by its selection or by the 256-cycle age drop, which no directed
+test forces.
+
 Errors and poison
 -----------------
 

@@ -977,3 +977,156 @@ bind lt_tb lt_tb_cov u_cov (
     .clk(clk),
     .rst_n(rst_n)
 );
+
+// Cover points of the stride prefetcher in one bank
+// The bank reports a fill's outcome in the cycle after its T4, so the place where a present prefetch found its
+// line is taken from the T4 flags of the cycle before.
+module lt_tb_cov_pref_bank
+  import lt_tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic rpt_valid,
+    input logic rpt_pop,
+    input logic rdrop_valid,
+    input logic evt_valid,
+    input logic evt_src,
+    input logic [1:0] evt_outcome,
+    input logic hit_valid,
+    input logic [NUM_CORES-1:0] queue_drop,
+    input logic fill_t4,
+    input logic in_tag,
+    input logic in_mshr,
+    input logic in_wbb,
+    input logic in_parked,
+    input logic in_snoop
+);
+  `include "lt_bank.vh"
+
+  localparam logic [1:0] REPORT_TAKEN = 2'd0;
+  localparam logic [1:0] REPORT_WAITING = 2'd1;
+  localparam logic [1:0] REPORT_DROPPED = 2'd2;
+
+  localparam logic [3:0] PREF_FILLED_AT = 4'd0;
+  localparam logic [3:0] PREF_IN_TAG = 4'd1;
+  localparam logic [3:0] PREF_IN_MSHR = 4'd2;
+  localparam logic [3:0] PREF_IN_WBB = 4'd3;
+  localparam logic [3:0] PREF_IN_PARKED = 4'd4;
+  localparam logic [3:0] PREF_IN_SNOOP = 4'd5;
+  localparam logic [3:0] PREF_DROPPED_AT = 4'd6;
+  localparam logic [3:0] PREF_DROPPED_QUEUE = 4'd7;
+  localparam logic [3:0] PREF_FIRST_HIT_AT = 4'd8;
+
+  covergroup cg_pref_report with function sample (logic [1:0] sample_report);
+    cp_report: coverpoint sample_report {
+      bins taken = {REPORT_TAKEN};
+      bins waiting = {REPORT_WAITING};
+      bins dropped = {REPORT_DROPPED};
+    }
+  endgroup
+
+  covergroup cg_pref_outcome with function sample (logic [3:0] sample_outcome);
+    cp_outcome: coverpoint sample_outcome {
+      bins filled = {PREF_FILLED_AT};
+      bins present_tag = {PREF_IN_TAG};
+      bins present_mshr = {PREF_IN_MSHR};
+      bins present_wbb = {PREF_IN_WBB};
+      bins present_parked = {PREF_IN_PARKED};
+      bins present_snoop = {PREF_IN_SNOOP};
+      bins dropped = {PREF_DROPPED_AT};
+      bins dropped_queue = {PREF_DROPPED_QUEUE};
+      bins first_hit = {PREF_FIRST_HIT_AT};
+    }
+  endgroup
+
+  cg_pref_report pref_report = new();
+  cg_pref_outcome pref_outcome = new();
+
+  logic was_fill;
+  logic [4:0] where;
+
+  always @(posedge clk) begin
+    was_fill <= fill_t4;
+    where <= {in_snoop, in_parked, in_wbb, in_mshr, in_tag};
+  end
+
+  // Sample the reports, the outcomes of prefetch fills and the first hits
+  always @(posedge clk) begin
+    if (rst_n && rpt_valid && rpt_pop) pref_report.sample(REPORT_TAKEN);
+    if (rst_n && rpt_valid && !rpt_pop) pref_report.sample(REPORT_WAITING);
+    if (rst_n && rdrop_valid) pref_report.sample(REPORT_DROPPED);
+    if (rst_n && evt_valid && evt_src == 1'(FILL_SRC_PREF)) begin
+      if (evt_outcome == FILL_FILLED) pref_outcome.sample(PREF_FILLED_AT);
+      if (evt_outcome == FILL_DROPPED) pref_outcome.sample(PREF_DROPPED_AT);
+      if (evt_outcome == FILL_PRESENT && was_fill) begin
+        if (where[0]) pref_outcome.sample(PREF_IN_TAG);
+        if (where[1]) pref_outcome.sample(PREF_IN_MSHR);
+        if (where[2]) pref_outcome.sample(PREF_IN_WBB);
+        if (where[3]) pref_outcome.sample(PREF_IN_PARKED);
+        if (where[4]) pref_outcome.sample(PREF_IN_SNOOP);
+      end
+    end
+    if (rst_n && queue_drop != '0) pref_outcome.sample(PREF_DROPPED_QUEUE);
+    if (rst_n && hit_valid) pref_outcome.sample(PREF_FIRST_HIT_AT);
+  end
+
+endmodule
+
+// Cover points of the stride prefetcher across the block
+module lt_tb_cov_pref
+  import lt_tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+  `include "lt_bank.vh"
+
+  // Count nothing before the first reset has ended, as the other cover points do
+  logic asserted = 1'b0;
+  logic released = 1'b0;
+  always @(negedge rst_n) asserted <= 1'b1;
+  always @(posedge rst_n) released <= asserted;
+
+  logic port_live;
+  assign port_live = released && rst_n;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    lt_tb_cov_pref_bank u_pref_bank_cov (
+        .clk(clk),
+        .rst_n(port_live),
+        .rpt_valid(dut.g_bank[b].u_bank.bk_pref_rpt_valid),
+        .rpt_pop(dut.g_bank[b].u_bank.bk_pref_rpt_pop),
+        .rdrop_valid(dut.g_bank[b].u_bank.bk_pref_rdrop_valid),
+        .evt_valid(dut.g_bank[b].u_bank.bk_ifill_evt_valid),
+        .evt_src(dut.g_bank[b].u_bank.bk_ifill_evt_src),
+        .evt_outcome(dut.g_bank[b].u_bank.bk_ifill_evt_outcome),
+        .hit_valid(dut.g_bank[b].u_bank.bk_pref_hit_valid),
+        .queue_drop(dut.g_bank[b].u_bank.bk_pfill_qdrop),
+        .fill_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.valid_t4 &&
+                 dut.g_bank[b].u_bank.u_tagpipe.u_decide.kind_t4 == OPK_FILL),
+        .in_tag(dut.g_bank[b].u_bank.u_tagpipe.u_decide.fill_in_tag),
+        .in_mshr(dut.g_bank[b].u_bank.u_tagpipe.u_decide.fill_in_mshr),
+        .in_wbb(dut.g_bank[b].u_bank.u_tagpipe.u_decide.fill_in_wbb),
+        .in_parked(dut.g_bank[b].u_bank.u_tagpipe.u_decide.fill_in_parked),
+        .in_snoop(dut.g_bank[b].u_bank.u_tagpipe.u_decide.fill_in_snoop)
+    );
+  end
+
+  // Reset with prefetch fills on the fabric
+  covergroup cg_pref_reset with function sample (logic sample_fills);
+    cp_fills: coverpoint sample_fills {bins at_reset = {1'b1};}
+  endgroup
+
+  cg_pref_reset pref_reset = new();
+
+  // Sample the state of the prefetch path as reset is asserted
+  always @(negedge rst_n) begin
+    if (released) pref_reset.sample(pref_watch_open > 0);
+  end
+
+endmodule
+
+bind lt_tb lt_tb_cov_pref u_pref_cov (
+    .clk(clk),
+    .rst_n(rst_n)
+);
