@@ -612,6 +612,10 @@ the reads.
      - four trained streams and a fifth page, which must replace the least
        recently used stream while the other three keep requesting. The
        replaced stream's first hits must count and train it again
+   * - ``pref_out_of_order``
+     - a trained stream at distance 4 read two lines at a time, in two banks
+       and in both orders, so that the reports can arrive out of order. The
+       stream must request exactly what reads one at a time would
    * - ``pref_disabled``
      - a stream and a burst of misses with ``PREF_CTRL`` clear, which must
        leave every prefetch counter at zero with no fabric read beyond the

@@ -1121,7 +1121,7 @@ module lt_tb_cov_pref
 
   // Sample the state of the prefetch path as reset is asserted
   always @(negedge rst_n) begin
-    if (released) pref_reset.sample(pref_watch_open > 0);
+    if (released) pref_reset.sample(lt_tb.pref_watch_open > 0);
   end
 
 endmodule

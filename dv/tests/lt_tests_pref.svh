@@ -333,6 +333,36 @@
       check_exact(0, "at the end");
     endtask
 
+    // Reads of two lines at once, in two banks, so that their reports can reach the prefetcher in either order
+    // A report behind the stream's last line lies in the lag window and changes nothing, so either order leaves
+    // the stream as the reads one at a time would.
+    static task test_pref_out_of_order();
+      longint page;
+      longint since;
+      int k;
+      pref_start();
+      pref_set(0, 1, 4);
+      wait_cycles(8);
+      page = 1400;
+      since = cycle;
+      walk(0, page, 0, 1, 3);
+      for (int pair = 0; pair < 10; pair++) begin
+        k = 3 + 2 * pair;
+        if (pair % 2 == 0) begin
+          load(0, pref_line(page, k));
+          load(0, pref_line(page, k + 1));
+        end else begin
+          load(0, pref_line(page, k + 1));
+          load(0, pref_line(page, k));
+        end
+        pref_quiet();
+      end
+      expect_walk(0, 0, 1, 23, 4);
+      check_walk(page, 0, 1, 23, 4, since, "reads two at a time");
+      pref_settle();
+      check_exact(0, "at the end");
+    endtask
+
     // Prefetcher enable
 
     // Send a burst of misses from every core at once
@@ -1122,15 +1152,15 @@
 
       // Writes to PREF_DISTANCE and the counters are ignored without an error
       for (int p = 0; p < MAX_CORES; p++) begin
-        apb_write(12'h0E0 + 4 * p, 32'h0000_0305, slverr);
+        apb_write(reg_offset(12'h0E0 + 4 * p), 32'h0000_0305, slverr);
         if (slverr) fail($sformatf("write to read-only PREF_DISTANCE[%0d] ended with PSLVERR", p));
-        apb_write(12'h500 + 32 * p, 32'h1234_5678, slverr);
+        apb_write(reg_offset(12'h500 + 32 * p), 32'h1234_5678, slverr);
         if (slverr) fail($sformatf("write to read-only PREF_FILLED of partition %0d ended with PSLVERR", p));
       end
       for (int p = 0; p < MAX_CORES; p++) begin
         reg_expect(12'h0E0 + 4 * p, (p < NUM_CORES) ? 32'h0000_001f : 0);
         for (int k = 0; k < 8; k++) reg_expect(12'h500 + 32 * p + 4 * k, 0);
-        apb_read(12'h500 + 32 * p + 20, value, slverr);
+        apb_read(reg_offset(12'h500 + 32 * p + 20), value, slverr);
         if (slverr) fail($sformatf("read of offset %h in the prefetch counters ended with PSLVERR", 12'h500 + 32 * p + 20));
       end
       for (int p = 0; p < MAX_CORES; p++) reg_write(12'h0C0 + 4 * p, 0);
@@ -1163,6 +1193,7 @@
         "pref_page_cross": test_pref_page_cross();
         "pref_two_streams": test_pref_two_streams();
         "pref_lru_replace": test_pref_lru_replace();
+        "pref_out_of_order": test_pref_out_of_order();
         "pref_disabled": test_pref_disabled();
         "pref_report_drop": test_pref_report_drop();
         "pref_present_cases": test_pref_present_cases();
