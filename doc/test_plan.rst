@@ -616,6 +616,11 @@ the reads.
      - a trained stream at distance 4 read two lines at a time, in two banks
        and in both orders, so that the reports can arrive out of order. The
        stream must request exactly what reads one at a time would
+   * - ``pref_not_demand``
+     - a prefetch fill of a line in a sampled set, with the monitors on,
+       which must change neither ``HITS``, ``MISSES``, ``UMON_DROPS`` nor a
+       shadow-tag row, and its first hit, which must count as a hit and
+       reach the monitors
    * - ``pref_disabled``
      - a stream and a burst of misses with ``PREF_CTRL`` clear, which must
        leave every prefetch counter at zero with no fabric read beyond the

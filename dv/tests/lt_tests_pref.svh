@@ -363,6 +363,71 @@
       check_exact(0, "at the end");
     endtask
 
+    // Count the shadow-tag rows that differ from the last snapshot
+    static task shadow_changed(output int changed);
+      logic [1023:0] row;
+      changed = 0;
+      for (int r = 0; r < SHADOW_ROWS; r++) begin
+        peek(ARR_SHADOW, 0, r, row);
+        if (row !== shadow_first[r]) changed++;
+      end
+    endtask
+
+    // A prefetch fill is no demand access: it moves neither HITS, MISSES nor the utility monitors, while the
+    // first hit of the prefetched line is a hit that the monitors see
+    static task test_pref_not_demand();
+      addr_t x;
+      longint page;
+      longint start;
+      longint h;
+      longint m;
+      logic [31:0] drops;
+      int changed;
+      pref_start();
+      reg_write(REG_PART_EPOCH, 32'hffff_ffff);
+      reg_write(REG_CTRL, 1 << CTRL_UMON_EN);
+      pref_set(0, 1, 1);
+      wait_cycles(8);
+
+      // Offset 3 of a page whose number is a multiple of four lies in a sampled set in every configuration
+      page = 1504;
+      x = pref_line(page, 3);
+      if (!set_sampled(set_of(x))) fail($sformatf("line %h lies in set %0d, which the monitors do not sample", x, set_of(x)));
+
+      // Train with the prefetch's fill held, then let the fill complete with the monitors watched
+      fill_hold[x] = 1;
+      start = cycle;
+      walk(0, page, 0, 1, 2);
+      load(0, pref_line(page, 2));
+      wait_event("RSP_DATA", pref_line(page, 2), 0, start);
+      pref_wait_outcomes(0, 1, "prefetch of the sampled line");
+      wait_event("READ_SHARED", x, -1, start);
+      wait_cycles(20);
+      shadow_snapshot();
+      pref_demand(0, h, m);
+      reg_read(REG_UMON_DROPS, drops);
+      fill_hold.delete(x);
+      wait_idle();
+      pref_expect(0, 1, 0, 0, 0, 0, "prefetch filled");
+      pref_expect_bit(x, 1, "prefetched line");
+      pref_expect_demand(0, h, m, "after the prefetch fill");
+      expect_int(h, 0, "HITS of the training reads");
+      expect_int(m, 3, "MISSES of the training reads");
+      shadow_changed(changed);
+      expect_int(changed, 0, "shadow-tag rows changed by the prefetch fill");
+      reg_expect(REG_UMON_DROPS, drops);
+
+      // The first hit is a demand hit, seen by the monitors
+      load(0, x);
+      pref_quiet();
+      pref_expect(0, 2, 0, 0, 1, 0, "first hit of the prefetched line");
+      pref_expect_demand(0, 1, 3, "first hit of the prefetched line");
+      shadow_changed(changed);
+      if (changed == 0) fail("no shadow-tag row changed after the first hit of a line in a sampled set");
+      pref_settle();
+      pref_expect_outcomes(0, 2, "at the end");
+    endtask
+
     // Prefetcher enable
 
     // Send a burst of misses from every core at once
@@ -1194,6 +1259,7 @@
         "pref_two_streams": test_pref_two_streams();
         "pref_lru_replace": test_pref_lru_replace();
         "pref_out_of_order": test_pref_out_of_order();
+        "pref_not_demand": test_pref_not_demand();
         "pref_disabled": test_pref_disabled();
         "pref_report_drop": test_pref_report_drop();
         "pref_present_cases": test_pref_present_cases();
