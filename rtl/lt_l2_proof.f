@@ -14,6 +14,7 @@ rtl/common/lt_ram_1p.v
 rtl/common/lt_ram_1r1w.v
 rtl/bank/lt_tp_rbuf.v
 rtl/bank/lt_tp_fill.v
+rtl/bank/lt_tp_pref.v
 rtl/bank/lt_tp_arb.v
 rtl/bank/lt_tp_decide.v
 rtl/bank/lt_tp_mnt.v
@@ -40,6 +41,8 @@ rtl/cluster/lt_csr_counters.v
 rtl/cluster/lt_umon.v
 rtl/cluster/lt_part_alloc.v
 rtl/cluster/lt_part.v
+rtl/cluster/lt_prefetch_stream.v
+rtl/cluster/lt_prefetch.v
 rtl/cluster/lt_ras_scrub.v
 rtl/cluster/lt_ras.v
 rtl/cluster/lt_ingress.v
