@@ -1243,7 +1243,10 @@ the bit clear.
 
 * The completion pass of a prefetch fill MSHR that gained no merged store
   writes the bit set. Every other install writes it clear, a prefetch fill
-  with a merged store included.
+  with a merged store included. The completion pass of a request that found
+  the line in a state that does not serve it, such as an RD_UNIQUE or a
+  WRITE_PARTIAL that found it in S, is an install too, so the bit is clear
+  after it and the line's later hits count no first hit.
 * A pass that rewrites the entry of a line that stays (an SBE write-back, a
   state change by a snoop, a clean or a directory recovery) keeps the bit.
 * The first demand hit clears it. A demand hit is a pass of an RD_SHARED,
