@@ -1017,19 +1017,28 @@
       pref_wait_outcomes(0, total, "prefetches before the way disable");
       pref_counts(0, c);
       wait_fill_reads(held, c.filled - counts_before.filled, start);
-      $display("[%0d] disable of way 0 in every bank with prefetch fills in flight (%s)", cycle, pref_text(c));
-      for (int b = 0; b < NUM_BANKS; b++)
+      // A WAY_ENABLE write while a sweep runs is ignored, so the banks are disabled one after the other, the bank
+      // of the first held fill first and with every fill still held as its sweep starts
+      $display("[%0d] disable of way 0 in bank %0d with prefetch fills in flight (%s)", cycle, bank_of(held[0]),
+               pref_text(c));
+      for (int i = 0; i < NUM_BANKS; i++) begin
+        int b;
+        b = (bank_of(held[0]) + i) % NUM_BANKS;
         reg_write(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * b, ((1 << NUM_WAYS) - 1) & ~1);
-      wait_cycles(100);
-      foreach (held[i]) fill_hold.delete(held[i]);
-      wait_cycles(80);
-      reg_read(REG_STATUS, status);
-      waited = 0;
-      while (status[STATUS_MAINT_BUSY] && waited < 20000) begin
+        if (i == 0) begin
+          wait_cycles(200);
+          foreach (held[j]) fill_hold.delete(held[j]);
+        end
+        wait_cycles(80);
         reg_read(REG_STATUS, status);
-        waited += 4;
+        waited = 0;
+        while (status[STATUS_MAINT_BUSY] && waited < 20000) begin
+          reg_read(REG_STATUS, status);
+          waited += 4;
+        end
+        if (status[STATUS_MAINT_BUSY]) fail($sformatf("the way disable sweep of bank %0d did not end within 20,000 cycles", b));
+        reg_expect(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * b, ((1 << NUM_WAYS) - 1) & ~1);
       end
-      if (status[STATUS_MAINT_BUSY]) fail("the way disable sweep did not end within 20,000 cycles");
       wait_idle();
       for (int k = 0; k < 7; k++) begin
         a = pref_line(page, k);
@@ -1099,6 +1108,7 @@
         if (apb_at < 0 && apb_psel && apb_penable && apb_pready) apb_at = cycle;
         if (cycle > after + SETS_PER_BANK + 2000) break;
       end
+      wait_cycles(2);
       $display("[%0d] core port ready at cycle %0d, PREF_CTRL written at cycle %0d, read accepted at cycle %0d", cycle,
                ready_at, apb_at, event_cycle("REQ", pref_line(1101, 0), 0, after));
       expect_int(apb_at, ready_at, "cycle of the PREF_CTRL write");
