@@ -460,6 +460,7 @@ module lt_tb;
 `include "lt_tests_fair.svh"
 `include "lt_tests_stash.svh"
 `include "lt_tests_fill.svh"
+`include "lt_tests_prefperf.svh"
 
   // Run the test named by +TEST from the group that holds it
   task automatic run_test(string name);
@@ -474,6 +475,7 @@ module lt_tb;
     if (!found) run_test_fair(name, found);
     if (!found) run_test_stash(name, found);
     if (!found) run_test_fill(name, found);
+    if (!found) run_test_prefperf(name, found);
     if (!found) fail($sformatf("unknown test %s", name));
   endtask
 
