@@ -43,6 +43,17 @@
   end
 `endif
 
+  // Note the partitions whose prefetcher has been on since reset
+  // A prefetch fill of such a partition can send the READ_SHARED that follows another partition's stash.
+  logic [MAX_CORES-1:0] stash_pref_parts;
+
+  always @(posedge clk) begin
+    if (!rst_n) stash_pref_parts <= '0;
+    else if (apb_psel && apb_penable && apb_pwrite && apb_pready && apb_paddr >= REG_PREF_CTRL_BASE
+             && apb_paddr < REG_PREF_CTRL_BASE + PREF_CTRL_STRIDE * MAX_CORES && apb_pwdata[PREF_EN_BIT])
+      stash_pref_parts[(apb_paddr - REG_PREF_CTRL_BASE) / PREF_CTRL_STRIDE] <= 1'b1;
+  end
+
   // Judge one install: a fill goes into a way of the named partition's effective mask, and a core's miss
   // that took the READ_SHARED instead goes into a way of its own partition's mask
   task automatic stash_judge(stash_install_t entry);
@@ -59,7 +70,7 @@
     end
     if (entry.tag_part >= MAX_CORES || !entry.parts[entry.tag_part]) begin
       stash_installs_core++;
-      if (!entry.core_read) begin
+      if (!entry.core_read && !(entry.tag_part < MAX_CORES && stash_pref_parts[entry.tag_part])) begin
         fail($sformatf("line %h stashed into partitions %b was installed by a READ_SHARED at cycle %0d in partition %0d, with no core read of it outstanding",
                        entry.addr, entry.parts, entry.read_cycle, entry.tag_part));
         return;
@@ -72,7 +83,7 @@
     end
     lt_tb_steps::reg_read(REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * bank_of(entry.addr) + EFF_MASK_STRIDE * entry.tag_part,
                           mask);
-    what = entry.parts[entry.tag_part] ? "its stash's partition" : "the partition of the core that read it";
+    what = entry.parts[entry.tag_part] ? "its stash's partition" : "the partition of the core or prefetch that read it";
 
     // A way that the error threshold has disabled since leaves every mask without a register write
     if (!mask[entry.way]) lt_tb_steps::reg_read(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * bank_of(entry.addr), enabled);
