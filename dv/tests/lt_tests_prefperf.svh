@@ -57,7 +57,7 @@
   class lt_tests_prefperf extends lt_tb_steps;
     // Register helpers
     static task pref_ctrl(int p, bit enable, int max);
-      reg_write(REG_PREF_CTRL_BASE + PREF_CTRL_STRIDE * p, (32'(enable) << PREF_EN_BIT) | (32'(max) << PREF_MAX_LSB));
+      reg_write(REG_PREF_CTRL_BASE + PREF_CTRL_STRIDE * p, (32'(enable) << PREF_EN_BIT) | (max << PREF_MAX_LSB));
     endtask
 
     static task pref_distance(int p, output int distance, output int step);
