@@ -492,7 +492,7 @@
       isolation_run(1, shared, hits, misses, share);
       if (hits + misses < 300) fail($sformatf("victim made only %0d counted requests with the aggressor", hits + misses));
       ratio = (alone > 0.0) ? shared / alone : 0.0;
-      $display("FIGURE part_isolation_pref: %0.4f (victim hit rate %0.4f with a streaming aggressor on core %0d whose prefetcher runs at distance 31, %0.4f alone; target at least 0.98); %0.4f of the aggressor's reports dropped at most",
+      $display("FIGURE part_isolation_pref: %0.4f (victim hit rate %0.4f with a streaming aggressor on core %0d whose prefetcher runs at distance 31, %0.4f alone; target at least 0.98); share of the aggressor's reports dropped at least %0.4f",
                ratio, shared, NUM_CORES - 1, alone, share);
       if (ratio < 0.98) fail($sformatf("isolation ratio %0.4f is below 0.98", ratio));
     endtask
