@@ -829,6 +829,93 @@ core 0 to the set in the snoop flood, or fewer than a quarter of those
 requests (or, in the request flood, of the snoops) meeting the other flood
 while they waited.
 
+Prefetcher performance and random traffic
+-----------------------------------------
+
+These tests measure the prefetcher's targets of the interface specification
+(Performance) and run it under random traffic. Each prints its figures on a
+``FIGURE`` line, and the reference model checks every read as in every other
+test, so the prefetcher must stay invisible in the data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``perf_pref_stream_up``, ``perf_pref_stream_down``
+     - core 0 loads 1,536 lines through new pages, at stride +1 upwards and
+       at stride -2 downwards, with ``CTRL`` zero, a 64-cycle home node, L1s
+       that accept every cycle and up to 32 loads waiting in the L1 model,
+       so that all 16 request slots of the core stay in use. The run is
+       made once with ``PREF_CTRL`` zero and once with ``PREF_CTRL.MAX`` 31
+       for partition 0, each after a reset. The average read latency, from
+       the REQ transfer to beat 0 of the data and leaving out the first page,
+       must be at most half as long with the prefetcher as without it. The
+       run with the prefetcher must count fills and first hits, and the run
+       without it no prefetch at all
+   * - ``part_pref_throttle``
+     - core 0 (the victim) loads random lines among 16 per sampled set (one
+       per way) in two sampled sets per bank, and drops each from its L1 at
+       once, while core 1 streams new lines at stride +1. Both partitions
+       have ``PREF_CTRL.MAX`` 31. Every step must be full before the first
+       epoch end. ``PART_EPOCH`` is then written to 4,096 cycles with the
+       traffic running, and at each of the next two epoch ends
+       ``PREF_DISTANCE`` must read step zero for the victim and the full step
+       with distance 31 for the stream. The partition model must find the
+       victim's hits spread evenly (its own step zero), or the test's
+       pattern failed
+   * - ``part_pref_throttle_override``
+     - as ``part_pref_throttle`` with an override of two ways for the
+       victim, whose loads go to two lines per sampled set. The computed
+       mask of the victim is far larger than two ways and its tail position
+       has no hits, so the step is zero only when A comes from the
+       override
+   * - ``part_pref_throttle_off``
+     - as ``part_pref_throttle`` with ``CTRL.PART_EN`` clear and
+       ``CTRL.UMON_EN`` set, and half the ways of the last bank disabled, so
+       A is half the ways. The victim's loads go to that many lines per
+       sampled set. ``PART_STATUS`` counts no epoch here, so the steps are
+       read 300 cycles before the end of the 4,096-cycle epoch (full) and
+       104 cycles after it (zero for the victim)
+   * - ``fill_pref_stash_share``
+     - 64 stashes of new lines into partition 0, all in bank 0, one every
+       40 to 80 cycles after the previous one was answered: first with no
+       other traffic, then beside a stride +1 stream of the last core with
+       its prefetcher off, then beside the same stream with its prefetcher at
+       distance 31. Every stash must fill when alone, the prefetcher must
+       fill lines, and no more stashes may be dropped beside the prefetches
+       than beside the stream alone
+   * - ``part_isolation_pref``
+     - the isolation run of ``part_isolation``, with the aggressor on the
+       last core streaming at stride +1 through pages that hold the victim's
+       sets and its prefetcher at distance 31. The victim's hit rate must
+       stay at or above 0.98 of its rate alone. The test prints the share
+       of the aggressor's reports dropped, as ``PREF_REPORTS_DROPPED`` over
+       the aggressor's ``MISSES`` plus ``PREF_FIRST_HIT``. A first hit at a
+       replay follows a miss that has already reported, so the share is a
+       lower bound
+   * - ``rand_shared_pref_stash``
+     - 500 random operations per core over the first half of six pages that
+       map onto the same sets, with stride walks of 6 to 15 loads and stores
+       (strides of +-1, +-2, +3, +4 and +-8) through the whole of those
+       pages, peer traffic, the I/O agent stashing into every partition,
+       every prefetcher at distance 31, and epochs of 4,096 cycles with
+       partitioning and the monitors on. The stash counters must add up to
+       the stashes sent, and the prefetchers must have filled lines
+   * - ``err_accept_random_pref_stash``, ``err_accept_multi_pref_stash``,
+       ``maint_reconfig_traffic_pref``
+     - the random error tests with the I/O agent, and the reconfiguration
+       test, with every prefetcher turned on at distance 31 after each
+       connect. The prefetchers are turned off when the random traffic
+       has run out, and no register command follows for 320 cycles, so that
+       the checks at the end (a flush of every partition must leave every
+       line missing) meet no prefetch that was already queued
+
+Release 1.1's figures with ``PREF_CTRL`` zero are measured by the unchanged
+``perf_random_hits``, ``perf_all_miss``, ``perf_hit_latency`` and
+``part_isolation``.
+
 Flow control
 ------------
 
