@@ -163,6 +163,7 @@
       int queued;
       longint counts[PREF_CNT_KINDS];
       longint unsigned base_page;
+      string mode;
       reset_dut();
       log_events = 0;
       set_backpressure(100);
@@ -170,7 +171,7 @@
       l1_sets = 64;
       l1_ways = 8;
       evict_mode = 0;
-      l1_max_out = 32;
+      l1_max_out = 16;
       reg_write(REG_CTRL, 0);
       pref_ctrl(0, prefetch, prefetch ? PREF_DIST_MAX : 0);
       per_page = 64 / ((stride < 0) ? -stride : stride);
@@ -187,8 +188,9 @@
           queued++;
         end
       end
-      $display("[%0d] core 0 streams %0d loads at stride %0d through %0d pages, prefetcher %s", cycle, queued, stride, pages,
-               prefetch ? "at distance 31" : "off");
+      mode = prefetch ? "at distance 31" : "off";
+      $display("[%0d] core 0 streams %0d loads at stride %0d through %0d pages, 16 at a time, prefetcher %s", cycle, queued,
+               stride, pages, mode);
 
       // Measure from the second page on
       prefperf_core = 0;
@@ -383,7 +385,7 @@
       l1_sets = 64;
       l1_ways = 8;
       evict_mode = 0;
-      l1_max_out = 32;
+      l1_max_out = 16;
       stash_enable(8'h01);
       for (int phase = 0; phase < 3; phase++) stash_phase(phase, count, streamer, filled[phase], present[phase], dropped[phase]);
       pref_counts(streamer, counts);
@@ -408,6 +410,7 @@
       longint attacker_counts[PART_CNT_KINDS];
       longint pref[PREF_CNT_KINDS];
       string masks;
+      string what;
       victim = 1;
       attacker = NUM_CORES - 1;
       lt_tests_part::part_setup();
@@ -435,9 +438,9 @@
       // Stream through pages that hold the victim's sets, so that its fills meet the victim there
       page_step = (stride << BANK_BITS) / 64;
       if (page_step < 1) page_step = 1;
+      what = aggressor ? $sformatf("streaming at stride +1 every %0d pages, prefetcher at distance 31", page_step) : "idle";
       $display("[%0d] victim core %0d: %0d lines, one load every %0d cycles; aggressor core %0d %s", cycle, victim,
-               pool[victim].size(), ISOLATION_GAP, attacker,
-               aggressor ? $sformatf("streaming at stride +1 every %0d pages, prefetcher at distance 31", page_step) : "idle");
+               pool[victim].size(), ISOLATION_GAP, attacker, what);
       if (aggressor) feed_start(attacker, 64'h10000 * page_step, page_step);
       foreach (pool[victim][i]) load(victim, pool[victim][i]);
       lt_tests_part::isolation_victim_loads(victim, 600);
@@ -533,7 +536,7 @@
         int length;
         int offset;
         longint unsigned page;
-        wait_cycles(100 + rnd(200));
+        wait_cycles(30 + rnd(90));
         if (cycle > max_cycles) break;
         if (ops_left[0] == 0 && ops_left[NUM_CORES-1] == 0) break;
         core = rnd(NUM_CORES);
@@ -628,7 +631,7 @@
         "part_pref_throttle_off": throttle_run(2);
         "fill_pref_stash_share": test_fill_pref_stash_share();
         "part_isolation_pref": test_part_isolation_pref();
-        "rand_shared_pref_stash": test_rand_shared_pref_stash(500);
+        "rand_shared_pref_stash": test_rand_shared_pref_stash(800);
         "err_accept_random_pref_stash": begin
           stash_variant = 1;
           background_start();
