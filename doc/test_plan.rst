@@ -845,9 +845,9 @@ test, so the prefetcher must stay invisible in the data.
      - What it checks
    * - ``perf_pref_stream_up``, ``perf_pref_stream_down``
      - core 0 loads 1,536 lines through new pages, at stride +1 upwards and
-       at stride -2 downwards, with ``CTRL`` zero, a 64-cycle home node, L1s
-       that accept every cycle and up to 32 loads waiting in the L1 model,
-       so that all 16 request slots of the core stay in use. The run is
+       at stride -2 downwards, with ``CTRL`` zero, a 64-cycle home node and
+       L1s that accept every cycle. The L1 model keeps exactly 16 loads
+       outstanding, one for each request slot of the core. The run is
        made once with ``PREF_CTRL`` zero and once with ``PREF_CTRL.MAX`` 31
        for partition 0, each after a reset. The average read latency, from
        the REQ transfer to beat 0 of the data and leaving out the first page,
@@ -896,7 +896,7 @@ test, so the prefetcher must stay invisible in the data.
        replay follows a miss that has already reported, so the share is a
        lower bound
    * - ``rand_shared_pref_stash``
-     - 500 random operations per core over the first half of six pages that
+     - 800 random operations per core over the first half of six pages that
        map onto the same sets, with stride walks of 6 to 15 loads and stores
        (strides of +-1, +-2, +3, +4 and +-8) through the whole of those
        pages, peer traffic, the I/O agent stashing into every partition,
