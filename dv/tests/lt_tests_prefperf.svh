@@ -385,7 +385,9 @@
       l1_sets = 64;
       l1_ways = 8;
       evict_mode = 0;
-      l1_max_out = 16;
+
+      // Keep the stream's own misses to half the block's MSHRs, or at one bank its demand alone holds them all
+      l1_max_out = (MSHRS_PER_BANK * NUM_BANKS / 2 < 16) ? MSHRS_PER_BANK * NUM_BANKS / 2 : 16;
       stash_enable(8'h01);
       for (int phase = 0; phase < 3; phase++) stash_phase(phase, count, streamer, filled[phase], present[phase], dropped[phase]);
       pref_counts(streamer, counts);
