@@ -883,7 +883,9 @@ test, so the prefetcher must stay invisible in the data.
        40 to 80 cycles after the previous one was answered: first with no
        other traffic, then beside a stride +1 stream of the last core with
        its prefetcher off, then beside the same stream with its prefetcher at
-       distance 31. Every stash must fill when alone, the prefetcher must
+       distance 31. The stream keeps at most 16 loads outstanding, and at
+       most half the MSHRs of the block, because at one bank its own misses
+       would otherwise hold every MSHR. Every stash must fill when alone, the prefetcher must
        fill lines, and no more stashes may be dropped beside the prefetches
        than beside the stream alone
    * - ``part_isolation_pref``
