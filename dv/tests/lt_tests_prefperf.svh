@@ -594,8 +594,14 @@
       bit armed;
       bit traffic_seen;
       bit any;
+      int countdown;
+      longint walks;
+      longint counts[PREF_CNT_KINDS];
+      longint made;
       armed = 0;
       traffic_seen = 0;
+      countdown = 0;
+      walks = 0;
       while (prefperf_background_on) begin
         @(posedge clk);
         if (in_reset) begin
@@ -611,7 +617,22 @@
         any = 0;
         for (int c = 0; c < NUM_CORES; c++) if (ops_left[c] > 0) any = 1;
         if (any) traffic_seen = 1;
+
+        // Add a walk of loads through the page of a pool line now and then, so that streams form
+        if (armed && any && --countdown <= 0) begin
+          countdown = 60 + rnd(120);
+          if (background_walk()) walks++;
+        end
+
         if (armed && traffic_seen && !any) begin
+          made = 0;
+          for (int p = 0; p < NUM_CORES; p++) begin
+            pref_counts(p, counts);
+            made += counts[CNT_PREF_FILLED / 4] + counts[CNT_PREF_PRESENT / 4] + counts[CNT_PREF_DROPPED / 4];
+            $display("[%0d] partition %0d prefetches: %s", cycle, p, pref_text(counts));
+          end
+          $display("[%0d] %0d stride walks added to the random traffic, %0d prefetches made", cycle, walks, made);
+          if (made == 0) fail("the prefetchers made no prefetch during the random traffic");
           for (int p = 0; p < NUM_CORES; p++) pref_ctrl(p, 0, 0);
           $display("[%0d] prefetchers off as the random traffic ends", cycle);
           apb_bus.get();
@@ -622,6 +643,33 @@
       end
       prefperf_background_running = 0;
     endtask
+
+    // Queue 6 to 15 loads at a random stride from a random pool line of a core, inside the line's page
+    static function bit background_walk();
+      int core;
+      int stride;
+      int length;
+      addr_t start;
+      int offset;
+      core = rnd(NUM_CORES);
+      if (pool[core].size() == 0 || cmd_q[core].size() > 4) return 0;
+      start = pool[core][rnd(pool[core].size())];
+      case (rnd(6))
+        0: stride = 1;
+        1: stride = -1;
+        2: stride = 2;
+        3: stride = -2;
+        4: stride = 4;
+        default: stride = -8;
+      endcase
+      length = 6 + rnd(10);
+      offset = int'(start[5:0]);
+      for (int i = 0; i < length; i++) begin
+        if (offset + i * stride < 0 || offset + i * stride > 63) break;
+        load(core, page_line(start >> 6, offset + i * stride));
+      end
+      return 1;
+    endfunction
 
     static task run(string name, output bit found);
       found = 1;
