@@ -909,10 +909,13 @@ test, so the prefetcher must stay invisible in the data.
        ``maint_reconfig_traffic_pref``
      - the random error tests with the I/O agent, and the reconfiguration
        test, with every prefetcher turned on at distance 31 after each
-       connect. The prefetchers are turned off when the random traffic
-       has run out, and no register command follows for 320 cycles, so that
-       the checks at the end (a flush of every partition must leave every
-       line missing) meet no prefetch that was already queued
+       connect. Every 60 to 180 cycles a walk of 6 to 15 loads at a stride of
+       +-1, +-2, +4 or -8 starts at a random pool line of a random core and
+       stays inside its page, so that streams form. The prefetchers are
+       turned off when the random traffic has run out, and no register
+       command follows for 320 cycles, so that the checks at the end (a flush
+       of every partition must leave every line missing) meet no prefetch
+       that was already queued. The test fails when no prefetch was made
 
 Release 1.1's figures with ``PREF_CTRL`` zero are measured by the unchanged
 ``perf_random_hits``, ``perf_all_miss``, ``perf_hit_latency`` and
