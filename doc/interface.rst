@@ -1306,8 +1306,9 @@ An entry holds:
 A report of partition p with page P and offset o is applied as follows. When
 no valid entry of p holds page P, the first invalid entry, or else the least
 recently used one, is replaced by a stream of page P with last and furthest o,
-stride 0 and confidence 0. Otherwise that entry becomes the most recently
-used, and with d = o - last the first of these rules that applies is taken:
+stride 0 and confidence 0, and the new stream becomes the most recently used.
+Otherwise that entry becomes the most recently used, and with d = o - last
+the first of these rules that applies is taken:
 
 1. Window. The stream is confident and o lies ahead of last, not beyond
    furthest, in the direction of the stride. Last becomes o, the confidence
