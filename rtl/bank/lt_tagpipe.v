@@ -1345,6 +1345,7 @@ module lt_tagpipe (
   reg [WAY_W-1:0] sh_way_t4;
   reg [MSHR_KIND_W-1:0] sh_kind_t4;
   reg [NUM_CORES-1:0] sh_probed_t4;
+  reg sh_pref_t4;
   integer entry;
 
   always @(*) begin
@@ -1356,6 +1357,7 @@ module lt_tagpipe (
     sh_way_t4 = {WAY_W{1'b0}};
     sh_kind_t4 = MSHR_MISS;
     sh_probed_t4 = {NUM_CORES{1'b0}};
+    sh_pref_t4 = 1'b0;
     for (entry = 0; entry < M; entry = entry + 1) begin
       if (mshr_t4 == entry[MSHR_W-1:0]) begin
         sh_addr_t4 = sh_addr_q[entry];
@@ -1366,6 +1368,7 @@ module lt_tagpipe (
         sh_way_t4 = sh_way_q[entry];
         sh_kind_t4 = sh_kind_q[entry];
         sh_probed_t4 = sh_probed_q[entry];
+        sh_pref_t4 = sh_pref_q[entry];
       end
     end
   end
@@ -1649,7 +1652,7 @@ module lt_tagpipe (
 
   always @(*) begin
     cpl_install_t4 = valid_t4 && kind_t4 == OPK_MSHR_CPL && sh_kind_t4 == MSHR_MISS;
-    cpl_pf_t4 = sh_pref_q[mshr_t4];
+    cpl_pf_t4 = sh_pref_t4;
     for (merge = 0; merge < MERGE_MAX; merge = merge + 1) begin
       if (mshr_cpl_acks[merge*(1+CORE_W+TXN_W)+CORE_W+TXN_W]) cpl_pf_t4 = 1'b0;
     end
