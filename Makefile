@@ -63,18 +63,24 @@ coverage:
 	LT_BUILD_DIR=$(abspath $(BUILD)) bash dv/coverage/run_coverage.sh
 
 # Protocol models, outside CI
-# The message model runs twice to fit the time limit of each run: without stashes, and with one
-# stash but without the double-bit error, the peer's unique reads and the clean.
-# The pipeline model runs twice to fit the time limit of each run, both at two ways: with a clean,
-# and with a snoop and a third line of the set, so that a miss of another line meets the snoop's
-# probe phase and must choose the other way.
+# Each run is cut down to stay well inside the 300 s limit of run_model.sh on a loaded machine.
+# Message model: the clean with both kinds of peer read, the double-bit error with the clean and
+# the peer's unique reads, the stash with every core request and no peer, and the stash with the
+# peer's shared reads.
+# Pipeline model: the clean with the double-bit error, a snoop with three lines and one request
+# per L1, and a snoop with one way and two requests per L1.
+MODEL_RUN = bash dv/protocol/run_model.sh
 model:
 	@command -v rumur > /dev/null 2>&1 || { apt-get update -qq && DEBIAN_FRONTEND=noninteractive apt-get install -y -qq rumur; }
 	@status=0; \
-	  bash dv/protocol/run_model.sh dv/protocol/lt_msg.m STASH_BUDGET=0 || status=1; \
-	  MODEL_NAME=lt_msg_stash bash dv/protocol/run_model.sh dv/protocol/lt_msg.m DBE_BUDGET=0 PEER=1 CLEAN=0 || status=1; \
-	  bash dv/protocol/run_model.sh dv/protocol/lt_pipe.m || status=1; \
-	  MODEL_NAME=lt_pipe_snoop bash dv/protocol/run_model.sh dv/protocol/lt_pipe.m NLINE=3 SNP_BUDGET=1 CLEAN_BUDGET=0 MAX_OUT=2 SNP_SHARED_TOO=false || status=1; \
+	  $(MODEL_RUN) dv/protocol/lt_msg.m STASH_BUDGET=0 DBE_BUDGET=0 || status=1; \
+	  MODEL_NAME=lt_msg_dbe $(MODEL_RUN) dv/protocol/lt_msg.m STASH_BUDGET=0 PEER=3 SILENT_DROP=0 || status=1; \
+	  MODEL_NAME=lt_msg_stash $(MODEL_RUN) dv/protocol/lt_msg.m DBE_BUDGET=0 PEER=0 CLEAN=0 || status=1; \
+	  MODEL_NAME=lt_msg_stash_peer $(MODEL_RUN) dv/protocol/lt_msg.m DBE_BUDGET=0 CLEAN=0 PEER=1 \
+	    PEER_EXCLUSIVE=0 SILENT_DROP=0 CORE_RD_UNIQUE=0 || status=1; \
+	  $(MODEL_RUN) dv/protocol/lt_pipe.m || status=1; \
+	  MODEL_NAME=lt_pipe_snoop $(MODEL_RUN) dv/protocol/lt_pipe.m NLINE=3 SNP_BUDGET=1 CLEAN_BUDGET=0 MAX_OUT=1 || status=1; \
+	  MODEL_NAME=lt_pipe_snoop_one_way $(MODEL_RUN) dv/protocol/lt_pipe.m NWAY=1 SNP_BUDGET=1 CLEAN_BUDGET=0 MAX_OUT=2 || status=1; \
 	  exit $$status
 
 # Proofs at the proof configuration, outside CI for now

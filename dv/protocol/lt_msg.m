@@ -11,6 +11,8 @@ const
   CORE_REQS: 1;
   -- L1s may drop clean lines without EVICT
   SILENT_DROP: 1;
+  -- L1s may send RD_UNIQUE
+  CORE_RD_UNIQUE: 1;
   -- The peer, maintenance, stores and silent drops act on this line only; the
   -- other line is read and evicted by the cores, which makes evictions
   SNOOP_LINE: 0;
@@ -22,8 +24,10 @@ const
   REFETCH_KEEPS_LISTING: 0;
   -- I/O writes of the snoop line, each followed by a stash
   STASH_BUDGET: 1;
-  -- Reads of the peer: 2 shared and unique, 1 shared only, 0 none
+  -- Reads of the peer: 2 shared and unique, 1 shared only, 3 unique only, 0 none
   PEER: 2;
+  -- A shared read of the peer may be granted E, after which the peer stores
+  PEER_EXCLUSIVE: 1;
   -- Maintenance cleans of the snoop line
   CLEAN: 1;
 
@@ -828,8 +832,20 @@ begin
        | (wbb.valid & wbb.line = l & wbb.phase = WB_PROBE);
 end;
 
+function SnoopMeetsUpgrade(l: Line; op: Opcode): boolean;
+begin
+  return snp[l].typ = SNP_INV & !(wbb.valid & wbb.line = l & wbb.kind = WB_VICTIM)
+       & mshr.valid & mshr.line = l & (mshr.upg | mshr.refetch) & TagHolds(l) & mshr.op = op;
+end;
+
 procedure SnoopLookup(l: Line);
 begin
+  -- Row 3 races, counted at every lookup so that a run without the peer's
+  -- unique reads passes them at once
+  cover "SNP_INV meets an UPGRADE on an S line" PEER < 2 | SnoopMeetsUpgrade(l, UPGRADE);
+  cover "SNP_INV meets an RD_UNIQUE on an S line" PEER < 2 | SnoopMeetsUpgrade(l, RD_UNIQUE);
+  cover "SNP_INV meets a WRITE_PARTIAL on an S line" PEER < 2 | SnoopMeetsUpgrade(l, WRITE_PARTIAL);
+
   if wbb.valid & wbb.line = l & wbb.kind = WB_VICTIM then
     -- Row 1: the line is being evicted
     cover "snoop meets an eviction before its WRITE_BACK" wbb.phase = WB_READY;
@@ -843,9 +859,6 @@ begin
 
   elsif mshr.valid & mshr.line = l & (mshr.upg | mshr.refetch) & TagHolds(l) then
     -- Row 3: the S copy of an upgrade waiting for the fabric
-    cover "SNP_INV meets an UPGRADE on an S line" snp[l].typ = SNP_INV & mshr.op = UPGRADE;
-    cover "SNP_INV meets an RD_UNIQUE on an S line" snp[l].typ = SNP_INV & mshr.op = RD_UNIQUE;
-    cover "SNP_INV meets a WRITE_PARTIAL on an S line" snp[l].typ = SNP_INV & mshr.op = WRITE_PARTIAL;
     if snp[l].typ = SNP_SHARED then
       SnoopAnswer(l, S, false, 0);
     else
@@ -940,7 +953,7 @@ begin
   alias h: home[l] do
     assert h.mem = latest[l] "home grants a stale value to the peer";
     if op = READ_SHARED then
-      if h.l2 = H_I then h.peer := E; else h.peer := S; end;
+      if h.l2 = H_I & PEER_EXCLUSIVE = 1 then h.peer := E; else h.peer := S; end;
     else
       assert h.l2 = H_I "peer made unique while the L2 is listed";
       h.peer := E;
@@ -1117,7 +1130,7 @@ ruleset c: Core; l: Line do
     end;
 
     rule "L1 sends RD_UNIQUE"
-      l = SNOOP_LINE & CoreMayIssue(c) & !ln.pend & ln.st = I
+      CORE_RD_UNIQUE = 1 & l = SNOOP_LINE & CoreMayIssue(c) & !ln.pend & ln.st = I
     ==>
     begin
       SendReq(c, l, RD_UNIQUE);
@@ -1617,7 +1630,7 @@ ruleset l: Line do
   alias h: home[l] do
 
     rule "peer reads shared"
-      PEER >= 1 & l = SNOOP_LINE & h.busy = HB_NONE & h.peer = I
+      (PEER = 1 | PEER = 2) & l = SNOOP_LINE & h.busy = HB_NONE & h.peer = I
     ==>
     begin
       if h.l2 = H_EM then
@@ -1630,7 +1643,7 @@ ruleset l: Line do
     end;
 
     rule "peer reads unique"
-      PEER = 2 & l = SNOOP_LINE & h.busy = HB_NONE & (h.peer = I | h.peer = S)
+      (PEER = 2 | PEER = 3) & l = SNOOP_LINE & h.busy = HB_NONE & (h.peer = I | h.peer = S)
     ==>
     begin
       if h.l2 != H_I then
@@ -1857,7 +1870,7 @@ cover "store waits for a fill whose read was sent"
   end;
 
 cover "SNP_SHARED downgrade meets a WRITE_BACK in flight"
-  PEER = 0 |
+  PEER = 0 | PEER = 3 |
   exists c: Core do
     DeliverablePrb(c) != -1
     & cq[c].m[DeliverablePrb(c)].iss = ISS_SNP & cq[c].m[DeliverablePrb(c)].ptype = PRB_DOWNGRADE

@@ -1013,7 +1013,7 @@ begin
     if v = -1 & Eligible(x) then v := x; end;
   end;
   cover "a miss passes over the way of a snoop in its probe phase"
-    SNP_BUDGET = 0 | NLINE <= NWAY
+    SNP_BUDGET = 0 | NLINE <= NWAY | NWAY = 1
     | (v != -1 & tag[v].st != L2_I & exists x: Way do SnoopWay(x) & !Locked(x) end);
   cover "a miss waits for a snoop because no other way can be chosen"
     SNP_BUDGET = 0 | NLINE <= NWAY

@@ -12,7 +12,7 @@ model=$1
 shift
 name=${MODEL_NAME:-$(basename "$model" .m)}
 limit=${MODEL_TIME_LIMIT:-300}
-threads=${MODEL_THREADS:-2}
+threads=${MODEL_THREADS:-1}
 
 fail() {
     echo "[$name] FAIL: $*"
