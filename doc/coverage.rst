@@ -254,8 +254,8 @@ decoder share, and of the parameter include file, the saturation of the 32-bit
 event counters and of the stash counters, and the saturation of
 ``MAINT_STATUS.WRITEBACKS``. All 304 listed cover points were hit in that run,
 and no known miss is left. Against Release 1.0, the five bins of a
-SNP_SHARED on a line that this L2 holds in S have left the list, because
-home-node duty 9 rules them out (Test plan, Bins left out). The three bins
+SNP_SHARED on a line that this L2 holds in S have left the list, and the
+Test plan gives the reason under Bins left out. The three bins
 that random traffic hit only before the present T0 arbiter and the
 per-instance random streams of the testbench models (a SNP_INV that meets the
 L2's own read of a line held in I, a SNP_SHARED that meets the WBB entry of a

@@ -246,6 +246,6 @@ Weaknesses found by reading or by runs:
 - In `fair_snoop_flood` the requests of core 0 to two lines of a set whose other lines the home node snoops away after every fill (loads and stores that hit in the L2, and the EVICTs and WRITE_BACKs that drop the lines again) take up to 20 cycles alone, and waited up to 233 cycles at the default configuration and 391 at c8w8b4 under the flood on the arbiter before the present one (seeds 1 to 3), and 287 to 297 and 481 to 557 cycles on the present arbiter with the earlier random streams. The urgency hold of T0 bounds the wait at T0, but it did not shorten these waits at the ports, and where they are spent (T0, the replay queue or ingress) was not traced. The snoops of the floods, answered within 40 cycles on the earlier arbiter, now wait up to about 240 counted cycles, because snoop lookups are held while an urgent request waits.
 - In `fair_request_flood` and `fair_flood_stalls` at c8w8b4 (8 cores, 4 MSHRs per bank), requests of seven cores to the two lines of the set that the home node snoops after every fill come near the specification's 2,000-cycle response bound. On the arbiter before the present one the longest were 1,561 cycles without back-pressure (seeds 1 to 13) and 1,809 with RSP and PRB back-pressure (seeds 1 to 23). On the present arbiter with the earlier random streams, counted from acceptance to the last response transfer, seed 15 took 2,023 cycles and seed 10 1,986. Counted without the cycles in which the requesting core itself refuses an offered response, as the coherence checker counts and the interface specification now states, those seeds gave 1,806 and 1,927 cycles, and in the clean-clone CI run with the present streams seeds 1 and 15 gave 1,581 and 1,448. The requests of several cores to one line are served one at a time, so the wait grows with the number of cores queued on the line, and no design rule keeps it under 2,000 cycles at 8 cores.
 - The home model checks its own duties 1, 2, 9 and 10 as it runs. Duties 3 to 8 are kept by the model's structure and have no self-check named by duty. The specification gives no figure for the FREQ bound of duty 10, so the model fails a test where a FREQ request waits 2,000 cycles, the response bound, and prints the longest wait of each test. In the top-level list the longest wait was 749 cycles, in `prot_err_causes` (small), which holds FREQ ready low on purpose, and random back-pressure with the stalls of `stall_freq` stayed under 240 cycles.
-- Under duty 9 no SNP_SHARED reaches a line that this L2 holds in S, so the snoop table's SNP_SHARED case against the S copy of an upgrading MSHR, with or without a directory double-bit error, is not reached at the top level, and five cover bins of SNP_SHARED on an S line are known misses. `dir_dbe_snp_shared_lookup` and the peer-read cases of `dir_dbe_upgrade_snoop` now put a peer read ahead of the READ_UNIQUE that the home node serves without a snoop, and check that no snoop was sent and that the read came before the fill.
+- The snoop table's SNP_SHARED case against a line that this L2 holds in S, the S copy of an upgrading MSHR included, with or without a directory double-bit error, is not reached at the top level. Its five cover bins are not in the cover-point list and are not known misses, for the reason given in the Test plan, section Bins left out. `dir_dbe_snp_shared_lookup` and the peer-read cases of `dir_dbe_upgrade_snoop` now put a peer read ahead of the READ_UNIQUE that the home node serves without a snoop, and check that no snoop was sent and that the read came before the fill.
 - `reset_first_cycle` lists a line for this L2 while the port is disconnected, so that a snoop waits in the first connected cycle. The connect sequence of duty 8 makes the home node forget every line, so no home node that follows the duties can snoop in that cycle, and the test steps outside them on purpose.
 - In `err_accept_random` a payload double-bit error is checked as poisoned or not until its log entry settles it, and a WRITE_BACK payload flip whose data the block drops is checked only by the value checks. The shadow-tag tests read the row layout from the RAM, and the effect of a shadow-tag double-bit error on the hit counts is not checked, because the counts are not visible at the registers.
