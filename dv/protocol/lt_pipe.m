@@ -14,8 +14,8 @@ const
   DP_DEPTH: 3;
   REQ_BUDGET: 3;
   DBE_BUDGET: 1;
-  -- make model runs the model a second time with three lines, one SNP_INV, no
-  -- clean and two requests per L1
+  -- make model adds two snoop runs without the clean: three lines with one
+  -- request per L1, and one way with two requests per L1
   SNP_BUDGET: 0;
   CLEAN_BUDGET: 1;
   -- the home node sends SNP_SHARED as well as SNP_INV
