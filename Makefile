@@ -64,9 +64,9 @@ coverage:
 
 # Protocol models, outside CI
 # Each run is cut down to stay well inside the 300 s limit of run_model.sh on a loaded machine.
-# Message model: the clean with both kinds of peer read, the double-bit error with the clean and
-# the peer's unique reads, the stash with every core request and no peer, and the stash with the
-# peer's shared reads.
+# Message model: the clean with both kinds of peer read, the double-bit error once with the clean
+# and the peer's unique reads and once with the peer's shared reads, the stash with every core
+# request and no peer, and the stash with the peer's shared reads.
 # Pipeline model: the clean with the double-bit error, a snoop with three lines and one request
 # per L1, and a snoop with one way and two requests per L1.
 MODEL_RUN = bash dv/protocol/run_model.sh
@@ -75,6 +75,7 @@ model:
 	@status=0; \
 	  $(MODEL_RUN) dv/protocol/lt_msg.m STASH_BUDGET=0 DBE_BUDGET=0 || status=1; \
 	  MODEL_NAME=lt_msg_dbe $(MODEL_RUN) dv/protocol/lt_msg.m STASH_BUDGET=0 PEER=3 SILENT_DROP=0 || status=1; \
+	  MODEL_NAME=lt_msg_dbe_shared $(MODEL_RUN) dv/protocol/lt_msg.m STASH_BUDGET=0 CLEAN=0 PEER=1 || status=1; \
 	  MODEL_NAME=lt_msg_stash $(MODEL_RUN) dv/protocol/lt_msg.m DBE_BUDGET=0 PEER=0 CLEAN=0 || status=1; \
 	  MODEL_NAME=lt_msg_stash_peer $(MODEL_RUN) dv/protocol/lt_msg.m DBE_BUDGET=0 CLEAN=0 PEER=1 \
 	    PEER_EXCLUSIVE=0 SILENT_DROP=0 CORE_RD_UNIQUE=0 || status=1; \

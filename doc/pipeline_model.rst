@@ -10,13 +10,15 @@ What the model contains
 -----------------------
 
 The bank is reduced to the smallest size at which requests still collide on a
-set, an MSHR, a WBB entry and a response slot. ``make model`` runs it twice,
-because one run with every event does not finish in five minutes. Both runs
-have two ways. The clean run has two lines, so that a clean and a hit on the
-other line meet in one set. The snoop run has three lines, so that a miss of
-the third line must evict one of the other two. A snoop can then meet the
-victim's WRITE_BACK, and a request of another line can reach T4 while a snoop
-probes, with the snooped line among the candidate victims.
+set, an MSHR, a WBB entry and a response slot. ``make model`` runs it three
+times, because one run with every event does not finish in five minutes. The
+clean run has two lines and two ways, so that a clean and a hit on the other
+line meet in one set. The snoop run has three lines and two ways, so that a
+miss of the third line must evict one of the other two. A snoop can then meet
+the victim's WRITE_BACK, and a request of another line can reach T4 while a
+snoop probes, with the snooped line among the candidate victims. The one-way
+snoop run has two lines and one way, so that every miss evicts the other
+line, and two requests outstanding per L1.
 
 .. list-table:: Model size
    :header-rows: 1
@@ -28,13 +30,13 @@ probes, with the snooped line among the candidate victims.
      - 2
      - 4
    * - sets and ways
-     - 1 set, 2 ways
+     - 1 set, 2 ways (1 way in the one-way snoop run)
      - 512 sets, 16 ways
    * - lines
-     - 2 (clean run), 3 (snoop run)
+     - 2 (clean run and one-way snoop run), 3 (snoop run)
      - any
    * - requests outstanding per L1
-     - 3 (clean run), 2 (snoop run)
+     - 3 (clean run), 1 (snoop run), 2 (one-way snoop run)
      - 32
    * - MSHRs
      - 2
@@ -58,8 +60,8 @@ probes, with the snooped line among the candidate victims.
      - 3
      - 8
    * - events per run
-     - 3 requests, 1 clean-line DBE, and 1 clean (clean run) or 1 SNP_INV
-       (snoop run)
+     - 3 requests, 1 clean-line DBE, and 1 clean (clean run) or 1 snoop,
+       SNP_SHARED or SNP_INV (snoop runs)
      - any
 
 T0 selects one pass per cycle, and the selection is registered into T1, which
@@ -204,14 +206,34 @@ What the model checks
 Results
 -------
 
-``make model`` runs the clean run as shipped and the snoop run with the
-constants ``NLINE=3 SNP_BUDGET=1 CLEAN_BUDGET=0 MAX_OUT=2
-SNP_SHARED_TOO=false``, with two checker threads. The run script takes such
-overrides after the model name and applies them to a copy in the build
-folder. With two threads the count of states before an error changes from run
-to run.
+``make model`` runs the model three times with one checker thread. The
+constants below are set on the command line, and every other constant keeps
+the value of the file.
 
 .. list-table:: Runs of ``make model``
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Run
+     - Constants
+     - Left out
+   * - ``lt_pipe`` (clean run)
+     - none
+     - snoops and a third line
+   * - ``lt_pipe_snoop`` (snoop run)
+     - ``NLINE`` 3, ``SNP_BUDGET`` 1, ``CLEAN_BUDGET`` 0, ``MAX_OUT`` 1
+     - the clean and a second request outstanding per L1
+   * - ``lt_pipe_snoop_one_way``
+     - ``NWAY`` 1, ``SNP_BUDGET`` 1, ``CLEAN_BUDGET`` 0, ``MAX_OUT`` 2
+     - the clean, a third line, a second way and so a miss that passes over
+       the snooped way, and a third request outstanding per L1
+
+Both snoop runs take SNP_SHARED as well as SNP_INV and have the clean-line
+DBE. A snoop therefore meets a miss that must choose between the snooped way
+and another way only with one request per L1, and meets two requests of one
+L1 only with one way.
+
+.. list-table:: Results
    :header-rows: 1
 
    * - Run
@@ -219,23 +241,32 @@ to run.
      - States
      - Rules fired
      - Time
-   * - clean run
-     - no error
+   * - ``lt_pipe`` (clean run)
+     - no error, every cover reached
      - 1,381,194
      - 3,658,969
-     - 100 s
-   * - snoop run
-     - no error
-     - 1,544,590
-     - 4,331,160
-     - 180 s
+     - 90 s
+   * - ``lt_pipe_snoop``
+     - no error, every cover reached
+     - 530,841
+     - 1,445,397
+     - 39 s
+   * - ``lt_pipe_snoop_one_way``
+     - no error, every cover reached
+     - 842,612
+     - 2,227,684
+     - 50 s
 
-The snoop run with three requests outstanding per L1 and both snoop types
-(``NLINE=3 SNP_BUDGET=1 CLEAN_BUDGET=0``) found no error in 3,075,718 states
-and 8,787,061 rules fired, but took 352 s, past the five-minute limit of
-``make model``, so it is cut down as above. With one checker thread the snoop
-run of ``make model`` took 178 s. The times were taken on a shared machine and
-vary with its load.
+The times are from the ``make model`` run given in the Protocol models
+document, at a load of 12 to 31 on the 8-core machine. In an earlier run at a
+load of 9 to 17 the three runs took 86 s, 38 s and 49 s.
+
+The snoop run was cut down twice. With three requests outstanding per L1 and
+both snoop types (``NLINE=3 SNP_BUDGET=1 CLEAN_BUDGET=0``) it found no error
+in 3,075,718 states and 8,787,061 rules fired but took 352 s. With two
+requests and SNP_INV only, as ``make model`` ran it before the present runs,
+it found no error in 1,544,590 states and took 145 s with one thread at a
+load of about 6 to 10. The two snoop runs above replace it.
 
 A run with one way, a clean and a snoop together and the hold narrowed
 explored 7,850,000 states in 13 minutes without an error and was stopped
@@ -279,13 +310,12 @@ and were not run again.
      - a recovery that waits for a WBB entry holds its set against snoops and
        the merge and finish passes of cleans, as an older RTL did
      - deadlock, two cases below
-     - 1,262,260 (clean run), 336,495 (snoop run with one way, before the
-       line hold of snoops)
+     - 1,262,260 (clean run), 745,147 (one-way snoop run)
    * - ``SNOOP_VICTIM_EXCLUSION`` false (snoop run)
      - a miss never chooses the way of a snoop in its probe phase as its
        victim
      - the snoop's line is evicted during its probe phase, case below
-     - 703,611
+     - 190,757
 
 Without T5 in the busy list the model finds no error, because a pass that
 T0 takes while another pass of its set is in T5 reaches T1 only after the
@@ -293,11 +323,12 @@ write. T5's entry therefore costs the next pass of the set one cycle without
 closing a hazard of its own in the model. Whether the RTL has another reader
 of the arrays that needs it was not checked.
 
-Without the victim exclusion, core 1 sends a WRITE_PARTIAL of line 1, which
-misses and takes way 0, and core 0 reads line 0, which fills way 1. An
-SNP_INV of line 0 then probes core 0, and a read of line 2 by core 1 finds way
-0 locked by the first MSHR and chooses way 1. The snoop's complete pass finds
-its line gone. With the exclusion the read parks until the snoop ends.
+Without the victim exclusion, core 1 reads line 1 and core 0 reads line 0,
+and both miss. The fill of line 1 completes, and an SNP_INV of line 1 probes
+core 1. Core 1 takes its response and reads line 2, which finds the way of
+line 0 locked by the MSHR of core 0 and chooses the snooped way. The snoop's
+complete pass finds its line gone. With the exclusion the read parks until
+the snoop ends.
 
 The wide recovery hold was a fault of the RTL, found by this model and fixed.
 A hit read of a clean S line finds a double-bit error, and its recovery pass
@@ -354,9 +385,8 @@ five minutes or because other checks cover them:
   clean is checked only in the message model, and a clean of another line
   during a snoop's probe phase is not checked. The model lets it go ahead and
   holds a clean of the snooped line
-* in the snoop run, SNP_SHARED and a third request outstanding per L1. A
-  SNP_SHARED probe phase downgrades an exclusive L1 and holds its line like an
-  SNP_INV. The run with both is given under `Results`_
+* in the snoop runs, a snoop with two requests outstanding per L1 and two
+  ways, and a snoop with three requests outstanding per L1 (`Results`_)
 * clean-invalidate, set/way operations, partition flush and way disable, which
   remove a line like a victim, and the patrol scrubber. A scrub read holds its
   set like a hit read, and a clean-line DBE that it finds is dropped through
@@ -371,6 +401,7 @@ five minutes or because other checks cover them:
   and the order across cores is free)
 * writes by other clusters, reset, the error queue and its hold, and the
   latency of ingress and the fabric
-* silent drops of clean L1 lines (a constant, off in the shipped run)
-* more than three requests in the shipped run, so the response-slot deadlock
-  cannot occur there and has its own run
+* silent drops of clean L1 lines (a constant, off in every run of ``make
+  model``)
+* more than three requests in the runs of ``make model``, so the
+  response-slot deadlock cannot occur there and has its own run

@@ -10,13 +10,15 @@ model of the protocol between the L1s, the L2 and the home node
 Running the models
 ------------------
 
-``make model`` calls ``dv/protocol/run_model.sh`` twice for the message model
-and twice for the pipeline model, and fails when any run fails. The script
-translates the model with rumur, compiles the verifier with ``gcc -O2
--mcx16`` in a temporary folder, and runs it with two threads under a limit of
-300 s. It prints its progress every 10 s and ends with the run name, the
-count of states and rules fired and PASS or FAIL. It fails on a missing tool, a translation or
-compile error, any failed invariant, assertion, cover or liveness property, a
+``make model`` calls ``dv/protocol/run_model.sh`` four times for the message
+model and three times for the pipeline model, each time with other
+constants, and fails when any run fails. The script translates the model
+with rumur, compiles the verifier with ``gcc -O2 -mcx16`` in a temporary
+folder, and runs it with one thread under a limit of 300 s. With one thread
+the count of states is the same in every run. It prints its progress every
+10 s and ends with the run name, the count of states and rules fired, the
+time and PASS or FAIL. It fails on a missing tool, a translation or compile
+error, any failed invariant, assertion, cover or liveness property, a
 deadlock and the time limit. On a failure the whole counterexample trace is
 printed. You can run one model alone:
 
@@ -157,7 +159,9 @@ array, the MSHR or the WBB, a fill dropped for want of resources, a fill
 MSHR, a store merging into it before its read, a read and a store waiting on
 it after its read, and a fill completing with and without a merged store.
 Each cover of a feature that a run leaves out (the stash, the double-bit
-error, the peer's reads, the clean) holds at once in that run.
+error, the peer's shared or unique reads, the clean) holds at once in that
+run. The three covers of SNP_INV on an S line are counted at every snoop
+lookup for that reason.
 
 The covers name the races that the model must reach: a snoop meeting an
 eviction before and after its WRITE_BACK, a snoop waiting for a victim's
@@ -173,7 +177,54 @@ error, and a snoop meeting that refetch.
 Results
 ~~~~~~~
 
-.. list-table::
+The model with every feature (one stash, the double-bit error, both kinds of
+peer read, silent drops and the clean) does not finish within the limit, so
+``make model`` runs it five times, each without some features. The constants
+below are set on the command line, and every other constant keeps the value
+of the file. ``PEER`` 3 gives the peer unique reads only, ``PEER_EXCLUSIVE``
+0 grants every shared read of the peer S, so that the peer never stores, and
+``CORE_RD_UNIQUE`` 0 stops the L1s from sending RD_UNIQUE.
+
+.. list-table:: Runs of ``make model``
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Run
+     - Constants
+     - Left out
+   * - ``lt_msg``
+     - ``STASH_BUDGET`` 0, ``DBE_BUDGET`` 0
+     - the stash and the double-bit error
+   * - ``lt_msg_dbe``
+     - ``STASH_BUDGET`` 0, ``PEER`` 3, ``SILENT_DROP`` 0
+     - the stash, the peer's shared reads and so every SNP_SHARED, and
+       silent drops
+   * - ``lt_msg_dbe_shared``
+     - ``STASH_BUDGET`` 0, ``CLEAN`` 0, ``PEER`` 1
+     - the stash, the clean, and the peer's unique reads and so every SNP_INV
+   * - ``lt_msg_stash``
+     - ``DBE_BUDGET`` 0, ``PEER`` 0, ``CLEAN`` 0
+     - the double-bit error, the clean and the peer, so that the only snoops
+       are the I/O write's SNP_INV and the stash
+   * - ``lt_msg_stash_peer``
+     - ``DBE_BUDGET`` 0, ``CLEAN`` 0, ``PEER`` 1, ``PEER_EXCLUSIVE`` 0,
+       ``SILENT_DROP`` 0, ``CORE_RD_UNIQUE`` 0
+     - the double-bit error, the clean, the peer's unique reads and its E
+       and M copies, silent drops and RD_UNIQUE
+
+Every feature and every cover is therefore checked in some run, and the
+double-bit error meets both snoop types, the clean, the peer's unique reads
+and silent drops. These combinations are in no run: the stash with the
+double-bit error or the clean, the stash with a peer that holds the line in
+E or M or reads it unique, and the stash with the peer together with silent
+drops or RD_UNIQUE. The stash meets silent drops and RD_UNIQUE only in
+``lt_msg_stash``, which has no peer. Earlier, ``make model`` ran the model
+twice, without the stash (``STASH_BUDGET`` 0, 2,044,756 states) and with it
+(``DBE_BUDGET`` 0, ``PEER`` 1, ``CLEAN`` 0, 1,750,486 states). The first of
+these ran past the 300 s limit once at a load of 12 to 25, and at a load of
+25 to 45 the two took 578 s and 657 s.
+
+.. list-table:: Results
    :header-rows: 1
 
    * - Run
@@ -181,46 +232,57 @@ Results
      - Rules fired
      - Run time
      - Result
-   * - ``lt_msg`` (``make model``), ``STASH_BUDGET`` 0
-     - 2,044,756
-     - 7,878,058
-     - 161 s
+   * - ``lt_msg``
+     - 986,392
+     - 3,801,112
+     - 94 s
      - pass, every cover reached
-   * - ``lt_msg_stash`` (``make model``), ``DBE_BUDGET`` 0, ``PEER`` 1,
-       ``CLEAN`` 0
-     - 1,750,486
-     - 7,813,738
-     - 157 s
+   * - ``lt_msg_dbe``
+     - 1,002,174
+     - 3,829,578
+     - 82 s
      - pass, every cover reached
-   * - ``lt_msg.m`` with every feature (the file's constants)
+   * - ``lt_msg_dbe_shared``
+     - 848,740
+     - 3,306,142
+     - 73 s
+     - pass, every cover reached
+   * - ``lt_msg_stash``
+     - 480,046
+     - 1,913,209
+     - 41 s
+     - pass, every cover reached
+   * - ``lt_msg_stash_peer``
+     - 1,050,237
+     - 4,464,140
+     - 96 s
+     - pass, every cover reached
+   * - every feature (the file's constants), two threads
      - 7,902,462
      - 35,177,410
      - 232 s
-     - not finished, cut down into the two runs above
-   * - ``lt_msg.m`` with ``REFETCH_KEEPS_LISTING`` 1
-     - 520,751
-     - 1,771,142
-     - 33 s
-     - error: UPGRADE acked without data for a line no longer held
+     - not finished, stopped at a cover before its liveness check
+   * - ``REFETCH_KEEPS_LISTING`` 1 with the constants of ``lt_msg_dbe``
+     - 249,856
+     - 816,464
+     - 12 s
+     - error: UPGRADE acknowledged without data for a line no longer held
 
-The run times depend on the load of the machine, which other jobs shared
-(8 cores). In one run of ``make model`` at a load of 12 to 25,
-``lt_msg_stash`` passed in 157 s, both pipeline runs passed, and ``lt_msg``
-failed at the 300 s limit after 2,040,000 states, so ``make model`` failed
-there by its time limit. ``lt_msg`` alone, run right after at a load of about
-10, passed in 161 s, the time in the table. At a load of 25 to 45, with the
-limit raised to 1,200 s, ``lt_msg`` took 578 s and ``lt_msg_stash`` 657 s.
-Without the stash the run has the same states and rules as the model before
-the stash was added. The run with every feature stopped at a cover of that
-first version of the model, before its liveness check. The run time of a
-full run includes the liveness proof. With two threads the count of states
-before an error changes from run to run (656,512 in another run of the
-``REFETCH_KEEPS_LISTING`` copy). Before the refetch was added the model
-passed with 986,392 states.
+The times are from one ``make model`` with one checker thread, which took 13
+minutes in all with the translations and compiles, while other jobs kept the
+load of the 8-core machine (one-minute average) between 12 and 31. Every run
+took under 100 s there, a third of the limit. In an earlier run at a load of 9
+to 17, before ``lt_msg_dbe_shared`` was added, the other four runs took 86 s,
+85 s, 40 s and 91 s. The run time of a full run includes the liveness proof,
+which takes nearly as long as the search. The run with every feature was made
+on the first version of the model with the stash. ``lt_msg`` has the same
+states as the model before the stash and the refetch were added.
 
 The stash part of the model found no error in the rules of the
 specification. Its runs with a fault put into a copy, each with the
-constants of ``lt_msg_stash`` and one thread, failed as follows:
+constants of the earlier run with the stash (``DBE_BUDGET`` 0, ``PEER`` 1,
+``CLEAN`` 0) and one thread, failed as follows. They were not repeated with
+the present runs.
 
 .. list-table::
    :header-rows: 1
@@ -242,7 +304,7 @@ constants of ``lt_msg_stash`` and one thread, failed as follows:
 The error was a fault of the RTL, found by this model and fixed. The
 constant ``REFETCH_KEEPS_LISTING`` set to 1 keeps the older directory update
 after a refetch, in which a core that the refetch invalidated stays listed when it
-answers prior S. In the trace, core 1 holds the line in E, core 0 reads it,
+answers prior S. In the trace of the earlier run, core 1 holds the line in E, core 0 reads it,
 and the MSHR downgrades core 1, which then sends UPGRADE. The MSHR's data read
 finds a clean-line double-bit error, so it invalidates core 1 (which answers S
 by L1 duty 8) and refetches. Core 1 stays listed, and its UPGRADE is later
@@ -302,10 +364,8 @@ only as a drop), the stash of a partition that the configuration lacks, the
 prefetch source, and more than one I/O write per run. The fill pass takes a
 request still in the request buffer as not yet passed, which is one of the
 two orders that the specification leaves free. No single run holds every
-feature: the model with all of them (one stash, the double-bit error, the
-peer's unique reads and the clean) explored 7,902,462 states in 232 s
-before its liveness check, too many for the time limit, so ``make model``
-runs it twice, each run without the features named in `Results`_.
+feature, and the combinations that no run checks are listed under
+`Results`_.
 
 Decisions
 ~~~~~~~~~

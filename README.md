@@ -88,7 +88,7 @@ You need Verilator 5.052, slang, Verible, GNU make, a C++ compiler, Python 3, Sy
 | `make mutants` | runs the deliberate test bugs of every unit on the table's CI line, all 43 rows |
 | `make synth` | synthesizes the default configuration at the slow corner against the 320 MHz clock, with the RAM macros, and prints area and the worst slack of each path group (outside CI) |
 | `make pnr` | the release check (outside CI): synthesis, placement and routing of the layout block on ASAP7 at the slow and fast corners, its sign-off figures, the proofs that each unit of the synthesized netlist equals its RTL and that the routed netlist equals the synthesized one (`make pnr-eq`), and top-level tests on the routed netlist from unknown start values (`make pnr-gate`), see `doc/layout.rst` |
-| `make model` | checks the message model and two runs of the pipeline model with rumur (outside CI) |
+| `make model` | checks the message model in five runs and the pipeline model in three with rumur, each run cut down to stay well inside its 300 s limit (outside CI) |
 | `make formal` | the bounded proofs at the proof configuration at their full depths (outside CI) |
 
 The layout block is `lt_l2` with one bank reduced to 64 sets and the shared units at the default 4 cores, 16 ways and 12 MSHRs (`rtl/lt_l2_layout.f`), taken through the stock OpenROAD flow from one configuration (`syn/layout/config.mk`) and the SDC that synthesis also reads.
@@ -186,7 +186,7 @@ Checks that fail or are not met:
 - The chains of the T0 arbiter (Formal verification, Progress bounds) give no bound within the specification's figures. At the proof configuration a snoop's chain is 588 cycles against 500, and at the default configuration the same links give about 13,900 cycles for a request and 1,550 for a snoop. The chains also count only one suspension of each kind per urgent wait, although a completion of the request's core can take its response slot again, or a lookup of its line can be taken, during a suspension. Only the measured waits meet the specification (the testbench checks 2,000 and 500 cycles in every top-level test).
 - While an urgent turn request or wake holds snoop lookups, a held lookup stays in the snoop tracker's offer register of its bank, so the other snoops of that bank, completions included, cannot be offered until the hold ends. The hold is suspended whenever the urgent request waits for anything but its set, so this delays snoops but cannot deadlock them.
 - Maintenance, scrub and internal passes are still checked against the busy sets of the cycle itself, so such a pass can take the first free cycle of a set ahead of a waiting completion pass, snoop or urgent request of higher rank. Each such pass delays them by one set hold, and none arise at the proof configuration.
-- The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
+- The protocol models are cut down so that each run of `make model` stays well inside five minutes on a loaded machine. The message model acts on one line with stores and has one double-bit error, of a probing hit. The pipeline model covers one set in three runs (a clean with two ways, a snoop with three lines and one request per L1, and a snoop with one way and two requests per L1), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run. A snoop with two requests outstanding per L1 and two ways is in no run (Bank pipeline model, Results).
 - `perf_random_hits_evict` (0.613) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
 - The isolation ratio moves with the random streams of the models. At 8 cores and 16 ways it was 0.9823, only just above the 0.98 target, while every L1 model drew the same stream, and it is 0.9965 with a stream per model. At the default configuration it went from 1.0000 to 0.9965. Before the pipeline timing changes it was 0.9947 at 8 cores.
 - Mutant M23 in lt_csr, which drops the banks' protocol error reports, survives and is waived, the first of the two waivers allowed. No sequence at the ports reaches a bank's detector alone, because the fabric unit and the ingress pass a fill beat, COMP or probe ack on to a bank only when it matches their own open transactions, which open no earlier and close no later than the bank's. The bank reports are therefore always zero at the top level, and the fault changes no port. The assertion `a_bank_prot_quiet` checks this in every top-level test, and the proof tasks `stray` and `stray_evict` bound it (to depth 28 with every choice free and to depth 62 around one scripted dirty eviction), with no unbounded proof. It also survives `prot_edge_fabric`, `prot_edge_pack`, `prot_same_cycle` and `prot_comp_before_data`. The bank detectors are kept as a second check.
@@ -195,7 +195,7 @@ Checks that fail or are not met:
 Known failures of the test list: none. No line of `dv/tests/tests.list` is marked `known`.
 
 - The proofs say nothing about a store that joins a fill MSHR: `c_fill_joined_by_store` is not reached, and it cannot be at the proof configuration. With 2 MSHRs per bank a fill allocates only while both are free, so the bank's read register is free and the fill's READ_SHARED is loaded in the next cycle, before a store of the set can pass the same-set interlock. The join is covered in simulation only (`fill_join_store_before`, `fill_join_read`). `c_fill_present` is reached at step 17, past the depth of state_h, fills are checked against a cut mask only from state i, the start states a to g hold no fill, and bmc and alloc at their CI depth of 20 see no fill from reset. The stash counters, the 256-cycle age drop, the share rule and the data of stashed lines are not in the proofs.
-- `make model` runs the message model twice, without the stash and with it, because the model with every feature had not finished after 7.9 million states. The run with the stash leaves out the double-bit error, the peer's unique reads and the clean. At a load of 12 to 25 the run without the stash passed the 300 s limit, so one `make model` call failed by its time limit, and the run times in the table are from a load of about 10. The pipeline model has no fill pass.
+- `make model` runs the message model five times, because the model with every feature had not finished after 7.9 million states. No run holds the stash together with the double-bit error, the clean, the peer's unique reads or a peer copy in E or M, and the stash meets the peer's shared reads only in a run without silent drops and RD_UNIQUE (Protocol models, Results). Before this cut the model ran twice, and at a load of 12 to 25 the run without the stash ran past the 300 s limit, so one `make model` call failed by its time limit. The pipeline model has no fill pass.
 
 Weaknesses found by reading or by runs:
 
