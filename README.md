@@ -40,7 +40,7 @@ active-low asynchronous reset.
 
 ## Release
 
-This revision is Release 1.1, which adds stashing of I/O writes into a named partition on a new internal fill path. A clean-clone run of `bash .ci/run` on its design passed every step, `make coverage` (every listed cover point hit) and the proof run of CI (`make formal-ci`) included, `make pnr` passed every step as one run from scratch on the same RTL, constraints and layout settings, and `make synth` and `make formal` at the full depths also passed on that RTL. Each run of `make model` passed within its limit at a moderate load (Measured results). With stashing idle, the figures of Release 1.0 hold. No known issue below is a data corruption or a hang. The stride prefetcher, way power-down, the bandwidth regulators and capacity lending are not built yet (see Known issues).
+This revision is Release 1.1, which adds stashing of I/O writes into a named partition on a new internal fill path. A clean-clone run of `bash .ci/run` on its design passed every step, `make coverage` (every listed cover point hit) and the proof run of CI (`make formal-ci`) included, `make pnr` passed every step as one run from scratch on the same RTL, constraints and layout settings, and `make synth` and `make formal` at the full depths also passed on that RTL. `make model` passed, each of its eight runs within 96 s against its 300 s limit at a load of 12 to 31 (Measured results). With stashing idle, the figures of Release 1.0 hold. No known issue below is a data corruption or a hang. The stride prefetcher, way power-down, the bandwidth regulators and capacity lending are not built yet (see Known issues).
 
 ## Documents
 
@@ -150,13 +150,18 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met on the RTL of this revision (twentieth attempt, one `make pnr` from scratch): every net routed, no router DRC violation, worst setup slack 571.6 ps (WC) and 701.4 ps (BC), worst hold slack 24.2 ps (WC) and 9.5 ps (BC), with 9,844 hold buffers inserted (68,928 on Release 1.0) | `make pnr` |
 | layout netlist equal to its RTL | a proof | twentieth attempt: each of the 15 units of the synthesized netlist proved equal to its RTL (`make pnr-eq-units`, up to 12 s each), and the routed netlist proved equal to the synthesized one, 155,737 points, in 15 s (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
 | routed layout netlist from unknown start values | one top-level test passes, every control output known out of reset | twentieth attempt: `smoke_read_miss` (187 cycles) and `rand_shared` (25,767 cycles, layout configuration) pass on the routed netlist with its clock tree and hold buffers, zero delay, with no unknown control output | `make pnr-gate` |
-| message model, two runs | no error, under 5 minutes each | without the stash 2,044,756 states and 7,878,058 rules fired in 161 s; with the stash and fill MSHR and without the double-bit error, the peer's unique reads and the clean, 1,750,486 states and 7,813,738 rules fired in 157 s; no error, every cover reached. At a load of 12 to 25 the run without the stash passed the 300 s limit and `make model` failed by its time limit (see Known issues) | `make model` |
-| pipeline model, clean run (2 ways) | no error, under 5 minutes | 1,381,194 states, 3,658,969 rules fired in 61 s, no error | `make model` |
-| pipeline model, snoop run (2 ways, 3 lines, per-line snoop hold) | no error, under 5 minutes | 1,544,590 states, 4,331,160 rules fired in 180 s, no error | `make model` |
+| message model, `lt_msg` (no stash, no double-bit error) | no error, under 5 minutes | 986,392 states, 3,801,112 rules fired in 94 s, no error, every cover reached | `make model` |
+| message model, `lt_msg_dbe` (no stash, no SNP_SHARED, no silent drops) | no error, under 5 minutes | 1,002,174 states, 3,829,578 rules fired in 82 s, no error, every cover reached | `make model` |
+| message model, `lt_msg_dbe_shared` (no stash, no clean, no SNP_INV) | no error, under 5 minutes | 848,740 states, 3,306,142 rules fired in 73 s, no error, every cover reached | `make model` |
+| message model, `lt_msg_stash` (no double-bit error, no clean, no peer) | no error, under 5 minutes | 480,046 states, 1,913,209 rules fired in 41 s, no error, every cover reached | `make model` |
+| message model, `lt_msg_stash_peer` (no double-bit error, no clean, peer reads shared and granted S only, no silent drops, no RD_UNIQUE) | no error, under 5 minutes | 1,050,237 states, 4,464,140 rules fired in 96 s, no error, every cover reached | `make model` |
+| pipeline model, `lt_pipe` (clean run, 2 ways, 2 lines, no snoop) | no error, under 5 minutes | 1,381,194 states, 3,658,969 rules fired in 90 s, no error, every cover reached | `make model` |
+| pipeline model, `lt_pipe_snoop` (2 ways, 3 lines, one request per L1, no clean) | no error, under 5 minutes | 530,841 states, 1,445,397 rules fired in 39 s, no error, every cover reached | `make model` |
+| pipeline model, `lt_pipe_snoop_one_way` (1 way, 2 lines, two requests per L1, no clean) | no error, under 5 minutes | 842,612 states, 2,227,684 rules fired in 50 s, no error, every cover reached | `make model` |
 | proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank | bounded, with the depth stated and every cover reached | on the RTL of this revision, with SNP_STASH among the home node's choices: `make formal-ci` passed (383 s alone with three prover runs at once, 1,373 s in the clean-clone CI run), and `make formal` passed (994 s with three prover runs at once): bmc 28, progress 59, alloc 31, stray 28 and stray_evict 62 bounded, r3_copy fails at step 58 as required, the state tasks bounded at their full depths (among them state_h for stashes and fills and state_alloc_fill for a fill under a cut mask), and every listed cover reached but `c_fill_joined_by_store`, a known miss (see Known issues). `p_progress` and `p_txn_bound` are checked against a reachable bound (48 and 96 cycles) only in the progress task, where core 0 reads alone; elsewhere these and `p_snoop_progress` are vacuous (see Known issues). abc pdr proved `p_fill_ready`, `p_config_write` and `p_connect` on the RTL of Release 1.0 before its last T0 arbiter change, and was not run again | `make formal`, `make formal-ci` |
 | deliberate test bugs (mutants) | every row killed, at most two waived | 42 of 43 killed, M23 waived (see Known issues). M36 to M45 were drawn on the lines of internal fills and stashing, and M33 is killed by a directed test. M30 left the table because its line is gone | `make mutants` (all 43 rows) |
 
-The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with two checker threads. With two threads the count of states before an error changes from run to run.
+The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with one checker thread, 13 minutes in all with the translations and compiles, while other jobs kept the load of the 8-core machine (one-minute average) between 12 and 31. With one thread the counts of states are the same in every run.
 
 `make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output, counted from the clock at the reset synchronizer, and no timing of the asynchronous reset pins before placement). The last run, on the design of this revision with stashing, gave 1,069,870 um2 in 1,090,727 cells, of which 721 are RAM macros, with 190,220 flip-flops, and this worst setup slack per path group:
 
