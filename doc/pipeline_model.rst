@@ -276,7 +276,9 @@ snoops.
 Six constants remove one rule each so that you can see what it guards
 against, and one keeps a fault of the RTL in the model. The first four rows
 were measured before the pipeline timing changes, with 2 ways and no clean,
-and were not run again.
+and were not run again. The one-way snoop run of ``RECOVERY_HOLDS_ALL`` and
+the run of ``SNOOP_VICTIM_EXCLUSION`` use the constants of the present runs
+and one thread.
 
 .. list-table:: Constants under test
    :header-rows: 1
