@@ -14,8 +14,8 @@ const
   DP_DEPTH: 3;
   REQ_BUDGET: 3;
   DBE_BUDGET: 1;
-  -- make model runs the model a second time with three lines, one SNP_INV, no
-  -- clean and two requests per L1
+  -- make model adds two snoop runs without the clean: three lines with one
+  -- request per L1, and one way with two requests per L1
   SNP_BUDGET: 0;
   CLEAN_BUDGET: 1;
   -- the home node sends SNP_SHARED as well as SNP_INV
@@ -1013,7 +1013,7 @@ begin
     if v = -1 & Eligible(x) then v := x; end;
   end;
   cover "a miss passes over the way of a snoop in its probe phase"
-    SNP_BUDGET = 0 | NLINE <= NWAY
+    SNP_BUDGET = 0 | NLINE <= NWAY | NWAY = 1
     | (v != -1 & tag[v].st != L2_I & exists x: Way do SnoopWay(x) & !Locked(x) end);
   cover "a miss waits for a snoop because no other way can be chosen"
     SNP_BUDGET = 0 | NLINE <= NWAY
