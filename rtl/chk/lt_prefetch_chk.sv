@@ -134,24 +134,40 @@ module lt_prefetch_chk #(
       pick_page = pf_stream_page[stream_index(pf_pick_part, pf_pick_stream)*PAGE_W+:PAGE_W];
   end
 
+  // Keep the pick of the last cycle
+  // In Verilator 5.052, $past inside a generate loop reads another instance's history, so every
+  // check of a past value in this checker reads a flop instead.
+  logic reset_last;
+  logic pick_valid_last;
+  logic [PART_W-1:0] pick_part_last;
+  logic [PAGE_W-1:0] pick_page_last;
+  logic [LA_W-1:0] pick_addr_last;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_last <= 1'b1;
+      pick_valid_last <= 1'b0;
+      pick_part_last <= '0;
+      pick_page_last <= '0;
+      pick_addr_last <= '0;
+    end else begin
+      reset_last <= 1'b0;
+      pick_valid_last <= pf_pick_valid;
+      pick_part_last <= pf_pick_part;
+      pick_page_last <= pick_page;
+      pick_addr_last <= pf_pick_addr;
+    end
+  end
+
   a_fill_after_pick :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked) $past(
-      rst_n
-  ) |-> ((pf_fill_valid != '0) == $past(
-      pf_pick_valid
-  )))
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      !reset_last |-> ((pf_fill_valid != '0) == pick_valid_last))
   else $error("lt_prefetch_chk: prefetch fill pushed without a pick, or a pick lost");
 
   a_fill_page :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked) $past(
-      rst_n
-  ) && (pf_fill_valid != '0) |-> (pf_fill_part == $past(
-      pf_pick_part
-  )) && (pf_fill_addr[LA_W-1:OFF_W] == $past(
-      pick_page
-  )) && (pf_fill_addr == $past(
-      pf_pick_addr
-  )))
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked)
+      !reset_last && (pf_fill_valid != '0) |->
+      (pf_fill_part == pick_part_last) && (pf_fill_addr[LA_W-1:OFF_W] == pick_page_last) &&
+      (pf_fill_addr == pick_addr_last))
   else
     $error(
         "lt_prefetch_chk: prefetch fill 0x%0h of partition %0d outside the page of its stream",
@@ -208,7 +224,7 @@ module lt_prefetch_chk #(
   end
 
   a_pick_next :
-  assert property (@(posedge clk) disable iff (!rst_n || !clocked) $past(rst_n) |-> pick_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) !reset_last |-> pick_ok)
   else
     $error(
         "lt_prefetch_chk: partition %0d stream %0d picked line 0x%0h that is not its next candidate",
