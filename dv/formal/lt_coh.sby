@@ -27,6 +27,10 @@ state_alloc state start_f bmc_state
 state_alloc_cover state start_f cover_state
 state_alloc_fill state start_i bmc_state
 state_alloc_fill_cover state start_i cover_state
+pref
+pref_cover
+pref_alloc
+pref_alloc_cover
 pdr
 kind
 pdr_coh pdr_group
@@ -51,6 +55,10 @@ pdr: mode prove
 kind: mode prove
 pdr_group: mode prove
 cover_state: mode cover
+pref: mode bmc
+pref_cover: mode cover
+pref_alloc: mode bmc
+pref_alloc_cover: mode cover
 bmc: depth 28
 progress: depth 59
 r3_copy: depth 58
@@ -80,6 +88,10 @@ state_alloc_cover: depth 20
 state_alloc_fill: depth 16
 state_alloc_fill_cover: depth 12
 kind: depth 20
+pref: depth 28
+pref_cover: depth 28
+pref_alloc: depth 24
+pref_alloc_cover: depth 24
 multiclock off
 
 [engines]
@@ -98,6 +110,10 @@ cover_state: smtbmc yices
 pdr: abc --keep-going pdr
 kind: smtbmc yices
 pdr_group: abc &get; &scl; &put; --keep-going pdr
+pref: smtbmc --keep-going bitwuzla
+pref_cover: smtbmc bitwuzla
+pref_alloc: smtbmc --keep-going bitwuzla
+pref_alloc_cover: smtbmc bitwuzla
 
 [script]
 bmc: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top
@@ -113,6 +129,10 @@ stray_evict: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/f
 stray_evict_cover: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G STRAY=1 -G STRAY_FROM=40 -G DIRECTED=1 -G DIRTY_EVICT=1
 alloc: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G FREE_PART=1
 alloc_cover: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G FREE_PART=1
+pref: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G PREF_FREE=1
+pref_cover: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G PREF_FREE=1
+pref_alloc: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G FREE_PART=1 -G PREF_FREE=1
+pref_alloc_cover: read_slang -f rtl/lt_l2.f -I rtl/include dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top -G FREE_PART=1 -G PREF_FREE=1
 start_a: read_rtlil start_a.il
 start_b: read_rtlil start_b.il
 start_c: read_rtlil start_c.il
@@ -127,6 +147,12 @@ start_i: cutpoint lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 lt_fv_top/t:* %i
 ~state: prep -top lt_fv_top
 alloc: cutpoint lt_fv_top/w:u_l2.u_csr.csr_core_part_q %ci1 lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 %u lt_fv_top/t:* %i
 alloc_cover: cutpoint lt_fv_top/w:u_l2.u_csr.csr_core_part_q %ci1 lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 %u lt_fv_top/t:* %i
+pref: cutpoint lt_fv_top/w:u_l2.pf_fill_valid lt_fv_top/w:u_l2.pf_fill_part lt_fv_top/w:u_l2.pf_fill_addr
+pref_cover: cutpoint lt_fv_top/w:u_l2.pf_fill_valid lt_fv_top/w:u_l2.pf_fill_part lt_fv_top/w:u_l2.pf_fill_addr
+pref_alloc: cutpoint lt_fv_top/w:u_l2.u_csr.csr_core_part_q %ci1 lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 %u lt_fv_top/t:* %i
+pref_alloc: cutpoint lt_fv_top/w:u_l2.pf_fill_valid lt_fv_top/w:u_l2.pf_fill_part lt_fv_top/w:u_l2.pf_fill_addr
+pref_alloc_cover: cutpoint lt_fv_top/w:u_l2.u_csr.csr_core_part_q %ci1 lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 %u lt_fv_top/t:* %i
+pref_alloc_cover: cutpoint lt_fv_top/w:u_l2.pf_fill_valid lt_fv_top/w:u_l2.pf_fill_part lt_fv_top/w:u_l2.pf_fill_addr
 pdr: chformal -remove lt_fv_top/c:p_progress lt_fv_top/c:p_txn_bound lt_fv_top/c:p_snoop_progress lt_fv_top/c:p_alloc_mask
 kind: chformal -remove lt_fv_top/c:p_progress lt_fv_top/c:p_txn_bound lt_fv_top/c:p_snoop_progress lt_fv_top/c:p_alloc_mask
 pdr_group: chformal -remove lt_fv_top/c:p_progress lt_fv_top/c:p_txn_bound lt_fv_top/c:p_snoop_progress lt_fv_top/c:p_alloc_mask

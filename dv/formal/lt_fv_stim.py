@@ -45,6 +45,9 @@ BIAS = {
     "pick_stray_comp": 0.0,
 }
 
+# Prefetch picks, drawn only with --prefetch, so that they take no draws from the other states
+PREFETCH_INPUTS = ("pick_pref", "pick_pref_part", "pick_pref_line")
+
 
 # Yield the value changes of named harness signals in a VCD of the simulator, as name, value and
 # the line read, and None at every time step
@@ -267,6 +270,7 @@ def main():
     parser.add_argument("--lead", type=int, default=0, help="fewest steps from the state to a cover")
     parser.add_argument("--seeds", type=int, default=1, help="seeds to try from --seed on")
     parser.add_argument("--reset", help="elaborated harness in RTLIL, to simulate for --find")
+    parser.add_argument("--prefetch", type=float, help="chance of a prefetch push in each step")
     parser.add_argument("--output")
     args = parser.parse_args()
     if args.summary:
@@ -282,6 +286,10 @@ def main():
         name, value = item.split("=")
         bias[name] = float(value)
     fixed = {}
+    if args.prefetch is None:
+        fixed.update({name: 0 for name in PREFETCH_INPUTS})
+    else:
+        bias["pick_pref"] = args.prefetch
     for item in args.fix:
         name, value = item.split("=")
         fixed[name] = int(value, 0)

@@ -24,7 +24,9 @@ module lt_fv_top #(
     // partition 0 has way 0 alone, so line 0 is evicted with a probe and a WRITE_BACK
     parameter bit DIRTY_EVICT = 1'b0,
     // Partition IDs and effective masks are cut to free values, for the allocation run
-    parameter bit FREE_PART = 1'b0
+    parameter bit FREE_PART = 1'b0,
+    // The pushes of lt_prefetch are cut to free prefetch fills of the harness's lines
+    parameter bit PREF_FREE = 1'b0
 ) (
     input logic clk,
 
@@ -72,7 +74,12 @@ module lt_fv_top #(
     input logic [ 6:0] pick_stray_fill_id,
     input logic        pick_stray_fill_beat,
     input logic        pick_stray_comp,
-    input logic [ 6:0] pick_stray_comp_id
+    input logic [ 6:0] pick_stray_comp_id,
+
+    // Prefetch pushes, used only to search the start states of the pref tasks
+    input logic       pick_pref,
+    input logic [0:0] pick_pref_part,
+    input logic [1:0] pick_pref_line
 );
   // Proof configuration, as in the proof file list
   localparam int NUM_CORES = 2;
@@ -634,6 +641,8 @@ module lt_fv_top #(
   wire stash_bad_part_error = u_l2.fab_prot_err[PROT_STASH_BAD_PART];
   wire fill_filled_t4 = alloc_t4 && alloc_opcode_t4 == OP_FILL;
   wire [PART_W-1:0] fill_part_t4 = alloc_fill_part_t4;
+  wire alloc_pref_t4 = fill_filled_t4 && u_l2.g_bank[0].u_bank.u_tagpipe.pref_t4;
+  wire stash_filled_t4 = fill_filled_t4 && !alloc_pref_t4;
 
   // A fill that took an MSHR is not a demand allocation of any core
   wire alloc_miss_t4 = alloc_t4 && alloc_kind_t4 == 2'd0 && !fill_filled_t4;
@@ -692,7 +701,7 @@ module lt_fv_top #(
         push_wait_q[push_line[1:0]*NUM_CORES+int'(fill_push_part)] <= 1'b0;
         pushed_q[push_line[1:0]*NUM_CORES+int'(fill_push_part)] <= 1'b1;
       end
-      if (fill_filled_t4 && alloc_line < 3'd4 && fill_part_t4 < PART_W'(NUM_CORES))
+      if (stash_filled_t4 && alloc_line < 3'd4 && fill_part_t4 < PART_W'(NUM_CORES))
         pushed_q[alloc_line[1:0]*NUM_CORES+int'(fill_part_t4)] <= 1'b0;
       if (stash_take) begin
         stash_open_q[stash_line] <= 1'b1;
@@ -716,7 +725,7 @@ module lt_fv_top #(
   // A fill takes an MSHR for a line that its partition had pushed, and its outcome report says
   // filled, for that partition, exactly in the cycle after
   logic fill_alloc_ok;
-  assign fill_alloc_ok = (!fill_filled_t4 ||
+  assign fill_alloc_ok = (!stash_filled_t4 ||
       (alloc_line < 3'd4 && fill_part_t4 < PART_W'(NUM_CORES) &&
        pushed_q[alloc_line[1:0]*NUM_CORES+int'(fill_part_t4)])) &&
       ((fill_event && fill_outcome == FILL_FILLED) == fill_alloc_q) &&
@@ -926,6 +935,153 @@ module lt_fv_top #(
       fill_mask != {NUM_WAYS{1'b1}};
   c_free_fill_masked :
   cover property (@(posedge clk) cov_free_fill_masked);
+
+  // Prefetch fills chosen by the prover
+  // lt_prefetch still runs, but the cutpoint of the pref tasks replaces its three push outputs,
+  // and these assumptions keep the pushes to what the prefetcher may send: one bank, the line's
+  // own bank, a partition of the configuration, a line of the harness and a free prefetch entry.
+  wire [NUM_BANKS-1:0] pref_push_valid = u_l2.pf_fill_valid;
+  wire [PART_W-1:0] pref_push_part = u_l2.pf_fill_part;
+  wire [LA_W-1:0] pref_push_addr = u_l2.pf_fill_addr;
+  wire [NUM_CORES-1:0] pref_busy = u_l2.bk_pref_busy[NUM_CORES-1:0];
+  wire pref_push = pref_push_valid[0];
+  wire [2:0] pref_push_line = line_of(pref_push_addr);
+
+  logic pref_push_legal;
+  assign pref_push_legal = (pref_push_valid & (pref_push_valid - 1'b1)) == '0 &&
+      (!pref_push || (pref_push_part < PART_W'(NUM_CORES) && pref_push_line < 3'd4 &&
+                      !pref_busy[pref_push_part[0]]));
+
+  a_pref_push :
+  assume property (@(posedge clk) !PREF_FREE || !rst_n || pref_push_legal);
+
+  // Drive the pushes from the picks in the simulation that finds a start state
+  // The search joins these wires to the cut outputs in place of the cutpoint, and the tasks that
+  // start from its state cut the outputs again. The picks follow the same rules as the assumption.
+  (* keep *) wire [NUM_BANKS-1:0] pref_pick_valid;
+  (* keep *) wire [PART_W-1:0] pref_pick_part;
+  (* keep *) wire [LA_W-1:0] pref_pick_addr;
+
+  assign pref_pick_valid = NUM_BANKS'(PREF_FREE && rst_n && pick_pref && !pref_busy[pick_pref_part]);
+  assign pref_pick_part = PART_W'(pick_pref_part);
+  assign pref_pick_addr = LINE_ADDR[pick_pref_line*LA_W+:LA_W];
+
+  // Follow the prefetch pushes and the lines that a prefetch fill took an MSHR for
+  logic [NUM_LINES*NUM_CORES-1:0] pref_pushed_q;
+  logic [NUM_LINES-1:0] pref_alloc_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pref_pushed_q <= '0;
+      pref_alloc_seen_q <= '0;
+    end else begin
+      if (pref_push && pref_push_line < 3'd4 && pref_push_part < PART_W'(NUM_CORES))
+        pref_pushed_q[pref_push_line[1:0]*NUM_CORES+int'(pref_push_part)] <= 1'b1;
+      if (alloc_pref_t4 && alloc_line < 3'd4 && fill_part_t4 < PART_W'(NUM_CORES)) begin
+        pref_pushed_q[alloc_line[1:0]*NUM_CORES+int'(fill_part_t4)] <= 1'b0;
+        pref_alloc_seen_q[alloc_line[1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // A prefetch fill takes an MSHR only for a line that its partition had pushed
+  logic pref_alloc_ok;
+  assign pref_alloc_ok = !alloc_pref_t4 ||
+      (alloc_line < 3'd4 && fill_part_t4 < PART_W'(NUM_CORES) &&
+       pref_pushed_q[alloc_line[1:0]*NUM_CORES+int'(fill_part_t4)]);
+
+  // Read every tag row that the bank writes, way by way
+  localparam int PF_SET_W = $clog2(SETS_PER_BANK);
+  localparam int PF_TAG_W = LA_W - PF_SET_W;
+  localparam int PF_ENTRY_W = PF_TAG_W + STATE_W + PART_W;
+
+  wire pf_row_write = u_l2.g_bank[0].u_bank.u_tagpipe.tag_wr_t5 &&
+      !u_l2.g_bank[0].u_bank.u_tagpipe.init_active_q;
+  wire [NUM_WAYS*PF_ENTRY_W-1:0] pf_row_entries = u_l2.g_bank[0].u_bank.u_tagpipe.tag_wr_row_t5;
+  wire [NUM_WAYS-1:0] pf_row_bits = u_l2.g_bank[0].u_bank.u_tagpipe.pf_wr_row_t5;
+  wire [LA_W-1:0] pf_row_addr = u_l2.g_bank[0].u_bank.u_tagpipe.addr_t5;
+
+  // A valid entry has its prefetched bit only for a line that a prefetch fill took an MSHR for
+  logic pref_bit_ok;
+  logic [PF_ENTRY_W-1:0] pf_entry;
+  logic [2:0] pf_line;
+
+  always_comb begin
+    pref_bit_ok = 1'b1;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      pf_entry = pf_row_entries[way*PF_ENTRY_W+:PF_ENTRY_W];
+      pf_line = line_of({pf_entry[PF_ENTRY_W-1-:PF_TAG_W], pf_row_addr[PF_SET_W-1:0]});
+      if (pf_row_write && pf_row_bits[way] && pf_entry[PART_W+:STATE_W] != ST_I &&
+          !(pf_line < 3'd4 && pref_alloc_seen_q[pf_line[1:0]]))
+        pref_bit_ok = 1'b0;
+    end
+  end
+
+  // Count each partition's prefetches between their push and their outcome
+  // An outcome is a T4 report of source prefetch or a queue drop, and neither comes without a push.
+  localparam int PREF_LIVE_MAX = 6;
+  wire [NUM_CORES-1:0] pref_qdrop = u_l2.bk_pfill_qdrop[NUM_CORES-1:0];
+  logic [2:0] pref_live_q[NUM_CORES];
+  logic pref_outcome_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int part = 0; part < NUM_CORES; part++) pref_live_q[part] <= '0;
+    end else begin
+      for (int part = 0; part < NUM_CORES; part++) begin
+        pref_live_q[part] <= pref_live_q[part] +
+            3'((pref_push && pref_push_part == PART_W'(part)) ? 1 : 0) -
+            3'(pref_qdrop[part] ? 1 : 0) -
+            3'((fill_event && u_l2.bk_ifill_evt_src[0] && fill_event_part == PART_W'(part)) ? 1 : 0);
+      end
+    end
+  end
+
+  always_comb begin
+    pref_outcome_ok = 1'b1;
+    for (int part = 0; part < NUM_CORES; part++) begin
+      if (int'(pref_live_q[part]) < (pref_qdrop[part] ? 1 : 0) +
+          (fill_event && u_l2.bk_ifill_evt_src[0] && fill_event_part == PART_W'(part) ? 1 : 0))
+        pref_outcome_ok = 1'b0;
+      if (int'(pref_live_q[part]) > PREF_LIVE_MAX) pref_outcome_ok = 1'b0;
+    end
+  end
+
+  p_pref_alloc :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || pref_alloc_ok);
+  p_pref_outcome :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || pref_outcome_ok);
+  p_pref_bit :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || pref_bit_ok);
+
+  // Reachability of the prefetch cases
+  wire pref_event = fill_event && u_l2.bk_ifill_evt_src[0];
+
+  logic cov_pref_filled;
+  assign cov_pref_filled = rst_n && alloc_pref_t4;
+  c_pref_filled :
+  cover property (@(posedge clk) cov_pref_filled);
+  logic cov_pref_bit_set;
+  assign cov_pref_bit_set = rst_n && pf_row_write && pf_row_bits != '0;
+  c_pref_bit_set :
+  cover property (@(posedge clk) cov_pref_bit_set);
+  logic cov_pref_first_hit;
+  assign cov_pref_first_hit = rst_n && u_l2.bk_pref_hit_valid[0];
+  c_pref_first_hit :
+  cover property (@(posedge clk) cov_pref_first_hit);
+  logic cov_pref_dropped;
+  assign cov_pref_dropped = rst_n && ((pref_event && fill_outcome == FILL_DROPPED) ||
+                                      u_l2.bk_pfill_qdrop[NUM_CORES-1:0] != '0);
+  c_pref_dropped :
+  cover property (@(posedge clk) cov_pref_dropped);
+  logic cov_pref_present;
+  assign cov_pref_present = rst_n && pref_event && fill_outcome == FILL_PRESENT;
+  c_pref_present :
+  cover property (@(posedge clk) cov_pref_present);
+  logic cov_free_pref_masked;
+  assign cov_free_pref_masked = rst_n && FREE_PART && alloc_pref_t4 && fill_mask != {NUM_WAYS{1'b1}};
+  c_free_pref_masked :
+  cover property (@(posedge clk) cov_free_pref_masked);
 
   // Find the races and evictions that the properties guard
   wire [WBB_ENTRIES-1:0] wbb_valid = u_l2.g_bank[0].u_bank.u_evict.u_wbb.valid_q;

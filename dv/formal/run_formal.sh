@@ -81,6 +81,10 @@ state_g product 14 pass
 state_h product 14 pass
 state_alloc product - pass
 state_alloc_fill product 14 pass
+pref product 20 pass
+pref_cover product 20 cover:c_pref_filled,c_pref_bit_set,c_pref_first_hit,c_pref_dropped,c_pref_present
+pref_alloc product 16 pass
+pref_alloc_cover product 16 cover:c_pref_filled,c_free_pref_masked
 "
 
 # Failures of the present design that stay in as known issues, as task:property. None at present:
@@ -98,6 +102,8 @@ checked_by() {
   case $1 in
     bmc | state_[a-h]) echo "$properties" | grep -vx p_alloc_mask ;;
     alloc | state_alloc | state_alloc_fill) echo p_alloc_mask ;;
+    pref) echo "$properties" | grep -vx p_alloc_mask ;;
+    pref_alloc) echo p_alloc_mask ;;
     stray | stray_evict) echo p_bank_prot_quiet ;;
     *) echo "p_progress p_txn_bound" ;;
   esac
@@ -125,17 +131,21 @@ make_states() {
   local harness parameter name options failed=0
   echo "formal: finding the start states"
 
-  # Elaborate both harnesses at once
-  for harness in plain free_part; do
+  # Elaborate the harnesses at once
+  for harness in plain free_part pref_free; do
     parameter=""
     [ "$harness" = free_part ] && parameter="-G FREE_PART=1"
+    # The prefetch picks drive the cut outputs of lt_prefetch while the search simulates
+    [ "$harness" = pref_free ] && parameter="-G PREF_FREE=1; cd lt_fv_top; \
+        connect -set u_l2.pf_fill_valid pref_pick_valid; connect -set u_l2.pf_fill_part pref_pick_part; \
+        connect -set u_l2.pf_fill_addr pref_pick_addr; cd"
     (cd "$tree" && yosys -q -l "$build/reset_$harness.log" -p "read_slang -f rtl/lt_l2.f -I rtl/include \
         dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top $parameter; \
         prep -top lt_fv_top; memory_map; opt -fast; setundef -undriven -zero; setundef -zero -init; \
         opt_clean; async2sync; chformal -lower; write_rtlil $build/reset_$harness.il") > /dev/null 2>&1 &
   done
   wait || failed=1
-  for harness in plain free_part; do
+  for harness in plain free_part pref_free; do
     [ -s "$build/reset_$harness.il" ] || failed=1
   done
   [ $failed -eq 0 ] || return 1
