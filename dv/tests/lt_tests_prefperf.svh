@@ -400,8 +400,9 @@
                        streamer, dropped[2], dropped[1]));
     endtask
 
-    // Isolation run of part_isolation with a stream of new pages on core 3 and its prefetcher at distance 31
-    static task isolation_run(bit aggressor, output real rate, output longint hits, output longint misses,
+    // Isolation run of part_isolation with the aggressor's prefetcher at distance 31. Kinds: 0 idle, 1 the random new
+    // lines of part_isolation in the victim's sets, 2 a stride +1 stream through pages that hold the victim's sets.
+    static task isolation_run(int aggressor, output real rate, output longint hits, output longint misses,
                               output real report_share);
       int victim;
       int attacker;
@@ -423,11 +424,9 @@
       partial_pct = 0;
       issue_pct = 100;
       l1_max_out = 16;
-      l1_sets = 64;
-      l1_ways = 8;
       lt_tests_part::part_ctrl(1, 1);
       reg_write(REG_PART_EPOCH, 4 * EPOCH_MIN);
-      pref_ctrl(attacker, aggressor, PREF_DIST_MAX);
+      pref_ctrl(attacker, aggressor != 0, PREF_DIST_MAX);
 
       // Four lines in each of 8 sets per bank for the victim, as part_isolation has them
       stride = (SETS_PER_BANK > 8) ? SETS_PER_BANK / 8 : 1;
@@ -440,10 +439,20 @@
       // Stream through pages that hold the victim's sets, so that its fills meet the victim there
       page_step = (stride << BANK_BITS) / 64;
       if (page_step < 1) page_step = 1;
-      what = aggressor ? $sformatf("streaming at stride +1 every %0d pages, prefetcher at distance 31", page_step) : "idle";
+      case (aggressor)
+        0: what = "idle";
+        1: what = "missing on random new lines of the victim's sets, prefetcher at distance 31";
+        default: what = $sformatf("streaming at stride +1 every %0d pages, prefetcher at distance 31", page_step);
+      endcase
       $display("[%0d] victim core %0d: %0d lines, one load every %0d cycles; aggressor core %0d %s", cycle, victim,
                pool[victim].size(), ISOLATION_GAP, attacker, what);
-      if (aggressor) feed_start(attacker, 64'h10000 * page_step, page_step);
+      if (aggressor == 1) begin
+        pool[attacker].delete();
+        for (int i = 0; i < 40000; i++)
+          pool[attacker].push_back(make_addr(rnd(NUM_BANKS), rnd(sets) * stride, 5000 + rnd(1 << 20)));
+        ops_left[attacker] = 100000000;
+      end
+      if (aggressor == 2) feed_start(attacker, 64'h10000 * page_step, page_step);
       foreach (pool[victim][i]) load(victim, pool[victim][i]);
       lt_tests_part::isolation_victim_loads(victim, 600);
       lt_tests_part::wait_victim(victim);
@@ -467,11 +476,10 @@
           real'(pref[CNT_PREF_REPORTS_DROPPED / 4]) / real'(attacker_counts[1] + pref[CNT_PREF_FIRST_HIT / 4]) : 0.0;
       lt_tests_part::part_read_masks(0, masks);
       $display("[%0d] victim hit rate %0.4f (%0d hits, %0d misses), masks of bank 0:%s", cycle, rate, hits, misses, masks);
-      if (aggressor) begin
-        $display("[%0d] aggressor: %0d loads, %0d hits, %0d misses, prefetches %s", cycle, prefperf_feed_loads[attacker],
-                 attacker_counts[0], attacker_counts[1], pref_text(pref));
-        if (pref[CNT_PREF_FILLED / 4] == 0) fail("the aggressor's prefetcher filled no line");
-      end
+      if (aggressor != 0)
+        $display("[%0d] aggressor: %0d hits, %0d misses, prefetches %s", cycle, attacker_counts[0], attacker_counts[1],
+                 pref_text(pref));
+      if (aggressor == 2 && pref[CNT_PREF_FILLED / 4] == 0) fail("the aggressor's prefetcher filled no line");
 
       // The measure assumes that the victim's working set fits its ways
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -481,25 +489,27 @@
           fail($sformatf("the victim's partition has %0d ways in bank %0d (mask %h), fewer than its 4 lines per set",
                          $countones(mask), b, mask));
       end
-      if (aggressor) feed_stop(attacker);
+      if (aggressor == 2) feed_stop(attacker);
       drain();
     endtask
 
     static task test_part_isolation_pref();
       real alone;
-      real shared;
-      real ratio;
-      real share;
+      real shared[3];
+      real ratio[3];
+      real share[3];
       longint hits;
       longint misses;
-      isolation_run(0, alone, hits, misses, share);
+      isolation_run(0, alone, hits, misses, share[0]);
       if (hits + misses < 300) fail($sformatf("victim made only %0d counted requests alone", hits + misses));
-      isolation_run(1, shared, hits, misses, share);
-      if (hits + misses < 300) fail($sformatf("victim made only %0d counted requests with the aggressor", hits + misses));
-      ratio = (alone > 0.0) ? shared / alone : 0.0;
-      $display("FIGURE part_isolation_pref: %0.4f (victim hit rate %0.4f with a streaming aggressor on core %0d whose prefetcher runs at distance 31, %0.4f alone; target at least 0.98); share of the aggressor's reports dropped at least %0.4f",
-               ratio, shared, NUM_CORES - 1, alone, share);
-      if (ratio < 0.98) fail($sformatf("isolation ratio %0.4f is below 0.98", ratio));
+      for (int kind = 1; kind < 3; kind++) begin
+        isolation_run(kind, shared[kind], hits, misses, share[kind]);
+        if (hits + misses < 300) fail($sformatf("victim made only %0d counted requests with the aggressor", hits + misses));
+        ratio[kind] = (alone > 0.0) ? shared[kind] / alone : 0.0;
+        if (ratio[kind] < 0.98) fail($sformatf("isolation ratio %0.4f is below 0.98 (aggressor kind %0d)", ratio[kind], kind));
+      end
+      $display("FIGURE part_isolation_pref: %0.4f with the aggressor of part_isolation, %0.4f with a streaming aggressor, both with the aggressor's prefetcher at distance 31 (victim hit rate %0.4f and %0.4f, %0.4f alone; target at least 0.98); share of the aggressor's reports dropped at least %0.4f and %0.4f",
+               ratio[1], ratio[2], shared[1], shared[2], alone, share[1], share[2]);
     endtask
 
     // Random traffic over whole pages with stride walks, peer traffic, stashes and every prefetcher on
