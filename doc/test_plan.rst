@@ -889,14 +889,16 @@ test, so the prefetcher must stay invisible in the data.
        fill lines, and no more stashes may be dropped beside the prefetches
        than beside the stream alone
    * - ``part_isolation_pref``
-     - the isolation run of ``part_isolation``, with the aggressor on the
-       last core streaming at stride +1 through pages that hold the victim's
-       sets and its prefetcher at distance 31. The victim's hit rate must
-       stay at or above 0.98 of its rate alone. The test prints the share
-       of the aggressor's reports dropped, as ``PREF_REPORTS_DROPPED`` over
-       the aggressor's ``MISSES`` plus ``PREF_FIRST_HIT``. A first hit at a
-       replay follows a miss that has already reported, so the share is a
-       lower bound
+     - the isolation run of ``part_isolation`` with the aggressor's
+       prefetcher at distance 31, once with the aggressor of
+       ``part_isolation`` (random new lines in the victim's sets) and once
+       with the aggressor streaming at stride +1 through pages that hold the
+       victim's sets, which trains its prefetcher. In both the victim's hit
+       rate must stay at or above 0.98 of its rate alone. The test prints
+       the share of the aggressor's reports dropped, as
+       ``PREF_REPORTS_DROPPED`` over the aggressor's ``MISSES`` plus
+       ``PREF_FIRST_HIT``. A first hit at a replay follows a miss that has
+       already reported, so the share is a lower bound
    * - ``rand_shared_pref_stash``
      - 800 random operations per core over the first half of six pages that
        map onto the same sets, with stride walks of 6 to 15 loads and stores
