@@ -1243,7 +1243,10 @@ the bit clear.
 
 * The completion pass of a prefetch fill MSHR that gained no merged store
   writes the bit set. Every other install writes it clear, a prefetch fill
-  with a merged store included.
+  with a merged store included. The completion pass of a request that found
+  the line in a state that does not serve it, such as an RD_UNIQUE or a
+  WRITE_PARTIAL that found it in S, is an install too, so the bit is clear
+  after it and the line's later hits count no first hit.
 * A pass that rewrites the entry of a line that stays (an SBE write-back, a
   state change by a snoop, a clean or a directory recovery) keeps the bit.
 * The first demand hit clears it. A demand hit is a pass of an RD_SHARED,
@@ -1306,8 +1309,9 @@ An entry holds:
 A report of partition p with page P and offset o is applied as follows. When
 no valid entry of p holds page P, the first invalid entry, or else the least
 recently used one, is replaced by a stream of page P with last and furthest o,
-stride 0 and confidence 0. Otherwise that entry becomes the most recently
-used, and with d = o - last the first of these rules that applies is taken:
+stride 0 and confidence 0, and the new stream becomes the most recently used.
+Otherwise that entry becomes the most recently used, and with d = o - last
+the first of these rules that applies is taken:
 
 1. Window. The stream is confident and o lies ahead of last, not beyond
    furthest, in the direction of the stride. Last becomes o, the confidence
