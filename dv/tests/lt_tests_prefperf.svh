@@ -4,6 +4,10 @@
   bit prefperf_watch;
   int prefperf_core;
   longint prefperf_start[NUM_TXN];
+  addr_t prefperf_addr[NUM_TXN];
+  int prefperf_stride;
+  longint prefperf_early_sum;
+  longint prefperf_early_count;
   longint prefperf_latency_sum;
   longint prefperf_latency_count;
   longint prefperf_latency_worst;
@@ -23,6 +27,7 @@
           && core_req_opcode[core*REQ_OP_W +: REQ_OP_W] == OP_RD_SHARED) begin
         txn = int'(core_req_txn_id[core*TXN_W +: TXN_W]);
         prefperf_start[txn] = cycle;
+        prefperf_addr[txn] = core_req_addr[core*LA_W +: LA_W];
         prefperf_open++;
       end
       if (core_rsp_valid[core] && core_rsp_ready[core] && core_rsp_data_valid[core] && !core_rsp_beat[core]) begin
@@ -33,6 +38,12 @@
           prefperf_latency_sum += latency;
           prefperf_latency_count++;
           if (latency > prefperf_latency_worst) prefperf_latency_worst = latency;
+
+          // Split off the first 16 loads of each page in stream order
+          if (stream_position(prefperf_addr[txn], prefperf_stride) < 16) begin
+            prefperf_early_sum += latency;
+            prefperf_early_count++;
+          end
           prefperf_start[txn] = -1;
           prefperf_open--;
         end
@@ -41,6 +52,13 @@
       prefperf_open_samples++;
     end
   end
+
+  // Position of a line in its page, in the order of a stream at a stride
+  function automatic int stream_position(addr_t a, int stride);
+    if (stride > 0) return int'(a[5:0]) / stride;
+    if (stride < 0) return (63 - int'(a[5:0])) / (-stride);
+    return 0;
+  endfunction
 
   // Streams of loads kept queued for one core, page after page at stride +1
   bit prefperf_feed_on[MAX_CORES];
@@ -194,6 +212,9 @@
 
       // Measure from the second page on
       prefperf_core = 0;
+      prefperf_stride = stride;
+      prefperf_early_sum = 0;
+      prefperf_early_count = 0;
       prefperf_latency_sum = 0;
       prefperf_latency_count = 0;
       prefperf_latency_worst = 0;
@@ -213,6 +234,11 @@
       pref_counts(0, counts);
       $display("[%0d] average %0.1f cycles over %0d reads, worst %0d, %0.1f reads open on average; prefetches %s", cycle,
                average, counted, prefperf_latency_worst, open_average, pref_text(counts));
+      if (prefperf_early_count > 0 && counted > prefperf_early_count)
+        $display("[%0d] first 16 loads of each page %0.1f cycles on average (%0d reads), the others %0.1f (%0d reads)", cycle,
+                 real'(prefperf_early_sum) / real'(prefperf_early_count), prefperf_early_count,
+                 real'(prefperf_latency_sum - prefperf_early_sum) / real'(counted - prefperf_early_count),
+                 counted - prefperf_early_count);
       if (prefetch && (counts[CNT_PREF_FILLED / 4] == 0 || counts[CNT_PREF_FIRST_HIT / 4] == 0))
         fail("the prefetcher filled no line or counted no first hit while the core streamed");
       if (!prefetch && (counts[CNT_PREF_FILLED / 4] + counts[CNT_PREF_PRESENT / 4] + counts[CNT_PREF_DROPPED / 4]) != 0)
