@@ -990,6 +990,8 @@ test, so the prefetcher must stay invisible in the data.
        for partition 0, each after a reset. The average read latency, from
        the REQ transfer to beat 0 of the data and leaving out the first page,
        must be at most half as long with the prefetcher as without it. The
+       test also prints the average of the first 16 loads of each page, in
+       stream order, apart from the others. The
        run with the prefetcher must count fills and first hits, and the run
        without it no prefetch at all
    * - ``part_pref_throttle``
