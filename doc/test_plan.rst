@@ -1046,7 +1046,10 @@ test, so the prefetcher must stay invisible in the data.
        pages, peer traffic, the I/O agent stashing into every partition,
        every prefetcher at distance 31, and epochs of 4,096 cycles with
        partitioning and the monitors on. The stash counters must add up to
-       the stashes sent, and the prefetchers must have filled lines
+       the stashes sent, and the prefetchers must have made prefetches, and
+       filled lines where a bank has 8 MSHRs or more. With 4 MSHRs per bank
+       the random misses hold a bank at its fill reserve nearly all the
+       time, and every prefetch can end present or dropped
    * - ``err_accept_random_pref_stash``, ``err_accept_multi_pref_stash``,
        ``maint_reconfig_traffic_pref``
      - the random error tests with the I/O agent, and the reconfiguration
