@@ -182,6 +182,7 @@
       longint counts[PREF_CNT_KINDS];
       longint unsigned base_page;
       string mode;
+      int done_base;
       reset_dut();
       log_events = 0;
       set_backpressure(100);
@@ -197,6 +198,7 @@
       base_page = 64'h400;
 
       // Queue every load, pages upwards at a positive stride and downwards at a negative one
+      done_base = cmd_done[0];
       queued = 0;
       for (int k = 0; k < pages; k++) begin
         longint unsigned page;
@@ -220,7 +222,7 @@
       prefperf_latency_worst = 0;
       prefperf_open_sum = 0;
       prefperf_open_samples = 0;
-      while (cmd_done[0] < per_page && cycle < max_cycles) @(posedge clk);
+      while (cmd_done[0] - done_base < per_page && cycle < max_cycles) @(posedge clk);
       prefperf_watch = 1;
       wait_idle();
       prefperf_watch = 0;
