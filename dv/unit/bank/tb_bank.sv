@@ -2642,8 +2642,8 @@ module tb_bank;
     csr_pref_enable = 'b1;
     rpt_auto_pop = 1'b0;
     repeat (2) @(posedge clk);
-    for (int index = 0; index < 3; index++) send(0, OP_RD_SHARED, 30 + index, lines[index], '0, '0);
-    for (int index = 0; index < 3; index++) wait_rsp(0, 30 + index);
+    for (int index = 0; index < 3; index++) send(0, OP_RD_SHARED, 10 + index, lines[index], '0, '0);
+    for (int index = 0; index < 3; index++) wait_rsp(0, 10 + index);
     repeat (4) @(posedge clk);
     check(dut.u_tagpipe.u_pref.valid_q == 2'b11, "two reports wait in the queue");
     check(pref_rdrops[0] == drops + 1, "third report dropped at the full queue");
@@ -2654,7 +2654,7 @@ module tb_bank;
       check(rpt_log[reports].addr == lines[0] && rpt_log[reports+1].addr == lines[1],
             "reports leave in order");
     csr_pref_enable = '0;
-    for (int index = 0; index < 3; index++) evict_line(0, 33 + index, lines[index]);
+    for (int index = 0; index < 3; index++) evict_line(0, 13 + index, lines[index]);
     wait_mshrs_idle;
   endtask
 
@@ -2668,7 +2668,7 @@ module tb_bank;
     int way;
     $display("[%0d] test a store merging into a prefetch fill", cycle);
     bk_rd_ready <= 1'b0;
-    send(0, OP_RD_SHARED, 36, other, '0, '0);
+    send(0, OP_RD_SHARED, 16, other, '0, '0);
     while (!bk_rd_valid) @(posedge clk);
     push_pfill(1, addr);
     wait_pref(1, pref_total(1) + 1);
@@ -2678,16 +2678,16 @@ module tb_bank;
       if (mask[byte_index]) merged[byte_index*8+:8] = store[byte_index*8+:8];
     end
     golden[addr] = merged;
-    send(0, OP_WRITE_PARTIAL, 37, addr, store, mask);
+    send(0, OP_WRITE_PARTIAL, 17, addr, store, mask);
     repeat (12) @(posedge clk);
     bk_rd_ready <= 1'b1;
-    wait_rsp(0, 36);
-    wait_ack(0, 37);
+    wait_rsp(0, 16);
+    wait_ack(0, 17);
     wait_mshrs_idle;
     way = way_of(addr);
     check(way >= 0 && way_state(12, way) == ST_M, "merged prefetch installs M");
     if (way >= 0) check(!way_pf(12, way), "merged prefetch leaves the bit clear");
-    evict_line(0, 38, other);
+    evict_line(0, 18, other);
   endtask
 
   // Queue drops of the prefetch row, stash first within a partition, and a tag DBE
@@ -2729,12 +2729,12 @@ module tb_bank;
     check(way >= 0 && way_pf(15, way), "second prefetch sets the bit");
     if (way >= 0) flip_tag(15, way, 0, 2);
     hits = pref_first_hits[1];
-    read_line(1, OP_RD_SHARED, 39, fetched, GRANT_E);
+    read_line(1, OP_RD_SHARED, 19, fetched, GRANT_E);
     repeat (4) @(posedge clk);
     check(pref_first_hits[1] == hits, "tag restored from the directory copy counts no first hit");
     way = way_of(fetched);
     check(way >= 0 && !way_pf(15, way), "restored tag has the bit clear");
-    evict_line(1, 40, fetched);
+    evict_line(1, 20, fetched);
     wait_mshrs_idle;
   endtask
 
