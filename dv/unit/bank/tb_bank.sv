@@ -2354,6 +2354,8 @@ module tb_bank;
     int dropped1 = fill_outcomes[1][FILL_DROPPED];
     int filled0 = fill_outcomes[0][FILL_FILLED];
     int filled1 = fill_outcomes[1][FILL_FILLED];
+    int total1;
+    int drops1;
     $display("[%0d] test fills dropped for the share, the reserve and the mask", cycle);
     fill_hold = 1'b1;
     push_fill(0, held);
@@ -2369,13 +2371,16 @@ module tb_bank;
           "partition at its share drops while another partition's fill waits");
     check(fill_outcomes[1][FILL_FILLED] == filled1 + 1, "partition below its share fills");
 
-    // Three fill MSHRs leave FILL_RESERVE free, so the next fill is dropped
+    // Three fill MSHRs leave FILL_RESERVE free, so the next fill is not selected and ages out
     push_fill(0, extra);
     wait_fill(0, fill_total(0) + 1);
     check(fill_outcomes[0][FILL_FILLED] == filled0 + 2, "fill with room above the reserve");
+    total1 = fill_total(1);
+    drops1 = fill_qdrops[1];
     push_fill(1, last);
-    wait_fill(1, fill_total(1) + 1);
-    check(fill_outcomes[1][FILL_DROPPED] == dropped1 + 1, "fill at the reserve dropped");
+    repeat (FILL_AGE_MAX + 4) @(posedge clk);
+    check(fill_total(1) == total1, "fill at the reserve waits in its entry");
+    check(fill_qdrops[1] == drops1 + 1, "fill at the reserve ages out of the queue");
     fill_hold = 1'b0;
     wait_mshrs_idle;
 
@@ -2383,7 +2388,7 @@ module tb_bank;
     bk_eff_mask[NUM_WAYS+:NUM_WAYS] = '0;
     push_fill(1, last);
     wait_fill(1, fill_total(1) + 1);
-    check(fill_outcomes[1][FILL_DROPPED] == dropped1 + 2, "fill with no victim way dropped");
+    check(fill_outcomes[1][FILL_DROPPED] == dropped1 + 1, "fill with no victim way dropped");
     bk_eff_mask = '1;
     check(way_of(last) < 0, "dropped fills leave the line out");
   endtask
@@ -2638,7 +2643,7 @@ module tb_bank;
     int drops = pref_rdrops[0];
     int reports = rpt_log.size();
     $display("[%0d] test the report queue full", cycle);
-    for (int index = 0; index < 3; index++) lines[index] = line_in_set(8 + index, 350 + index);
+    for (int index = 0; index < 3; index++) lines[index] = line_in_set(index, 350 + index);
     csr_pref_enable = 'b1;
     rpt_auto_pop = 1'b0;
     repeat (2) @(posedge clk);
@@ -2660,8 +2665,8 @@ module tb_bank;
 
   // A store that merges into a prefetch fill leaves the bit clear
   task automatic test_pref_store_merge;
-    logic [LA_W-1:0] other = line_in_set(11, 360);
-    logic [LA_W-1:0] addr = line_in_set(12, 361);
+    logic [LA_W-1:0] other = line_in_set(3, 360);
+    logic [LA_W-1:0] addr = line_in_set(4, 361);
     logic [LINE_W-1:0] store = {16{32'h5AFE_0003}};
     logic [LINE_W/8-1:0] mask = '0;
     logic [LINE_W-1:0] merged;
@@ -2685,17 +2690,17 @@ module tb_bank;
     wait_ack(0, 17);
     wait_mshrs_idle;
     way = way_of(addr);
-    check(way >= 0 && way_state(12, way) == ST_M, "merged prefetch installs M");
-    if (way >= 0) check(!way_pf(12, way), "merged prefetch leaves the bit clear");
+    check(way >= 0 && way_state(4, way) == ST_M, "merged prefetch installs M");
+    if (way >= 0) check(!way_pf(4, way), "merged prefetch leaves the bit clear");
     evict_line(0, 18, other);
   endtask
 
   // Queue drops of the prefetch row, stash first within a partition, and a tag DBE
   task automatic test_pref_queue_and_errors;
-    logic [LA_W-1:0] first = line_in_set(13, 370);
-    logic [LA_W-1:0] second = line_in_set(13, 371);
-    logic [LA_W-1:0] stashed = line_in_set(14, 372);
-    logic [LA_W-1:0] fetched = line_in_set(15, 373);
+    logic [LA_W-1:0] first = line_in_set(5, 370);
+    logic [LA_W-1:0] second = line_in_set(5, 371);
+    logic [LA_W-1:0] stashed = line_in_set(6, 372);
+    logic [LA_W-1:0] fetched = line_in_set(7, 373);
     int drops = pref_qdrops[1];
     int stash_drops = fill_qdrops[1];
     int hits;
@@ -2726,14 +2731,14 @@ module tb_bank;
           "stash entry goes ahead of the prefetch entry of its partition");
 
     way = way_of(fetched);
-    check(way >= 0 && way_pf(15, way), "second prefetch sets the bit");
-    if (way >= 0) flip_tag(15, way, 0, 2);
+    check(way >= 0 && way_pf(7, way), "second prefetch sets the bit");
+    if (way >= 0) flip_tag(7, way, 0, 2);
     hits = pref_first_hits[1];
     read_line(1, OP_RD_SHARED, 19, fetched, GRANT_E);
     repeat (4) @(posedge clk);
     check(pref_first_hits[1] == hits, "tag restored from the directory copy counts no first hit");
     way = way_of(fetched);
-    check(way >= 0 && !way_pf(15, way), "restored tag has the bit clear");
+    check(way >= 0 && !way_pf(7, way), "restored tag has the bit clear");
     evict_line(1, 20, fetched);
     wait_mshrs_idle;
   endtask
