@@ -36,7 +36,9 @@ module lt_csr_chk #(
     csr_way_enable_wr,
     csr_maint_start,
     csr_maint_done_clear,
-    csr_maint_rej_clear
+    csr_maint_rej_clear,
+    csr_pref_enable,
+    csr_pref_max
 );
   /* verilator lint_off UNUSEDPARAM */
   `include "lt_defs.vh"
@@ -70,6 +72,8 @@ module lt_csr_chk #(
   input logic csr_maint_start;
   input logic csr_maint_done_clear;
   input logic csr_maint_rej_clear;
+  input logic [NUM_CORES-1:0] csr_pref_enable;
+  input logic [NUM_CORES*PREF_DIST_W-1:0] csr_pref_max;
 
   // Check from the second edge on, since the design holds no known value before its first edge
   logic clocked;
@@ -145,6 +149,21 @@ module lt_csr_chk #(
   a_pulse_one_register :
   assert property (@(posedge clk) disable iff (!rst_n || !clocked) $onehot0(unit_pulses))
   else $error("lt_csr_chk: pulses of two registers in one write");
+
+  // PREF_CTRL levels change only by a completed write to PREF_CTRL
+  logic pref_ctrl_write;
+  assign pref_ctrl_write = apb_pready && apb_pwrite && !apb_pslverr
+      && apb_paddr[APB_ADDR_W-1:5] == REG_PREF_CTRL_BASE[APB_ADDR_W-1:5];
+
+  a_pref_ctrl_written :
+  assert property (@(posedge clk) disable iff (!rst_n || !clocked) $past(
+      rst_n
+  ) && {csr_pref_enable, csr_pref_max} != $past(
+      {csr_pref_enable, csr_pref_max}
+  ) |-> $past(
+      pref_ctrl_write
+  ))
+  else $error("lt_csr_chk: PREF_CTRL changed without a write");
 
   // Every effective mask keeps a way
   for (genvar mask = 0; mask < NUM_BANKS * NUM_CORES; mask++) begin : g_mask
