@@ -482,6 +482,10 @@ reads them back.
      - from lt_csr_counters
      - ``STASH_CNT_KINDS`` stash counters of ``PART_CNT_W`` bits per
        partition, counter *k* of partition *p* at ``[(p*3+k)*32 +: 32]``
+   * - ``cnt_pref_value``
+     - from lt_csr_counters
+     - ``PREF_CNT_KINDS`` prefetch counters of ``PART_CNT_W`` bits per
+       partition, counter *k* of partition *p* at ``[(p*5+k)*32 +: 32]``
    * - ``csr_stash_enable``
      - lt_fabric
      - ``STASH_CTRL.ENABLE``, one bit per partition
