@@ -296,20 +296,13 @@ module lt_prefetch_stream (
   wire ps_hit_t = (ps_hits_t != {S{1'b0}});
   assign ps_write_t = ps_valid_t_q && ps_enable;
 
-  // Find whether the report lies near the edge by which a stream enters its page
-  localparam integer NEAR_TOP_LINE = (1 << OFF_W) - PREF_LAG_MAX;
-  localparam [OFF_W-1:0] NEAR_BOTTOM = PREF_LAG_MAX[OFF_W-1:0];
-  localparam [OFF_W-1:0] NEAR_TOP = NEAR_TOP_LINE[OFF_W-1:0];
-  wire ps_near_bottom_t = (ps_off_t_q < NEAR_BOTTOM);
-  wire ps_near_top_t = (ps_off_t_q >= NEAR_TOP);
-
   // Find the streams that hand off: confident, next to the page and done with their own page
   // A stream picked in this cycle hands off when the line it requests now is its last one.
   wire [S-1:0] ps_pick;
-  reg [S-1:0] ps_edge_plain_t;
-  reg [S-1:0] ps_edge_issue_t;
-  reg [S-1:0] ps_handoff_t;
-  reg [S-1:0] ps_handoff_one_t;
+  reg  [S-1:0] ps_edge_plain_t;
+  reg  [S-1:0] ps_edge_issue_t;
+  reg  [S-1:0] ps_handoff_t;
+  reg  [S-1:0] ps_handoff_one_t;
   always @(*) begin
     for (stream = 0; stream < S; stream = stream + 1) begin
       ps_edge_plain_t[stream] = leaves_page(ps_furthest_q[stream*OFF_W+:OFF_W],
@@ -319,7 +312,6 @@ module lt_prefetch_stream (
       ps_handoff_t[stream] = ps_adjacent_t_q[stream] && ps_valid_q[stream] &&
           (ps_conf_q[stream*PREF_CONF_W+:PREF_CONF_W] >= PREF_CONF_SURE[PREF_CONF_W-1:0]) &&
           (ps_stride_q[stream*PREF_STRIDE_W+:PREF_STRIDE_W] != {PREF_STRIDE_W{1'b0}}) &&
-          (ps_stride_q[stream*PREF_STRIDE_W+PREF_STRIDE_W-1] ? ps_near_top_t : ps_near_bottom_t) &&
           (ps_pick[stream] ? ps_edge_issue_t[stream] : ps_edge_plain_t[stream]);
     end
     ps_handoff_one_t = ps_handoff_t & (~ps_handoff_t + 1'b1);
