@@ -1313,11 +1313,9 @@ When none does, the report starts a stream in one of two ways, and the entry
 it writes becomes the most recently used:
 
 * Handoff. A confident stream of p holds page P - 1 with a positive stride, or
-  page P + 1 with a negative stride, has requested up to its page's edge, that
-  is furthest + stride lies outside its page (a request made in the same cycle
-  counts), and o lies within ``PREF_LAG_MAX`` (eight) lines of the edge by
-  which the stream enters P (offset 0 to 7 for a positive stride, 56 to 63 for
-  a negative one). That stream moves to page P. Its entry takes page P, last and
+  page P + 1 with a negative stride, and has requested up to its page's edge,
+  that is furthest + stride lies outside its page (a request made in the same
+  cycle counts). That stream moves to page P. Its entry takes page P, last and
   furthest o, and keeps its stride and confidence, so it requests at once.
   The old page keeps no stream. When two entries qualify, the lower-numbered
   one moves. Page numbers wrap around at the ends of the address space.
