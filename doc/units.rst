@@ -1077,10 +1077,8 @@ stage carries the kind code ``OPK_IDLE``, and a fill pass has its own code
 ``OPK_FILL``.
 
 lt_prefetch is pipelined so that no path crosses more than one of these
-steps per cycle: taking a report from the rotation into a register, with the
-page numbers on either side of its page; matching its page against the
-partition's four entries, and those side pages against the entries' pages for
-a handoff; applying the training rules
+steps per cycle: taking a report from the rotation into a register; matching
+its page against the partition's four entries; applying the training rules
 and writing the entry; finding each stream's candidate, its bank and whether
 that bank's entry is free; choosing one candidate and loading the push flops.
 A report that trains an entry in the cycle in which that entry's candidate is
