@@ -49,7 +49,6 @@ module lt_prefetch_chk #(
   localparam logic [RULE_W-1:0] RULE_ALLOC = 3'd0;
   localparam logic [RULE_W-1:0] RULE_WINDOW = 3'd1;
   localparam logic [RULE_W-1:0] RULE_LAG = 3'd2;
-  localparam logic [RULE_W-1:0] RULE_HANDOFF = 3'd6;
 
   input logic clk;
   input logic rst_n;
@@ -315,10 +314,6 @@ module lt_prefetch_chk #(
         (pf_stream_stride[
         (part*S+int'(pf_train_stream[part*PREF_STREAM_W+:PREF_STREAM_W]))*PREF_STRIDE_W+:PREF_STRIDE_W]
         != '0));
-
-    c_handoff :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        pf_train_valid[part] && (rule == RULE_HANDOFF));
 
     c_fifth_page :
     cover property (@(posedge clk) disable iff (!rst_n)

@@ -104,25 +104,18 @@ module lt_prefetch (
     end
   end
 
-  // Register the report with the pages on either side of its own, for the handoff
   reg pf_rpt_valid_q;
   reg [LA_W-1:0] pf_rpt_addr_q;
   reg [PART_W-1:0] pf_rpt_part_q;
-  reg [PAGE_W-1:0] pf_rpt_page_up_q;
-  reg [PAGE_W-1:0] pf_rpt_page_down_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pf_rpt_valid_q <= 1'b0;
-      pf_rpt_addr_q <= {LA_W{1'b0}};
-      pf_rpt_part_q <= {PART_W{1'b0}};
-      pf_rpt_page_up_q <= {PAGE_W{1'b0}};
-      pf_rpt_page_down_q <= {PAGE_W{1'b0}};
+      pf_rpt_addr_q  <= {LA_W{1'b0}};
+      pf_rpt_part_q  <= {PART_W{1'b0}};
     end else begin
       pf_rpt_valid_q <= (bk_pref_rpt_valid != {NUM_BANKS{1'b0}});
-      pf_rpt_addr_q <= pf_rpt_addr;
-      pf_rpt_part_q <= pf_rpt_part;
-      pf_rpt_page_up_q <= pf_rpt_addr[LA_W-1:OFF_W] + 1'b1;
-      pf_rpt_page_down_q <= pf_rpt_addr[LA_W-1:OFF_W] - 1'b1;
+      pf_rpt_addr_q  <= pf_rpt_addr;
+      pf_rpt_part_q  <= pf_rpt_part;
     end
   end
 
@@ -208,8 +201,6 @@ module lt_prefetch (
           .ps_distance(pf_distance_q[table_part*PREF_DIST_W+:PREF_DIST_W]),
           .ps_rpt_valid(pf_part_rpt_valid),
           .ps_rpt_addr(pf_rpt_addr_q),
-          .ps_rpt_page_up(pf_rpt_page_up_q),
-          .ps_rpt_page_down(pf_rpt_page_down_q),
           .ps_busy(pf_busy[table_part*NUM_BANKS+:NUM_BANKS]),
           .ps_pushing(pf_pushing[table_part*NUM_BANKS+:NUM_BANKS]),
           .ps_grant(pf_part_grant[table_part]),

@@ -7,8 +7,6 @@ module lt_prefetch_stream (
     ps_distance,
     ps_rpt_valid,
     ps_rpt_addr,
-    ps_rpt_page_up,
-    ps_rpt_page_down,
     ps_busy,
     ps_pushing,
     ps_grant,
@@ -55,7 +53,6 @@ module lt_prefetch_stream (
   localparam [RULE_W-1:0] RULE_MATCH = 3'd3;
   localparam [RULE_W-1:0] RULE_NEW = 3'd4;
   localparam [RULE_W-1:0] RULE_RESET = 3'd5;
-  localparam [RULE_W-1:0] RULE_HANDOFF = 3'd6;
   localparam FIELDS_W = 1 + OFF_W + PREF_STRIDE_W + PREF_CONF_W + OFF_W;
 
   input wire clk;
@@ -64,8 +61,6 @@ module lt_prefetch_stream (
   input wire [PREF_DIST_W-1:0] ps_distance;
   input wire ps_rpt_valid;
   input wire [LA_W-1:0] ps_rpt_addr;
-  input wire [LA_W-OFF_W-1:0] ps_rpt_page_up;
-  input wire [LA_W-OFF_W-1:0] ps_rpt_page_down;
   input wire [NUM_BANKS-1:0] ps_busy;
   input wire [NUM_BANKS-1:0] ps_pushing;
   input wire ps_grant;
@@ -108,20 +103,6 @@ module lt_prefetch_stream (
     begin
       if (stride[PREF_STRIDE_W-1]) ahead_of = (offset < base);
       else ahead_of = (stride != {PREF_STRIDE_W{1'b0}}) && (offset > base);
-    end
-  endfunction
-
-  // Return whether the line one stride past an offset lies outside the page
-  function automatic leaves_page;
-    input [OFF_W-1:0] offset;
-    input [PREF_STRIDE_W-1:0] stride;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the bits above the offset tell the page.
-    reg [DIFF_W-1:0] after;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      after = {2'b00, offset} + stride_wide(stride);
-      leaves_page = (after[DIFF_W-1:OFF_W] != 2'b00);
     end
   endfunction
 
@@ -245,80 +226,40 @@ module lt_prefetch_stream (
   reg [PAGE_W-1:0] ps_page_t_q;
   reg [OFF_W-1:0] ps_off_t_q;
   reg [S-1:0] ps_match_t_q;
-  reg [S-1:0] ps_adjacent_t_q;
   wire ps_write_t;
+  wire ps_alloc_t;
   reg [S-1:0] ps_entry_t;
-  wire [PREF_STRIDE_W-1:0] ps_new_stride_t;
 
-  // Match the page, and find the entries whose next page in their stride's direction it is
   reg [S-1:0] ps_match_m;
-  reg [S-1:0] ps_adjacent_m;
   always @(*) begin
     for (stream = 0; stream < S; stream = stream + 1) begin
       ps_match_m[stream] = ps_valid_q[stream] && (ps_page_q[stream*PAGE_W+:PAGE_W] == ps_page_m);
-      if (ps_stride_q[stream*PREF_STRIDE_W+PREF_STRIDE_W-1])
-        ps_adjacent_m[stream] = ps_valid_q[stream] &&
-            (ps_page_q[stream*PAGE_W+:PAGE_W] == ps_rpt_page_up);
-      else
-        ps_adjacent_m[stream] = ps_valid_q[stream] &&
-            (ps_page_q[stream*PAGE_W+:PAGE_W] == ps_rpt_page_down);
     end
   end
 
   // Forward the entry that training writes in this cycle, which the table does not show yet
-  // Its page becomes the training report's page, and its direction follows the new stride.
   wire ps_same_m = ps_write_t && (ps_page_t_q == ps_page_m);
-  wire ps_next_same_m = ps_write_t && (ps_new_stride_t[PREF_STRIDE_W-1] ?
-      (ps_page_t_q == ps_rpt_page_up) : (ps_page_t_q == ps_rpt_page_down));
-  wire [S-1:0] ps_written_m = ps_write_t ? ps_entry_t : {S{1'b0}};
-  wire [S-1:0] ps_match_fwd_m = ps_same_m ? ps_entry_t : (ps_match_m & ~ps_written_m);
-  wire [S-1:0] ps_adjacent_fwd_m = (ps_adjacent_m & ~ps_written_m) |
-      (ps_next_same_m ? ps_entry_t : {S{1'b0}});
+  wire [S-1:0] ps_replaced_m = (ps_write_t && ps_alloc_t) ? ps_entry_t : {S{1'b0}};
+  wire [S-1:0] ps_match_fwd_m = ps_same_m ? ps_entry_t : (ps_match_m & ~ps_replaced_m);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ps_valid_t_q <= 1'b0;
-      ps_page_t_q <= {PAGE_W{1'b0}};
-      ps_off_t_q <= {OFF_W{1'b0}};
+      ps_page_t_q  <= {PAGE_W{1'b0}};
+      ps_off_t_q   <= {OFF_W{1'b0}};
       ps_match_t_q <= {S{1'b0}};
-      ps_adjacent_t_q <= {S{1'b0}};
     end else begin
       ps_valid_t_q <= ps_rpt_valid;
-      ps_page_t_q <= ps_page_m;
-      ps_off_t_q <= ps_off_m;
+      ps_page_t_q  <= ps_page_m;
+      ps_off_t_q   <= ps_off_m;
       ps_match_t_q <= ps_match_fwd_m;
-      ps_adjacent_t_q <= ps_adjacent_fwd_m;
     end
   end
 
-  // Training stage: the entry of the page, else a stream handing off, else a new one
+  // Training stage: pick the entry, the matching one or else the first invalid or the LRU one
   wire [S-1:0] ps_hits_t = ps_match_t_q & ps_valid_q;
-  wire ps_hit_t = (ps_hits_t != {S{1'b0}});
+  assign ps_alloc_t = (ps_hits_t == {S{1'b0}});
   assign ps_write_t = ps_valid_t_q && ps_enable;
-
-  // Find the streams that hand off: confident, next to the page and done with their own page
-  // A stream picked in this cycle hands off when the line it requests now is its last one.
-  wire [S-1:0] ps_pick;
-  reg  [S-1:0] ps_edge_plain_t;
-  reg  [S-1:0] ps_edge_issue_t;
-  reg  [S-1:0] ps_handoff_t;
-  reg  [S-1:0] ps_handoff_one_t;
-  always @(*) begin
-    for (stream = 0; stream < S; stream = stream + 1) begin
-      ps_edge_plain_t[stream] = leaves_page(ps_furthest_q[stream*OFF_W+:OFF_W],
-                                            ps_stride_q[stream*PREF_STRIDE_W+:PREF_STRIDE_W]);
-      ps_edge_issue_t[stream] = leaves_page(ps_cand_off_q[stream*OFF_W+:OFF_W],
-                                            ps_stride_q[stream*PREF_STRIDE_W+:PREF_STRIDE_W]);
-      ps_handoff_t[stream] = ps_adjacent_t_q[stream] && ps_valid_q[stream] &&
-          (ps_conf_q[stream*PREF_CONF_W+:PREF_CONF_W] >= PREF_CONF_SURE[PREF_CONF_W-1:0]) &&
-          (ps_stride_q[stream*PREF_STRIDE_W+:PREF_STRIDE_W] != {PREF_STRIDE_W{1'b0}}) &&
-          (ps_pick[stream] ? ps_edge_issue_t[stream] : ps_edge_plain_t[stream]);
-    end
-    ps_handoff_one_t = ps_handoff_t & (~ps_handoff_t + 1'b1);
-  end
-
-  wire ps_moved_t = !ps_hit_t && (ps_handoff_t != {S{1'b0}});
-  wire ps_alloc_t = !ps_hit_t && !ps_moved_t;
 
   reg [S-1:0] ps_victim_t;
   reg ps_found_t;
@@ -335,19 +276,15 @@ module lt_prefetch_stream (
       if (!ps_found_t && (ps_rank_q[stream*PREF_STREAM_W+:PREF_STREAM_W] == RANK_LRU))
         ps_victim_t[stream] = 1'b1;
     end
-    if (ps_hit_t) ps_entry_t = ps_hits_t;
-    else if (ps_moved_t) ps_entry_t = ps_handoff_one_t;
-    else ps_entry_t = ps_victim_t;
+    ps_entry_t = ps_alloc_t ? ps_victim_t : ps_hits_t;
   end
 
-  // Read the entry of the page with its candidate, and the stream that hands off
+  // Read the entry and its candidate
   reg [OFF_W-1:0] ps_last_t;
   reg [PREF_STRIDE_W-1:0] ps_stride_t;
   reg [PREF_CONF_W-1:0] ps_conf_t;
   reg [OFF_W-1:0] ps_furthest_t;
   reg [OFF_W-1:0] ps_cand_off_t;
-  reg [PREF_STRIDE_W-1:0] ps_moved_stride_t;
-  reg [PREF_CONF_W-1:0] ps_moved_conf_t;
   reg [PREF_STREAM_W-1:0] ps_rank_t;
   always @(*) begin
     ps_last_t = {OFF_W{1'b0}};
@@ -355,23 +292,15 @@ module lt_prefetch_stream (
     ps_conf_t = {PREF_CONF_W{1'b0}};
     ps_furthest_t = {OFF_W{1'b0}};
     ps_cand_off_t = {OFF_W{1'b0}};
-    ps_moved_stride_t = {PREF_STRIDE_W{1'b0}};
-    ps_moved_conf_t = {PREF_CONF_W{1'b0}};
     ps_rank_t = {PREF_STREAM_W{1'b0}};
     ps_train_stream = {PREF_STREAM_W{1'b0}};
     for (stream = 0; stream < S; stream = stream + 1) begin
-      if (ps_hits_t[stream]) begin
+      if (ps_entry_t[stream]) begin
         ps_last_t = ps_last_t | ps_last_q[stream*OFF_W+:OFF_W];
         ps_stride_t = ps_stride_t | ps_stride_q[stream*PREF_STRIDE_W+:PREF_STRIDE_W];
         ps_conf_t = ps_conf_t | ps_conf_q[stream*PREF_CONF_W+:PREF_CONF_W];
         ps_furthest_t = ps_furthest_t | ps_furthest_q[stream*OFF_W+:OFF_W];
         ps_cand_off_t = ps_cand_off_t | ps_cand_off_q[stream*OFF_W+:OFF_W];
-      end
-      if (ps_handoff_one_t[stream]) begin
-        ps_moved_stride_t = ps_moved_stride_t | ps_stride_q[stream*PREF_STRIDE_W+:PREF_STRIDE_W];
-        ps_moved_conf_t   = ps_moved_conf_t | ps_conf_q[stream*PREF_CONF_W+:PREF_CONF_W];
-      end
-      if (ps_entry_t[stream]) begin
         ps_rank_t = ps_rank_t | ps_rank_q[stream*PREF_STREAM_W+:PREF_STREAM_W];
         ps_train_stream = ps_train_stream | stream[PREF_STREAM_W-1:0];
       end
@@ -381,20 +310,16 @@ module lt_prefetch_stream (
   // Apply the rules twice, with the stream's furthest and with the line that issue requests now
   // A report that meets the request of its own stream in this cycle sees the request first, so
   // the late pick only steers the last multiplexer.
-  wire ps_pick_t = ((ps_pick & ps_hits_t) != {S{1'b0}});
+  wire [S-1:0] ps_pick;
+  wire ps_pick_t = ((ps_pick & ps_entry_t) != {S{1'b0}}) && !ps_alloc_t;
   wire [RULE_W-1:0] ps_rule_plain_t = rule_of(
       ps_conf_t, ps_stride_t, ps_last_t, ps_furthest_t, ps_off_t_q
   );
   wire [RULE_W-1:0] ps_rule_issue_t = rule_of(
       ps_conf_t, ps_stride_t, ps_last_t, ps_cand_off_t, ps_off_t_q
   );
-  reg [RULE_W-1:0] ps_rule_t;
-  always @(*) begin
-    if (ps_alloc_t) ps_rule_t = RULE_ALLOC;
-    else if (ps_moved_t) ps_rule_t = RULE_HANDOFF;
-    else if (ps_pick_t) ps_rule_t = ps_rule_issue_t;
-    else ps_rule_t = ps_rule_plain_t;
-  end
+  wire [RULE_W-1:0] ps_rule_t =
+      ps_alloc_t ? RULE_ALLOC : (ps_pick_t ? ps_rule_issue_t : ps_rule_plain_t);
 
   wire [FIELDS_W-1:0] ps_fields_plain_t = trained(
       ps_rule_plain_t, ps_last_t, ps_stride_t, ps_conf_t, ps_furthest_t, ps_off_t_q
@@ -402,18 +327,13 @@ module lt_prefetch_stream (
   wire [FIELDS_W-1:0] ps_fields_issue_t = trained(
       ps_rule_issue_t, ps_last_t, ps_stride_t, ps_conf_t, ps_cand_off_t, ps_off_t_q
   );
-  reg [FIELDS_W-1:0] ps_fields_t;
-  always @(*) begin
-    if (ps_alloc_t)
-      ps_fields_t = {1'b0, ps_off_t_q, {PREF_STRIDE_W{1'b0}}, {PREF_CONF_W{1'b0}}, ps_off_t_q};
-    else if (ps_moved_t)
-      ps_fields_t = {1'b0, ps_off_t_q, ps_moved_stride_t, ps_moved_conf_t, ps_off_t_q};
-    else if (ps_pick_t) ps_fields_t = ps_fields_issue_t;
-    else ps_fields_t = ps_fields_plain_t;
-  end
+  wire [FIELDS_W-1:0] ps_fields_t = ps_alloc_t ? trained(
+      RULE_ALLOC, ps_last_t, ps_stride_t, ps_conf_t, ps_furthest_t, ps_off_t_q
+  ) : (ps_pick_t ? ps_fields_issue_t : ps_fields_plain_t);
 
   wire ps_new_cand_t;
   wire [OFF_W-1:0] ps_new_last_t;
+  wire [PREF_STRIDE_W-1:0] ps_new_stride_t;
   wire [PREF_CONF_W-1:0] ps_new_conf_t;
   wire [OFF_W-1:0] ps_new_furthest_t;
   assign {ps_new_cand_t, ps_new_last_t, ps_new_stride_t, ps_new_conf_t, ps_new_furthest_t} =
