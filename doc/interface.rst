@@ -1307,23 +1307,11 @@ An entry holds:
      - among the partition's four entries
 
 A report of partition p with page P and offset o is applied as follows. When
-a valid entry of p holds page P, that entry becomes the most recently used,
-and with d = o - last the first of the rules below that applies is taken.
-When none does, the report starts a stream in one of two ways, and the entry
-it writes becomes the most recently used:
-
-* Handoff. A confident stream of p holds page P - 1 with a positive stride, or
-  page P + 1 with a negative stride, and has requested up to its page's edge,
-  that is furthest + stride lies outside its page (a request made in the same
-  cycle counts). That stream moves to page P. Its entry takes page P, last and
-  furthest o, and keeps its stride and confidence, so it requests at once.
-  The old page keeps no stream. When two entries qualify, the lower-numbered
-  one moves. Page numbers wrap around at the ends of the address space.
-* New stream. Otherwise the first invalid entry, or else the least recently
-  used one, is replaced by a stream of page P with last and furthest o, stride
-  0 and confidence 0.
-
-The rules for a report of a page that an entry holds:
+no valid entry of p holds page P, the first invalid entry, or else the least
+recently used one, is replaced by a stream of page P with last and furthest o,
+stride 0 and confidence 0, and the new stream becomes the most recently used.
+Otherwise that entry becomes the most recently used, and with d = o - last
+the first of these rules that applies is taken:
 
 1. Window. The stream is confident and o lies ahead of last, not beyond
    furthest, in the direction of the stride. Last becomes o, the confidence
@@ -1344,8 +1332,7 @@ last. A stride therefore has to be seen twice in a row, over three reports of
 one page, before its stream is confident. Two streams interleaved in one page
 share one entry, and they make it confident only where their reports form one
 stride. The four entries of a partition serve four pages at a time, and a
-fifth page replaces the least recently used stream, unless a stream hands off
-to it.
+fifth page replaces the least recently used stream.
 
 Issue
 ~~~~~
@@ -1360,11 +1347,7 @@ to n and pushes a fill of the line into the fill queue of the line's bank (by
 the bank hash of `Address map and bank hash`_), as source prefetch and named
 partition p. The lines last + k x stride for k = 1 to D are therefore
 requested in order, each once while the stream stays in its window, and a
-stream stops at the page's edge. Requests never leave the page, because the
-next 4 KiB of physical addresses can be unrelated memory. Once the stream has
-reached the edge, the first report in the next page in its direction takes it
-over by a handoff (see `Streams and training`_), and any other page is trained
-afresh.
+stream stops at the page's edge. The next page is trained afresh.
 
 The prefetcher does not request a line while the prefetch entry of its
 partition in the line's bank is occupied or has a push on its way, so its
