@@ -553,7 +553,8 @@
       pref_wait_outcomes(0, outcomes, $sformatf("prefetch of line %h", pref_line(page, 3)));
     endtask
 
-    // A prefetch finds its line in the tag array, in a core's MSHR, in the WBB, parked and under a snoop
+    // A prefetch finds its line in the tag array, in a core's MSHR, in the WBB, parked, under a snoop and in a
+    // stash's fill MSHR
     static task test_pref_present_cases();
       addr_t x;
       addr_t held[$];
@@ -674,8 +675,25 @@
       wait_idle();
       expect_int(pref_reads_of(x, start), 0, "fabric reads of the snooped line");
 
+      // Line in the fill MSHR of a stash of another partition, its fill held at the home node
+      page = 705;
+      x = pref_line(page, 3);
+      $display("[%0d] prefetch of line %h, which a stash's fill MSHR holds", cycle, x);
+      train_two(page);
+      stash_enable(8'(1 << other));
+      fill_hold[x] = 1;
+      start = cycle;
+      stash(x, other);
+      wait_event("READ_SHARED", x, -1, start);
+      train_third(page, ++count);
+      pref_expect(0, 0, count, 0, 0, 0, "prefetch meeting a stash's fill MSHR");
+      fill_hold.delete(x);
+      wait_idle();
+      expect_int(pref_reads_of(x, start), 1, "fabric reads of the line, the stash's alone");
+      stash_enable(8'h00);
+
       // Read every line back
-      for (int i = 0; i < 5; i++) load(NUM_CORES - 1, pref_line(700 + i, 3));
+      for (int i = 0; i < 6; i++) load(NUM_CORES - 1, pref_line(700 + i, 3));
       wait_idle();
       pref_settle();
       pref_expect_outcomes(0, count, "at the end");
