@@ -633,9 +633,11 @@ the reads.
    * - ``pref_present_cases``
      - prefetches at distance 1 that find their line in the tag array, in a
        core's MSHR whose fill the home node holds, in a WBB entry whose COMP
-       is held, parked for want of an MSHR, under a snoop whose probe ack is
-       held and in the fill MSHR of another partition's stash. Each must
-       count in ``PREF_PRESENT`` with no fabric read of its own
+       is held, parked for want of an MSHR (the prefetch waits in its entry
+       until the held fills are released, before its age drop), parked
+       behind the line's WBB entry, under a snoop whose probe ack is held and
+       in the fill MSHR of another partition's stash. Each must count in
+       ``PREF_PRESENT`` with no fabric read of its own
    * - ``pref_store_merge``
      - a WRITE_PARTIAL that meets a prefetch MSHR while its READ_SHARED waits
        inside the block behind reads held on FREQ, where the specification

@@ -621,9 +621,12 @@
 
       // Line of a request parked for want of an MSHR, every MSHR of its bank held by misses with their fills
       // held; the parking request is core 0's, made while its prefetcher is off so that it is not reported
+      // A fill is selected only while more than FILL_RESERVE MSHRs of its bank are free, so the prefetch waits in
+      // its entry until the fills are released, well before its age drop, and then finds the line's request
+      // parked, in an MSHR or filled. Each of these is present.
       page = 703;
       x = pref_line(page, 3);
-      $display("[%0d] prefetch of line %h, whose request is parked", cycle, x);
+      $display("[%0d] prefetch of line %h, whose request is parked for want of an MSHR", cycle, x);
       pref_set(0, 0, 1);
       wait_cycles(8);
       for (int c = 0; c < MAX_CORES; c++) used[c] = 0;
@@ -652,11 +655,35 @@
         wait_event("REQ", pref_line(page, k), 0, start);
         wait_cycles(40);
       end
+      wait_cycles(60);
+      foreach (held[i]) fill_hold.delete(held[i]);
       pref_wait_outcomes(0, ++count, "prefetch meeting a parked request");
       pref_expect(0, 0, count, 0, 0, 0, "prefetch meeting a parked request");
-      foreach (held[i]) fill_hold.delete(held[i]);
       wait_idle();
       expect_int(pref_reads_of(x, start), 1, "fabric reads of the line, the parked request's alone");
+
+      // Line of a read parked behind the line's WBB entry, whose WRITE_BACK waits for its COMP
+      page = 706;
+      x = pref_line(page, 3);
+      $display("[%0d] prefetch of line %h, whose read is parked behind its WBB entry", cycle, x);
+      train_two(page);
+      store(other, x);
+      flush(other, x);
+      wait_idle();
+      comp_hold[x] = 1;
+      start = cycle;
+      maint_line(MAINT_CLEAN_INV_ADDR, x, 0);
+      wait_event("WRITE_BACK", x, -1, start);
+      load(other, x);
+      wait_event("REQ", x, other, start);
+      wait_cycles(40);
+      expect_int(count_since("RSP_DATA", x, other, start), 0, "responses to the read behind the WBB entry");
+      train_third(page, ++count);
+      pref_expect(0, 0, count, 0, 0, 0, "prefetch meeting a read parked behind a WBB entry");
+      comp_hold.delete(x);
+      maint_wait();
+      wait_idle();
+      expect_int(pref_reads_of(x, start), 1, "fabric reads of the line, the parked read's alone");
 
       // Line in the tag array under a snoop whose probe ack is held
       page = 704;
@@ -693,7 +720,7 @@
       stash_enable(8'h00);
 
       // Read every line back
-      for (int i = 0; i < 6; i++) load(NUM_CORES - 1, pref_line(700 + i, 3));
+      for (int i = 0; i < 7; i++) load(NUM_CORES - 1, pref_line(700 + i, 3));
       wait_idle();
       pref_settle();
       pref_expect_outcomes(0, count, "at the end");
