@@ -472,6 +472,7 @@ module tb_lt_prefetch_run #(
     for (int index = 0; index < 3; index++) report_quiet(part, page, start + index * stride, what);
   endtask
 
+  int distance_latency;
   task automatic check_distance(string what, int limit);
     int waited = 0;
     bit match;
@@ -482,6 +483,7 @@ module tb_lt_prefetch_run #(
       if (!match) @(negedge clk);
       waited++;
     end while (!match && waited <= limit);
+    if (match && waited > distance_latency) distance_latency = waited;
     if (!match)
       for (int part = 0; part < NUM_CORES; part++)
       if (pf_distance[part*PREF_DIST_W+:PREF_DIST_W] !== model_distance(part))
@@ -498,6 +500,14 @@ module tb_lt_prefetch_run #(
     model_max[part] = max;
     model_step[part] = step;
     model_issue(part);
+    if (verbose)
+      fork
+        for (int index = 0; index < 5; index++) begin
+          @(posedge clk);
+          #0 $display("%s: cycle %0d partition %0d distance %0d max %0d", name, cycle, part,
+                      pf_distance[part*PREF_DIST_W+:PREF_DIST_W], max);
+        end
+      join_none
     @(negedge clk);
     check_distance($sformatf("max %0d step %0d", max, step), 4);
     if (outstanding() != 0) quiesce($sformatf("max %0d step %0d", max, step));
@@ -1075,7 +1085,8 @@ module tb_lt_prefetch_run #(
              rule_count[5], rule_count[6]);
     foreach (rule_count[index])
     if (rule_count[index] == 0) fail($sformatf("training case %0d never reached", index));
-    $display("%s: %0d reports taken, %0d pushes", name, reports_taken, pushes_seen);
+    $display("%s: %0d reports taken, %0d pushes, distance followed its inputs within %0d cycles",
+             name, reports_taken, pushes_seen, distance_latency + 1);
     $display("%s: %0d errors", name, errors);
     done = 1'b1;
   endtask
