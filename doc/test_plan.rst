@@ -569,6 +569,144 @@ meets a fill MSHR whose read has left the MSHR but not yet transferred counts
 as ``store_x_unsent`` whether it merged or waited, so the bin does not tell
 the two apart.
 
+Stride prefetcher
+-----------------
+
+The prefetcher tests run one read at a time from the L1 models and wait for
+the prefetches that each read starts before the next, so that the
+specification's training and issue rules give the exact lines that must be
+requested and every counter that must move. A stream is trained by three
+reads of one page, and with a distance of D each later read lets it request
+up to D strides ahead of itself, never past the page's edge. The monitor of
+``dv/tb/lt_tb_pref.svh`` counts the fabric reads that no core was waiting
+for, which without stashes are the prefetches filled. The scoreboard checks
+every read against the reference model, so the prefetcher must be invisible
+in the data. Where the resources of a configuration can drop a prefetch,
+the tests check that every prefetch ended in exactly one of
+``PREF_FILLED``, ``PREF_PRESENT`` and ``PREF_DROPPED``, that every hit was
+the first hit of a prefetched line, and that the hits and misses add up to
+the reads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``pref_strides``
+     - streams at stride +1, -1, +8 and -8 at distance 2, each in a page of
+       its own. Each line of the window must be read once from the fabric,
+       ahead of the core's read of it, and no other line. The first three
+       reads of a stream miss and every later read is a first hit, with
+       ``PREF_FILLED``, ``PREF_FIRST_HIT``, ``HITS`` and ``MISSES`` exact
+   * - ``pref_page_cross``
+     - streams of stride +1 and -1 through the edge of their page. Nothing
+       of the next page may be read before a core asks for it, and the next
+       page must train afresh from three misses
+   * - ``pref_two_streams``
+     - two cores of one partition interleaving streams of stride 4 into one
+       of stride 2 in one page, which must prefetch at stride 2, streams at
+       offsets 0 and 40 of one page, which must request nothing, and streams
+       in two pages, which must both prefetch
+   * - ``pref_lru_replace``
+     - four trained streams and a fifth page, which must replace the least
+       recently used stream while the other three keep requesting. The
+       replaced stream's first hits must count and train it again
+   * - ``pref_out_of_order``
+     - a trained stream at distance 4 read two lines at a time, in two banks
+       and in both orders, so that the reports can arrive out of order. The
+       stream must request exactly what reads one at a time would
+   * - ``pref_not_demand``
+     - a prefetch fill of a line in a sampled set, with the monitors on,
+       which must change neither ``HITS``, ``MISSES``, ``UMON_DROPS`` nor a
+       shadow-tag row, and its first hit, which must count as a hit and
+       reach the monitors
+   * - ``pref_disabled``
+     - a stream and a burst of misses with ``PREF_CTRL`` clear, which must
+       leave every prefetch counter at zero with no fabric read beyond the
+       cores', one partition enabled alone, and ``EN`` cleared and set again,
+       after which the stream must start empty
+   * - ``pref_report_drop``
+     - bursts of misses of one partition from every core in every bank,
+       which must fill the report queues and count
+       ``PREF_REPORTS_DROPPED``, at distance 0 and 31
+   * - ``pref_present_cases``
+     - prefetches at distance 1 that find their line in the tag array, in a
+       core's MSHR whose fill the home node holds, in a WBB entry whose COMP
+       is held, parked for want of an MSHR and under a snoop whose probe ack
+       is held. Each must count in ``PREF_PRESENT`` with no fabric read
+   * - ``pref_store_merge``
+     - a WRITE_PARTIAL that meets a prefetch MSHR while its READ_SHARED waits
+       inside the block behind reads held on FREQ, where the specification
+       allows a merge (READ_UNIQUE, no first hit) or a wait (a first hit
+       after the fill), and one that meets it after the READ_SHARED, which
+       must wait and then count the first hit
+   * - ``pref_store_first``
+     - a RD_UNIQUE and a WRITE_PARTIAL of another partition as the first
+       accesses to prefetched lines, granted E (first hits, and a report only
+       from the prefetcher's own partition) and granted S (misses with a
+       READ_UNIQUE and the bit clear after the install)
+   * - ``pref_errors``
+     - single-bit errors in the prefetched bit, the tag and a data word of a
+       prefetched line, which must keep the bit and count the first hit, a
+       tag double-bit error, which must restore the entry with the bit clear
+       and count no first hit, a data double-bit error, which must count the
+       first hit and refetch, and poisoned fill data, installed with the bit
+       set. Each error must be logged
+   * - ``pref_flush_disable``
+     - a partition flush and a way disable with prefetch fills held at the
+       home node. The flush must wait for them and remove every line of the
+       partition, the sweep must leave no line in the disabled way, and the
+       streams must survive both
+   * - ``pref_reset``
+     - reset with a trained stream and two prefetch fills in flight, then a
+       ``PREF_CTRL`` write and a read that transfer in the first cycle after
+       the init sweep. The counters must be zero, the old stream gone, and
+       the new page must prefetch from its third read, or from its fourth
+       when the first read's report followed the old ``PREF_CTRL`` value
+   * - ``pref_max_change``
+     - ``PREF_CTRL.MAX`` lowered from 31 to 8, 0 and 4 under a stream.
+       ``PREF_DISTANCE`` must follow within four cycles, and lines already
+       requested are not requested again
+   * - ``pref_regs``
+     - ``VERSION``, the fields and reset values of ``PREF_CTRL``,
+       ``PREF_DISTANCE`` and the five counters at their offsets for every
+       partition, the ignored writes to read-only registers, and the counters
+       under ``COUNTER_CTRL.FREEZE`` and ``CLEAR``
+
+``cg_pref_report`` is sampled every cycle in every bank. A report at the head
+of a bank's queue is taken, or waits while the prefetcher takes another
+bank's, and a report that finds the queue full is dropped.
+``cg_pref_outcome`` is sampled at every outcome a bank reports for a
+prefetch fill, one cycle after its T4, with the place where a present
+prefetch found its line taken from the T4 flags of the cycle before, and at
+every first hit. ``cg_pref_reset`` is sampled as reset is asserted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Bins
+     - Tests
+   * - ``cg_pref_report``: ``taken``
+     - every prefetcher test
+   * - ``cg_pref_report``: ``waiting``, ``dropped``
+     - ``pref_report_drop``
+   * - ``cg_pref_outcome``: ``filled``, ``first_hit``
+     - ``pref_strides`` and every stream test
+   * - ``cg_pref_outcome``: ``present_tag``, ``present_mshr``,
+       ``present_wbb``, ``present_parked``, ``present_snoop``
+     - ``pref_present_cases``
+   * - ``cg_pref_outcome``: ``dropped``
+     - ``pref_report_drop`` at distance 31
+   * - ``cg_pref_reset``: ``cp_fills``
+     - ``pref_reset``
+
+``cg_pref_outcome::cp_outcome::dropped_queue`` is not listed, because the
+prefetcher never pushes into an occupied entry, so a prefetch leaves the
+queue only by its selection or by the 256-cycle age drop, which no directed
+test forces.
+
 Errors and poison
 -----------------
 
@@ -828,6 +966,98 @@ place: fewer than 100 snoops of the flood lines, fewer than 50 requests of
 core 0 to the set in the snoop flood, or fewer than a quarter of those
 requests (or, in the request flood, of the snoops) meeting the other flood
 while they waited.
+
+Prefetcher performance and random traffic
+-----------------------------------------
+
+These tests measure the prefetcher's targets of the interface specification
+(Performance) and run it under random traffic. Each prints its figures on a
+``FIGURE`` line, and the reference model checks every read as in every other
+test, so the prefetcher must stay invisible in the data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``perf_pref_stream_up``, ``perf_pref_stream_down``
+     - core 0 loads 1,536 lines through new pages, at stride +1 upwards and
+       at stride -2 downwards, with ``CTRL`` zero, a 64-cycle home node and
+       L1s that accept every cycle. The L1 model keeps exactly 16 loads
+       outstanding, one for each request slot of the core. The run is
+       made once with ``PREF_CTRL`` zero and once with ``PREF_CTRL.MAX`` 31
+       for partition 0, each after a reset. The average read latency, from
+       the REQ transfer to beat 0 of the data and leaving out the first page,
+       must be at most half as long with the prefetcher as without it. The
+       run with the prefetcher must count fills and first hits, and the run
+       without it no prefetch at all
+   * - ``part_pref_throttle``
+     - core 0 (the victim) loads random lines among 16 per sampled set (one
+       per way) in two sampled sets per bank, and drops each from its L1 at
+       once, while core 1 streams new lines at stride +1. Both partitions
+       have ``PREF_CTRL.MAX`` 31. Every step must be full before the first
+       epoch end. ``PART_EPOCH`` is then written to 4,096 cycles with the
+       traffic running, and at each of the next two epoch ends
+       ``PREF_DISTANCE`` must read step zero for the victim and the full step
+       with distance 31 for the stream. The partition model must find the
+       victim's hits spread evenly (its own step zero), or the test's
+       pattern failed
+   * - ``part_pref_throttle_override``
+     - as ``part_pref_throttle`` with an override of two ways for the
+       victim, whose loads go to two lines per sampled set. The computed
+       mask of the victim is far larger than two ways and its tail position
+       has no hits, so the step is zero only when A comes from the
+       override
+   * - ``part_pref_throttle_off``
+     - as ``part_pref_throttle`` with ``CTRL.PART_EN`` clear and
+       ``CTRL.UMON_EN`` set, and half the ways of the last bank disabled, so
+       A is half the ways. The victim's loads go to that many lines per
+       sampled set. ``PART_STATUS`` counts no epoch here, so the steps are
+       read 300 cycles before the end of the 4,096-cycle epoch (full) and
+       104 cycles after it (zero for the victim)
+   * - ``fill_pref_stash_share``
+     - 64 stashes of new lines into partition 0, all in bank 0, one every
+       40 to 80 cycles after the previous one was answered: first with no
+       other traffic, then beside a stride +1 stream of the last core with
+       its prefetcher off, then beside the same stream with its prefetcher at
+       distance 31. The stream keeps at most 16 loads outstanding, and at
+       most half the MSHRs of the block, because at one bank its own misses
+       would otherwise hold every MSHR. Every stash must fill when alone, the prefetcher must
+       fill lines, and no more stashes may be dropped beside the prefetches
+       than beside the stream alone
+   * - ``part_isolation_pref``
+     - the isolation run of ``part_isolation``, with the aggressor on the
+       last core streaming at stride +1 through pages that hold the victim's
+       sets and its prefetcher at distance 31. The victim's hit rate must
+       stay at or above 0.98 of its rate alone. The test prints the share
+       of the aggressor's reports dropped, as ``PREF_REPORTS_DROPPED`` over
+       the aggressor's ``MISSES`` plus ``PREF_FIRST_HIT``. A first hit at a
+       replay follows a miss that has already reported, so the share is a
+       lower bound
+   * - ``rand_shared_pref_stash``
+     - 800 random operations per core over the first half of six pages that
+       map onto the same sets, with stride walks of 6 to 15 loads and stores
+       (strides of +-1, +-2, +3, +4 and +-8) through the whole of those
+       pages, peer traffic, the I/O agent stashing into every partition,
+       every prefetcher at distance 31, and epochs of 4,096 cycles with
+       partitioning and the monitors on. The stash counters must add up to
+       the stashes sent, and the prefetchers must have filled lines
+   * - ``err_accept_random_pref_stash``, ``err_accept_multi_pref_stash``,
+       ``maint_reconfig_traffic_pref``
+     - the random error tests with the I/O agent, and the reconfiguration
+       test, with every prefetcher turned on at distance 31 after each
+       connect. Every 60 to 180 cycles a walk of 6 to 15 loads at a stride of
+       +-1, +-2, +4 or -8 starts at a random pool line of a random core and
+       stays inside its page, so that streams form. The prefetchers are
+       turned off when the random traffic has run out, and no register
+       command follows for 320 cycles, so that the checks at the end (a flush
+       of every partition must leave every line missing) meet no prefetch
+       that was already queued. The test fails when no prefetch was made
+
+Release 1.1's figures with ``PREF_CTRL`` zero are measured by the unchanged
+``perf_random_hits``, ``perf_all_miss``, ``perf_hit_latency`` and
+``part_isolation``.
 
 Flow control
 ------------
