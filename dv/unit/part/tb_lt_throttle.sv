@@ -123,6 +123,18 @@ module tb_lt_throttle_run #(
     umon_hit_count[(core*NUM_WAYS+pos)*UMON_CNT_W+:UMON_CNT_W] = hits[core][pos];
   endfunction
 
+  // Halve the counts on the allocation's pulse, as the monitors do. The steps must come from the
+  // counts before it.
+  int halvings;
+  always @(posedge clk)
+    if (rst_n && part_halve === 1'b1) begin
+      foreach (hits[core, pos]) hits[core][pos] = hits[core][pos] / 2;
+      for (int core = 0; core < NUM_CORES; core++)
+      for (int pos = 0; pos < NUM_WAYS; pos++)
+      umon_hit_count[(core*NUM_WAYS+pos)*UMON_CNT_W+:UMON_CNT_W] <= hits[core][pos];
+      halvings++;
+    end
+
   function automatic void clear_hits();
     foreach (hits[core, pos]) hits[core][pos] = 0;
   endfunction
@@ -432,8 +444,9 @@ module tb_lt_throttle_run #(
     kinds_sweep("partitioning off, every way", 1'b0);
 
     // Every step must have been expected somewhere
-    $display("%s: steps expected full %0d, half %0d, quarter %0d, zero %0d", name, step_count[0],
-             step_count[1], step_count[2], step_count[3]);
+    $display("%s: steps expected full %0d, half %0d, quarter %0d, zero %0d, %0d halvings", name,
+             step_count[0], step_count[1], step_count[2], step_count[3], halvings);
+    if (halvings == 0) fail("no epoch halved the counts");
     foreach (step_count[step])
     if (step_count[step] == 0) fail($sformatf("step %s never expected", step_name(step)));
     $display("%s: %0d errors", name, errors);
