@@ -146,6 +146,11 @@ module tb_lt_prefetch_run #(
   int pushes_seen;
   int pushes_free;
 
+  // Streams that report their own pushed lines, as demand hits of prefetched lines would
+  bit follow_pushes;
+  logic [LA_W-1:0] pushed_lines[string][$];
+  int taken_count[string];
+
   // Random mode: pushes are checked against the pages the model holds, not line by line
   bit loose;
   longint evicted_at[string];
@@ -323,7 +328,8 @@ module tb_lt_prefetch_run #(
       return;
     end
     if (expected.exists(key))
-      foreach (expected[key][index]) if (found < 0 && expected[key][index] == line) found = index;
+      for (int index = 0; index < expected[key].size(); index++)
+      if (found < 0 && expected[key][index] == line) found = index;
     if (found < 0) begin
       fail($sformatf("unexpected push of line %h, partition %0d, bank %0d (expected next %s)",
                      line, part, bank, (expected.exists(key) && expected[key].size() != 0) ?
@@ -336,6 +342,7 @@ module tb_lt_prefetch_run #(
     expected[key].delete(found);
     expected_total--;
     if (expected[key].size() == 0) expected.delete(key);
+    if (follow_pushes) pushed_lines[key].push_back(line);
   endfunction
 
   // Take the head of a bank's queue into the model
@@ -345,6 +352,7 @@ module tb_lt_prefetch_run #(
     int part = queue_part[bank].pop_front();
     reports_taken++;
     taken_log.push_back(line);
+    taken_count[key_of(part, page_of(line))]++;
     if (verbose) $display("%s: cycle %0d report %h partition %0d bank %0d", name, cycle, line, part, bank);
     model_report(part, line);
   endfunction
@@ -944,6 +952,103 @@ module tb_lt_prefetch_run #(
     end_case("reset", 20);
   endtask
 
+  function automatic int taken_of(string key);
+    return taken_count.exists(key) ? taken_count[key] : 0;
+  endfunction
+
+  function automatic bit stream_at_edge(int part, longint page);
+    for (int entry = 0; entry < PREF_STREAMS; entry++)
+    if (model_valid[part][entry] && model_page[part][entry] == page) begin
+      int next = model_furthest[part][entry] + model_stride[part][entry];
+      return model_conf[part][entry] >= PREF_CONF_SURE && (next < 0 || next >= PAGE_LINES);
+    end
+    return 1'b0;
+  endfunction
+
+  // Train one stream, then report each line it pushes, in order but delayed, so that reports of
+  // several banks and streams meet the stream's own requests. Every report lies in the stream's
+  // window and no more than the lag behind, which keeps the model exact in any timing.
+  function automatic int pushed_waiting(int part, longint page);
+    string key = key_of(part, page);
+    return pushed_lines.exists(key) ? pushed_lines[key].size() : 0;
+  endfunction
+
+  function automatic bit stream_finished(int part, longint page, int sent);
+    string key = key_of(part, page);
+    return pushed_waiting(part, page) == 0 && taken_of(key) == sent && !expected.exists(key) &&
+        stream_at_edge(part, page);
+  endfunction
+
+  // The key is formed afresh at each use, because one simulator shares a string local between
+  // calls of a task that run at once
+  task automatic follow_stream(int part, longint page, int stride, int start);
+    int most = PREF_LAG_MAX / magnitude(stride);
+    int sent = 0;
+    int waited = 0;
+    logic [LA_W-1:0] line;
+    for (int index = 0; index < 3; index++) begin
+      line = line_of(page, start + index * stride);
+      @(negedge clk);
+      while (queue_addr[bank_of(line)].size() >= PREF_RPT_DEPTH) @(negedge clk);
+      queue_report(part, line);
+      sent++;
+      while (taken_of(key_of(part, page)) != sent && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    waited = 0;
+    while (!stream_finished(part, page, sent) && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+      if (pushed_waiting(part, page) != 0 && sent - taken_of(key_of(part, page)) < most) begin
+        line = pushed_lines[key_of(part, page)][0];
+        if (queue_addr[bank_of(line)].size() < PREF_RPT_DEPTH && $urandom_range(2) == 0) begin
+          void'(pushed_lines[key_of(part, page)].pop_front());
+          queue_report(part, line);
+          sent++;
+        end
+      end
+    end
+    if (!stream_finished(part, page, sent))
+      fail($sformatf("streams together: stream %s did not reach its page edge",
+                     key_of(part, page)));
+  endtask
+
+  // Up to four streams in every partition at once, each following its own pushes
+  task automatic case_streams_together();
+    begin_case("streams together");
+    follow_pushes = 1'b1;
+    hold_max = 8;
+    for (int part = 0; part < NUM_CORES; part++)
+    set_distance(part, $urandom_range(PREF_DIST_MAX, 1), $urandom_range(2));
+    for (int round = 0; round < 3; round++) begin
+      for (int part = 0; part < NUM_CORES; part++) begin
+        int count = $urandom_range(PREF_STREAMS, 1);
+        for (int index = 0; index < count; index++) begin
+          int stride = $urandom_range(PREF_STRIDE_MAX, 1) * (($urandom_range(1) == 0) ? 1 : -1);
+          int start = (stride > 0) ? $urandom_range(8) : PAGE_LINES - 1 - $urandom_range(8);
+          longint page = fresh_page();
+          // Copy the arguments at the fork, so each stream keeps its own
+          fork
+            automatic int stream_part = part;
+            automatic longint stream_page = page;
+            automatic int stream_stride = stride;
+            automatic int stream_start = start;
+            follow_stream(stream_part, stream_page, stream_stride, stream_start);
+          join_none
+        end
+      end
+      wait fork;
+      quiesce("streams together");
+    end
+    follow_pushes = 1'b0;
+    pushed_lines.delete();
+    hold_max = 4;
+    end_case("streams together", 100);
+    for (int part = 0; part < NUM_CORES; part++) set_distance(part, PREF_DIST_MAX, PREF_STEP_FULL);
+  endtask
+
   // Random reports over a few pages per partition, with the checks that do not need an order
   task automatic case_random();
     longint pages[NUM_CORES][6];
@@ -1047,6 +1152,7 @@ module tb_lt_prefetch_run #(
     case_disable();
     case_distance();
     case_reset();
+    case_streams_together();
     case_random();
 
     // Reset again and check a plain stream after the random traffic
