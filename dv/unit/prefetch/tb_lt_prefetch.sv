@@ -138,7 +138,7 @@ module tb_lt_prefetch_run #(
   longint disabled_at[NUM_CORES];
   int model_max[NUM_CORES];
   int model_step[NUM_CORES];
-  int rule_count[8];
+  int rule_count[7];
 
   // Expected pushes by partition and page, each list in issue order
   logic [LA_W-1:0] expected[string][$];
@@ -170,14 +170,6 @@ module tb_lt_prefetch_run #(
 
   function automatic int model_distance(int part);
     return scaled_distance(model_max[part], model_step[part]);
-  endfunction
-
-  function automatic longint page_step(longint page, int step);
-    return (page + step) & ((longint'(1) << PAGE_W) - 1);
-  endfunction
-
-  function automatic bit in_page(int offset);
-    return offset >= 0 && offset < PAGE_LINES;
   endfunction
 
   function automatic int sign_of(int value);
@@ -228,26 +220,6 @@ module tb_lt_prefetch_run #(
     end
     for (int index = 0; index < PREF_STREAMS; index++)
     if (model_valid[part][index] && model_page[part][index] == page) entry = index;
-    // Handoff from the neighbouring page of a stream that has requested up to its edge
-    if (entry < 0) begin
-      for (int index = PREF_STREAMS - 1; index >= 0; index--)
-      if (model_valid[part][index] && model_conf[part][index] >= PREF_CONF_SURE &&
-          ((model_stride[part][index] > 0 && model_page[part][index] == page_step(page, -1)) ||
-           (model_stride[part][index] < 0 && model_page[part][index] == page_step(page, 1))) &&
-          !in_page(model_furthest[part][index] + model_stride[part][index]))
-        entry = index;
-      if (entry >= 0) begin
-        model_page[part][entry] = page;
-        model_last[part][entry] = offset;
-        model_furthest[part][entry] = offset;
-        model_used[part][entry] = ++use_clock;
-        rule_count[7]++;
-        model_issue(part);
-        return;
-      end
-    end
-
-    // New stream in the first invalid entry, or else in the least recently used one
     if (entry < 0) begin
       for (int index = PREF_STREAMS - 1; index >= 0; index--)
       if (!model_valid[part][index]) entry = index;
@@ -622,7 +594,7 @@ module tb_lt_prefetch_run #(
       int stride = (index == 0) ? 1 : -1;
       int part = random_part();
       longint page = fresh_page();
-      longint next_page = page_step(page, stride);
+      longint next_page = (page + stride) & ((longint'(1) << PAGE_W) - 1);
       int start = (stride > 0) ? 52 : 11;
       string what = $sformatf("page edge stride %0d", stride);
       used_pages[next_page] = 1;
@@ -633,75 +605,6 @@ module tb_lt_prefetch_run #(
       report_quiet(part, next_page, (stride > 0) ? 1 : 62, what);
       end_case(what, 9);
     end
-  endtask
-
-  // Take a stream to its page's edge
-  task automatic to_edge(int part, longint page, int stride, string what);
-    int start = (stride > 0) ? PAGE_LINES - 1 - 3 * stride : 3 * -stride;
-    train(part, page, start, stride, what);
-  endtask
-
-  // Handoff to the next page in the stream's direction, and only there
-  task automatic case_handoff();
-    int part = random_part();
-    int handoffs = rule_count[7];
-    longint page;
-    longint other;
-    begin_case("handoff");
-    for (int index = 0; index < 2; index++) begin
-      int stride = (index == 0) ? 2 : -1;
-      page = fresh_page();
-      to_edge(part, page, stride, "handoff");
-      page = page_step(page, (stride > 0) ? 1 : -1);
-      used_pages[page] = 1;
-      report_quiet(part, page, (stride > 0) ? 1 : 62, "handoff");
-      report_quiet(part, page, (stride > 0) ? 3 : 61, "handoff");
-      report_quiet(part, page, (stride > 0) ? 5 : 60, "handoff");
-    end
-    end_case("handoff", 40);
-
-    // Not at the edge yet, or the page on the other side: trained afresh
-    begin_case("no handoff");
-    set_distance(part, 2, PREF_STEP_FULL);
-    page = fresh_page();
-    train(part, page, 40, 1, "no handoff");
-    used_pages[page_step(page, 1)] = 1;
-    report_quiet(part, page_step(page, 1), 0, "no handoff");
-    report_quiet(part, page_step(page, 1), 1, "no handoff");
-    set_distance(part, PREF_DIST_MAX, PREF_STEP_FULL);
-    page = fresh_page();
-    to_edge(part, page, 1, "no handoff");
-    used_pages[page_step(page, -1)] = 1;
-    report_quiet(part, page_step(page, -1), 63, "no handoff");
-    report_quiet(part, page_step(page, -1), 62, "no handoff");
-    end_case("no handoff", 2);
-
-    // Two streams at the edges on both sides of one page
-    begin_case("handoff, two streams");
-    page = fresh_page();
-    used_pages[page_step(page, -1)] = 1;
-    used_pages[page_step(page, 1)] = 1;
-    to_edge(part, page_step(page, -1), 1, "handoff, two streams");
-    to_edge(part, page_step(page, 1), -1, "handoff, two streams");
-    report_quiet(part, page, 32, "handoff, two streams");
-    report_quiet(part, page, 33, "handoff, two streams");
-    report_quiet(part, page, 31, "handoff, two streams");
-    end_case("handoff, two streams", 20);
-
-    // Page numbers wrap at the ends of the address space
-    begin_case("handoff, wrapped page");
-    other = (part + 1) % NUM_CORES;
-    page = (longint'(1) << PAGE_W) - 1;
-    used_pages[page] = 1;
-    used_pages[0] = 1;
-    to_edge(part, page, 1, "handoff, wrapped page");
-    report_quiet(part, 0, 0, "handoff, wrapped page");
-    to_edge(other, 0, -4, "handoff, wrapped page");
-    report_quiet(other, page, 63, "handoff, wrapped page");
-    end_case("handoff, wrapped page", 20);
-    if (rule_count[7] - handoffs != 5)
-      fail($sformatf("handoff: the model handed off %0d streams, the case needs 5",
-                     rule_count[7] - handoffs));
   endtask
 
   // A step of nine lines is no stride, however often it repeats
@@ -1240,7 +1143,6 @@ module tb_lt_prefetch_run #(
     case_strides();
     case_page_edge();
     case_wide_step();
-    case_handoff();
     case_two_pages();
     case_one_page();
     case_lru();
@@ -1284,10 +1186,9 @@ module tb_lt_prefetch_run #(
     end
 
     // Every training rule must have been reached
-    $display(
-        "%s: rules new %0d window %0d lag %0d match %0d stride %0d reset %0d discarded %0d handoff %0d",
-        name, rule_count[0], rule_count[1], rule_count[2], rule_count[3], rule_count[4],
-        rule_count[5], rule_count[6], rule_count[7]);
+    $display("%s: rules new %0d window %0d lag %0d match %0d stride %0d reset %0d discarded %0d",
+             name, rule_count[0], rule_count[1], rule_count[2], rule_count[3], rule_count[4],
+             rule_count[5], rule_count[6]);
     foreach (rule_count[index])
     if (rule_count[index] == 0) fail($sformatf("training case %0d never reached", index));
     $display("%s: %0d reports taken, %0d pushes, distance followed its inputs within %0d cycles",
