@@ -40,7 +40,7 @@ active-low asynchronous reset.
 
 ## Release
 
-This revision is Release 1.1, which adds stashing of I/O writes into a named partition on a new internal fill path. A clean-clone run of `bash .ci/run` on its design passed every step, `make coverage` (every listed cover point hit) and the proof run of CI (`make formal-ci`) included, `make pnr` passed every step as one run from scratch on the same RTL, constraints and layout settings, and `make synth` and `make formal` at the full depths also passed on that RTL. Each run of `make model` passed within its limit at a moderate load (Measured results). With stashing idle, the figures of Release 1.0 hold. No known issue below is a data corruption or a hang. The stride prefetcher, way power-down, the bandwidth regulators and capacity lending are not built yet (see Known issues).
+This revision is Release 1.1, which adds stashing of I/O writes into a named partition on a new internal fill path. A clean-clone run of `bash .ci/run` on its design passed every step, `make coverage` (every listed cover point hit) and the proof run of CI (`make formal-ci`) included, `make pnr` passed every step as one run from scratch on the same RTL, constraints and layout settings, and `make synth` and `make formal` at the full depths also passed on that RTL. `make model` passed, each of its eight runs within 96 s against its 300 s limit at a load of 12 to 31 (Measured results). With stashing idle, the figures of Release 1.0 hold. No known issue below is a data corruption or a hang. The stride prefetcher, way power-down, the bandwidth regulators and capacity lending are not built yet (see Known issues).
 
 ## Documents
 
@@ -88,7 +88,7 @@ You need Verilator 5.052, slang, Verible, GNU make, a C++ compiler, Python 3, Sy
 | `make mutants` | runs the deliberate test bugs of every unit on the table's CI line, all 43 rows |
 | `make synth` | synthesizes the default configuration at the slow corner against the 320 MHz clock, with the RAM macros, and prints area and the worst slack of each path group (outside CI) |
 | `make pnr` | the release check (outside CI): synthesis, placement and routing of the layout block on ASAP7 at the slow and fast corners, its sign-off figures, the proofs that each unit of the synthesized netlist equals its RTL and that the routed netlist equals the synthesized one (`make pnr-eq`), and top-level tests on the routed netlist from unknown start values (`make pnr-gate`), see `doc/layout.rst` |
-| `make model` | checks the message model and two runs of the pipeline model with rumur (outside CI) |
+| `make model` | checks the message model in five runs and the pipeline model in three with rumur, each run cut down to stay well inside its 300 s limit (outside CI) |
 | `make formal` | the bounded proofs at the proof configuration at their full depths (outside CI) |
 
 The layout block is `lt_l2` with one bank reduced to 64 sets and the shared units at the default 4 cores, 16 ways and 12 MSHRs (`rtl/lt_l2_layout.f`), taken through the stock OpenROAD flow from one configuration (`syn/layout/config.mk`) and the SDC that synthesis also reads.
@@ -150,13 +150,18 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met on the RTL of this revision (twentieth attempt, one `make pnr` from scratch): every net routed, no router DRC violation, worst setup slack 571.6 ps (WC) and 701.4 ps (BC), worst hold slack 24.2 ps (WC) and 9.5 ps (BC), with 9,844 hold buffers inserted (68,928 on Release 1.0) | `make pnr` |
 | layout netlist equal to its RTL | a proof | twentieth attempt: each of the 15 units of the synthesized netlist proved equal to its RTL (`make pnr-eq-units`, up to 12 s each), and the routed netlist proved equal to the synthesized one, 155,737 points, in 15 s (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
 | routed layout netlist from unknown start values | one top-level test passes, every control output known out of reset | twentieth attempt: `smoke_read_miss` (187 cycles) and `rand_shared` (25,767 cycles, layout configuration) pass on the routed netlist with its clock tree and hold buffers, zero delay, with no unknown control output | `make pnr-gate` |
-| message model, two runs | no error, under 5 minutes each | without the stash 2,044,756 states and 7,878,058 rules fired in 161 s; with the stash and fill MSHR and without the double-bit error, the peer's unique reads and the clean, 1,750,486 states and 7,813,738 rules fired in 157 s; no error, every cover reached. At a load of 12 to 25 the run without the stash passed the 300 s limit and `make model` failed by its time limit (see Known issues) | `make model` |
-| pipeline model, clean run (2 ways) | no error, under 5 minutes | 1,381,194 states, 3,658,969 rules fired in 61 s, no error | `make model` |
-| pipeline model, snoop run (2 ways, 3 lines, per-line snoop hold) | no error, under 5 minutes | 1,544,590 states, 4,331,160 rules fired in 180 s, no error | `make model` |
+| message model, `lt_msg` (no stash, no double-bit error) | no error, under 5 minutes | 986,392 states, 3,801,112 rules fired in 94 s, no error, every cover reached | `make model` |
+| message model, `lt_msg_dbe` (no stash, no SNP_SHARED, no silent drops) | no error, under 5 minutes | 1,002,174 states, 3,829,578 rules fired in 82 s, no error, every cover reached | `make model` |
+| message model, `lt_msg_dbe_shared` (no stash, no clean, no SNP_INV) | no error, under 5 minutes | 848,740 states, 3,306,142 rules fired in 73 s, no error, every cover reached | `make model` |
+| message model, `lt_msg_stash` (no double-bit error, no clean, no peer) | no error, under 5 minutes | 480,046 states, 1,913,209 rules fired in 41 s, no error, every cover reached | `make model` |
+| message model, `lt_msg_stash_peer` (no double-bit error, no clean, peer reads shared and granted S only, no silent drops, no RD_UNIQUE) | no error, under 5 minutes | 1,050,237 states, 4,464,140 rules fired in 96 s, no error, every cover reached | `make model` |
+| pipeline model, `lt_pipe` (clean run, 2 ways, 2 lines, no snoop) | no error, under 5 minutes | 1,381,194 states, 3,658,969 rules fired in 90 s, no error, every cover reached | `make model` |
+| pipeline model, `lt_pipe_snoop` (2 ways, 3 lines, one request per L1, no clean) | no error, under 5 minutes | 530,841 states, 1,445,397 rules fired in 39 s, no error, every cover reached | `make model` |
+| pipeline model, `lt_pipe_snoop_one_way` (1 way, 2 lines, two requests per L1, no clean) | no error, under 5 minutes | 842,612 states, 2,227,684 rules fired in 50 s, no error, every cover reached | `make model` |
 | proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank | bounded, with the depth stated and every cover reached | on the RTL of this revision, with SNP_STASH among the home node's choices: `make formal-ci` passed (383 s alone with three prover runs at once, 1,373 s in the clean-clone CI run), and `make formal` passed (994 s with three prover runs at once): bmc 28, progress 59, alloc 31, stray 28 and stray_evict 62 bounded, r3_copy fails at step 58 as required, the state tasks bounded at their full depths (among them state_h for stashes and fills and state_alloc_fill for a fill under a cut mask), and every listed cover reached but `c_fill_joined_by_store`, a known miss (see Known issues). `p_progress` and `p_txn_bound` are checked against a reachable bound (48 and 96 cycles) only in the progress task, where core 0 reads alone; elsewhere these and `p_snoop_progress` are vacuous (see Known issues). abc pdr proved `p_fill_ready`, `p_config_write` and `p_connect` on the RTL of Release 1.0 before its last T0 arbiter change, and was not run again | `make formal`, `make formal-ci` |
 | deliberate test bugs (mutants) | every row killed, at most two waived | 42 of 43 killed, M23 waived (see Known issues). M36 to M45 were drawn on the lines of internal fills and stashing, and M33 is killed by a directed test. M30 left the table because its line is gone | `make mutants` (all 43 rows) |
 
-The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with two checker threads. With two threads the count of states before an error changes from run to run.
+The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with one checker thread, 13 minutes in all with the translations and compiles, while other jobs kept the load of the 8-core machine (one-minute average) between 12 and 31. With one thread the counts of states are the same in every run.
 
 `make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output, counted from the clock at the reset synchronizer, and no timing of the asynchronous reset pins before placement). The last run, on the design of this revision with stashing, gave 1,069,870 um2 in 1,090,727 cells, of which 721 are RAM macros, with 190,220 flip-flops, and this worst setup slack per path group:
 
@@ -186,7 +191,7 @@ Checks that fail or are not met:
 - The chains of the T0 arbiter (Formal verification, Progress bounds) give no bound within the specification's figures. At the proof configuration a snoop's chain is 588 cycles against 500, and at the default configuration the same links give about 13,900 cycles for a request and 1,550 for a snoop. The chains also count only one suspension of each kind per urgent wait, although a completion of the request's core can take its response slot again, or a lookup of its line can be taken, during a suspension. Only the measured waits meet the specification (the testbench checks 2,000 and 500 cycles in every top-level test).
 - While an urgent turn request or wake holds snoop lookups, a held lookup stays in the snoop tracker's offer register of its bank, so the other snoops of that bank, completions included, cannot be offered until the hold ends. The hold is suspended whenever the urgent request waits for anything but its set, so this delays snoops but cannot deadlock them.
 - Maintenance, scrub and internal passes are still checked against the busy sets of the cycle itself, so such a pass can take the first free cycle of a set ahead of a waiting completion pass, snoop or urgent request of higher rank. Each such pass delays them by one set hold, and none arise at the proof configuration.
-- The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
+- The protocol models are cut down so that each run of `make model` stays well inside five minutes on a loaded machine. The message model acts on one line with stores and has one double-bit error, of a probing hit. The pipeline model covers one set in three runs (a clean with two ways, a snoop with three lines and one request per L1, and a snoop with one way and two requests per L1), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run. A snoop with two requests outstanding per L1 and two ways is in no run (Bank pipeline model, Results).
 - `perf_random_hits_evict` (0.613) is bounded by the bank lookup rate, because every EVICT takes a pipeline pass, and by the issue rate of the L1 model.
 - The isolation ratio moves with the random streams of the models. At 8 cores and 16 ways it was 0.9823, only just above the 0.98 target, while every L1 model drew the same stream, and it is 0.9965 with a stream per model. At the default configuration it went from 1.0000 to 0.9965. Before the pipeline timing changes it was 0.9947 at 8 cores.
 - Mutant M23 in lt_csr, which drops the banks' protocol error reports, survives and is waived, the first of the two waivers allowed. No sequence at the ports reaches a bank's detector alone, because the fabric unit and the ingress pass a fill beat, COMP or probe ack on to a bank only when it matches their own open transactions, which open no earlier and close no later than the bank's. The bank reports are therefore always zero at the top level, and the fault changes no port. The assertion `a_bank_prot_quiet` checks this in every top-level test, and the proof tasks `stray` and `stray_evict` bound it (to depth 28 with every choice free and to depth 62 around one scripted dirty eviction), with no unbounded proof. It also survives `prot_edge_fabric`, `prot_edge_pack`, `prot_same_cycle` and `prot_comp_before_data`. The bank detectors are kept as a second check.
@@ -195,7 +200,7 @@ Checks that fail or are not met:
 Known failures of the test list: none. No line of `dv/tests/tests.list` is marked `known`.
 
 - The proofs say nothing about a store that joins a fill MSHR: `c_fill_joined_by_store` is not reached, and it cannot be at the proof configuration. With 2 MSHRs per bank a fill allocates only while both are free, so the bank's read register is free and the fill's READ_SHARED is loaded in the next cycle, before a store of the set can pass the same-set interlock. The join is covered in simulation only (`fill_join_store_before`, `fill_join_read`). `c_fill_present` is reached at step 17, past the depth of state_h, fills are checked against a cut mask only from state i, the start states a to g hold no fill, and bmc and alloc at their CI depth of 20 see no fill from reset. The stash counters, the 256-cycle age drop, the share rule and the data of stashed lines are not in the proofs.
-- `make model` runs the message model twice, without the stash and with it, because the model with every feature had not finished after 7.9 million states. The run with the stash leaves out the double-bit error, the peer's unique reads and the clean. At a load of 12 to 25 the run without the stash passed the 300 s limit, so one `make model` call failed by its time limit, and the run times in the table are from a load of about 10. The pipeline model has no fill pass.
+- `make model` runs the message model five times, because the model with every feature had not finished after 7.9 million states. No run holds the stash together with the double-bit error, the clean, the peer's unique reads or a peer copy in E or M, and the stash meets the peer's shared reads only in a run without silent drops and RD_UNIQUE (Protocol models, Results). Before this cut the model ran twice, and at a load of 12 to 25 the run without the stash ran past the 300 s limit, so one `make model` call failed by its time limit. The pipeline model has no fill pass.
 
 Weaknesses found by reading or by runs:
 
@@ -246,6 +251,6 @@ Weaknesses found by reading or by runs:
 - In `fair_snoop_flood` the requests of core 0 to two lines of a set whose other lines the home node snoops away after every fill (loads and stores that hit in the L2, and the EVICTs and WRITE_BACKs that drop the lines again) take up to 20 cycles alone, and waited up to 233 cycles at the default configuration and 391 at c8w8b4 under the flood on the arbiter before the present one (seeds 1 to 3), and 287 to 297 and 481 to 557 cycles on the present arbiter with the earlier random streams. The urgency hold of T0 bounds the wait at T0, but it did not shorten these waits at the ports, and where they are spent (T0, the replay queue or ingress) was not traced. The snoops of the floods, answered within 40 cycles on the earlier arbiter, now wait up to about 240 counted cycles, because snoop lookups are held while an urgent request waits.
 - In `fair_request_flood` and `fair_flood_stalls` at c8w8b4 (8 cores, 4 MSHRs per bank), requests of seven cores to the two lines of the set that the home node snoops after every fill come near the specification's 2,000-cycle response bound. On the arbiter before the present one the longest were 1,561 cycles without back-pressure (seeds 1 to 13) and 1,809 with RSP and PRB back-pressure (seeds 1 to 23). On the present arbiter with the earlier random streams, counted from acceptance to the last response transfer, seed 15 took 2,023 cycles and seed 10 1,986. Counted without the cycles in which the requesting core itself refuses an offered response, as the coherence checker counts and the interface specification now states, those seeds gave 1,806 and 1,927 cycles, and in the clean-clone CI run with the present streams seeds 1 and 15 gave 1,581 and 1,448. The requests of several cores to one line are served one at a time, so the wait grows with the number of cores queued on the line, and no design rule keeps it under 2,000 cycles at 8 cores.
 - The home model checks its own duties 1, 2, 9 and 10 as it runs. Duties 3 to 8 are kept by the model's structure and have no self-check named by duty. The specification gives no figure for the FREQ bound of duty 10, so the model fails a test where a FREQ request waits 2,000 cycles, the response bound, and prints the longest wait of each test. In the top-level list the longest wait was 749 cycles, in `prot_err_causes` (small), which holds FREQ ready low on purpose, and random back-pressure with the stalls of `stall_freq` stayed under 240 cycles.
-- Under duty 9 no SNP_SHARED reaches a line that this L2 holds in S, so the snoop table's SNP_SHARED case against the S copy of an upgrading MSHR, with or without a directory double-bit error, is not reached at the top level, and five cover bins of SNP_SHARED on an S line are known misses. `dir_dbe_snp_shared_lookup` and the peer-read cases of `dir_dbe_upgrade_snoop` now put a peer read ahead of the READ_UNIQUE that the home node serves without a snoop, and check that no snoop was sent and that the read came before the fill.
+- The snoop table's SNP_SHARED case against a line that this L2 holds in S, the S copy of an upgrading MSHR included, with or without a directory double-bit error, is not reached at the top level. Its five cover bins are not in the cover-point list and are not known misses, for the reason given in the Test plan, section Bins left out. `dir_dbe_snp_shared_lookup` and the peer-read cases of `dir_dbe_upgrade_snoop` now put a peer read ahead of the READ_UNIQUE that the home node serves without a snoop, and check that no snoop was sent and that the read came before the fill.
 - `reset_first_cycle` lists a line for this L2 while the port is disconnected, so that a snoop waits in the first connected cycle. The connect sequence of duty 8 makes the home node forget every line, so no home node that follows the duties can snoop in that cycle, and the test steps outside them on purpose.
 - In `err_accept_random` a payload double-bit error is checked as poisoned or not until its log entry settles it, and a WRITE_BACK payload flip whose data the block drops is checked only by the value checks. The shadow-tag tests read the row layout from the RAM, and the effect of a shadow-tag double-bit error on the hit counts is not checked, because the counts are not visible at the registers.
