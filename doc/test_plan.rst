@@ -637,7 +637,10 @@ the reads.
        until the held fills are released, before its age drop), parked
        behind the line's WBB entry, under a snoop whose probe ack is held and
        in the fill MSHR of another partition's stash. Each must count in
-       ``PREF_PRESENT`` with no fabric read of its own
+       ``PREF_PRESENT`` with no fabric read of its own. A prefetch into a
+       bank whose MSHRs stay held past its age drop, and one whose only way
+       in its partition's mask is locked by another line's miss, must count
+       in ``PREF_DROPPED`` with no fabric read
    * - ``pref_store_merge``
      - a WRITE_PARTIAL that meets a prefetch MSHR while its READ_SHARED waits
        inside the block behind reads held on FREQ, where the specification
@@ -700,15 +703,14 @@ every first hit. ``cg_pref_reset`` is sampled as reset is asserted.
    * - ``cg_pref_outcome``: ``present_tag``, ``present_mshr``,
        ``present_wbb``, ``present_parked``, ``present_snoop``
      - ``pref_present_cases``
-   * - ``cg_pref_outcome``: ``dropped``
-     - ``pref_report_drop`` at distance 31
+   * - ``cg_pref_outcome``: ``dropped``, ``dropped_queue``
+     - ``pref_present_cases``, and ``dropped_queue`` also
+       ``pref_report_drop`` at distance 31
    * - ``cg_pref_reset``: ``cp_fills``
      - ``pref_reset``
 
-``cg_pref_outcome::cp_outcome::dropped_queue`` is not listed, because the
-prefetcher never pushes into an occupied entry, so a prefetch leaves the
-queue only by its selection or by the 256-cycle age drop, which no directed
-test forces.
+The prefetcher never pushes into an occupied entry, so ``dropped_queue``
+counts the age drops alone.
 
 Errors and poison
 -----------------

@@ -554,7 +554,7 @@
     endtask
 
     // A prefetch finds its line in the tag array, in a core's MSHR, in the WBB, parked, under a snoop and in a
-    // stash's fill MSHR
+    // stash's fill MSHR, and is dropped by its age at a bank held at its reserve and for want of a victim way
     static task test_pref_present_cases();
       addr_t x;
       addr_t held[$];
@@ -719,12 +719,64 @@
       expect_int(pref_reads_of(x, start), 1, "fabric reads of the line, the stash's alone");
       stash_enable(8'h00);
 
+      // Every MSHR of the line's bank held past the age drop: the prefetch waits in its entry and is dropped
+      page = 708;
+      x = pref_line(page, 3);
+      $display("[%0d] prefetch of line %h with every MSHR of its bank held past its age drop", cycle, x);
+      train_two(page);
+      for (int c = 0; c < MAX_CORES; c++) used[c] = 0;
+      held.delete();
+      start = cycle;
+      for (int i = 0; i < MSHRS_PER_BANK; i++) begin
+        core = 1;
+        while (core < NUM_CORES && used[core] >= RB_SLOTS) core++;
+        if (core >= NUM_CORES) core = 0;
+        used[core]++;
+        held.push_back(make_addr(bank_of(x), (set_of(x) + 1 + i) % SETS_PER_BANK, 920 + i));
+        fill_hold[held[i]] = 1;
+        load(core, held[i]);
+      end
+      foreach (held[i]) wait_event("READ_SHARED", held[i], -1, start);
+      load(0, pref_line(page, 2));
+      wait_event("REQ", pref_line(page, 2), 0, start);
+      wait_cycles(FILL_AGE_MAX + 100);
+      pref_expect(0, 0, count, 1, 0, 0, "prefetch aged out while its bank was at the reserve");
+      foreach (held[i]) fill_hold.delete(held[i]);
+      wait_idle();
+      expect_int(pref_reads_of(x, start), 0, "fabric reads of the dropped prefetch");
+
+      // The prefetch's only way is locked by the miss of another line of its set: dropped at its T4
+      page = 707;
+      x = pref_line(page, 3);
+      $display("[%0d] prefetch of line %h whose only way is locked by another miss", cycle, x);
+      reg_write(REG_CTRL, 1 << CTRL_PART_EN);
+      reg_write(REG_PART_OVERRIDE_BASE, (1 << OVERRIDE_EN_BIT) | 1);
+      reg_write(REG_PART_OVERRIDE_BASE + PART_OVERRIDE_STRIDE * other, (1 << OVERRIDE_EN_BIT) | 1);
+      wait_cycles(100);
+      train_two(page);
+      start = cycle;
+      held.delete();
+      held.push_back(make_addr(bank_of(x), set_of(x), 990));
+      fill_hold[held[0]] = 1;
+      load(other, held[0]);
+      wait_event("READ_SHARED", held[0], -1, start);
+      load(0, pref_line(page, 2));
+      pref_wait_outcomes(0, count + 2, "prefetch with its only way locked");
+      pref_expect(0, 0, count, 2, 0, 0, "prefetch dropped for want of a victim way");
+      fill_hold.delete(held[0]);
+      wait_idle();
+      expect_int(pref_reads_of(x, start), 0, "fabric reads of the dropped prefetch");
+      reg_write(REG_PART_OVERRIDE_BASE, 0);
+      reg_write(REG_PART_OVERRIDE_BASE + PART_OVERRIDE_STRIDE * other, 0);
+      reg_write(REG_CTRL, 0);
+      wait_cycles(100);
+
       // Read every line back
-      for (int i = 0; i < 7; i++) load(NUM_CORES - 1, pref_line(700 + i, 3));
+      for (int i = 0; i < 9; i++) load(NUM_CORES - 1, pref_line(700 + i, 3));
       wait_idle();
       pref_settle();
-      pref_expect_outcomes(0, count, "at the end");
-      pref_expect(0, 0, count, 0, 0, 0, "at the end");
+      pref_expect_outcomes(0, count + 2, "at the end");
+      pref_expect(0, 0, count, 2, 0, 0, "at the end");
     endtask
 
     // A WRITE_PARTIAL meets a prefetch MSHR before and after its READ_SHARED transfers
