@@ -24,8 +24,8 @@ module tb_lt_throttle_run #(
   localparam int EPOCH = 1024;
 
   string name;
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic  clk = 1'b0;
+  logic  rst_n = 1'b0;
   always #1 clk = !clk;
 
   longint cycle = 0;
@@ -157,7 +157,7 @@ module tb_lt_throttle_run #(
     for (int core = 0; core < NUM_CORES; core++) if (core_part[core] == part) cores.push_back(core);
     if (cores.size() == 0) return;
     while (total > 0) begin
-      int core = cores[$urandom_range(cores.size() - 1)];
+      int core = cores[$urandom_range(cores.size()-1)];
       int amount = $urandom_range((total < 64) ? total : 64, 1);
       hits[core][pos] += amount;
       total -= amount;
@@ -209,8 +209,7 @@ module tb_lt_throttle_run #(
       EXACT_FULL, BELOW_FULL: factor = 8;
       EXACT_HALF, BELOW_HALF: factor = 4;
       EXACT_QUARTER, BELOW_QUARTER: factor = 2;
-      default:
-      for (int pos = 0; pos < ways; pos++) add_hits(part, pos, $urandom_range(500));
+      default: for (int pos = 0; pos < ways; pos++) add_hits(part, pos, $urandom_range(500));
     endcase
     if (factor != 0) begin
       rest = factor * ways * tail - tail;
@@ -256,10 +255,19 @@ module tb_lt_throttle_run #(
 
   task automatic check_steps(string what, int latest[NUM_CORES]);
     for (int part = 0; part < NUM_CORES; part++)
-    if (part_pref_step[part*PREF_STEP_W+:PREF_STEP_W] !== latest[part])
-      fail($sformatf("%s: partition %0d step %s, expected %s (A %0d)", what, part, step_name(
-                     part_pref_step[part*PREF_STEP_W+:PREF_STEP_W]), step_name(latest[part]),
-                     ways_of[part]));
+      if (part_pref_step[part*PREF_STEP_W+:PREF_STEP_W] !== latest[part])
+        fail($sformatf(
+             "%s: partition %0d step %s, expected %s (A %0d)",
+             what,
+             part,
+             step_name(
+                 part_pref_step[part*PREF_STEP_W+:PREF_STEP_W]
+             ),
+             step_name(
+                 latest[part]
+             ),
+             ways_of[part]
+             ));
   endtask
 
   // Drive the counts, restart the epoch and check the steps before and after its end.
@@ -267,7 +275,7 @@ module tb_lt_throttle_run #(
   task automatic run_epoch(string what, bit masks_computed);
     int previous[NUM_CORES];
     for (int part = 0; part < NUM_CORES; part++)
-    previous[part] = csr_umon_en ? expected_step[part] : PREF_STEP_FULL;
+      previous[part] = csr_umon_en ? expected_step[part] : PREF_STEP_FULL;
     @(negedge clk);
     drive_hits();
     csr_epoch_restart = 1'b1;
@@ -362,7 +370,7 @@ module tb_lt_throttle_run #(
     $display("%s: case partitioning off", name);
     csr_umon_en = 1'b1;
     for (int bank = 0; bank < NUM_BANKS; bank++)
-    mnt_alloc_ways[bank*NUM_WAYS+:NUM_WAYS] = random_ways($urandom_range(NUM_WAYS, NUM_WAYS / 2));
+      mnt_alloc_ways[bank*NUM_WAYS+:NUM_WAYS] = random_ways($urandom_range(NUM_WAYS, NUM_WAYS / 2));
     mnt_alloc_ways[$urandom_range(NUM_BANKS-1)*NUM_WAYS+:NUM_WAYS] = random_ways(NUM_WAYS - 3);
     settle();
     for (int part = 0; part < NUM_CORES; part++) ways_of[part] = smallest_enabled();
@@ -448,7 +456,7 @@ module tb_lt_throttle_run #(
              step_count[0], step_count[1], step_count[2], step_count[3], halvings);
     if (halvings == 0) fail("no epoch halved the counts");
     foreach (step_count[step])
-    if (step_count[step] == 0) fail($sformatf("step %s never expected", step_name(step)));
+      if (step_count[step] == 0) fail($sformatf("step %s never expected", step_name(step)));
     $display("%s: %0d errors", name, errors);
     done = 1'b1;
   endtask

@@ -205,10 +205,6 @@ module tb_lt_prefetch_run #(
     end
   endfunction
 
-  function automatic void model_issue_all();
-    for (int part = 0; part < NUM_CORES; part++) model_issue(part);
-  endfunction
-
   // Apply one report as the training rules state them
   function automatic void model_report(int part, logic [LA_W-1:0] line);
     longint page = page_of(line);
@@ -245,7 +241,9 @@ module tb_lt_prefetch_run #(
       int ahead = (offset - last) * sign_of(stride);
       model_used[part][entry] = ++use_clock;
       if (model_conf[part][entry] >= PREF_CONF_SURE && stride != 0 && ahead > 0 &&
-          (furthest - offset) * sign_of(stride) >= 0) begin
+          (furthest - offset) * sign_of(
+              stride
+          ) >= 0) begin
         model_last[part][entry] = offset;
         if (model_conf[part][entry] < PREF_CONF_MAX) model_conf[part][entry]++;
         rule_count[1]++;
@@ -271,8 +269,9 @@ module tb_lt_prefetch_run #(
 
       // Pull furthest up to last when it is not ahead of it
       stride = model_stride[part][entry];
-      if (stride != 0 &&
-          (model_furthest[part][entry] - model_last[part][entry]) * sign_of(stride) <= 0)
+      if (stride != 0 && (model_furthest[part][entry] - model_last[part][entry]) * sign_of(
+              stride
+          ) <= 0)
         model_furthest[part][entry] = model_last[part][entry];
     end
     model_issue(part);
@@ -299,7 +298,8 @@ module tb_lt_prefetch_run #(
     string key;
     int found = -1;
     pushes_seen++;
-    if (verbose) $display("%s: cycle %0d push %h partition %0d bank %0d", name, cycle, line, part, bank);
+    if (verbose)
+      $display("%s: cycle %0d push %h partition %0d bank %0d", name, cycle, line, part, bank);
     if (part >= NUM_CORES) begin
       fail($sformatf("push of partition %0d, which the configuration lacks", part));
       return;
@@ -307,12 +307,16 @@ module tb_lt_prefetch_run #(
     if (bank != bank_of(line))
       fail($sformatf("line %h pushed to bank %0d, expected bank %0d", line, bank, bank_of(line)));
     if (bk_pref_busy[bank*NUM_CORES+part])
-      fail($sformatf("line %h of partition %0d pushed into the busy entry of bank %0d", line,
-                     part, bank));
+      fail($sformatf(
+           "line %h of partition %0d pushed into the busy entry of bank %0d", line, part, bank));
     if (!model_enable[part]) begin
       if (cycle - disabled_at[part] > DISABLE_GRACE)
-        fail($sformatf("line %h pushed for partition %0d, disabled since cycle %0d", line, part,
-                       disabled_at[part]));
+        fail($sformatf(
+             "line %h pushed for partition %0d, disabled since cycle %0d",
+             line,
+             part,
+             disabled_at[part]
+             ));
       pushes_free++;
       return;
     end
@@ -322,8 +326,8 @@ module tb_lt_prefetch_run #(
       for (int entry = 0; entry < PREF_STREAMS; entry++)
       if (model_valid[part][entry] && model_page[part][entry] == page_of(line)) held = 1'b1;
       if (!held && !(evicted_at.exists(key) && cycle - evicted_at[key] <= 16))
-        fail($sformatf("line %h pushed for partition %0d, whose streams do not hold its page",
-                       line, part));
+        fail($sformatf(
+             "line %h pushed for partition %0d, whose streams do not hold its page", line, part));
       pushes_free++;
       return;
     end
@@ -331,14 +335,26 @@ module tb_lt_prefetch_run #(
       for (int index = 0; index < expected[key].size(); index++)
       if (found < 0 && expected[key][index] == line) found = index;
     if (found < 0) begin
-      fail($sformatf("unexpected push of line %h, partition %0d, bank %0d (expected next %s)",
-                     line, part, bank, (expected.exists(key) && expected[key].size() != 0) ?
-                     $sformatf("%h", expected[key][0]) : "none in this page"));
+      fail($sformatf(
+           "unexpected push of line %h, partition %0d, bank %0d (expected next %s)",
+           line,
+           part,
+           bank,
+           (expected.exists(
+               key
+           ) && expected[key].size() != 0) ? $sformatf(
+               "%h", expected[key][0]
+           ) : "none in this page"
+           ));
       return;
     end
     if (found > 0)
-      fail($sformatf("line %h of partition %0d pushed out of order, expected %h first", line,
-                     part, expected[key][0]));
+      fail($sformatf(
+           "line %h of partition %0d pushed out of order, expected %h first",
+           line,
+           part,
+           expected[key][0]
+           ));
     expected[key].delete(found);
     expected_total--;
     if (expected[key].size() == 0) expected.delete(key);
@@ -353,7 +369,8 @@ module tb_lt_prefetch_run #(
     reports_taken++;
     taken_log.push_back(line);
     taken_count[key_of(part, page_of(line))]++;
-    if (verbose) $display("%s: cycle %0d report %h partition %0d bank %0d", name, cycle, line, part, bank);
+    if (verbose)
+      $display("%s: cycle %0d report %h partition %0d bank %0d", name, cycle, line, part, bank);
     model_report(part, line);
   endfunction
 
@@ -380,8 +397,8 @@ module tb_lt_prefetch_run #(
         end else if (bk_pref_rpt_valid[bank]) begin
           head_wait[bank]++;
           if (head_wait[bank] == POP_LIMIT)
-            fail($sformatf("report at the head of bank %0d not taken in %0d cycles", bank,
-                           POP_LIMIT));
+            fail($sformatf("report at the head of bank %0d not taken in %0d cycles", bank, POP_LIMIT
+                 ));
         end
       end
 
@@ -415,7 +432,9 @@ module tb_lt_prefetch_run #(
     do begin
       page = {$urandom, $urandom};
       page = page & ((longint'(1) << PAGE_W) - 1);
-    end while (used_pages.exists(page));
+    end while (used_pages.exists(
+        page
+    ));
     used_pages[page] = 1;
     return page;
   endfunction
@@ -432,8 +451,7 @@ module tb_lt_prefetch_run #(
     int taken = reports_taken;
     @(negedge clk);
     queue_report(part, line_of(page, offset));
-    for (int waited = 0; waited < POP_LIMIT + 8 && reports_taken == taken; waited++)
-      @(negedge clk);
+    for (int waited = 0; waited < POP_LIMIT + 8 && reports_taken == taken; waited++) @(negedge clk);
   endtask
 
   // Pushes still to come, less those of a partition whose entry the case holds busy
@@ -456,8 +474,13 @@ module tb_lt_prefetch_run #(
       string keys[$];
       foreach (expected[key])
       if (key.atoi() != held_part) begin
-        fail($sformatf("%s: %0d pushes of %s missing, next %h", what, expected[key].size(), key,
-                       expected[key][0]));
+        fail($sformatf(
+             "%s: %0d pushes of %s missing, next %h",
+             what,
+             expected[key].size(),
+             key,
+             expected[key][0]
+             ));
         keys.push_back(key);
       end
       foreach (keys[index]) begin
@@ -465,8 +488,8 @@ module tb_lt_prefetch_run #(
         expected.delete(keys[index]);
       end
     end
-    if (queued_reports() != 0) fail($sformatf("%s: %0d reports left queued", what,
-                                              queued_reports()));
+    if (queued_reports() != 0)
+      fail($sformatf("%s: %0d reports left queued", what, queued_reports()));
     repeat (32) @(negedge clk);
   endtask
 
@@ -494,10 +517,18 @@ module tb_lt_prefetch_run #(
     if (match && waited > distance_latency) distance_latency = waited;
     if (!match)
       for (int part = 0; part < NUM_CORES; part++)
-      if (pf_distance[part*PREF_DIST_W+:PREF_DIST_W] !== model_distance(part))
-        fail($sformatf("%s: partition %0d distance %0d, expected %0d (max %0d, step %0d)", what,
-                       part, pf_distance[part*PREF_DIST_W+:PREF_DIST_W], model_distance(part),
-                       model_max[part], model_step[part]));
+        if (pf_distance[part*PREF_DIST_W+:PREF_DIST_W] !== model_distance(part))
+          fail($sformatf(
+               "%s: partition %0d distance %0d, expected %0d (max %0d, step %0d)",
+               what,
+               part,
+               pf_distance[part*PREF_DIST_W+:PREF_DIST_W],
+               model_distance(
+                   part
+               ),
+               model_max[part],
+               model_step[part]
+               ));
   endtask
 
   // Change a partition's maximum and step, and issue what the new distance allows
@@ -512,8 +543,15 @@ module tb_lt_prefetch_run #(
       fork
         for (int index = 0; index < 5; index++) begin
           @(posedge clk);
-          #0 $display("%s: cycle %0d partition %0d distance %0d max %0d", name, cycle, part,
-                      pf_distance[part*PREF_DIST_W+:PREF_DIST_W], max);
+          #0
+          $display(
+              "%s: cycle %0d partition %0d distance %0d max %0d",
+              name,
+              cycle,
+              part,
+              pf_distance[part*PREF_DIST_W+:PREF_DIST_W],
+              max
+          );
         end
       join_none
     @(negedge clk);
@@ -552,8 +590,8 @@ module tb_lt_prefetch_run #(
 
   task automatic end_case(string what, int least);
     if (pushes_seen - case_start < least)
-      fail($sformatf("%s: %0d pushes, the case needs at least %0d", what, pushes_seen - case_start,
-                     least));
+      fail($sformatf(
+           "%s: %0d pushes, the case needs at least %0d", what, pushes_seen - case_start, least));
   endtask
 
   function automatic int random_part();
@@ -614,7 +652,8 @@ module tb_lt_prefetch_run #(
     begin_case("step of nine");
     for (int index = 0; index < 4; index++) report_quiet(part, page, 9 * index, "step of nine");
     page = fresh_page();
-    for (int index = 0; index < 4; index++) report_quiet(part, page, 63 - 9 * index, "step of nine");
+    for (int index = 0; index < 4; index++)
+      report_quiet(part, page, 63 - 9 * index, "step of nine");
     if (pushes_seen != case_start) fail("a step of nine lines prefetched");
   endtask
 
@@ -706,7 +745,7 @@ module tb_lt_prefetch_run #(
 
       // A later line of another bank first, then the earlier one
       early = stream_last(part, page) + stride;
-      late = other_bank_hit(page, early, stride);
+      late  = other_bank_hit(page, early, stride);
       report_quiet(part, page, late, what);
       report_quiet(part, page, early, what);
       report_quiet(part, page, late + stride, what);
@@ -719,10 +758,13 @@ module tb_lt_prefetch_run #(
         int taken = reports_taken;
         @(negedge clk);
         taken_log.delete();
-        for (int offset = first; count < most && offset >= 0 && offset < PAGE_LINES;
-             offset += stride) begin
-          while (queue_addr[bank_of(line_of(page, offset))].size() >= PREF_RPT_DEPTH)
-            @(negedge clk);
+        for (
+            int offset = first; count < most && offset >= 0 && offset < PAGE_LINES; offset += stride
+        ) begin
+          while (queue_addr[bank_of(
+              line_of(page, offset)
+          )].size() >= PREF_RPT_DEPTH)
+          @(negedge clk);
           queue_report(part, line_of(page, offset));
           count++;
         end
@@ -783,7 +825,11 @@ module tb_lt_prefetch_run #(
     held_part = part;
     train(part, page, 0, 1, "busy entry");
     repeat (100) @(negedge clk);
-    if (next_expected(part, page) != line_of(page, blocked) || pushes_seen - case_start != blocked - 3)
+    if (next_expected(
+            part, page
+        ) != line_of(
+            page, blocked
+        ) || pushes_seen - case_start != blocked - 3)
       fail($sformatf("busy entry: the stream did not wait at line %h", line_of(page, blocked)));
     prior = pushes_seen;
 
@@ -881,14 +927,20 @@ module tb_lt_prefetch_run #(
         train(part, page, 0, 1, what);
         end_case(what, scaled_distance(maxima[index], step));
         if (pushes_seen - case_start != scaled_distance(maxima[index], step))
-          fail($sformatf("%s: %0d pushes, expected %0d", what, pushes_seen - case_start,
-                         scaled_distance(maxima[index], step)));
+          fail($sformatf(
+               "%s: %0d pushes, expected %0d",
+               what,
+               pushes_seen - case_start,
+               scaled_distance(
+                   maxima[index], step
+               )
+               ));
       end
     end
 
     // Partitions keep their own distances, and a larger one takes effect on a waiting stream
     for (int part = 0; part < NUM_CORES; part++)
-    set_distance(part, $urandom_range(PREF_DIST_MAX), $urandom_range(3));
+      set_distance(part, $urandom_range(PREF_DIST_MAX), $urandom_range(3));
     begin
       int part = random_part();
       longint page = fresh_page();
@@ -975,8 +1027,15 @@ module tb_lt_prefetch_run #(
 
   function automatic bit stream_finished(int part, longint page, int sent);
     string key = key_of(part, page);
-    return pushed_waiting(part, page) == 0 && taken_of(key) == sent && !expected.exists(key) &&
-        stream_at_edge(part, page);
+    return pushed_waiting(
+        part, page
+    ) == 0 && taken_of(
+        key
+    ) == sent && !expected.exists(
+        key
+    ) && stream_at_edge(
+        part, page
+    );
   endfunction
 
   // The key is formed afresh at each use, because one simulator shares a string local between
@@ -992,13 +1051,17 @@ module tb_lt_prefetch_run #(
       while (queue_addr[bank_of(line)].size() >= PREF_RPT_DEPTH) @(negedge clk);
       queue_report(part, line);
       sent++;
-      while (taken_of(key_of(part, page)) != sent && waited < 2000) begin
+      while (taken_of(
+          key_of(part, page)
+      ) != sent && waited < 2000) begin
         @(negedge clk);
         waited++;
       end
     end
     waited = 0;
-    while (!stream_finished(part, page, sent) && waited < 20000) begin
+    while (!stream_finished(
+        part, page, sent
+    ) && waited < 20000) begin
       @(negedge clk);
       waited++;
       if (pushed_waiting(part, page) != 0 && sent - taken_of(key_of(part, page)) < most) begin
@@ -1011,8 +1074,8 @@ module tb_lt_prefetch_run #(
       end
     end
     if (!stream_finished(part, page, sent))
-      fail($sformatf("streams together: stream %s did not reach its page edge",
-                     key_of(part, page)));
+      fail($sformatf("streams together: stream %s did not reach its page edge", key_of(part, page)
+           ));
   endtask
 
   // Up to four streams in every partition at once, each following its own pushes
@@ -1021,7 +1084,7 @@ module tb_lt_prefetch_run #(
     follow_pushes = 1'b1;
     hold_max = 8;
     for (int part = 0; part < NUM_CORES; part++)
-    set_distance(part, $urandom_range(PREF_DIST_MAX, 1), $urandom_range(2));
+      set_distance(part, $urandom_range(PREF_DIST_MAX, 1), $urandom_range(2));
     for (int round = 0; round < 3; round++) begin
       for (int part = 0; part < NUM_CORES; part++) begin
         int count = $urandom_range(PREF_STREAMS, 1);
@@ -1058,11 +1121,11 @@ module tb_lt_prefetch_run #(
     loose = 1'b1;
     hold_max = 6;
     for (int part = 0; part < NUM_CORES; part++)
-    for (int index = 0; index < 6; index++) begin
-      pages[part][index] = fresh_page();
-      strides[part][index] = $urandom_range(16) - 8;
-      offsets[part][index] = (strides[part][index] < 0) ? 63 : 0;
-    end
+      for (int index = 0; index < 6; index++) begin
+        pages[part][index]   = fresh_page();
+        strides[part][index] = $urandom_range(16) - 8;
+        offsets[part][index] = (strides[part][index] < 0) ? 63 : 0;
+      end
     for (int index = 0; index < 1500; index++) begin
       int part = random_part();
       int which = $urandom_range(5);
@@ -1087,13 +1150,15 @@ module tb_lt_prefetch_run #(
       end
       offsets[part][which] += strides[part][which] + (($urandom_range(9) == 0) ? 1 : 0);
       if (offsets[part][which] < 0 || offsets[part][which] >= PAGE_LINES) begin
-        pages[part][which] = fresh_page();
+        pages[part][which]   = fresh_page();
         strides[part][which] = $urandom_range(16) - 8;
         offsets[part][which] = (strides[part][which] < 0) ? 63 : 0;
       end
       offset = offsets[part][which];
-      while (queue_addr[bank_of(line_of(pages[part][which], offset))].size() >= PREF_RPT_DEPTH)
-        @(negedge clk);
+      while (queue_addr[bank_of(
+          line_of(pages[part][which], offset)
+      )].size() >= PREF_RPT_DEPTH)
+      @(negedge clk);
       queue_report(part, line_of(pages[part][which], offset));
       if ($urandom_range(3) == 0) repeat ($urandom_range(6)) @(negedge clk);
     end
@@ -1190,7 +1255,7 @@ module tb_lt_prefetch_run #(
              name, rule_count[0], rule_count[1], rule_count[2], rule_count[3], rule_count[4],
              rule_count[5], rule_count[6]);
     foreach (rule_count[index])
-    if (rule_count[index] == 0) fail($sformatf("training case %0d never reached", index));
+      if (rule_count[index] == 0) fail($sformatf("training case %0d never reached", index));
     $display("%s: %0d reports taken, %0d pushes, distance followed its inputs within %0d cycles",
              name, reports_taken, pushes_seen, distance_latency + 1);
     $display("%s: %0d errors", name, errors);
