@@ -633,8 +633,11 @@ the reads.
    * - ``pref_present_cases``
      - prefetches at distance 1 that find their line in the tag array, in a
        core's MSHR whose fill the home node holds, in a WBB entry whose COMP
-       is held, parked for want of an MSHR and under a snoop whose probe ack
-       is held. Each must count in ``PREF_PRESENT`` with no fabric read
+       is held, parked for want of an MSHR (the prefetch waits in its entry
+       until the held fills are released, before its age drop), parked
+       behind the line's WBB entry, under a snoop whose probe ack is held and
+       in the fill MSHR of another partition's stash. Each must count in
+       ``PREF_PRESENT`` with no fabric read of its own
    * - ``pref_store_merge``
      - a WRITE_PARTIAL that meets a prefetch MSHR while its READ_SHARED waits
        inside the block behind reads held on FREQ, where the specification
@@ -990,6 +993,8 @@ test, so the prefetcher must stay invisible in the data.
        for partition 0, each after a reset. The average read latency, from
        the REQ transfer to beat 0 of the data and leaving out the first page,
        must be at most half as long with the prefetcher as without it. The
+       test also prints the average of the first 16 loads of each page, in
+       stream order, apart from the others. The
        run with the prefetcher must count fills and first hits, and the run
        without it no prefetch at all
    * - ``part_pref_throttle``
@@ -1027,14 +1032,16 @@ test, so the prefetcher must stay invisible in the data.
        fill lines, and no more stashes may be dropped beside the prefetches
        than beside the stream alone
    * - ``part_isolation_pref``
-     - the isolation run of ``part_isolation``, with the aggressor on the
-       last core streaming at stride +1 through pages that hold the victim's
-       sets and its prefetcher at distance 31. The victim's hit rate must
-       stay at or above 0.98 of its rate alone. The test prints the share
-       of the aggressor's reports dropped, as ``PREF_REPORTS_DROPPED`` over
-       the aggressor's ``MISSES`` plus ``PREF_FIRST_HIT``. A first hit at a
-       replay follows a miss that has already reported, so the share is a
-       lower bound
+     - the isolation run of ``part_isolation`` with the aggressor's
+       prefetcher at distance 31, once with the aggressor of
+       ``part_isolation`` (random new lines in the victim's sets) and once
+       with the aggressor streaming at stride +1 through pages that hold the
+       victim's sets, which trains its prefetcher. In both the victim's hit
+       rate must stay at or above 0.98 of its rate alone. The test prints
+       the share of the aggressor's reports dropped, as
+       ``PREF_REPORTS_DROPPED`` over the aggressor's ``MISSES`` plus
+       ``PREF_FIRST_HIT``. A first hit at a replay follows a miss that has
+       already reported, so the share is a lower bound
    * - ``rand_shared_pref_stash``
      - 800 random operations per core over the first half of six pages that
        map onto the same sets, with stride walks of 6 to 15 loads and stores
@@ -1042,7 +1049,10 @@ test, so the prefetcher must stay invisible in the data.
        pages, peer traffic, the I/O agent stashing into every partition,
        every prefetcher at distance 31, and epochs of 4,096 cycles with
        partitioning and the monitors on. The stash counters must add up to
-       the stashes sent, and the prefetchers must have filled lines
+       the stashes sent, and the prefetchers must have made prefetches, and
+       filled lines where a bank has 8 MSHRs or more. With 4 MSHRs per bank
+       the random misses hold a bank at its fill reserve nearly all the
+       time, and every prefetch can end present or dropped
    * - ``err_accept_random_pref_stash``, ``err_accept_multi_pref_stash``,
        ``maint_reconfig_traffic_pref``
      - the random error tests with the I/O agent, and the reconfiguration
