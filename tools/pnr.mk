@@ -13,7 +13,7 @@ PNR_CONFIG = syn/layout/config.mk
 
 # Units kept as modules by synthesis, each proved against its own RTL by pnr-eq
 PNR_UNITS ?= lt_csr lt_ras lt_maint lt_umon lt_part lt_csr_counters lt_ingress lt_egress lt_fabric \
-             lt_tagpipe lt_dir lt_mshr lt_data lt_evict lt_bank_err
+             lt_tagpipe lt_dir lt_mshr lt_data lt_evict lt_bank_err lt_prefetch
 
 # Give every macro its full halo on every side. Without -use_full_halo the macro placer of laypnr
 # lets macros abut on the side of their pins, and the router then cannot reach those pins.
