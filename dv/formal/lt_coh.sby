@@ -31,6 +31,10 @@ pref
 pref_cover
 pref_alloc
 pref_alloc_cover
+state_p state start_p bmc_state
+state_p_cover state start_p cover_state
+state_q state start_q bmc_state
+state_q_cover state start_q cover_state
 pdr
 kind
 pdr_coh pdr_group
@@ -91,7 +95,11 @@ kind: depth 20
 pref: depth 28
 pref_cover: depth 28
 pref_alloc: depth 24
-pref_alloc_cover: depth 24
+pref_alloc_cover: depth 16
+state_p: depth 18
+state_p_cover: depth 14
+state_q: depth 16
+state_q_cover: depth 13
 multiclock off
 
 [engines]
@@ -142,8 +150,12 @@ start_g: read_rtlil start_g.il
 start_h: read_rtlil start_h.il
 start_f: read_rtlil start_f.il
 start_i: read_rtlil start_i.il
+start_p: read_rtlil start_p.il
+start_q: read_rtlil start_q.il
 start_f: cutpoint lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 lt_fv_top/t:* %i
 start_i: cutpoint lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 lt_fv_top/t:* %i
+start_p: cutpoint lt_fv_top/w:u_l2.pf_fill_valid lt_fv_top/w:u_l2.pf_fill_part lt_fv_top/w:u_l2.pf_fill_addr
+start_q: cutpoint lt_fv_top/w:u_l2.pf_fill_valid lt_fv_top/w:u_l2.pf_fill_part lt_fv_top/w:u_l2.pf_fill_addr
 ~state: prep -top lt_fv_top
 alloc: cutpoint lt_fv_top/w:u_l2.u_csr.csr_core_part_q %ci1 lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 %u lt_fv_top/t:* %i
 alloc_cover: cutpoint lt_fv_top/w:u_l2.u_csr.csr_core_part_q %ci1 lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 %u lt_fv_top/t:* %i
@@ -187,3 +199,5 @@ state: start_g.il
 state: start_h.il
 state: start_f.il
 state: start_i.il
+state: start_p.il
+state: start_q.il

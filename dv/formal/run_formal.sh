@@ -81,10 +81,14 @@ state_g product 14 pass
 state_h product 14 pass
 state_alloc product - pass
 state_alloc_fill product 14 pass
-pref product 20 pass
-pref_cover product 20 cover:c_pref_filled,c_pref_bit_set,c_pref_first_hit,c_pref_dropped,c_pref_present
-pref_alloc product 16 pass
+pref_cover product - cover:c_pref_filled,c_pref_dropped
 pref_alloc_cover product 16 cover:c_pref_filled,c_free_pref_masked
+state_p_cover product 14 cover:c_pref_bit_set,c_pref_first_hit
+state_q_cover product 13 cover:c_pref_filled,c_pref_present
+pref product 20 pass
+pref_alloc product 16 pass
+state_p product 12 pass
+state_q product 10 pass
 "
 
 # Failures of the present design that stay in as known issues, as task:property. None at present:
@@ -102,7 +106,7 @@ checked_by() {
   case $1 in
     bmc | state_[a-h]) echo "$properties" | grep -vx p_alloc_mask ;;
     alloc | state_alloc | state_alloc_fill) echo p_alloc_mask ;;
-    pref) echo "$properties" | grep -vx p_alloc_mask ;;
+    pref | state_p | state_q) echo "$properties" | grep -vx p_alloc_mask ;;
     pref_alloc) echo p_alloc_mask ;;
     stray | stray_evict) echo p_bank_prot_quiet ;;
     *) echo "p_progress p_txn_bound" ;;
