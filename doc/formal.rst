@@ -1522,6 +1522,297 @@ What is left out
   lie beyond the depths or need more traffic than the start states hold. The
   top-level stash tests and the bank's checkers cover them.
 
+Prefetch fills
+--------------
+
+The prefetch tasks check the bank's side of the stride prefetcher over
+prefetch fills that the prover chooses: the prefetch entry of the fill queue,
+the fill pass and fill MSHR of source prefetch, their outcome reports and the
+prefetched bit of the tag entry. lt_prefetch itself (the reports, the stream
+table, training, issue and the throttle) is not checked here. Its unit
+testbench and ``lt_prefetch_chk`` cover it.
+
+Free prefetch fills
+~~~~~~~~~~~~~~~~~~~
+
+With the harness parameter ``PREF_FREE`` set, the script of the task applies
+the Yosys ``cutpoint`` command to the three push outputs of lt_prefetch
+(``pf_fill_valid``, ``pf_fill_part`` and ``pf_fill_addr`` of ``lt_l2``), so
+the prover chooses a push in every cycle. The assumption ``a_pref_push``
+keeps each push to what the prefetcher may send (Unit interfaces,
+Prefetcher):
+
+* at most one bank bit is set. At the proof configuration the one bank is
+  the bank of every line;
+* the partition is below ``NUM_CORES``;
+* the line is one of the four lines of the harness;
+* no push comes while ``bk_pref_busy`` of its partition is set.
+
+The prover can therefore push more than lt_prefetch would. It can push any
+line of the harness in any cycle after reset, for either partition, with
+``PREF_CTRL`` clear, the same line again and again, and in the two cycles
+after its own push that lt_prefetch still counts as busy once the entry has
+been taken. No push finds its entry full, so a queue drop needs the
+256-cycle age limit, which no depth reaches. ``PREF_CTRL`` is never
+written, so the banks make no report and the report queues stay empty.
+
+The start states ``p`` and ``q`` are found in the same harness (see `Start
+states`_). There the script joins the cut outputs to three harness wires
+driven by the inputs ``pick_pref``, ``pick_pref_part`` and
+``pick_pref_line`` (``connect -set``) instead of cutting them, so that the
+simulation pushes prefetch fills by the same rules, and the state tasks cut
+the outputs again. ``lt_fv_stim.py`` draws these inputs only with
+``--prefetch`` and keeps them at zero for the other states, so their
+stimulus is unchanged.
+
+Prefetch properties
+~~~~~~~~~~~~~~~~~~~
+
+Three properties are added, and the properties of the other tasks run over
+the prefetch fills unchanged. The harness takes a fill pass's source from
+the fill row of the bank (``pref_t4`` of lt_tagpipe, by hierarchical
+reference). ``p_fill_alloc`` now checks the stash push only for a fill of
+source stash, and its outcome check covers both sources. ``p_way_mask``
+checks a prefetch fill's way against its named partition's mask as for any
+fill, and ``p_alloc_mask`` does the same against the cut masks in
+``pref_alloc``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Property
+     - Meaning
+     - SVA twin
+   * - ``p_pref_alloc``
+     - a fill of source prefetch takes an MSHR only for a line that its
+       partition has pushed since its last prefetch allocation of that line
+     - none
+   * - ``p_pref_bit``
+     - every tag row that the bank writes (T5) has the prefetched bit set
+       in a valid way only for a line for which a prefetch fill has taken an
+       MSHR
+     - ``a_pf_set_by_prefetch`` of ``lt_tagpipe_chk``, which is stronger: the
+       bit rises only in the completion pass of a prefetch fill MSHR without
+       a merged store, in its own way
+   * - ``p_pref_outcome``
+     - per partition, the outcomes of source prefetch (a T4 report with
+       ``bk_ifill_evt_src`` set, or a queue drop on ``bk_pfill_qdrop``)
+       never outnumber the pushes, and at most six prefetches are open
+     - ``a_fill_one_outcome`` of ``lt_tagpipe_chk``, which also checks that
+       no prefetch stays without an outcome
+
+``p_pref_bit`` is one expression over the row being written, so it sees
+every bit that the array stores, because every write of the tag array
+writes the whole row. It does not check that the bit is cleared.
+``c_pref_first_hit`` only shows that a first hit is reached. The
+prefetched bit changes no response, so the coherence properties do not see
+it.
+
+Prefetch covers
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 54 24
+
+   * - Cover
+     - Case
+     - Properties it concerns
+   * - ``c_pref_filled``
+     - a fill of source prefetch takes an MSHR at T4
+     - ``p_pref_alloc``, ``p_fill_alloc``, ``p_way_mask``, ``p_inclusion``,
+       ``p_one_response``
+   * - ``c_pref_bit_set``
+     - the bank writes a tag row that holds a prefetched line
+     - ``p_pref_bit``
+   * - ``c_pref_first_hit``
+     - a demand hit clears the prefetched bit (``bk_pref_hit_valid``)
+     - ``p_pref_bit``, ``p_one_response``
+   * - ``c_pref_present``
+     - a prefetch fill's pass finds its line present
+     - ``p_pref_outcome``, ``p_fill_alloc``
+   * - ``c_pref_dropped``
+     - a prefetch fill is dropped at T4 or in the queue
+     - ``p_pref_outcome``, ``p_fill_alloc``
+   * - ``c_free_pref_masked``
+     - in the environment of ``alloc``, a prefetch fill allocates while the
+       mask of its partition restricts the ways
+     - ``p_alloc_mask``
+
+Prefetch runs
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Task
+     - Environment
+     - Purpose
+   * - ``pref``
+     - as ``bmc``, with free prefetch fills (``PREF_FREE``)
+     - every property but ``p_alloc_mask``
+   * - ``pref_alloc``
+     - as ``alloc``, with free prefetch fills
+     - ``p_alloc_mask`` over prefetch fills
+   * - ``state_p``
+     - as ``pref``, from start state ``p``
+     - every property but ``p_alloc_mask``, over a prefetched line and its
+       first hit
+   * - ``state_q``
+     - as ``pref``, from start state ``q``
+     - every property but ``p_alloc_mask``, over prefetches that fill and
+       that find their line present
+   * - ``pref_cover``, ``pref_alloc_cover``, ``state_p_cover``,
+       ``state_q_cover``
+     - as the proof task of the same name
+     - the covers listed for it in `Prefetch results`_, each of which must
+       be reached
+
+Start states p and q
+~~~~~~~~~~~~~~~~~~~~
+
+From reset, the first prefetch fill takes an MSHR at step 12, after the
+bank's initialization and the connect sequence, and the first hit of a
+prefetched line lies well past the depths that a check from reset can
+afford. States ``p`` and ``q`` are searched as the other states are (see
+`Start states`_), in the harness with ``PREF_FREE`` set and with prefetch
+pushes drawn by the search.
+
+.. list-table:: Start states of the prefetch tasks on this revision's RTL
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - State
+     - Stimulus and search
+     - Content
+   * - ``p``
+     - prefetch pushes at 0.3 (``--prefetch``), snoops at 0.02. A tag row
+       with a prefetched line written and a first hit within 10 steps.
+       Found with seed 40, prefix of 29 steps
+     - Both L1s hold nothing. Each has two requests open (ages 15 and 3,
+       and 15 and 7). The home node lists the L2 as S on line 0. No snoop is
+       open and the WBB is empty. 14 cycles without a finished request, mask
+       window 46, override on partition 0 with mask 1101
+   * - ``q``
+     - prefetch pushes at 0.5, requests at 0.08, snoops at 0.02. A prefetch
+       that finds its line present and one that fills within 10 steps.
+       Found with seed 43, prefix of 163 steps
+     - Both L1s hold line 3 in S. L1 1 has one request open (age 5). The
+       home node lists the L2 as E on lines 0, 1 and 3. No snoop is open and
+       the WBB is empty. 3 cycles without a finished request, mask window 0,
+       override on partition 0 with an empty mask, so every way is allowed
+
+Prefetch results
+~~~~~~~~~~~~~~~~
+
+The prefetch tasks ran on the RTL of this revision, on a machine at a load
+of 12 to 40, with ``FORMAL_TASKS`` naming them and two prover runs at once
+for the CI depths. Every property was bounded, with no failure, and every
+listed cover was reached.
+
+.. list-table:: Prefetch tasks
+   :header-rows: 1
+   :widths: 18 8 8 10 30 13 13
+
+   * - Task
+     - Depth
+     - CI depth
+     - Engine
+     - Covers reached, with their steps
+     - CI run time
+     - Run time
+   * - ``pref``
+     - 28
+     - 20
+     - Bitwuzla
+     - none of its own (see ``pref_cover``)
+     - 187 s
+     - FULL_PREF
+   * - ``pref_cover``
+     - 20
+     - none
+     - Bitwuzla
+     - ``c_pref_filled`` (12), ``c_pref_dropped`` (18)
+     - not run
+     - FULL_PREF_COVER
+   * - ``pref_alloc``
+     - 24
+     - none
+     - Bitwuzla
+     - none of its own (see ``pref_alloc_cover``)
+     - not run
+     - FULL_PREF_ALLOC
+   * - ``pref_alloc_cover``
+     - 13
+     - none
+     - Bitwuzla
+     - ``c_pref_filled`` and ``c_free_pref_masked`` (12)
+     - not run
+     - FULL_PREF_ALLOC_COVER
+   * - ``state_p``
+     - 18
+     - 12
+     - Yices
+     - none of its own (see ``state_p_cover``)
+     - 42 s
+     - FULL_STATE_P
+   * - ``state_p_cover``
+     - 14
+     - 14
+     - Yices
+     - ``c_pref_bit_set`` (2), ``c_pref_first_hit`` (9)
+     - 90 s
+     - FULL_STATE_P_COVER
+   * - ``state_q``
+     - 16
+     - 10
+     - Yices
+     - none of its own (see ``state_q_cover``)
+     - 31 s
+     - FULL_STATE_Q
+   * - ``state_q_cover``
+     - 13
+     - 13
+     - Yices
+     - ``c_pref_present`` (2), ``c_pref_filled`` (6)
+     - 62 s
+     - FULL_STATE_Q_COVER
+
+From reset a prefetch fill takes an MSHR at step 12 and is dropped at step 18
+at the earliest, so ``pref`` at its CI depth of 20 checks both, and its full
+depth of 28 goes 10 steps past the drop. It reaches no prefetched bit and no
+first hit, so ``p_pref_bit`` is vacuous in ``pref`` and is checked over a
+prefetched line only from state ``p``. The drop comes late because T0
+selects a fill only while an MSHR above the reserve is spare. A prefetch is
+then dropped at T4 only when a demand miss selected just before it takes
+that MSHR first. ``pref_cover`` reached it at step 18 in 8 minutes, and the
+simulation that searched states ``p`` and ``q`` (five seeds of 200 steps)
+never dropped one, so neither state lists it. ``pref_cover``,
+``pref_alloc`` and ``pref_alloc_cover`` run only in ``make formal``, because
+``pref_cover`` needs 18 steps from reset and ``pref_alloc_cover`` took 527 s
+at depth 16.
+
+What the prefetch tasks leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* lt_prefetch, the banks' reports and report queues, the report drop, the
+  ``PREF_*`` registers and counters, and the throttle. ``PREF_CTRL`` is never
+  written.
+* A queue drop. No push finds its entry full under ``a_pref_push``, and the
+  256-cycle age limit lies past every depth.
+* A store that merges into a prefetch fill MSHR, a prefetched line first hit
+  by a store or by an upgrade, and errors or poison on a prefetched line. No
+  cover shows them. The merge cannot happen at the proof configuration for
+  the reason given for ``c_fill_joined_by_store`` (see `Known failures`_).
+* That the prefetched bit is cleared by the first hit and by every other
+  install. ``p_pref_bit`` only bounds where the bit can be set, and
+  ``p_pref_outcome`` does not check that every push gets an outcome. The
+  checker ``lt_tagpipe_chk`` checks both in simulation.
+* More than one bank, so the rule that a push goes to the line's own bank is
+  not exercised.
+
 SVA checker
 -----------
 

@@ -93,9 +93,9 @@ state_alloc_fill: depth 16
 state_alloc_fill_cover: depth 12
 kind: depth 20
 pref: depth 28
-pref_cover: depth 28
+pref_cover: depth 20
 pref_alloc: depth 24
-pref_alloc_cover: depth 16
+pref_alloc_cover: depth 13
 state_p: depth 18
 state_p_cover: depth 14
 state_q: depth 16

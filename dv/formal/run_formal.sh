@@ -82,11 +82,11 @@ state_h product 14 pass
 state_alloc product - pass
 state_alloc_fill product 14 pass
 pref_cover product - cover:c_pref_filled,c_pref_dropped
-pref_alloc_cover product 16 cover:c_pref_filled,c_free_pref_masked
+pref_alloc_cover product - cover:c_pref_filled,c_free_pref_masked
 state_p_cover product 14 cover:c_pref_bit_set,c_pref_first_hit
 state_q_cover product 13 cover:c_pref_filled,c_pref_present
 pref product 20 pass
-pref_alloc product 16 pass
+pref_alloc product - pass
 state_p product 12 pass
 state_q product 10 pass
 "
