@@ -1708,9 +1708,12 @@ Prefetch results
 ~~~~~~~~~~~~~~~~
 
 The prefetch tasks ran on the RTL of this revision, on a machine at a load
-of 12 to 40, with ``FORMAL_TASKS`` naming them and two prover runs at once
-for the CI depths. Every property was bounded, with no failure, and every
-listed cover was reached.
+of 12 to 45, with ``FORMAL_TASKS`` naming them, two prover runs at once at
+the CI depths (``make formal-ci``) and three at the full depths (``make
+formal``, ``FORMAL_TIMEOUT=3000``). The other tasks were not run in these
+runs. Every property of the prefetch tasks was bounded, with no failure, and
+every listed cover was reached. ``pref_alloc`` and ``pref_alloc_cover`` were
+run at depth 16 at the CI depths too, in 136 s and 527 s.
 
 .. list-table:: Prefetch tasks
    :header-rows: 1
@@ -1729,56 +1732,56 @@ listed cover was reached.
      - Bitwuzla
      - none of its own (see ``pref_cover``)
      - 187 s
-     - FULL_PREF
+     - 385 s
    * - ``pref_cover``
      - 20
      - none
      - Bitwuzla
      - ``c_pref_filled`` (12), ``c_pref_dropped`` (18)
      - not run
-     - FULL_PREF_COVER
+     - both covers within 388 s, the run to depth 20 not yet ended after 20 minutes
    * - ``pref_alloc``
      - 24
      - none
      - Bitwuzla
      - none of its own (see ``pref_alloc_cover``)
      - not run
-     - FULL_PREF_ALLOC
+     - 241 s
    * - ``pref_alloc_cover``
      - 13
      - none
      - Bitwuzla
      - ``c_pref_filled`` and ``c_free_pref_masked`` (12)
      - not run
-     - FULL_PREF_ALLOC_COVER
+     - 189 s
    * - ``state_p``
      - 18
      - 12
      - Yices
      - none of its own (see ``state_p_cover``)
      - 42 s
-     - FULL_STATE_P
+     - 286 s
    * - ``state_p_cover``
      - 14
      - 14
      - Yices
      - ``c_pref_bit_set`` (2), ``c_pref_first_hit`` (9)
      - 90 s
-     - FULL_STATE_P_COVER
+     - 94 s
    * - ``state_q``
      - 16
      - 10
      - Yices
      - none of its own (see ``state_q_cover``)
      - 31 s
-     - FULL_STATE_Q
+     - 59 s
    * - ``state_q_cover``
      - 13
      - 13
      - Yices
      - ``c_pref_present`` (2), ``c_pref_filled`` (6)
      - 62 s
-     - FULL_STATE_Q_COVER
+     - 63 s
 
 From reset a prefetch fill takes an MSHR at step 12 and is dropped at step 18
 at the earliest, so ``pref`` at its CI depth of 20 checks both, and its full
