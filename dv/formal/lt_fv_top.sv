@@ -940,6 +940,8 @@ module lt_fv_top #(
   // lt_prefetch still runs, but the cutpoint of the pref tasks replaces its three push outputs,
   // and these assumptions keep the pushes to what the prefetcher may send: one bank, the line's
   // own bank, a partition of the configuration, a line of the harness and a free prefetch entry.
+  // No push comes while the synchronized reset of lt_l2 still holds the units, because the banks
+  // would lose it and lt_prefetch is held in the same reset.
   wire [NUM_BANKS-1:0] pref_push_valid = u_l2.pf_fill_valid;
   wire [PART_W-1:0] pref_push_part = u_l2.pf_fill_part;
   wire [LA_W-1:0] pref_push_addr = u_l2.pf_fill_addr;
@@ -949,8 +951,8 @@ module lt_fv_top #(
 
   logic pref_push_legal;
   assign pref_push_legal = (pref_push_valid & (pref_push_valid - 1'b1)) == '0 &&
-      (!pref_push || (pref_push_part < PART_W'(NUM_CORES) && pref_push_line < 3'd4 &&
-                      !pref_busy[pref_push_part[0]]));
+      (!pref_push || (u_l2.l2_rst_n && pref_push_part < PART_W'(NUM_CORES) &&
+                      pref_push_line < 3'd4 && !pref_busy[pref_push_part[0]]));
 
   a_pref_push :
   assume property (@(posedge clk) !PREF_FREE || !rst_n || pref_push_legal);
@@ -962,7 +964,8 @@ module lt_fv_top #(
   (* keep *) wire [PART_W-1:0] pref_pick_part;
   (* keep *) wire [LA_W-1:0] pref_pick_addr;
 
-  assign pref_pick_valid = NUM_BANKS'(PREF_FREE && rst_n && pick_pref && !pref_busy[pick_pref_part]);
+  assign pref_pick_valid = NUM_BANKS'(PREF_FREE && u_l2.l2_rst_n && pick_pref &&
+                                      !pref_busy[pick_pref_part]);
   assign pref_pick_part = PART_W'(pick_pref_part);
   assign pref_pick_addr = LINE_ADDR[pick_pref_line*LA_W+:LA_W];
 
