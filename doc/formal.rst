@@ -1546,13 +1546,16 @@ Prefetcher):
   the bank of every line;
 * the partition is below ``NUM_CORES``;
 * the line is one of the four lines of the harness;
-* no push comes while ``bk_pref_busy`` of its partition is set.
+* no push comes while ``bk_pref_busy`` of its partition is set;
+* no push comes while the synchronized reset of ``lt_l2`` still holds its
+  units, in which lt_prefetch is held too. A bank in that reset would lose
+  the push without an outcome.
 
 The prover can therefore push more than lt_prefetch would. It can push any
-line of the harness in any cycle after reset, for either partition, with
-``PREF_CTRL`` clear, the same line again and again, and in the two cycles
-after its own push that lt_prefetch still counts as busy once the entry has
-been taken. No push finds its entry full, so a queue drop needs the
+line of the harness in any cycle after the units leave reset, for either
+partition, with ``PREF_CTRL`` clear, the same line again and again, and in
+the two cycles after its own push that lt_prefetch still counts as busy once
+the entry has been taken. No push finds its entry full, so a queue drop needs the
 256-cycle age limit, which no depth reaches. ``PREF_CTRL`` is never
 written, so the banks make no report and the report queues stay empty.
 
