@@ -1078,8 +1078,7 @@ ends in exactly one of three outcomes:
      - ``STASH_PRESENT`` or ``PREF_PRESENT``
    * - dropped
      - its partition's fill entry was full, it waited 256 cycles in the
-       queue (for instance while the bank stayed at its MSHR reserve), or its
-       pass found no resources
+       queue, or its pass found no resources
      - ``STASH_DROPPED`` or ``PREF_DROPPED``
 
 Each bank has a fill queue with two entries per partition, a stash entry and
@@ -1097,13 +1096,7 @@ partitions, and within a partition the stash entry ahead of the prefetch
 entry. A fill needs no credit and no response slot. It never makes
 another pass urgent, never holds one back, and is counted neither by the
 urgency hold nor by the starvation bounds. Its entry is freed when it is
-selected, and it is checked against busy sets like every other pass. A fill
-is selected only while more than ``FILL_RESERVE`` MSHRs of the bank are free
-for it after the fill passes already between selection and T4, so while the
-bank is at its reserve a fill waits in its entry, its age running, instead
-of being dropped at T4. When an MSHR frees, the share rule below then gives
-it to a partition below its share first. A fill can still be dropped at T4
-when demand misses took the free MSHRs after its selection.
+selected, and it is checked against busy sets like every other pass.
 
 At T4 the pass decides in this order:
 

@@ -1124,10 +1124,7 @@ cycle after the push (``FILL_AGE_MAX``), unless it is selected in that cycle.
 The T0 arbiter (lt_tp_arb) takes a fill only when it would take nothing else:
 after new requests and after maintenance and scrub passes that are not urgent,
 and never while the urgency hold is active or the directory recovery queue is
-short of room. It also takes one only while the fill passes in T1 to T4 are
-fewer than the MSHRs above the fill floor, a count (``mshr_fill_spare``, up
-to 7) that lt_replay registers beside the room flag from the same free and
-reserved counts. Every other pass is chosen as before, so with the queue empty
+short of room. Every other pass is chosen as before, so with the queue empty
 the arbiter selects exactly as in Release 1.0. Partitions take turns from a
 pointer that moves past the partition of each fill taken, and within a
 partition the lowest source goes first. An entry is held while its set is busy
