@@ -375,7 +375,6 @@ module lt_bank (
   wire mshr_free_any;
   wire [MSHR_W-1:0] mshr_free_idx;
   wire mshr_fill_room;
-  wire [FILL_SPARE_W-1:0] mshr_fill_spare;
   wire [M-1:0] mshr_cpl_req;
   wire [LINE_W-1:0] mshr_cpl_data;
   wire [LINE_WORDS-1:0] mshr_cpl_poison;
@@ -790,7 +789,6 @@ module lt_bank (
       .mshr_free_any(mshr_free_any),
       .mshr_free_idx(mshr_free_idx),
       .mshr_fill_room(mshr_fill_room),
-      .mshr_fill_spare(mshr_fill_spare),
       .mshr_cpl_req(mshr_cpl_req),
       .mshr_cpl_data(mshr_cpl_data),
       .mshr_cpl_poison(mshr_cpl_poison),
@@ -983,7 +981,6 @@ module lt_bank (
       .mshr_free_any(mshr_free_any),
       .mshr_free_idx(mshr_free_idx),
       .mshr_fill_room(mshr_fill_room),
-      .mshr_fill_spare(mshr_fill_spare),
       .rec_wait(dr_valid),
       .rec_alloc_t4(tp_rec_alloc_t4),
       .rec_rsv(dr_rsv),

@@ -18,7 +18,6 @@ module lt_mshr (
     mshr_free_any,
     mshr_free_idx,
     mshr_fill_room,
-    mshr_fill_spare,
     rec_wait,
     rec_alloc_t4,
     rec_rsv,
@@ -167,7 +166,6 @@ module lt_mshr (
   output wire rec_rsv;
   output reg [MSHR_W-1:0] mshr_free_idx;
   output wire mshr_fill_room;
-  output wire [FILL_SPARE_W-1:0] mshr_fill_spare;
 
   // Allocation at T4
   input wire tp_mshr_alloc_t4;
@@ -655,7 +653,6 @@ module lt_mshr (
       .ev_release_pulse(ev_release_pulse),
       .mshr_free_any(mshr_free_any),
       .mshr_fill_room(mshr_fill_room),
-      .mshr_fill_spare(mshr_fill_spare),
       .rec_wait(rec_wait),
       .rec_alloc_t4(rec_alloc_t4),
       .rec_rsv(rec_rsv),

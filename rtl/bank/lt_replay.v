@@ -23,7 +23,6 @@ module lt_replay (
     ev_release_pulse,
     mshr_free_any,
     mshr_fill_room,
-    mshr_fill_spare,
     rec_wait,
     rec_alloc_t4,
     rec_rsv,
@@ -76,7 +75,6 @@ module lt_replay (
 
   output wire mshr_free_any;
   output reg mshr_fill_room;
-  output reg [FILL_SPARE_W-1:0] mshr_fill_spare;
   input wire rec_wait;
   input wire rec_alloc_t4;
   output reg rec_rsv;
@@ -291,17 +289,6 @@ module lt_replay (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) mshr_fill_room <= 1'b0;
     else mshr_fill_room <= (free_after > room_floor);
-  end
-
-  // Register the number of MSHRs above the floor for the fill selection at T0
-  localparam [COUNT_W:0] SPARE_MAX = {{(COUNT_W + 1 - FILL_SPARE_W) {1'b0}}, {FILL_SPARE_W{1'b1}}};
-  wire [COUNT_W:0] spare_after = free_after - room_floor;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) mshr_fill_spare <= {FILL_SPARE_W{1'b0}};
-    else if (free_after <= room_floor) mshr_fill_spare <= {FILL_SPARE_W{1'b0}};
-    else if (spare_after >= SPARE_MAX) mshr_fill_spare <= {FILL_SPARE_W{1'b1}};
-    else mshr_fill_spare <= spare_after[FILL_SPARE_W-1:0];
   end
 
   always @(posedge clk or negedge rst_n) begin

@@ -154,7 +154,6 @@ module lt_tagpipe (
     mshr_free_any,
     mshr_free_idx,
     mshr_fill_room,
-    mshr_fill_spare,
     mshr_cpl_req,
     mshr_cpl_data,
     mshr_cpl_poison,
@@ -452,7 +451,6 @@ module lt_tagpipe (
   input wire mshr_free_any;
   input wire [MSHR_W-1:0] mshr_free_idx;
   input wire mshr_fill_room;
-  input wire [FILL_SPARE_W-1:0] mshr_fill_spare;
   input wire [M-1:0] mshr_cpl_req;
   input wire [LINE_W-1:0] mshr_cpl_data;
   input wire [LINE_WORDS-1:0] mshr_cpl_poison;
@@ -816,14 +814,6 @@ module lt_tagpipe (
       .fill_block(fill_block)
   );
 
-  // Select a fill only while an MSHR above the reserve is left for it after the fill passes
-  // already in T1 to T4, so that a fill waits in its entry instead of being dropped at T4
-  localparam [FILL_SPARE_W-2:0] SPARE_PAD = {(FILL_SPARE_W - 1) {1'b0}};
-  wire [FILL_SPARE_W-1:0] fills_in_pipe = {SPARE_PAD, valid_t1 && kind_t1 == OPK_FILL} +
-      {SPARE_PAD, valid_t2 && kind_t2 == OPK_FILL} + {SPARE_PAD, valid_t3 && kind_t3 == OPK_FILL} +
-      {SPARE_PAD, valid_t4 && kind_t4 == OPK_FILL};
-  wire fill_room_t0 = fills_in_pipe < mshr_fill_spare;
-
   lt_tp_arb #(
       .NUM_CORES(NUM_CORES),
       .NUM_WAYS(NUM_WAYS),
@@ -873,7 +863,6 @@ module lt_tagpipe (
       .fill_valid(fill_valid),
       .fill_new(fill_new),
       .fill_addr(fill_addr),
-      .fill_room(fill_room_t0),
       .pass_hold(tp_pass_hold),
       .rec_hold(tp_rec_hold),
       .sel_valid_t0(sel_valid_t0),

@@ -39,7 +39,6 @@ module lt_tp_arb (
     fill_valid,
     fill_new,
     fill_addr,
-    fill_room,
     pass_hold,
     rec_hold,
     sel_valid_t0,
@@ -130,7 +129,6 @@ module lt_tp_arb (
   input wire [FILL_ENTRIES-1:0] fill_valid;
   input wire [FILL_ENTRIES-1:0] fill_new;
   input wire [FILL_ENTRIES*LA_W-1:0] fill_addr;
-  input wire fill_room;
   input wire pass_hold;
   input wire rec_hold;
 
@@ -762,7 +760,7 @@ module lt_tp_arb (
         sel_kind_t0  = OPK_MAINT;
         sel_aux_t0   = aux_pick;
         sel_addr_t0  = aux_address(aux_pick, aux_addr);
-      end else if (fill_found && fill_room && !urgent_hold) begin
+      end else if (fill_found && !urgent_hold) begin
         sel_valid_t0 = 1'b1;
         sel_kind_t0  = OPK_FILL;
         sel_addr_t0  = fill_pick_addr;

@@ -28,9 +28,6 @@ localparam FILL_SOURCES = 2;
 localparam FILL_SRC_STASH = 0;
 localparam FILL_SRC_PREF = 1;
 
-// MSHRs above the fill reserve, counted up to the fill passes that T1 to T4 can hold
-localparam FILL_SPARE_W = 3;
-
 // Maintenance pass kinds carried to T4 with OPK_MAINT
 localparam MNT_SUB_W = 2;
 localparam [MNT_SUB_W-1:0] MNT_SUB_SCRUB = 2'd0;

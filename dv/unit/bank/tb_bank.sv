@@ -2354,8 +2354,6 @@ module tb_bank;
     int dropped1 = fill_outcomes[1][FILL_DROPPED];
     int filled0 = fill_outcomes[0][FILL_FILLED];
     int filled1 = fill_outcomes[1][FILL_FILLED];
-    int total1;
-    int drops1;
     $display("[%0d] test fills dropped for the share, the reserve and the mask", cycle);
     fill_hold = 1'b1;
     push_fill(0, held);
@@ -2371,16 +2369,13 @@ module tb_bank;
           "partition at its share drops while another partition's fill waits");
     check(fill_outcomes[1][FILL_FILLED] == filled1 + 1, "partition below its share fills");
 
-    // Three fill MSHRs leave FILL_RESERVE free, so the next fill is not selected and ages out
+    // Three fill MSHRs leave FILL_RESERVE free, so the next fill is dropped
     push_fill(0, extra);
     wait_fill(0, fill_total(0) + 1);
     check(fill_outcomes[0][FILL_FILLED] == filled0 + 2, "fill with room above the reserve");
-    total1 = fill_total(1);
-    drops1 = fill_qdrops[1];
     push_fill(1, last);
-    repeat (FILL_AGE_MAX + 4) @(posedge clk);
-    check(fill_total(1) == total1, "fill at the reserve waits in its entry");
-    check(fill_qdrops[1] == drops1 + 1, "fill at the reserve ages out of the queue");
+    wait_fill(1, fill_total(1) + 1);
+    check(fill_outcomes[1][FILL_DROPPED] == dropped1 + 1, "fill at the reserve dropped");
     fill_hold = 1'b0;
     wait_mshrs_idle;
 
@@ -2388,7 +2383,7 @@ module tb_bank;
     bk_eff_mask[NUM_WAYS+:NUM_WAYS] = '0;
     push_fill(1, last);
     wait_fill(1, fill_total(1) + 1);
-    check(fill_outcomes[1][FILL_DROPPED] == dropped1 + 1, "fill with no victim way dropped");
+    check(fill_outcomes[1][FILL_DROPPED] == dropped1 + 2, "fill with no victim way dropped");
     bk_eff_mask = '1;
     check(way_of(last) < 0, "dropped fills leave the line out");
   endtask
