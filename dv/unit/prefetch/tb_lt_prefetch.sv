@@ -119,11 +119,14 @@ module tb_lt_prefetch_run #(
   endfunction
 
   // Prefetch entries of the banks: valid from the cycle after a push for a random time
+  // With late_flag set the banks show each entry one cycle later, which the unit interface allows.
   logic [ENTRIES-1:0] entry_valid = '0;
+  logic [ENTRIES-1:0] entry_shown = '0;
   logic [ENTRIES-1:0] force_busy = '0;
+  bit late_flag = 1'b0;
   int entry_hold[ENTRIES];
   int hold_max = 4;
-  assign bk_pref_busy = entry_valid | force_busy;
+  assign bk_pref_busy = (late_flag ? entry_shown : entry_valid) | force_busy;
 
   // Reference model of the stream tables
   bit model_valid[NUM_CORES][PREF_STREAMS];
@@ -306,7 +309,7 @@ module tb_lt_prefetch_run #(
     end
     if (bank != bank_of(line))
       fail($sformatf("line %h pushed to bank %0d, expected bank %0d", line, bank, bank_of(line)));
-    if (bk_pref_busy[bank*NUM_CORES+part])
+    if (entry_valid[bank*NUM_CORES+part] || force_busy[bank*NUM_CORES+part])
       fail($sformatf(
            "line %h of partition %0d pushed into the busy entry of bank %0d", line, part, bank));
     if (!model_enable[part]) begin
@@ -410,6 +413,7 @@ module tb_lt_prefetch_run #(
         fail("unknown push or pop after reset");
 
       // Fill and drain the prefetch entries
+      entry_shown <= entry_valid;
       for (int entry = 0; entry < ENTRIES; entry++) begin
         int bank = entry / NUM_CORES;
         int part = entry % NUM_CORES;
@@ -1218,6 +1222,11 @@ module tb_lt_prefetch_run #(
     case_distance();
     case_reset();
     case_streams_together();
+
+    // Run the streams again with bank flags that show a push one cycle late
+    late_flag = 1'b1;
+    case_streams_together();
+    late_flag = 1'b0;
     case_random();
 
     // Reset again and check a plain stream after the random traffic
