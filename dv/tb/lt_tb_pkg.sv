@@ -15,6 +15,15 @@ package lt_tb_pkg;
 `include "lt_defs.vh"
 `include "lt_params.vh"
 `include "lt_regs.vh"
+`include "lt_bounds.vh"
+
+  // Response and snoop bounds of the specification at this configuration
+  localparam int RESPONSE_BOUND = lt_request_bound(
+      NUM_CORES, NUM_BANKS, MSHRS_PER_BANK, BOUND_PROBE_TAKE, BOUND_PROBE_ANSWER, BOUND_HOME_READ, BOUND_HOME_WRITE
+  );
+  localparam int SNOOP_BOUND = lt_snoop_bound(
+      NUM_BANKS, MSHRS_PER_BANK, BOUND_PROBE_TAKE, BOUND_PROBE_ANSWER, BOUND_FABRIC_STALL
+  );
 
   typedef logic [LA_W-1:0] addr_t;
   typedef logic [LINE_W-1:0] line_t;

@@ -126,9 +126,9 @@
                                           fair_req[core][txn].accepted);
       end
     end
-    if (taken > 2000)
-      fail($sformatf("core %0d txn %0d %s of line %h took %0d counted cycles from acceptance to its response, above 2,000", core,
-                     txn, fair_op_name(fair_req[core][txn].opcode), fair_req[core][txn].addr, taken));
+    if (taken > RESPONSE_BOUND)
+      fail($sformatf("core %0d txn %0d %s of line %h took %0d counted cycles from acceptance to its response, above %0d", core,
+                     txn, fair_op_name(fair_req[core][txn].opcode), fair_req[core][txn].addr, taken, RESPONSE_BOUND));
   endfunction
 
   always @(posedge clk) begin
@@ -203,9 +203,9 @@
           fair_snp_worst_what = $sformatf("snoop %0d of line %h, sent at cycle %0d, %0d cycles before L1 delays", id,
                                           fair_snp[id].addr, fair_snp[id].start, raw);
         end
-        if (taken > 500)
-          fail($sformatf("snoop %0d of line %h answered after %0d counted cycles (%0d in all), above 500", id,
-                         fair_snp[id].addr, taken, raw));
+        if (taken > SNOOP_BOUND)
+          fail($sformatf("snoop %0d of line %h answered after %0d counted cycles (%0d in all), above %0d", id,
+                         fair_snp[id].addr, taken, raw, SNOOP_BOUND));
         fair_snp.delete(id);
       end
       if (fab_snp_valid && fab_snp_ready) begin
@@ -400,8 +400,8 @@
       fair_on = 0;
       $display("longest request wait %0d cycles", req_longest);
       $display("longest snoop wait %0d cycles", snp_longest);
-      $display("FIGURE %s: longest request wait %0d cycles (bound 2,000), longest snoop wait %0d cycles (bound 500)",
-               test_name, req_longest, snp_longest);
+      $display("FIGURE %s: longest request wait %0d cycles (bound %0d), longest snoop wait %0d cycles (bound %0d)",
+               test_name, req_longest, RESPONSE_BOUND, snp_longest, SNOOP_BOUND);
     endfunction
 
     static task test_fair_snoop_flood();

@@ -61,9 +61,9 @@
     taken = cycle - fill_watch_req_start[core][txn] - fill_watch_req_excused[core][txn];
     fill_watch_req_count++;
     if (taken > fill_watch_req_worst) fill_watch_req_worst = taken;
-    if (taken > 2000)
-      fail($sformatf("core %0d txn %0d to line %h took %0d counted cycles from acceptance to its response, above 2,000",
-                     core, txn, fill_watch_req_addr[core][txn], taken));
+    if (taken > RESPONSE_BOUND)
+      fail($sformatf("core %0d txn %0d to line %h took %0d counted cycles from acceptance to its response, above %0d",
+                     core, txn, fill_watch_req_addr[core][txn], taken, RESPONSE_BOUND));
   endfunction
 
   always @(posedge clk) begin
@@ -796,8 +796,8 @@
       $display("[%0d] %s: %0d fill reads, at most %0d in flight (limit %0d), demand reads at most %0d, all reads at most %0d",
                cycle, phase, fill_watch_fill_reads, fill_watch_fills_peak[bank], MSHRS_PER_BANK - FILL_RESERVE,
                fill_watch_demand_peak[bank], fill_watch_reads_peak[bank]);
-      $display("[%0d] %s: %0d requests, longest %0d cycles (bound 2,000)", cycle, phase, fill_watch_req_count,
-               fill_watch_req_worst);
+      $display("[%0d] %s: %0d requests, longest %0d cycles (bound %0d)", cycle, phase, fill_watch_req_count,
+               fill_watch_req_worst, RESPONSE_BOUND);
       if (fill_watch_fills_peak[bank] > reserve_peak) reserve_peak = fill_watch_fills_peak[bank];
       if (fill_watch_req_worst > reserve_worst) reserve_worst = fill_watch_req_worst;
       if (issue == 0 && fill_watch_fills_peak[bank] != MSHRS_PER_BANK - FILL_RESERVE)
@@ -836,8 +836,9 @@
       reserve_phase("stashes of every partition and light misses", bank, 8'hff, 10, 2, 4000, next_tag);
       fill_watch_check_reserve = 0;
       fill_watch_timing = 0;
-      $display("FIGURE %s: at most %0d fill reads in flight in bank %0d (limit %0d), longest request %0d cycles (bound 2,000)",
-               test_name, reserve_peak, bank, MSHRS_PER_BANK - FILL_RESERVE, reserve_worst);
+      $display("FIGURE %s: at most %0d fill reads in flight in bank %0d (limit %0d), longest request %0d cycles (bound %0d)",
+               test_name, reserve_peak, bank, MSHRS_PER_BANK - FILL_RESERVE, reserve_worst,
+               RESPONSE_BOUND);
 
       // Read some stashed lines back
       foreach (fill_watch_part[a]) if (sample.size() < 24 && bank_of(a) == bank) sample.push_back(a);

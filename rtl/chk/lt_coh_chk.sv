@@ -14,8 +14,6 @@ module lt_coh_chk #(
     parameter int SETS_PER_BANK = 512,
     parameter int MSHRS_PER_BANK = 12,
     parameter int PA_WIDTH = 44,
-    parameter int PROGRESS_BOUND = 2000,
-    parameter int SNOOP_BOUND = 500,
     parameter int MASK_SETTLE = 64
 ) (
     clk,
@@ -83,6 +81,21 @@ module lt_coh_chk #(
   `include "lt_params.vh"
   `include "lt_bank.vh"
   `include "lt_regs.vh"
+  `include "lt_bounds.vh"
+
+  // Response and snoop bounds of the specification at this configuration
+  localparam int PROGRESS_BOUND = lt_request_bound(
+      NUM_CORES,
+      NUM_BANKS,
+      MSHRS_PER_BANK,
+      BOUND_PROBE_TAKE,
+      BOUND_PROBE_ANSWER,
+      BOUND_HOME_READ,
+      BOUND_HOME_WRITE
+  );
+  localparam int SNOOP_BOUND = lt_snoop_bound(
+      NUM_BANKS, MSHRS_PER_BANK, BOUND_PROBE_TAKE, BOUND_PROBE_ANSWER, BOUND_FABRIC_STALL
+  );
   /* verilator lint_on UNUSEDPARAM */
 
   input logic clk;
