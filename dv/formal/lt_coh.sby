@@ -27,6 +27,10 @@ state_alloc state start_f bmc_state
 state_alloc_cover state start_f cover_state
 state_alloc_fill state start_i bmc_state
 state_alloc_fill_cover state start_i cover_state
+state_j state start_j bmc_state
+state_j_cover state start_j cover_state
+state_k state start_k bmc_state
+state_k_cover state start_k cover_state
 pdr
 kind
 pdr_coh pdr_group
@@ -79,6 +83,10 @@ state_alloc: depth 20
 state_alloc_cover: depth 20
 state_alloc_fill: depth 16
 state_alloc_fill_cover: depth 12
+state_j: depth 16
+state_j_cover: depth 16
+state_k: depth 16
+state_k_cover: depth 12
 kind: depth 20
 multiclock off
 
@@ -122,6 +130,8 @@ start_g: read_rtlil start_g.il
 start_h: read_rtlil start_h.il
 start_f: read_rtlil start_f.il
 start_i: read_rtlil start_i.il
+start_j: read_rtlil start_j.il
+start_k: read_rtlil start_k.il
 start_f: cutpoint lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 lt_fv_top/t:* %i
 start_i: cutpoint lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 lt_fv_top/t:* %i
 ~state: prep -top lt_fv_top
@@ -161,3 +171,5 @@ state: start_g.il
 state: start_h.il
 state: start_f.il
 state: start_i.il
+state: start_j.il
+state: start_k.il

@@ -7,7 +7,8 @@ module lt_fv_home #(
     parameter int NUM_MSHRS = 2,
     parameter int STALL_MAX = 2,
     parameter int HOME_MAX = 3,
-    parameter int AGE_W = 8
+    parameter int AGE_W = 8,
+    parameter int IDX_W = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -127,7 +128,7 @@ module lt_fv_home #(
   logic up_valid_q;
   logic up_data_q;
   logic up_resp_q;
-  logic [0:0] up_idx_q;
+  logic [IDX_W-1:0] up_idx_q;
   logic up_beat_q;
   logic up_comp_q;
   logic [2:0] up_comp_idx_q;
@@ -162,7 +163,7 @@ module lt_fv_home #(
   logic up_valid_n;
   logic up_data_n;
   logic up_resp_n;
-  logic [0:0] up_idx_n;
+  logic [IDX_W-1:0] up_idx_n;
   logic up_beat_n;
   logic up_comp_n;
   logic [2:0] up_comp_idx_n;
@@ -175,7 +176,7 @@ module lt_fv_home #(
   logic [3:0] req_idx;
   logic can_take;
   logic fill_found;
-  logic [0:0] fill_idx;
+  logic [IDX_W-1:0] fill_idx;
   logic comp_found;
   logic [2:0] comp_idx;
   logic [1:0] sline;
@@ -201,7 +202,7 @@ module lt_fv_home #(
     can_take = connected && req_known && !rd_busy_q[req_line] && !wr_busy_q[req_line] &&
         sn_st_q[req_line] == SNOOP_IDLE && fab_req_txn_id[6:5] == 2'd0 &&
         (req_is_read ? (fab_req_txn_id[4] == FTXN_KIND_MSHR && req_idx < NUM_MSHRS &&
-                        rd_st_q[req_idx[0]] == READ_IDLE) :
+                        rd_st_q[req_idx[IDX_W-1:0]] == READ_IDLE) :
                        (fab_req_txn_id[4] == FTXN_KIND_WBB && req_idx < NUM_WRITES &&
                         wr_st_q[req_idx[2:0]] == WRITE_IDLE));
   end
@@ -219,7 +220,7 @@ module lt_fv_home #(
   assign fab_up_valid = up_valid_q;
   assign fab_up_data_valid = up_data_q;
   assign fab_up_resp = up_resp_q;
-  assign fab_up_txn_id = {2'd0, FTXN_KIND_MSHR, 3'd0, up_idx_q};
+  assign fab_up_txn_id = {2'd0, FTXN_KIND_MSHR, 4'(up_idx_q)};
   assign fab_up_beat = up_beat_q;
   assign fab_up_comp_valid = up_comp_q;
   assign fab_up_comp_txn_id = {2'd0, FTXN_KIND_WBB, 1'b0, up_comp_idx_q};
@@ -274,7 +275,7 @@ module lt_fv_home #(
     bad_fabric_c = 1'b0;
     bad_snoop_answer_c = 1'b0;
     fill_found = 1'b0;
-    fill_idx = 1'b0;
+    fill_idx = '0;
     comp_found = 1'b0;
     comp_idx = 3'd0;
     sline = 2'd0;
@@ -286,9 +287,9 @@ module lt_fv_home #(
     if (fab_req_valid && connected && !req_known) bad_fabric_c = 1'b1;
     if (fab_req_valid && fab_req_ready) begin
       if (req_is_read) begin
-        rd_st_n[req_idx[0]] = READ_BEAT0;
-        rd_line_n[req_idx[0]] = req_line;
-        rd_resp_n[req_idx[0]] = (fab_req_opcode == FOP_READ_UNIQUE) ? FUP_DATA_E :
+        rd_st_n[req_idx[IDX_W-1:0]] = READ_BEAT0;
+        rd_line_n[req_idx[IDX_W-1:0]] = req_line;
+        rd_resp_n[req_idx[IDX_W-1:0]] = (fab_req_opcode == FOP_READ_UNIQUE) ? FUP_DATA_E :
             (pick_resp_e ? FUP_DATA_E : FUP_DATA_S);
         rd_busy_n[req_line] = 1'b1;
       end else begin
@@ -333,11 +334,11 @@ module lt_fv_home #(
     if (fab_srsp_valid && fab_srsp_ready) begin
       if (fab_srsp_kind == FSRSP_COMP_ACK) begin
         if (fab_srsp_id[7:4] != 4'd0 || fab_srsp_id[3:0] >= NUM_MSHRS ||
-            rd_st_n[fab_srsp_id[0]] != READ_COMP_ACK) begin
+            rd_st_n[fab_srsp_id[IDX_W-1:0]] != READ_COMP_ACK) begin
           bad_fabric_c = 1'b1;
         end else begin
-          rd_st_n[fab_srsp_id[0]] = READ_IDLE;
-          rd_busy_n[rd_line_n[fab_srsp_id[0]]] = 1'b0;
+          rd_st_n[fab_srsp_id[IDX_W-1:0]] = READ_IDLE;
+          rd_busy_n[rd_line_n[fab_srsp_id[IDX_W-1:0]]] = 1'b0;
         end
       end else begin
         sline = fab_srsp_id[1:0];
@@ -417,13 +418,13 @@ module lt_fv_home #(
       for (int m = NUM_MSHRS - 1; m >= 0; m--) begin
         if ((rd_st_q[m] == READ_BEAT0 || rd_st_q[m] == READ_BEAT1) && rd_age_q[m] >= HOME_MAX) begin
           fill_found = 1'b1;
-          fill_idx   = m[0:0];
+          fill_idx   = m[IDX_W-1:0];
         end
       end
       if (!fill_found && pick_fill && pick_fill_idx < NUM_MSHRS &&
           (rd_st_q[pick_fill_idx] == READ_BEAT0 || rd_st_q[pick_fill_idx] == READ_BEAT1)) begin
         fill_found = 1'b1;
-        fill_idx   = pick_fill_idx;
+        fill_idx   = IDX_W'(pick_fill_idx);
       end
       for (int w = NUM_WRITES - 1; w >= 0; w--) begin
         if (wr_st_q[w] == WRITE_COMP && wr_age_q[w] >= HOME_MAX) begin
@@ -490,7 +491,7 @@ module lt_fv_home #(
       up_valid_q <= 1'b0;
       up_data_q <= 1'b0;
       up_resp_q <= 1'b0;
-      up_idx_q <= 1'b0;
+      up_idx_q <= '0;
       up_beat_q <= 1'b0;
       up_comp_q <= 1'b0;
       up_comp_idx_q <= 3'd0;

@@ -112,7 +112,7 @@ def split_fields(value, width, count):
 
 
 # Width of the age counters of the harness
-AGE_W = 12
+AGE_W = 14
 
 
 # Print the content of a start state

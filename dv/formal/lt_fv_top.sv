@@ -1,10 +1,6 @@
 // Proof harness for lt_l2
 
 module lt_fv_top #(
-    // Bounds of the chains at T0 and in the models (Formal verification, Progress bounds)
-    parameter int PROGRESS_BOUND = 550,
-    parameter int TXN_BOUND = 3613,
-    parameter int SNOOP_BOUND = 588,
     // Bounds of the directed runs, in which core 0 reads alone against a prompt environment
     parameter int DIRECTED_PROGRESS_BOUND = 48,
     parameter int DIRECTED_TXN_BOUND = 96,
@@ -24,7 +20,9 @@ module lt_fv_top #(
     // partition 0 has way 0 alone, so line 0 is evicted with a probe and a WRITE_BACK
     parameter bit DIRTY_EVICT = 1'b0,
     // Partition IDs and effective masks are cut to free values, for the allocation run
-    parameter bit FREE_PART = 1'b0
+    parameter bit FREE_PART = 1'b0,
+    // MSHRs per bank, 2 in the proof configuration and 3 for the fill-join run
+    parameter int MSHRS_PER_BANK = 2
 ) (
     input logic clk,
 
@@ -79,16 +77,33 @@ module lt_fv_top #(
   localparam int NUM_WAYS = 4;
   localparam int NUM_BANKS = 1;
   localparam int SETS_PER_BANK = 4;
-  localparam int MSHRS_PER_BANK = 2;
   localparam int PA_WIDTH = 16;
 
   `include "lt_defs.vh"
   `include "lt_regs.vh"
+  `include "lt_bounds.vh"
+
+  // Figures of the abstract L1s and home node, and the bounds of the chains at the proof configuration
+  localparam int PROBE_TAKE = 3;
+  localparam int PROBE_ANSWER = 4;
+  localparam int HOME_READ = 8;
+  localparam int HOME_WRITE = 11;
+  localparam int FABRIC_STALL = 2;
+  localparam int PROGRESS_BOUND = lt_progress_bound(
+      NUM_BANKS, MSHRS_PER_BANK, PROBE_TAKE, PROBE_ANSWER, HOME_READ, HOME_WRITE
+  );
+  localparam int TXN_BOUND = lt_request_bound(
+      NUM_CORES, NUM_BANKS, MSHRS_PER_BANK, PROBE_TAKE, PROBE_ANSWER, HOME_READ, HOME_WRITE
+  );
+  localparam int SNOOP_BOUND = lt_snoop_bound(
+      NUM_BANKS, MSHRS_PER_BANK, PROBE_TAKE, PROBE_ANSWER, FABRIC_STALL
+  );
 
   localparam int LA_W = PA_WIDTH - OFFSET_W;
   localparam int NUM_LINES = 4;
   localparam int NUM_IDS = 4;
-  localparam int AGE_W = 12;
+  localparam int AGE_W = 14;
+  localparam int MIDX_W = MSHRS_PER_BANK > 2 ? 2 : 1;
   localparam int PROGRESS_LIMIT = DIRECTED ? DIRECTED_PROGRESS_BOUND : PROGRESS_BOUND;
   localparam int TXN_LIMIT = DIRECTED ? DIRECTED_TXN_BOUND : TXN_BOUND;
 
@@ -451,7 +466,8 @@ module lt_fv_top #(
       .NUM_LINES(NUM_LINES),
       .LINE_ADDR(LINE_ADDR),
       .NUM_MSHRS(MSHRS_PER_BANK),
-      .AGE_W(AGE_W)
+      .AGE_W(AGE_W),
+      .IDX_W(MIDX_W)
   ) u_home (
       .clk(clk),
       .rst_n(rst_n),
@@ -617,7 +633,7 @@ module lt_fv_top #(
   wire [1:0] alloc_way_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_way_t4;
   wire alloc_core_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_core_t4;
   wire [4:0] alloc_txn_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_txn_t4;
-  wire [0:0] alloc_idx_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_idx_t4;
+  wire [MIDX_W-1:0] alloc_idx_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_idx_t4;
   wire [LA_W-1:0] alloc_addr_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_addr_t4;
   wire [2:0] alloc_opcode_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_opcode_t4;
   wire [PART_W-1:0] alloc_fill_part_t4 = u_l2.g_bank[0].u_bank.tp_mshr_alloc_part_t4;
@@ -702,7 +718,7 @@ module lt_fv_top #(
 
       // Mark a fill's MSHR until its read goes out
       if (fab_req_valid && fab_req_ready && fab_req_txn_id[4] == FTXN_KIND_MSHR)
-        fill_mshr_q[fab_req_txn_id[0]] <= 1'b0;
+        fill_mshr_q[fab_req_txn_id[MIDX_W-1:0]] <= 1'b0;
       if (fill_filled_t4) fill_mshr_q[alloc_idx_t4] <= 1'b1;
     end
   end
@@ -847,6 +863,65 @@ module lt_fv_top #(
   p_stash_error :
   assert property (@(posedge clk) !rst_n || !CHECK_ALL || stash_error_ok);
 
+  // Links of the progress chains at T0, whose bounds the depths reach
+  // Each restates an assertion of the tag pipeline checker on the bank of the harness, so that the
+  // proofs check the rules that the chains of the progress bounds are built from.
+  localparam logic [2:0] KIND_COMPLETION = 3'd2;
+  localparam logic KIND_LOOKUP = 1'b0;
+  localparam int PASSED_W = $clog2(MSHRS_PER_BANK + 2);
+  wire t0_open = u_l2.g_bank[0].u_bank.u_tagpipe.u_arb.tp_init_done &&
+      u_l2.g_bank[0].u_bank.u_tagpipe.u_arb.dat_room && !u_l2.g_bank[0].u_bank.u_tagpipe.u_arb.pass_hold;
+  wire turn_first = u_l2.g_bank[0].u_bank.u_tagpipe.u_arb.turn_first;
+  wire wake_first = u_l2.g_bank[0].u_bank.u_tagpipe.u_arb.wake_first;
+  wire urgent_taken = (turn_first && u_l2.g_bank[0].u_bank.u_tagpipe.u_arb.turn_taken) ||
+      (wake_first && u_l2.g_bank[0].u_bank.u_tagpipe.tp_wake_take);
+  wire [MSHRS_PER_BANK-1:0] completion_eligible = u_l2.g_bank[0].u_bank.u_tagpipe.u_arb.cpl_elig;
+  wire completion_taken = u_l2.g_bank[0].u_bank.u_tagpipe.sel_valid_t0 &&
+      u_l2.g_bank[0].u_bank.u_tagpipe.sel_kind_t0 == KIND_COMPLETION;
+  wire [MIDX_W-1:0] completion_mshr = u_l2.g_bank[0].u_bank.u_tagpipe.sel_mshr_t0;
+  wire lookup_ready = u_l2.g_bank[0].u_bank.u_tagpipe.bk_snp_valid &&
+      u_l2.g_bank[0].u_bank.u_tagpipe.bk_snp_kind == KIND_LOOKUP &&
+      !u_l2.g_bank[0].u_bank.u_tagpipe.u_arb.snp_held &&
+      !u_l2.g_bank[0].u_bank.u_tagpipe.u_arb.snp_lookup_held;
+  wire lookup_taken = u_l2.g_bank[0].u_bank.u_tagpipe.bk_snp_ready;
+
+  logic [PASSED_W-1:0] completion_passed[MSHRS_PER_BANK];
+  logic [PASSED_W-1:0] lookup_passed;
+  logic completion_bound_ok;
+
+  // Count the completion passes taken while a completion pass or a lookup stays eligible
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int mshr = 0; mshr < MSHRS_PER_BANK; mshr++) completion_passed[mshr] <= '0;
+      lookup_passed <= '0;
+    end else begin
+      for (int mshr = 0; mshr < MSHRS_PER_BANK; mshr++) begin
+        if (!completion_eligible[mshr] || (completion_taken && completion_mshr == MIDX_W'(mshr)))
+          completion_passed[mshr] <= '0;
+        else if (completion_taken && int'(completion_passed[mshr]) < MSHRS_PER_BANK)
+          completion_passed[mshr] <= completion_passed[mshr] + 1'b1;
+      end
+      if (!lookup_ready || lookup_taken) lookup_passed <= '0;
+      else if (completion_taken && int'(lookup_passed) <= MSHRS_PER_BANK)
+        lookup_passed <= lookup_passed + 1'b1;
+    end
+  end
+
+  always_comb begin
+    completion_bound_ok = 1'b1;
+    for (int mshr = 0; mshr < MSHRS_PER_BANK; mshr++) begin
+      if (int'(completion_passed[mshr]) >= MSHRS_PER_BANK) completion_bound_ok = 1'b0;
+    end
+  end
+
+  p_urgent_first :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || !(t0_open && (turn_first || wake_first)) ||
+                   urgent_taken);
+  p_completion_bound :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || completion_bound_ok);
+  p_lookup_bound :
+  assert property (@(posedge clk) !rst_n || !CHECK_ALL || int'(lookup_passed) <= MSHRS_PER_BANK);
+
   // Find a line that both L1s hold in S
   logic shared_by_two;
 
@@ -918,9 +993,25 @@ module lt_fv_top #(
   logic cov_fill_joined_by_store;
   assign cov_fill_joined_by_store = rst_n && fab_req_valid && fab_req_ready &&
       fab_req_opcode == FOP_READ_UNIQUE && fab_req_txn_id[4] == FTXN_KIND_MSHR &&
-      fill_mshr_q[fab_req_txn_id[0]];
+      fill_mshr_q[fab_req_txn_id[MIDX_W-1:0]];
   c_fill_joined_by_store :
   cover property (@(posedge clk) cov_fill_joined_by_store);
+
+  // A fill MSHR whose read has waited three cycles to be loaded into the bank's read register
+  wire [MSHRS_PER_BANK-1:0] fill_read_unloaded = fill_mshr_q &
+      u_l2.g_bank[0].u_bank.u_mshr.entry_freq_pending;
+  logic [1:0] fill_read_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fill_read_wait_q <= '0;
+    else if (fill_read_unloaded == '0) fill_read_wait_q <= '0;
+    else if (fill_read_wait_q != 2'd3) fill_read_wait_q <= fill_read_wait_q + 2'd1;
+  end
+
+  logic cov_fill_read_held;
+  assign cov_fill_read_held = rst_n && fill_read_wait_q == 2'd3;
+  c_fill_read_held :
+  cover property (@(posedge clk) cov_fill_read_held);
   logic cov_free_fill_masked;
   assign cov_free_fill_masked = rst_n && FREE_PART && fill_filled_t4 &&
       fill_mask != {NUM_WAYS{1'b1}};
@@ -1097,6 +1188,21 @@ module lt_fv_top #(
   assign cov_snoop_wait = rst_n && oldest_snoop >= AGE_W'(SNOOP_WAIT);
   c_snoop_wait :
   cover property (@(posedge clk) cov_snoop_wait);
+
+  // Reachability of the links of the progress chains
+  logic cov_urgent_taken;
+  assign cov_urgent_taken = rst_n && urgent_taken;
+  c_urgent_taken :
+  cover property (@(posedge clk) cov_urgent_taken);
+  logic cov_completion_passed;
+  assign cov_completion_passed = rst_n && completion_taken && completion_eligible != '0 &&
+      (completion_eligible & ~(MSHRS_PER_BANK'(1) << completion_mshr)) != '0;
+  c_completion_passed :
+  cover property (@(posedge clk) cov_completion_passed);
+  logic cov_lookup_passed;
+  assign cov_lookup_passed = rst_n && lookup_ready && !lookup_taken && completion_taken;
+  c_lookup_passed :
+  cover property (@(posedge clk) cov_lookup_passed);
 
   // Reachability of stray transfers that the cluster units pass on to the bank
   if (STRAY) begin : g_stray_cover

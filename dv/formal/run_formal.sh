@@ -42,11 +42,11 @@ for tool in yosys sby yosys-smtbmc yices-smt2 bitwuzla timeout python3; do
   fi
 done
 
-# Check that the harness uses the proof configuration of the file list
+# Check that the harness uses the proof configuration of the file list, by default
 harness=$repo/dv/formal/lt_fv_top.sv
 for name in NUM_CORES NUM_WAYS NUM_BANKS SETS_PER_BANK MSHRS_PER_BANK PA_WIDTH; do
   listed=$(sed -n "s/^-G$name=//p" "$repo/rtl/lt_l2_proof.f")
-  used=$(sed -n "s/^ *localparam int $name = \([0-9]*\);/\1/p" "$harness")
+  used=$(sed -n "s/^ *\(localparam\|parameter\) int $name = \([0-9]*\)[;,]\{0,1\}$/\2/p" "$harness")
   if [ -z "$listed" ] || [ "$listed" != "$used" ]; then
     echo "formal: FAIL $name is '$used' in the harness and '$listed' in the proof file list"
     exit 1
@@ -70,6 +70,8 @@ state_d_cover product 12 cover:c_owned,c_owned_read_by_other,c_snoop_on_victim
 state_e_cover product 15 cover:c_txn_wait,c_snoop_wait
 state_g_cover product 12 cover:c_owned,c_owned_written_by_other
 state_h_cover product 12 cover:c_stash_answered,c_stash_bad_part,c_fill_allocated,c_fill_dropped_t4,c_fill_joined_by_store
+state_j_cover product 16 cover:c_stash_answered,c_fill_allocated,c_fill_read_held,c_fill_joined_by_store
+state_k_cover product 12 cover:c_urgent_taken,c_lookup_passed
 state_alloc_cover product - cover:c_free_victim_alloc,c_free_masked_alloc
 state_alloc_fill_cover product 12 cover:c_fill_allocated,c_free_fill_masked
 state_a product 16 pass
@@ -79,6 +81,8 @@ state_d product 14 pass
 state_e product 16 pass
 state_g product 14 pass
 state_h product 14 pass
+state_j product 14 pass
+state_k product 14 pass
 state_alloc product - pass
 state_alloc_fill product 14 pass
 "
@@ -90,13 +94,15 @@ known=""
 # Covers that the start states of the present design do not reach, as task:cover. A fill MSHR takes
 # stores only until its read is loaded for FREQ, which the prompt home node of the harness allows
 # within a few cycles, while a store of the same line waits for the fill's pass to leave the set.
-known_unreached="state_h_cover:c_fill_joined_by_store"
+# With 3 MSHRs per bank the read can wait only behind another read held by a WRITE_BACK that the
+# home node stalls on FREQ, which neither the search nor the prover reached.
+known_unreached="state_h_cover:c_fill_joined_by_store state_j_cover:c_fill_read_held state_j_cover:c_fill_joined_by_store"
 
 # Properties each kind of task checks
 properties=$(sed -n 's/^ *\(p_[a-z_]*\) :$/\1/p' "$harness")
 checked_by() {
   case $1 in
-    bmc | state_[a-h]) echo "$properties" | grep -vx p_alloc_mask ;;
+    bmc | state_[a-hjk]) echo "$properties" | grep -vx p_alloc_mask ;;
     alloc | state_alloc | state_alloc_fill) echo p_alloc_mask ;;
     stray | stray_evict) echo p_bank_prot_quiet ;;
     *) echo "p_progress p_txn_bound" ;;
@@ -125,17 +131,18 @@ make_states() {
   local harness parameter name options failed=0
   echo "formal: finding the start states"
 
-  # Elaborate both harnesses at once
-  for harness in plain free_part; do
+  # Elaborate the three harnesses at once
+  for harness in plain free_part mshr3; do
     parameter=""
     [ "$harness" = free_part ] && parameter="-G FREE_PART=1"
+    [ "$harness" = mshr3 ] && parameter="-G MSHRS_PER_BANK=3"
     (cd "$tree" && yosys -q -l "$build/reset_$harness.log" -p "read_slang -f rtl/lt_l2.f -I rtl/include \
         dv/formal/lt_fv_l1.sv dv/formal/lt_fv_home.sv dv/formal/lt_fv_top.sv --top lt_fv_top $parameter; \
         prep -top lt_fv_top; memory_map; opt -fast; setundef -undriven -zero; setundef -zero -init; \
         opt_clean; async2sync; chformal -lower; write_rtlil $build/reset_$harness.il") > /dev/null 2>&1 &
   done
   wait || failed=1
-  for harness in plain free_part; do
+  for harness in plain free_part mshr3; do
     [ -s "$build/reset_$harness.il" ] || failed=1
   done
   [ $failed -eq 0 ] || return 1
