@@ -83,9 +83,9 @@
     taken = cycle - pt_req[core][txn].accepted;
     pt_rsp_count++;
     if (taken > pt_rsp_worst) pt_rsp_worst = taken;
-    if (taken > 2000)
-      fail($sformatf("core %0d txn %0d on line %h took %0d cycles from acceptance to its response, above 2,000", core, txn,
-                     pt_req[core][txn].addr, taken));
+    if (taken > RESPONSE_BOUND)
+      fail($sformatf("core %0d txn %0d on line %h took %0d cycles from acceptance to its response, above %0d", core, txn,
+                     pt_req[core][txn].addr, taken, RESPONSE_BOUND));
     pt_record(pt_req[core][txn].addr, core, kind, pt_req[core][txn].opcode, pt_req[core][txn].accepted);
   endfunction
 
@@ -139,8 +139,9 @@
         taken = cycle - pt_snp_start[id] - pt_snp_excused[id];
         pt_snp_count++;
         if (taken > pt_snp_worst) pt_snp_worst = taken;
-        if (taken > 500)
-          fail($sformatf("snoop %0d of line %h answered after %0d cycles, above 500", id, pt_snp_addr[id], taken));
+        if (taken > SNOOP_BOUND)
+          fail($sformatf("snoop %0d of line %h answered after %0d cycles, above %0d", id, pt_snp_addr[id], taken,
+                         SNOOP_BOUND));
         pt_record(pt_snp_addr[id], -1, PT_SNOOP, 0, pt_snp_start[id]);
         pt_snp_start.delete(id);
         pt_snp_addr.delete(id);
@@ -1449,8 +1450,8 @@
         if (dbr_kind_count[k] == 0) fail($sformatf("no directory error was placed in a line with %s", dbr_kind_name(k)));
       $display("FIGURE %s: %0d directory errors injected, %0d rewritten before a read, %0d moved, probes checked before the next grant for %0d and within the log bound for %0d, %0d excused by a completion that may have found the error",
                test_name, injections.size(), overwritten, moved, ordered, timely, excused);
-      $display("FIGURE %s: %0d responses, longest %0d cycles (bound 2,000), %0d snoops, longest %0d cycles (bound 500)",
-               test_name, pt_rsp_count, pt_rsp_worst, pt_snp_count, pt_snp_worst);
+      $display("FIGURE %s: %0d responses, longest %0d cycles (bound %0d), %0d snoops, longest %0d cycles (bound %0d)",
+               test_name, pt_rsp_count, pt_rsp_worst, RESPONSE_BOUND, pt_snp_count, pt_snp_worst, SNOOP_BOUND);
       if (ordered == 0) fail("no error was followed by a grant, so the probe order was never checked");
     endtask
 
@@ -1660,8 +1661,8 @@
       home_rt = 32;
       for (int index = 0; index < 4; index++) snoop_hold_line_case(index, index % 2 == 0);
       home_rt = int'(home_rt_was);
-      $display("FIGURE %s: %0d responses, longest %0d cycles (bound 2,000), %0d snoops, longest %0d cycles (bound 500)",
-               test_name, pt_rsp_count, pt_rsp_worst, pt_snp_count, pt_snp_worst);
+      $display("FIGURE %s: %0d responses, longest %0d cycles (bound %0d), %0d snoops, longest %0d cycles (bound %0d)",
+               test_name, pt_rsp_count, pt_rsp_worst, RESPONSE_BOUND, pt_snp_count, pt_snp_worst, SNOOP_BOUND);
     endtask
 
 

@@ -582,7 +582,7 @@
       must_find_way(x, way);
       flip_double(ARR_DATA, bank, set, way, 3, 5, 41);
 
-      // Hold core 0's probe ack while the scrubber sweeps, below the 2,000 cycles a request may stay open
+      // Hold core 0's probe ack while the scrubber sweeps, far below the response bound
       pack_hold[0] = 1;
       reg_write(REG_SCRUB_CTRL, (1 << SCRUB_EN_BIT) | (1 << SCRUB_INTERVAL_LSB));
       start = cycle;
