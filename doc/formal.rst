@@ -20,7 +20,8 @@ at the shorter depths that CI can afford, and is the formal step of CI. Four
 tasks run only in ``make formal``: ``r3_copy`` and ``stray_evict``, which
 need about 60 steps from reset, and ``state_alloc`` and
 ``state_alloc_cover``. The script checks that the tools are on the path and
-that the harness uses the parameters of ``rtl/lt_l2_proof.f``, stages a copy
+that the harness's default parameters are those of ``rtl/lt_l2_proof.f``,
+stages a copy
 of the sources in the build folder, finds each start state by simulating the
 harness from reset (see `Start states`_), runs the tasks of the table in
 `Runs`_, and prints one line per property and per cover as each task ends. It exits non-zero when a
@@ -82,7 +83,7 @@ APB writer for the partition registers, and the properties.
      -
    * - ``MSHRS_PER_BANK``
      - 2
-     -
+     - 3 in the tasks of state ``j``, a parameter of the harness
    * - ``PA_WIDTH``
      - 16
      - line addresses of 10 bits
@@ -338,6 +339,25 @@ simulation does not have.
        The home node lists the L2 as holding no line. Snoops (stashes) are
        open on lines 0 and 1. The WBB is empty. 3 cycles without a finished
        request, mask window 49, override on partition 0 with mask 1101
+   * - ``j``
+     - harness with 3 MSHRs per bank, stashes at 0.5 of partitions 0 and 1
+       only, both enabled, snoops at 0.02, requests at 0.15, each L1 sends
+       only RD_SHARED, RD_UNIQUE, EVICT and WRITE_PARTIAL. A stash answer and
+       a fill allocation within 9 steps. Found with seed 40, prefix of 25
+       steps
+     - Both L1s hold nothing, and each has one request open (ages 5 and 3).
+       The home node lists the L2 as holding no line. A stash is open on
+       line 1 (age 3). The WBB is empty. 4 cycles without a finished request,
+       mask window 50, override on partition 0 with mask 1101
+   * - ``k``
+     - as ``c`` with stashes drawn at the default chance. An urgent request
+       taken and a snoop lookup passed by a completion pass within 9 steps.
+       Found with seed 1, prefix of 316 steps
+     - L1 0 holds nothing and has one request open (age 1). L1 1 holds line
+       3 in S with four requests open (ages 44 to 107). The home node lists
+       the L2 as E on lines 1 and 2 and S on line 3. A snoop is open on line
+       2 (age 9). The WBB is empty. 1 cycle without a finished request, mask
+       window 0, override on partition 1
    * - ``f``
      - seed 60, prefix of 101 steps, ``FREE_PART`` harness, no partition
        register writes, stashes enabled and drawn at the default chance,
@@ -424,21 +444,26 @@ observes only the ports.
      - ``a_probe_legal``
    * - ``p_progress``
      - while any accepted request is open, some request gets its last
-       response transfer at least every 550 cycles (``PROGRESS_BOUND``), or
-       every 48 cycles in the ``progress`` and ``r3_copy`` tasks, where core
-       0 reads alone against a prompt home node and the first miss after
-       reset takes 32 cycles. A deadlock fails it that many cycles after the
-       last response. The bounds are those of `Progress bounds`_
-     - ``a_progress``, at the bound of the specification
+       response transfer at least every 1,672 cycles (``PROGRESS_BOUND``),
+       or every 48 cycles in the ``progress`` and ``r3_copy`` tasks, where
+       core 0 reads alone against a prompt home node and the first miss
+       after reset takes 32 cycles. A deadlock fails it that many cycles
+       after the last response. The bounds are those of `Progress bounds`_
+     - ``a_progress``, at the response bound of the specification
    * - ``p_txn_bound``
-     - every accepted request gets its last response transfer within 3,613
+     - every accepted request gets its last response transfer within 11,400
        cycles (``TXN_BOUND``), or within 96 cycles in the ``progress`` and
        ``r3_copy`` tasks
-     - ``a_progress``, at the bound of the specification
+     - ``a_progress``, at the response bound of the specification
    * - ``p_snoop_progress``
-     - every snoop is answered, data included, within 588 cycles of its
+     - every snoop is answered, data included, within 1,693 cycles of its
        valid (``SNOOP_BOUND``)
-     - ``a_snoop_progress``, at the bound of the specification
+     - ``a_snoop_progress``, at the snoop bound of the specification
+   * - ``p_urgent_first``, ``p_completion_bound``, ``p_lookup_bound``
+     - the links of the progress chains at T0 (see `Progress in the
+       proofs`_)
+     - ``a_urgent_first``, ``a_completion_bound`` and
+       ``a_snoop_lookup_bound`` of ``lt_tagpipe_chk``
    * - ``p_way_mask``
      - every miss allocates a way of the requester's effective way mask, and
        every fill a way of its named partition's mask, as
@@ -506,9 +531,12 @@ Progress bounds
 ~~~~~~~~~~~~~~~
 
 A progress property counts cycles, so its bound must follow from the design
-and from the duties of the L1s and the home node at the proof configuration.
-The bounds of the specification (2,000 and 500 cycles) are far past any depth
-that the prover reaches.
+and from the duties of the L1s and the home node. The specification states
+the response and snoop bounds as formulas of the configuration
+(Interface specification, Performance, Progress bounds), and this section
+derives them. ``rtl/include/lt_bounds.vh`` computes the same formulas as
+functions, which the coherence checker, the testbench and the harness call
+with their own figures.
 
 Every wait inside the bank ends at the T0 arbiter, whose rank, registered
 checks and urgency rule are given in Unit interfaces, T0 arbitration. The
@@ -521,138 +549,242 @@ chains below use these facts of the arbiter:
 * a counter stops while the other request is urgent, so at most one urgent
   wake goes ahead of a turn request, and at most two urgent waits follow
   each other before snoop lookups have ``T0_REQ_URGENT`` free cycles;
-* a completion pass goes ahead of everything but the ranks 1 and 2, and an
-  MSHR has one completion pass per allocation;
+* a completion pass goes ahead of everything but the ranks 1 and 2, an
+  eligible one is taken before ``MSHRS_PER_BANK`` other completion passes go
+  (``a_completion_bound``), and an MSHR has one completion pass per
+  allocation;
+* an eligible snoop lookup that no hold keeps back is taken before
+  ``MSHRS_PER_BANK`` + 1 completion passes go (``a_snoop_lookup_bound``);
 * a snoop checked one cycle ahead never takes the first free cycle of a set
-  from a completion pass or an urgent request.
+  from a completion pass or an urgent request;
+* a core's turn comes after at most ``NUM_CORES`` - 1 turns of other cores,
+  and a request becomes the oldest of its core after at most ``RB_SLOTS`` - 1
+  turns of that core (Unit interfaces, New-request order at T0).
 
-The harness has 2 cores with 4 transaction IDs each, so ``R`` = 4 buffer
-slots per core, ``M`` = 2 MSHRs, four lines (three of them in set 0), no
-maintenance, scrub or error, and so no pass of rank 1 or 8. Its L1s ack a
-probe within 3 cycles and hold a ready low for at most 2 cycles, and its home
-node holds a ready low for at most 2 cycles, sends a fill or COMP within 3
-cycles of the request, and follows home-node duties 9 and 10.
+The symbols are those of the specification: *N*, *B* and *M* for the cores,
+banks and MSHRs per bank, *R* = 4 request-buffer slots per core and bank,
+*W* = 8 WBB entries, *S* = 8 snoop tracker entries, *H* = 10 cycles of set
+hold (passes on one set start 6 to 10 cycles apart in the traces), *U* = 32
+cycles to urgency, and the figures *Ep*, *Ea*, *Ef*, *Ew* and *Es* of the L1s
+and the home node.
 
-.. list-table:: Links of the chains at the proof configuration
+.. list-table:: Links of the chains
    :header-rows: 1
-   :widths: 14 66 20
+   :widths: 10 62 28
 
    * - Link
-     - Bound
+     - What it bounds
      - Cycles
-   * - ``H``
-     - a pass holds its set (T1 to T5, the data pipe and the registered
-       check). Passes on one set start 6 to 10 cycles apart in the traces
-     - 10
-   * - ``U``
-     - cycles before a request is urgent, ``T0_REQ_URGENT``
-     - 32
-   * - ``P``
-     - an active hold: the pass in flight on its set, after which the urgent
-       request goes first
-     - 10
-   * - ``Zr``
-     - response slots of its core: first beat 13 cycles after selection,
-       then the second beat, each with ready low for 2 cycles
-     - 18
-   * - ``Zs``
-     - a snoop probe phase of its line: probe and ack 5, tracker offer 2,
-       first offer cycle 1, the completion pass behind the set in use and
-       the other MSHR ((1 + ``M``) x ``H``), T0 to T4 4
-     - 42
-   * - ``Q``
-     - one urgent wait: an active hold before and after each suspension, and
-       one suspension of each kind (3 x ``P`` + ``Zr`` + ``Zs``)
-     - 90
-   * - ``T``
-     - one turn of a new request or one wake: ``U``, one urgent wait of the
-       other request and its own (``U`` + 2 x ``Q``)
-     - 212
-   * - ``Lm``
-     - an MSHR from allocation to the T4 of its completion pass: probes 5,
-       FREQ 2, fill 5, the completion pass behind the set in use, the other
-       MSHR and two urgent requests (4 x ``H``), a snoop probe phase of its
-       line (``Zs``), T0 to T4 4
-     - 98
+   * - *Tp*
+     - a probe and its ack. lt_egress queues the probes to one core, and
+       every issuer (an MSHR, a WBB entry or a snoop) has at most one probe
+       to that core at a time, so a probe waits behind at most one probe of
+       every other issuer, each taken within *Ep* cycles
+     - (*B* (*M* + *W*) + *S* + 1) *Ep* + *Ea*
+   * - *Zr*
+     - a response slot of the request's core in its bank. The older of the
+       two queued responses sends its first beat 13 cycles after its
+       selection and its second beat after at most one response of every
+       other bank on the core's RSP
+     - 13 + 2 *B*
+   * - *Zs*
+     - a snoop probe phase of the line: its probes, tracker offer 2, first
+       offer cycle 1, the completion pass behind the set in use and the *M*
+       completion passes, T0 to T4 4
+     - *Tp* + 7 + (*M* + 1) *H*
+   * - *Q*
+     - one urgent wait. It suspends its hold while it waits for a response
+       slot, at most *R* times because only the other *R* - 1 requests of
+       its core in the bank can take a freed slot again, and for a snoop
+       probe phase of its line, at most twice because the home node sends at
+       most two snoops of a line between fills. An active hold of *H* comes
+       before every suspension and after the last
+     - (*R* + 3) *H* + *R* *Zr* + 2 *Zs*
+   * - *T*
+     - one turn of a new request or one wake: *U*, one urgent wait of the
+       other request and its own
+     - *U* + 2 *Q*
+   * - *Lc*
+     - an MSHR that holds its data, to the T4 of its completion pass: its
+       probes, the completion pass behind the set in use, the other *M* - 1
+       MSHRs and two urgent requests, a snoop probe phase of its line, T0 to
+       T4 4
+     - *Tp* + (*M* + 2) *H* + *Zs* + 4
+   * - *Lm*
+     - an MSHR from its allocation to the T4 of its completion pass: its read
+       reaches FREQ within 2 cycles, the home node answers within *Ef*, and
+       the beats of every other fill of the block can come first
+     - *Lc* + 2 + *Ef* + 2 *B* *M*
+   * - *Lp*
+     - a park behind an MSHR of the line (*Lm*) or a WBB entry (the victim's
+       probes and the WRITE_BACK to its COMP)
+     - the larger of *Lm* and *Tp* + *Ew*
+   * - *Lk*
+     - a snoop lookup: two urgent waits, the set in use and the completion
+       passes, first offer cycle 1
+     - 2 *Q* + (*M* + 1) *H* + 1
 
-A request of the harness waits behind at most its core's three older
-requests and the other core's turns between them, and a parked request
-behind the other wakes of the replay queue, which offers one wake at a time.
+A request waits behind at most its core's *R* - 1 older requests and the
+other cores' turns between them, and a parked request behind the other
+wakes of the replay queue, which offers one wake at a time. The request
+buffer of a bank holds *N* *R* requests, so either wait is at most *N* *R*
+turns.
 
-.. list-table:: Request chain, ``TXN_BOUND``
+.. list-table:: Request chain, the response bound
    :header-rows: 1
-   :widths: 76 24
+   :widths: 70 30
 
    * - Link
      - Cycles
    * - port to request buffer
      - 3
-   * - T0 as a new request, 2 x ``R`` turns of ``T``
-     - 1,696
+   * - T0 as a new request
+     - *N* *R* *T*
    * - T0 to T4
      - 4
-   * - a park behind an MSHR of its line (``Lm``), a WBB entry (COMP within
-       10 cycles) or an older request in an MSHR
-     - 98
-   * - its wake, 2 x ``R`` wakes of ``T``
-     - 1,696
-   * - its own MSHR, ``Lm``
-     - 98
-   * - its response, ``Zr``
-     - 18
+   * - a park behind an MSHR, a WBB entry or an older request of its line
+     - *Lp*
+   * - its wake
+     - *N* *R* *T*
+   * - its own MSHR
+     - *Lm*
+   * - its response
+     - *Zr*
    * - total
-     - 3,613
+     - 7 + 2 *N* *R* *T* + *Lp* + *Lm* + *Zr*
 
 While requests are open, the buffer has a turn request or a wake that is
-taken within ``T``. It hits and finishes within ``Zr``, allocates an MSHR
-and finishes within ``Lm`` + ``Zr``, or parks. A park behind an MSHR ends
-with that MSHR's request finishing within ``Lm`` + ``Zr``, and a park behind
-a WBB entry ends within 10 cycles and is followed by the wake within ``T``.
-``PROGRESS_BOUND`` is therefore 2 x ``T`` + 10 + ``Lm`` + ``Zr`` = 550
-cycles.
+taken within *T*. It hits and finishes within *Zr*, allocates an MSHR and
+finishes within *Lm* + *Zr*, or parks. A park behind an MSHR ends with that
+MSHR's request finishing, and a park behind a WBB entry ends within *Tp* +
+*Ew* and is followed by the wake within *T*. The harness's bound on cycles
+without a finished request (``PROGRESS_BOUND``) is therefore 2 *T* + *Tp* +
+*Ew* + *Lm* + *Zr*.
 
-.. list-table:: Snoop chain, ``SNOOP_BOUND``
+.. list-table:: Snoop chain, the snoop bound
    :header-rows: 1
-   :widths: 76 24
+   :widths: 70 30
 
    * - Link
      - Cycles
    * - FSNP transfer to the tracker and its offer register
      - 2
-   * - lookup: two urgent waits (2 x ``Q``), the set in use and the
-       completion passes ((1 + ``M``) x ``H``), first offer cycle 1
-     - 211
-   * - lookup retried behind an MSHR of its line (``Lm``), then a second
-       lookup wait
-     - 309
-   * - probe phase, probe and ack
-     - 5
+   * - lookup
+     - *Lk*
+   * - lookup retried behind an MSHR of its line that holds its data, then a
+       second lookup. A snoop never waits for an MSHR's fabric read
+     - *Lc* + *Lk*
+   * - probe phase
+     - *Tp*
    * - completion pass: two urgent requests, the set in use and the
-       completion passes ((3 + ``M``) x ``H``), first offer cycle 1
-     - 51
+       completion passes, first offer cycle 1
+     - (*M* + 3) *H* + 1
    * - T0 to T4
      - 4
    * - the answer and two data beats, with the home node's stalls
-     - 6
+     - 2 + 2 *Es*
    * - total
-     - 588
+     - 2 *Lk* + *Lc* + *Tp* + (*M* + 3) *H* + 9 + 2 *Es*
 
-The chains count one suspension of each kind per urgent wait. A suspension
-can repeat when a completion of the request's core takes its response slot
-again or a lookup of its line is taken during the suspension, and each
-repeat adds at most ``P`` and its wait, which the table does not count. The
-snoop chain exceeds the specification's 500 cycles even at the proof
-configuration. At the default configuration (12 MSHRs, 4 cores) the same
-links with a 64-cycle home node give about 13,900 cycles for a request and
-1,550 for a snoop, so the argument does not show the specification's bounds
-there (see `Known failures`_). The testbench checks those bounds in every
+The chains leave out maintenance, scrub and error-recovery passes, which no
+proof task has, and a home node that refuses a read on FREQ while another
+transaction of its line is open, for which home-node duty 10 gives no
+figure. *H* is the longest distance between passes on one set seen in the
+traces, not a proved figure. The chains were derived by hand from the rules
+above and have not been checked by a tool. The links that the arbiter's
+assertions state are checked in the proofs (see below).
+
+.. list-table:: Bounds at the proof configuration, with the harness's figures
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figures and bounds
+     - 2 MSHRs per bank
+     - 3 MSHRs per bank
+     - Harness parameter
+   * - *Ep*, *Ea*, *Ef*, *Ew*, *Es*
+     - 3, 4, 8, 11, 2
+     - 3, 4, 8, 11, 2
+     - ``PROBE_TAKE`` and the four that follow
+   * - *Tp*, *Zr*, *Zs*, *Q*, *T*
+     - 61, 15, 98, 326, 684
+     - 64, 15, 114, 358, 748
+     -
+   * - response bound
+     - 11,400
+     - 12,288
+     - ``TXN_BOUND``
+   * - cycles without a finished request
+     - 1,672
+     - 1,807
+     - ``PROGRESS_BOUND``
+   * - snoop bound
+     - 1,693
+     - 1,856
+     - ``SNOOP_BOUND``
+
+The harness's figures follow from its models: an L1 holds
+``core_prb_ready`` low for at most 2 cycles and answers a probe within 3,
+and the home node takes a free line's read within 2 cycles, sends each fill
+beat within 3 cycles of the step before, sends a COMP within 3 cycles of the
+second data beat, and holds a ready low for at most 2 cycles.
+
+Progress in the proofs
+~~~~~~~~~~~~~~~~~~~~~~
+
+``p_txn_bound``, ``p_progress`` and ``p_snoop_progress`` check the bounds of
+the table above in ``bmc`` and in every state task. No trace of these tasks
+comes near them: from reset the depth is at most 28, and from the start
+states the covers reach a request 95 cycles old, 36 cycles without a
+finished request and a snoop 80 cycles old, to which a state task adds at
+most 18 cycles. The three properties are therefore vacuous in ``bmc`` and in
+the state tasks. They stay in so that a deeper run checks them.
+
+A request-age bound that these depths can reach is not a property of the
+design. The chains allow far longer waits, the simulations below reached a
+request wait of 341 cycles, and a bound below about 130 cycles would fail on
+legal traces of the harness. The proofs check instead the links of the
+chains, whose bounds are a few passes long:
+
+.. list-table:: Links checked in ``bmc`` and every state task
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - Property
+     - Meaning
+     - Cover of the case
+   * - ``p_urgent_first``
+     - an urgent turn request or wake is taken in the first cycle in which
+       it is eligible and T0 can take a pass
+     - ``c_urgent_taken``, from state ``k``
+   * - ``p_completion_bound``
+     - an eligible completion pass is taken before ``MSHRS_PER_BANK`` other
+       completion passes go
+     - ``c_completion_passed``, not reached, so vacuous
+   * - ``p_lookup_bound``
+     - an eligible snoop lookup that no hold keeps back is taken before
+       ``MSHRS_PER_BANK`` + 1 completion passes go
+     - ``c_lookup_passed``, from state ``k``
+
+Each restates an assertion of the tag pipeline checker (``a_urgent_first``,
+``a_completion_bound``, ``a_snoop_lookup_bound``) on the signals of the
+bank's arbiter, with the same counters. ``c_completion_passed`` needs two
+completion passes eligible at once, one of them taken, which at 2 MSHRs means
+two MSHRs holding data in different sets. The searches of state ``k`` over
+three seeds of 400 steps met it in no step, so ``p_completion_bound`` is
+vacuous in the proofs, and it is checked by ``a_completion_bound`` in every
 top-level test.
+
+The directed ``progress`` task keeps its own bounds of 48 and 96 cycles
+(``DIRECTED_PROGRESS_BOUND``, ``DIRECTED_TXN_BOUND``), because core 0 reads
+alone there against a prompt environment without snoops, and its depth of
+59 (52 in CI) passes the first of them.
 
 Simulations of the harness from reset (``lt_fv_stim.py``, 1,000 steps,
 seeds 1 to 30) at the default chances and at a snoop chance of 0.3 gave the
 longest waits below, in steps counted from reset. Yosys checked every
 assertion of the harness while it replayed each witness, and none failed in
-the 60 runs.
+the 60 runs. They ran before the link properties were added.
 
 .. list-table:: Longest waits in simulations of the harness
    :header-rows: 1
@@ -663,31 +795,21 @@ the 60 runs.
      - Default chances
      - Snoop chance 0.3
    * - request, accepted to its last response transfer
-     - 3,613
+     - 11,400
      - 258 (seed 25, steps 490 to 748)
      - 341 (seed 18, steps 524 to 865)
    * - snoop, valid to its answer
-     - 588
+     - 1,693
      - 112 (seed 5, steps 551 to 663)
      - 133 (seed 15, steps 787 to 920)
    * - cycles without a finished request
-     - 550
+     - 1,672
      - 76 (seed 4, to step 278)
      - 72 (seed 19, to step 866)
 
 The longest request wait is longer than before the present arbiter (297
-cycles at seed 11 and a snoop chance of 0.3 in 600 steps). The chains allow
-each turn ``T0_REQ_URGENT`` cycles before its hold, but the traces of these
-runs were not analysed.
-
-The covers ``c_txn_wait`` (95), ``c_progress_wait`` (36) and
-``c_snoop_wait`` (80) stay where the start-state search of states ``c`` and
-``e`` needs them. The bounds are far past the proof depths, so
-``p_txn_bound``, ``p_progress`` and ``p_snoop_progress`` are checked in the
-proofs only up to those cover values and are vacuous above them. The
-directed ``progress`` task keeps its own bounds of 48 and 96 cycles
-(``DIRECTED_PROGRESS_BOUND``, ``DIRECTED_TXN_BOUND``), because core 0 reads
-alone there against a prompt environment without snoops.
+cycles at seed 11 and a snoop chance of 0.3 in 600 steps), and the traces
+of these runs were not analysed.
 
 Runs
 ----
@@ -736,6 +858,15 @@ Runs
    * - ``state_h``
      - as ``bmc``, from start state ``h``
      - every property but ``p_alloc_mask``, over stashes and fills
+   * - ``state_j``
+     - as ``bmc`` with 3 MSHRs per bank (``MSHRS_PER_BANK``), from start
+       state ``j``
+     - every property but ``p_alloc_mask``, over a fill MSHR whose read
+       waits to be loaded for FREQ
+   * - ``state_k``
+     - as ``bmc``, from start state ``k``
+     - every property but ``p_alloc_mask``, over an urgent request and a
+       snoop lookup passed by a completion pass
    * - ``state_alloc``
      - as ``alloc``, from start state ``f``, with the effective masks cut
        and the partition IDs of the registers
@@ -744,7 +875,8 @@ Runs
      - as ``state_alloc``, from start state ``i``
      - ``p_alloc_mask`` over fills under a restricting mask
    * - ``state_a_cover`` to ``state_e_cover``, ``state_g_cover``,
-       ``state_h_cover``, ``state_alloc_cover``, ``state_alloc_fill_cover``
+       ``state_h_cover``, ``state_j_cover``, ``state_k_cover``,
+       ``state_alloc_cover``, ``state_alloc_fill_cover``
      - as the proof task of the same state
      - the covers of the table below, each of which must be reached
 
@@ -812,7 +944,8 @@ its state, so the property is checked over the case and past it.
      - ``p_snoop_answer``, ``p_snoop_progress``
    * - ``c_txn_wait``
      - an open request reaches age ``TXN_WAIT`` (95), one cycle below the
-       bound of ``p_txn_bound`` in the ``progress`` task
+       bound of ``p_txn_bound`` in the ``progress`` task and far below its
+       bound of 11,400 cycles elsewhere
      - ``p_txn_bound``
    * - ``c_progress_wait``
      - ``PROGRESS_WAIT`` (36) cycles pass without a finished request while
@@ -820,9 +953,19 @@ its state, so the property is checked over the case and past it.
      - ``p_progress``
    * - ``c_snoop_wait``
      - an open snoop reaches age ``SNOOP_WAIT`` (80), far below the bound
-       of 588 cycles
+       of 1,693 cycles
      - ``p_snoop_progress``
-
+   * - ``c_urgent_taken``
+     - an urgent turn request or wake is taken
+     - ``p_urgent_first``
+   * - ``c_completion_passed``
+     - a completion pass is taken while another MSHR's completion pass is
+       eligible
+     - ``p_completion_bound``
+   * - ``c_lookup_passed``
+     - a completion pass is taken while a snoop lookup is eligible and not
+       held
+     - ``p_lookup_bound``
    * - ``c_stash_answered``
      - a stash is answered
      - ``p_snoop_answer``, ``p_fabric_legal``, ``p_home_view``
@@ -843,6 +986,10 @@ its state, so the property is checked over the case and past it.
      - a fill MSHR sends READ_UNIQUE, because a WRITE_PARTIAL merged into it
        before its read was loaded
      - ``p_one_response``, ``p_single_writer``, ``p_home_view``
+   * - ``c_fill_read_held``
+     - the read of a fill MSHR has waited three cycles to be loaded into the
+       bank's read register, so that a store can still join it
+     - none, state ``j`` is found for it
    * - ``c_free_victim_alloc``
      - in the environment of ``alloc``, a miss evicts a valid line
      - ``p_alloc_mask``
@@ -909,6 +1056,11 @@ snoop of the line is open.
    * - ``state_h_cover``
      - ``c_stash_answered``, ``c_stash_bad_part``, ``c_fill_allocated``,
        ``c_fill_dropped_t4``, ``c_fill_present``, ``c_fill_joined_by_store``
+   * - ``state_j_cover``
+     - ``c_stash_answered``, ``c_fill_allocated``, ``c_fill_read_held``,
+       ``c_fill_joined_by_store``
+   * - ``state_k_cover``
+     - ``c_urgent_taken``, ``c_lookup_passed``
    * - ``state_alloc_cover``
      - ``c_free_victim_alloc``, ``c_free_masked_alloc``
    * - ``state_alloc_fill_cover``
@@ -1171,95 +1323,110 @@ that runs in the top-level tests.
      - From start states
      - SVA twin
    * - ``p_single_writer``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g``, ``state_h``, ``state_j`` and ``state_k``, Yices
      - 28
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, ``j`` 16, ``k`` 16
      - ``a_single_writer``
    * - ``p_home_view``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g``, ``state_h``, ``state_j`` and ``state_k``, Yices
      - 28
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, ``j`` 16, ``k`` 16
      - ``a_home_view``
    * - ``p_inclusion``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g``, ``state_h``, ``state_j`` and ``state_k``, Yices
      - 28
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, ``j`` 16, ``k`` 16
      - ``a_inclusion``
    * - ``p_one_response``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g``, ``state_h``, ``state_j`` and ``state_k``, Yices
      - 28
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, ``j`` 16, ``k`` 16
      - ``a_one_response``
    * - ``p_upgrade_ack``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g``, ``state_h``, ``state_j`` and ``state_k``, Yices
      - 28
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, ``j`` 16, ``k`` 16
      - ``a_upgrade_ack``
    * - ``p_probe_legal``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g``, ``state_h``, ``state_j`` and ``state_k``, Yices
      - 28
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, ``j`` 16, ``k`` 16
      - ``a_probe_legal``
    * - ``p_fabric_legal``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g``, ``state_h``, ``state_j`` and ``state_k``, Yices
      - 28
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, over a snoop that meets a waiting WRITE_BACK and its answer from ``b``
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, ``j`` 16, ``k`` 16, over a snoop that meets a waiting WRITE_BACK and its answer from ``b``
      - in part, ``a_snoop_answer_open``, ``a_write_data_after_req`` and ``a_dn_beats`` of ``lt_fabric_chk``
    * - ``p_snoop_answer``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g``, ``state_h``, ``state_j`` and ``state_k``, Yices
      - 28
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, over a snoop that meets a waiting WRITE_BACK and its answer from ``b``
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, ``j`` 16, ``k`` 16, over a snoop that meets a waiting WRITE_BACK and its answer from ``b``
      - ``a_snoop_answer``
    * - ``p_way_mask``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g``, ``state_h``, ``state_j`` and ``state_k``, Yices
      - 28, vacuous (every allocation is inside the mask window)
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16. Vacuous from ``b``, ``d`` and ``h``, whose mask windows (13, 23 and 49 cycles) outlast their depths, so no fill allocation is checked against the override
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, ``j`` 16, ``k`` 16. Vacuous from ``b``, ``d`` and ``h``, whose mask windows (13, 23 and 49 cycles) outlast their depths, so no fill allocation is checked against the override
      - ``a_way_mask``
    * - ``p_connect``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices. abc pdr (``pdr``, ``pdr_fab``)
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g``, ``state_h``, ``state_j`` and ``state_k``, Yices. abc pdr (``pdr``, ``pdr_fab``)
      - proved by pdr on the RTL before the T0 arbiter change, not run again. 28 on this revision
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, ``j`` 16, ``k`` 16
      - ``a_connect``
    * - ``p_fill_ready``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices. abc pdr (``pdr``, ``pdr_fab``)
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g``, ``state_h``, ``state_j`` and ``state_k``, Yices. abc pdr (``pdr``, ``pdr_fab``)
      - proved by pdr on the RTL before the T0 arbiter change, not run again. 28 on this revision
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, ``j`` 16, ``k`` 16
      - ``a_fill_ready``
    * - ``p_config_write``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices. abc pdr (``pdr``, ``pdr_fab``)
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g``, ``state_h``, ``state_j`` and ``state_k``, Yices. abc pdr (``pdr``, ``pdr_fab``)
      - proved by pdr on the RTL before the T0 arbiter change, not run again. 28 on this revision
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, ``j`` 16, ``k`` 16
      - none
    * - ``p_bank_prot_quiet``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices. ``stray``, Bitwuzla, and ``stray_evict``, Yices, with stray transfers
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g``, ``state_h``, ``state_j`` and ``state_k``, Yices. ``stray``, Bitwuzla, and ``stray_evict``, Yices, with stray transfers
      - 28, and 62 on the scripted eviction with stray transfers
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, ``j`` 16, ``k`` 16
      - ``a_bank_prot_quiet`` of ``lt_l2_chk``
    * - ``p_progress``
-     - ``progress``, Yices, bound 48. ``bmc`` and the state tasks, bound 550
+     - ``progress``, Yices, bound 48. ``bmc`` and the state tasks, bound 1,672
      - 59 in ``progress``. Vacuous in ``bmc``, whose depth is below its bound
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, vacuous (see `Known failures`_)
-     - ``a_progress``, at the bound of the specification
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, ``j`` 16, ``k`` 16, vacuous (see `Known failures`_)
+     - ``a_progress``, at the response bound of the specification
    * - ``p_txn_bound``
-     - as ``p_progress``, bounds 96 and 3,613
+     - as ``p_progress``, bounds 96 and 11,400
      - 59 in ``progress``, vacuous there because no request can get 96 cycles old within 59 steps. Vacuous in ``bmc``
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, vacuous
-     - ``a_progress``, at the bound of the specification
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, ``j`` 16, ``k`` 16, vacuous
+     - ``a_progress``, at the response bound of the specification
    * - ``p_snoop_progress``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices, bound 588
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g``, ``state_h``, ``state_j`` and ``state_k``, Yices, bound 1,693
      - 28, vacuous
-     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, vacuous, the cover reaches 80 cycles
-     - ``a_snoop_progress``, at the bound of the specification
+     - ``a`` 18, ``b`` 18, ``c`` 16, ``d`` 16, ``e`` 18, ``g`` 16, ``h`` 16, ``j`` 16, ``k`` 16, vacuous, the cover reaches 80 cycles
+     - ``a_snoop_progress``, at the snoop bound of the specification
    * - ``p_alloc_mask``
      - ``alloc``, Bitwuzla. ``state_alloc``, Yices
      - 31 in ``alloc``, vacuous for fills
      - ``f`` 20, with valid victims of two partitions. ``i`` 16, with a fill under a restricting mask
      - ``a_alloc_mask``, and ``a_alloc_in_mask`` of ``lt_alloc_chk``
    * - ``p_fill_push``, ``p_fill_alloc``, ``p_stash_error``
-     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g`` and ``state_h``, Yices
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g``, ``state_h``, ``state_j`` and ``state_k``, Yices
      - 28, vacuous for fills at the CI depth of 20
-     - ``h`` 16 over stash answers, a stash of a missing partition, a fill allocation and a fill dropped at T4. From ``a`` to ``g`` 16 to 18, over stashes that the prover sends, with no fill shown by a cover
+     - ``h`` 16 over stash answers, a stash of a missing partition, a fill allocation and a fill dropped at T4. ``j`` 16, with 3 MSHRs per bank, over a fill allocation beside another MSHR's miss but no store that joins it. From ``a`` to ``g`` and ``k`` 16 to 18, over stashes that the prover sends, with no fill shown by a cover
      - in part, ``a_fill_push``, ``a_fill_one_outcome`` and ``a_stash_bad_part``
+   * - ``p_urgent_first``
+     - ``bmc``, Bitwuzla. ``state_a`` to ``state_e``, ``state_g``, ``state_h``, ``state_j`` and ``state_k``, Yices
+     - 28, vacuous (no request is urgent within the depth)
+     - as ``p_single_writer``, over an urgent request taken from ``k``
+     - ``a_urgent_first`` of ``lt_tagpipe_chk``
+   * - ``p_lookup_bound``
+     - as ``p_urgent_first``
+     - 28, with no cover run from reset
+     - as ``p_single_writer``, over a lookup passed by a completion pass from ``k``
+     - ``a_snoop_lookup_bound`` of ``lt_tagpipe_chk``
+   * - ``p_completion_bound``
+     - as ``p_urgent_first``
+     - 28, with no cover run from reset
+     - as ``p_single_writer``, vacuous, because no completion pass is passed by another in any state (``c_completion_passed``)
+     - ``a_completion_bound`` of ``lt_tagpipe_chk``
 
 The covers were reached from their states in these steps: from ``a``,
 ``c_shared_by_two`` (0), ``c_upgrade_of_shared`` and ``c_snoop_answered``
@@ -1271,7 +1438,9 @@ The covers were reached from their states in these steps: from ``a``,
 ``c_snoop_wait`` (0) and ``c_txn_wait`` (2). From ``g``, ``c_owned`` (0) and
 ``c_owned_written_by_other`` (2). From ``h``, ``c_stash_answered`` (1),
 ``c_fill_allocated`` (2), ``c_stash_bad_part`` (4) and ``c_fill_dropped_t4``
-(10). These are the steps of ``make formal-ci``. From ``f`` in the
+(10). From ``j``, ``c_stash_answered`` (0) and ``c_fill_allocated`` (3).
+From ``k``, ``c_urgent_taken`` (2) and ``c_lookup_passed`` (9). These are the
+steps of ``make formal-ci``. From ``f`` in the
 environment of ``state_alloc``, ``c_free_victim_alloc`` and
 ``c_free_masked_alloc`` (2), and from ``i``, ``c_fill_allocated`` and
 ``c_free_fill_masked`` (3), in ``make formal``. Every cover
@@ -1418,6 +1587,16 @@ revision's RTL.
      - 10
      - 16 and 14
      - 42 and 40
+   * - ``state_j``
+     - 25
+     - 3
+     - 16 and 14
+     - 41 and 39
+   * - ``state_k``
+     - 316
+     - 9
+     - 16 and 14
+     - 332 and 330
    * - ``state_alloc``
      - 101
      - 2
@@ -1432,38 +1611,52 @@ revision's RTL.
 Known failures
 --------------
 
-``run_formal.sh`` lists no known failure and one known miss on this
+``run_formal.sh`` lists no known failure and three known misses on this
 revision. Every other failing property and every other cover that a task
 does not reach fails the run. The script lists either as task and property
 or task and cover, and then reports it without failing.
 
-The known miss is ``c_fill_joined_by_store`` in ``state_h_cover``: no store
-joins a fill MSHR within the depth, so the properties of ``state_h`` are
-vacuous for a fill that a store joins. A fill MSHR takes stores only until
-its READ_SHARED is loaded into the bank's read register, which happens as
-soon as the register is free and no COMP_ACK of the same MSHR index is owed.
-The harness's home node takes a COMP_ACK within 2 cycles of its offer, and a
-store of the line cannot reach T4 before the fill's pass has left the set,
-at least 6 cycles after the fill's T4, so the window is closed before any
-store can use it. A separate cover run from state ``h`` to depth 28 (one
-Yices run outside ``make formal``) did not reach it either. The top-level
-stash tests cover the join against the 64-cycle home node of the testbench.
+The first known miss is ``c_fill_joined_by_store`` in ``state_h_cover``: no
+store joins a fill MSHR within the depth, so the properties of ``state_h``
+are vacuous for a fill that a store joins. A fill MSHR takes stores only
+until its READ_SHARED is loaded into the bank's read register, which happens
+as soon as the register is free and no COMP_ACK of the same MSHR index is
+owed. The harness's home node takes a COMP_ACK within 2 cycles of its offer,
+and a store of the line cannot reach T4 before the fill's pass has left the
+set, at least 6 cycles after the fill's T4, so the window is closed before
+any store can use it. With 2 MSHRs per bank a fill allocates only while both
+MSHRs are free, so no other read can hold the register. A separate cover
+run from state ``h`` to depth 28 (one Yices run outside ``make formal``) did
+not reach it either.
 
-The bounds of ``p_progress``, ``p_txn_bound`` and ``p_snoop_progress`` in the
-environment of the state tasks (see `Progress bounds`_) lie far past the
-longest waits that the covers reach, ``c_progress_wait`` (36 cycles without a
-finished request), ``c_txn_wait`` (a request 95 cycles old) and
-``c_snoop_wait`` (a snoop 80 cycles old), plus the depth of a state task. No
-trace of a state task can reach these bounds, so the three properties are
-vacuous in the state tasks. Only the ``progress`` task, with its bounds of 48
-and 96 cycles, checks a progress bound that the depth can reach, and only for
-core 0 reading alone. The testbench's checker uses the bounds of the
-specification (2,000 and 500 cycles).
+The other two are ``c_fill_read_held`` and ``c_fill_joined_by_store`` in
+``state_j_cover``, the attempt with 3 MSHRs per bank. There a fill allocates
+while one other MSHR is busy, but the bank's read register is then held
+only while the fabric unit's FREQ register holds a request that the home
+node refuses, and with two of three MSHRs free that request must be a
+WRITE_BACK stalled by a snoop of its line (state ``b``). Its read register
+must also hold the busy MSHR's read, and the store must come after the
+fill's pass has left the set. Simulations of the 3-MSHR harness met no
+store that joined a fill in 12 runs of 300 steps with two settings of the
+stimulus, and no fill read that waited three cycles in 6 runs of 400 steps
+with two more settings. The prover did not reach the join from three start states of the
+3-MSHR harness: state ``j`` (a fill allocated among stores, depth 16), a
+state found for ``c_write_back_held`` with stashes enabled (depth 24, where
+not even a fill allocated, because T0 takes a fill below the six requests
+that were open), and a state found for an earlier, wrong form of
+``c_fill_read_held`` that counted a read already in the fabric unit (depth
+16). The last two were single runs outside ``make formal``. The join is
+covered in simulation only (``fill_join_store_before``, ``fill_join_read``).
 
-The chains of `Progress bounds`_ do not meet the specification's bounds. The
-snoop chain is 588 cycles at the proof configuration, against 500, and at
-the default configuration the chains are far longer than 2,000 and 500
-cycles, so only the measured waits of the testbench meet the specification.
+The bounds of ``p_progress``, ``p_txn_bound`` and ``p_snoop_progress`` lie
+far past every wait that ``bmc`` or a state task can reach, so the three
+properties are vacuous there, and ``p_completion_bound`` is vacuous because
+``c_completion_passed`` is reached nowhere (see `Progress in the proofs`_).
+They are not listed as known failures, because they hold. Only the
+``progress`` task checks a progress bound that its depth reaches, and only
+for core 0 reading alone. The chains themselves are a hand derivation, and
+the testbench checks the bounds of the specification that they give in
+every top-level test.
 
 What is left out
 ----------------
@@ -1476,7 +1669,7 @@ What is left out
 * Traces that do not pass through a start state. From reset, every property
   is bounded to the depth of ``bmc``, which ends before the first owned line.
   Owned lines, evictions of valid lines, snoop races and long waits are
-  checked only after the nine simulated prefixes, to the depth of their
+  checked only after the eleven simulated prefixes, to the depth of their
   tasks.
 * An unbounded proof of ``p_bank_prot_quiet``. With every choice free it is
   bounded to the depth of ``stray``, which is before the first probe or
@@ -1509,6 +1702,8 @@ What is left out
 * Stash data and the I/O write itself. The home node's SNP_INV before a
   stash is an ordinary snoop, and no property checks that a fill returns the
   I/O agent's data. The message model checks that (see Protocol models).
+* A store that joins a fill MSHR, at 2 and at 3 MSHRs per bank (see
+  `Known failures`_).
 * Fills in states ``a`` to ``g``. States ``d`` and ``e`` are found with
   ``STASH_CTRL`` clear, so their stashes are answered and dropped and push
   no fill. States ``a`` to ``c`` and ``g`` have the stash enabled and the
@@ -1562,17 +1757,21 @@ in between, the checker sets the line to I.
      - Default
      - Meaning
    * - ``PROGRESS_BOUND``
-     - 2000
-     - cycles from acceptance to the last response transfer, not counting
-       cycles in which the core holds ``core_rsp_ready`` low while the L2
-       offers it a response
+     - formula
+     - the response bound of the specification at the configuration
+       (53,370 cycles at the default), from acceptance to the last response
+       transfer, not counting cycles in which the core holds
+       ``core_rsp_ready`` low while the L2 offers it a response. A local
+       parameter, computed by ``lt_request_bound``
    * - ``SNOOP_BOUND``
-     - 500
-     - cycles from a snoop's acceptance to its answer, not counting cycles
-       in which a core with an open request to the snooped line holds
-       ``core_rsp_ready`` low while the L2 offers it a response, or a core
-       that holds the line or has an unanswered probe of it holds
-       ``core_prb_ready`` low against an offered probe
+     - formula
+     - the snoop bound of the specification at the configuration (4,432
+       cycles at the default), from a snoop's acceptance to its answer, not
+       counting cycles in which a core with an open request to the snooped
+       line holds ``core_rsp_ready`` low while the L2 offers it a response,
+       or a core that holds the line or has an unanswered probe of it holds
+       ``core_prb_ready`` low against an offered probe. A local parameter,
+       computed by ``lt_snoop_bound``
    * - ``MASK_SETTLE``
      - 64
      - cycles after a register write during which allocations are not

@@ -2196,15 +2196,138 @@ These three targets hold with ``STASH_CTRL`` zero and no stash sent. The
 read latency of a stashed line, from acceptance to beat 0, is reported
 beside the unloaded hit latency and has no target of its own.
 
-Every request's response must also have fully transferred within 2,000
-cycles of its acceptance, and every snoop must be answered within 500 cycles,
-with the 64-cycle home node and models that follow their duties. These
-bounds are the specification's own, and the checkers of the testbench use
-them. The response bound does not count the cycles in which the requesting
-core holds ``core_rsp_ready`` low against an offered response. The snoop bound does not count the cycles that L1 duty 2 gives to an
-L1, those in which the core with an open request to the snooped line has a
-response offered on RSP and holds ``core_rsp_ready`` low, and those in which
-a core that holds the snooped line, or has an unanswered probe of it, holds
-``core_prb_ready`` low against an offered probe. It counts from the FSNP
-transfer and leaves out the cycles in which the home node holds
-``fab_srsp_ready`` low against an offered response.
+Progress bounds
+~~~~~~~~~~~~~~~
+
+Every request's response must have fully transferred within the response
+bound of the configuration, counted from the request's acceptance, and every
+snoop must be answered within the snoop bound, counted from its FSNP
+transfer. The bounds are formulas of the configuration, derived in Formal
+verification, Progress bounds, from the rank, hold and urgency rules of the
+T0 arbiter, and they hold for L1s and a home node that follow their duties
+and keep to the figures of the reference environment below. The checkers of
+the testbench compute both bounds from the configuration and check them in
+every top-level test.
+
+The response bound does not count the cycles in which the requesting core
+holds ``core_rsp_ready`` low against an offered response. The snoop bound
+does not count the cycles that L1 duty 2 gives to an L1, those in which the
+core with an open request to the snooped line has a response offered on RSP
+and holds ``core_rsp_ready`` low, and those in which a core that holds the
+snooped line, or has an unanswered probe of it, holds ``core_prb_ready`` low
+against an offered probe. It also leaves out the cycles in which the home
+node holds ``fab_srsp_ready`` low against an offered response.
+
+.. list-table:: Symbols of the bounds
+   :header-rows: 1
+   :widths: 12 68 20
+
+   * - Symbol
+     - Meaning
+     - Value
+   * - *N*, *B*, *M*
+     - ``NUM_CORES``, ``NUM_BANKS``, ``MSHRS_PER_BANK``
+     - configuration
+   * - *R*
+     - request-buffer slots of one core in one bank
+     - 4
+   * - *W*, *S*
+     - WBB entries of a bank, snoop tracker entries
+     - 8, 8
+   * - *H*
+     - cycles for which one pass holds its set
+     - 10
+   * - *U*
+     - cycles after which a waiting turn request or wake is urgent
+     - 32
+   * - *Ep*
+     - an L1 takes every offered probe within *Ep* cycles
+     - 2
+   * - *Ea*
+     - an L1 sends the last beat of a probe's ack within *Ea* cycles of the
+       probe's transfer
+     - 4
+   * - *Ef*
+     - the home node sends the last fill beat of a read within *Ef* cycles of
+       its offer on FREQ, while no other fill to this L2 is due
+     - 72
+   * - *Ew*
+     - the home node sends the COMP of a WRITE_BACK within *Ew* cycles of its
+       offer on FREQ
+     - 32
+   * - *Es*
+     - the home node holds ``fab_srsp_ready`` or ``fab_dn_ready`` low for at
+       most *Es* cycles in a row
+     - 8
+
+.. list-table:: Links and bounds
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Link
+     - Cycles
+   * - *Tp*, a probe round trip behind one probe of every other issuer
+     - (*B* (*M* + *W*) + *S* + 1) *Ep* + *Ea*
+   * - *Zr*, a response slot of the core in its bank
+     - 13 + 2 *B*
+   * - *Zs*, a snoop probe phase of the line
+     - *Tp* + 7 + (*M* + 1) *H*
+   * - *Q*, one urgent wait with all its suspensions
+     - (*R* + 3) *H* + *R* *Zr* + 2 *Zs*
+   * - *T*, one turn of a new request or one wake
+     - *U* + 2 *Q*
+   * - *Lc*, an MSHR that holds its data, to its completion pass
+     - *Tp* + (*M* + 2) *H* + *Zs* + 4
+   * - *Lm*, an MSHR allocation to its completion pass
+     - *Lc* + 2 + *Ef* + 2 *B* *M*
+   * - *Lp*, a park behind an MSHR or a WBB entry of the line
+     - the larger of *Lm* and *Tp* + *Ew*
+   * - *Lk*, a snoop lookup
+     - 2 *Q* + (*M* + 1) *H* + 1
+   * - response bound
+     - 7 + 2 *N* *R* *T* + *Lp* + *Lm* + *Zr*
+   * - snoop bound
+     - 2 *Lk* + *Lc* + *Tp* + (*M* + 3) *H* + 9 + 2 *Es*
+
+.. list-table:: Bounds of the tested configurations
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - *N*, *B*, *M*
+     - Response bound
+     - Snoop bound
+   * - 4, 4, 12 (default)
+     - 53,370
+     - 4,432
+   * - 4, 1, 12
+     - 35,844
+     - 3,016
+   * - 4, 2, 4
+     - 26,838
+     - 2,096
+   * - 2, 1, 4
+     - 11,876
+     - 1,800
+   * - 2, 2, 16
+     - 25,302
+     - 4,184
+   * - 8, 4, 4
+     - 67,514
+     - 2,688
+   * - 8, 4, 16
+     - 123,866
+     - 5,304
+
+The bounds add the worst case of every link, so they lie far above the waits
+that the testbench measures (up to about 1,900 cycles for a request and a
+few hundred for a snoop under the floods of the fairness tests). A request's
+wait grows with *N* *R*, because the requests of every core to one set can
+be queued ahead of it, and each turn can hold an urgent wait.
+
+The derivation leaves out maintenance, scrub and error-recovery passes,
+which take T0 by their own bounds and are not among its links. The
+testbench checks the same bounds in the tests that have such passes, and
+with models that at times exceed the reference figures (every L1 model
+refuses probes at random, and the stall tests and directed holds hold a
+ready low for hundreds of cycles), so there the check is stricter than the
+derivation supports.

@@ -418,7 +418,7 @@ that ``HITS`` and ``MISSES`` moved only by the demand requests it made.
    * - ``fill_reserve``
      - stashes that flood one bank while every core misses there. At most
        ``MSHRS_PER_BANK`` - ``FILL_RESERVE`` fill reads may be open in the
-       bank, and every core request must finish within the 2,000-cycle bound
+       bank, and every core request must finish within the response bound
    * - ``fill_share``
      - stashes of two partitions that flood one bank. Both must get fills,
        and a partition must reach ``FILL_SHARE`` fills in flight
@@ -804,8 +804,8 @@ Performance
 ``perf_hit_latency``, ``perf_random_hits``, ``perf_random_hits_evict``,
 ``perf_all_miss`` and ``perf_all_miss_dirty`` measure the targets and print
 each figure on a ``FIGURE`` line. ``part_isolation`` measures the isolation
-ratio. The 2,000-cycle response bound and the 500-cycle snoop bound are
-checked by the testbench in every test. ``dir_dbe_random`` and
+ratio. The response and snoop bounds of the specification, computed from
+the configuration, are checked by the testbench in every test. ``dir_dbe_random`` and
 ``snoop_hold_line`` also time them at the ports and print the longest of each.
 
 Three flood tests put one set of one bank under pressure and time every

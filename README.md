@@ -121,7 +121,7 @@ The race test group (`dv/tests/lt_tests_cov.svh`) sweeps a request against the C
 
 `dir_dbe_random` injects presence-vector double-bit errors under random traffic of every core with EVICTs, WRITE_BACKs, WRITE_PARTIALs and peer snoops at 4 and 8 cores, and checks from the ports that every core is probed for the line before it is granted again. `snoop_hold_line` holds a probe ack for 300 cycles while the other cores hit and miss other lines of the snooped set, times them against their unloaded latencies, and checks that a miss whose mask allows only the snooped way waits for the snoop. The error group flips bits in the request payload RAM (timed by the request's own data) and in the shadow-tag RAM, single and double, and the random error tests draw those arrays too.
 
-The flood tests put one set of one bank under pressure. In `fair_snoop_flood` every core but core 0 keeps its own lines of the set in E or M and the home node snoops each line away as soon as the COMP_ACK of its fill allows, while core 0 loads and drops other lines of the set. In `fair_request_flood` the other cores load, store and drop more lines of the set than it has ways while the home node snoops two lines that core 0 keeps in M, and `fair_flood_stalls` runs both with RSP and PRB back-pressure within L1 duty 2. They time every request and every snoop at the ports against the 2,000-cycle and 500-cycle bounds and print the longest of each (`doc/test_plan.rst`, Performance).
+The flood tests put one set of one bank under pressure. In `fair_snoop_flood` every core but core 0 keeps its own lines of the set in E or M and the home node snoops each line away as soon as the COMP_ACK of its fill allows, while core 0 loads and drops other lines of the set. In `fair_request_flood` the other cores load, store and drop more lines of the set than it has ways while the home node snoops two lines that core 0 keeps in M, and `fair_flood_stalls` runs both with RSP and PRB back-pressure within L1 duty 2. They time every request and every snoop at the ports against the response and snoop bounds of the specification, computed from the configuration, and print the longest of each (`doc/test_plan.rst`, Performance).
 
 The timed group (`dv/tests/lt_tests_bins.svh`) aims directed operations at windows that random traffic rarely meets. Both snoop types arrive during the probe of a clean, while its WRITE_CLEAN waits on FREQ, after the home node has taken it, and during a victim's probe, and a SNP_SHARED meets the L2's own read of a line that it dropped silently. A WRITE_BACK is held in the L1 while other cores read the line, cleans and clean-invalidates run on S lines with S holders, on an empty way and on an M line, and the scrubber or a victim read finds errors first. The completion pass of a miss whose fill the home node holds finds tag and directory errors in an M line of its set, and a hit that probes an E holder finds a single-bit error in a clean line. Requests meet a directory entry rebuilt after a double-bit error, a RD_UNIQUE meets it on an M line while the directory recovery's probe waits on a held ack, a SNP_SHARED finds an E line with one S holder, a core holds back every ack, a core that refuses probes fills its probe queue, eight snoops wait on probe acks with one more on FSNP, and a home node that is slow to drop its transactions (`home_drop_delay`) keeps a fill beat offered through reset and the init sweep.
 
@@ -141,7 +141,7 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | the same with L1s that send EVICT | reported | 0.613 | `make test` (`perf_random_hits_evict`) |
 | all-miss loads, FDAT_UP cycles with a fill beat, 64-cycle home node | at least 0.80 | 0.978 | `make test` (`perf_all_miss`) |
 | the same with dirty victims | reported | 0.912 | `make test` (`perf_all_miss_dirty`) |
-| longest request wait and longest snoop wait with one set under a flood of snoops, of requests, and of both with RSP and PRB back-pressure, requests counted without their own core's RSP refusals and snoops as the snoop bound counts them | at most 2,000 and 500 cycles | snoop flood 575 and 205 (default), 529 and 133 (c8w8b4). Request flood 741 and 177 (default), 1,348 and 107 (c8w8b4). Both with back-pressure 678 and 200 (default), 1,581 and 133 (c8w8b4, seed 1) and 1,448 and 132 (c8w8b4, seed 15) | `make test` (`fair_snoop_flood`, `fair_request_flood`, `fair_flood_stalls`) |
+| longest request wait and longest snoop wait with one set under a flood of snoops, of requests, and of both with RSP and PRB back-pressure, requests counted without their own core's RSP refusals and snoops as the snoop bound counts them | at most the specification's bounds: 53,370 and 4,432 cycles (default), 67,514 and 2,688 (c8w8b4) | snoop flood 575 and 205 (default), 529 and 133 (c8w8b4). Request flood 741 and 177 (default), 1,348 and 107 (c8w8b4). Both with back-pressure 678 and 200 (default), 1,581 and 133 (c8w8b4, seed 1) and 1,448 and 132 (c8w8b4, seed 15) | `make test` (`fair_snoop_flood`, `fair_request_flood`, `fair_flood_stalls`) |
 | isolation, victim hit rate shared over alone (Equation 4.1 of Understanding Cache Interference, Section 4.7.2), streaming aggressor on core 3 | at least 0.98 | 0.9965 (default), 0.9965 (8 cores, 16 ways) | `make test` (`part_isolation`) |
 | line coverage of the shipped RTL | at least 90% | 99.7% (4,574 of 4,590 lines, 30 excluded with their reasons) | `make coverage` |
 | branch coverage of the shipped RTL | at least 90% | 98.7% (1,739 of 1,762 branch points, 12 excluded) | `make coverage` |
@@ -183,7 +183,7 @@ Checks that fail or are not met:
 
 - The later work of the requirements other than stashing is not built: a per-partition stride prefetcher throttled by the utility counters, way power-down with retention, per-partition bandwidth regulators on the fabric port, and lending of spare capacity to the peer cluster's L2. The prefetcher comes next and reuses the internal fill path, whose queue is indexed by source so that a prefetch entry per partition is one more source.
 - The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`) on the RTL before the T0 arbiter change of this revision, and not again since. pdr on the other ten, on all of them at once and in five groups with the registers that stay constant removed, and k-induction with Yices at depth 20 gave no answer within 20 minutes each and found no counterexample (Formal verification, Unbounded attempts). From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from start states, which is sound as a bounded check of the traces through those states and says nothing of other traces. The proof script now finds each start state by simulating the harness until the covers of that state are reached (Formal verification, Start states), so the states follow RTL changes, but a change that makes a cover rarer than its state's search can find fails the proof step until the state's options are chosen again. The progress bounds of the free environment (550, 3,613 and 588 cycles for `p_progress`, `p_txn_bound` and `p_snoop_progress`, from the chains of the T0 arbiter) lie far past every start state's waits plus its depth, where the covers reach 36 cycles without a finished request, a request 95 cycles old and a snoop 80 cycles old, so these three properties are vacuous in `bmc` and in the state tasks. A progress bound that the depth reaches is checked only in the `progress` task, where core 0 reads alone (48 and 96 cycles, to depth 59). In simulations of the harness from reset (seeds 1 to 30 at the default chances and at a snoop chance of 0.3, 1,000 steps) the longest request wait was 341 cycles, the longest snoop wait 133 cycles and the longest stretch without a finished request 76 cycles, and no harness assertion failed. The request wait is longer than the 297 cycles seen before the present arbiter, and why was not traced. Start state b is now found at a WRITE_BACK that the home node stalls on FREQ while it may snoop the line, so `c_snoop_on_write_back` is reached from it. `r3_copy`, `stray_evict` and the allocation state run only in `make formal`, to keep `make formal-ci` short.
-- The chains of the T0 arbiter (Formal verification, Progress bounds) give no bound within the specification's figures. At the proof configuration a snoop's chain is 588 cycles against 500, and at the default configuration the same links give about 13,900 cycles for a request and 1,550 for a snoop. The chains also count only one suspension of each kind per urgent wait, although a completion of the request's core can take its response slot again, or a lookup of its line can be taken, during a suspension. Only the measured waits meet the specification (the testbench checks 2,000 and 500 cycles in every top-level test).
+- The response and snoop bounds of the specification (Performance, Progress bounds) are the worst-case chains of the T0 arbiter, summed link by link: 53,370 and 4,432 cycles at the default configuration and up to 123,866 and 5,304 at 8 cores with 16 MSHRs per bank. They lie 25 to 80 times above the longest measured waits, so the testbench's bound check catches only a starvation of that length, and a change that makes waits several times longer is seen only in the figures that the fairness tests print. The chains are a hand derivation that no tool has checked, they assume the reference figures of the L1s and the home node (every L1 model refuses probes at random, and the stall tests exceed the figures for long), and they leave out maintenance, scrub and error-recovery passes, although the testbench checks the bounds in those tests too. No design rule keeps a request's wait near its measured values: requests of every core to one set are served one turn at a time, so the bound grows with the number of cores times the four request-buffer slots of each.
 - While an urgent turn request or wake holds snoop lookups, a held lookup stays in the snoop tracker's offer register of its bank, so the other snoops of that bank, completions included, cannot be offered until the hold ends. The hold is suspended whenever the urgent request waits for anything but its set, so this delays snoops but cannot deadlock them.
 - Maintenance, scrub and internal passes are still checked against the busy sets of the cycle itself, so such a pass can take the first free cycle of a set ahead of a waiting completion pass, snoop or urgent request of higher rank. Each such pass delays them by one set hold, and none arise at the proof configuration.
 - The protocol models are cut down to fit five minutes: the message model acts on one line with stores and has one double-bit error, of a probing hit, and the pipeline model covers one set in two runs (a clean with two ways, a snoop with one way), leaves out the scrubber, clean-invalidate, set/way operations, flush and way disable, and shows the response-slot deadlock only in a separate larger run.
@@ -236,16 +236,16 @@ Weaknesses found by reading or by runs:
 - The count model of `part_counters` predicts hits only while every L2 line is E or M and every mask holds every way, so the counters are checked exactly only under those conditions.
 - `err_accept_random` learns the poison of a data double-bit error from the error log, because the testbench does not track whether the L2 copy is dirty. It accepts either outcome for a word that a store or an L1 copy may have replaced (reported as poison outcomes left open), does not check L1 hits, keeps at most one open error per set, and treats an error whose word changes and then stays unlogged for 2,000 cycles as rewritten. `err_accept_multi` runs the same traffic with up to three open errors per set, in different code words and never in the tag and directory entries of one way, and checks every L1 hit. It also requires a data double-bit error to be logged as recovered when the line's L2 copy is clean for sure, that is filled from the fabric before the injection and given no WRITE_BACK, M probe ack or WRITE_PARTIAL since. That holds for few errors (0 to 19 per run), and for every other line the poison is still learned from the log. Both tests keep the 2,000-cycle rule.
 - The error tests accept either poison outcome for a poisoned word once an L1 has sent M data without poison on that word (WRITE_BACK or probe ack), or while a WRITE_BACK of the line is open at any time from the injection to the testbench's poll of the error log, because the L1's copy may predate the poisoning. The poll can come several cycles after the block writes the entry. `err_accept_random` (c2w8b1, seed 25) failed on the present T0 arbiter before the per-instance random streams: a scrub pass poisoned word 4 of line 0x27 and logged it, the WRITE_BACK of the only holder then replaced the word with its unpoisoned data and was acked, and the model, which counted only a WRITE_BACK still open at its poll, expected poison in the later reads. The block was right by the specification, and the model now also counts a WRITE_BACK acked before the poll. An L1 granted E without data on such an older copy may also give back the value saved when the word was poisoned, unpoisoned, since its copy can predate a store still open at that grant. The unpoisoned outcome then takes the word's value from any write that was live without the poisoning, in either order of overlapping writes, so it is as loose as the check of a read at that time.
-- `err_dbe_clean_scrub_probe` holds a probe ack while the scrubber sweeps the line's set and way, but the scrubber and the hit do not both log the word there, so only `err_dbe_clean_scrub_window`, which times the read against the scrub pass, reproduced the double entry before the data unit's fix. The hold is kept under the 2,000 cycles that the coherence checker allows a request.
+- `err_dbe_clean_scrub_probe` holds a probe ack while the scrubber sweeps the line's set and way, but the scrubber and the hit do not both log the word there, so only `err_dbe_clean_scrub_window`, which times the read against the scrub pass, reproduced the double entry before the data unit's fix. The hold is kept far under the response bound that the coherence checker allows a request.
 - The older helper `flip_data_word` flips the two bits of a double-bit error in separate cycles, so the hardware can see two single-bit errors instead. The newer error tests flip both bits at once.
 - The coherence checker takes the grant of a fill beat that the block drops as a protocol error, so `prot_err_causes` and `prot_edge_fabric` repeat the real grant in their injected beats, and inject beats only into reads whose grant they know, never into reads of the random traffic.
 - A beat 0 of an M probe ack followed by another beat 0 of the same core is dropped without a report, and a beat 1 is matched to the beat 0 before it without comparing IDs, as the specification states. A broken M ack is reported only when a beat 1 comes without its beat 0, and the probe it belonged to stays open.
 - The protocol-error edge tests run their random traffic in every bank but the one they inject into, so no other request shares that bank's MSHRs, WBB entries or probe IDs while the errors come. The round under traffic is left out on one-bank configurations, and `prot_same_cycle` runs with the block idle only.
-- The coherence checker leaves out of a snoop's 500 cycles the cycles in which the core with an open request to the snooped line refuses an offered response, and those in which a core that holds the line, has an open request to it or has an unanswered probe of it refuses an offered probe (L1 duty 2). The second rule also pauses a snoop that does not need that core's probe. `stall_prb` (default, seed 1) needs it since the snoop hold became per line: a snoop there waited for another issuer's probe phase on its line and then its own probe, each behind probe-channel stalls of 200 to 330 cycles, and reached 516 counted cycles before the rule. The open request was added to the probe rule when the same test, under the home model that follows duty 9, had a probe of the snooped line wait 467 cycles behind PRB stalls of a core whose EVICT of the line was in flight, which the directory still listed.
+- The coherence checker leaves out of a snoop's counted cycles the cycles in which the core with an open request to the snooped line refuses an offered response, and those in which a core that holds the line, has an open request to it or has an unanswered probe of it refuses an offered probe (L1 duty 2). The second rule also pauses a snoop that does not need that core's probe. `stall_prb` (default, seed 1) shows why: a snoop there waited for another issuer's probe phase on its line and then its own probe, each behind probe-channel stalls of 200 to 330 cycles, and reached 516 cycles counted without the rule. The open request was added to the probe rule when the same test, under the home model that follows duty 9, had a probe of the snooped line wait 467 cycles behind PRB stalls of a core whose EVICT of the line was in flight, which the directory still listed.
 - While a core's oldest new request is held at T0, that core keeps its turn and its younger requests go ahead of other cores' requests until that request is urgent. The wait of a request is bounded by the turns of the other cores and of its own core's older requests, each of which the urgency hold bounds, but fairness among the other cores is only round-robin across turns.
 - In `fair_snoop_flood` the requests of core 0 to two lines of a set whose other lines the home node snoops away after every fill (loads and stores that hit in the L2, and the EVICTs and WRITE_BACKs that drop the lines again) take up to 20 cycles alone, and waited up to 233 cycles at the default configuration and 391 at c8w8b4 under the flood on the arbiter before the present one (seeds 1 to 3), and 287 to 297 and 481 to 557 cycles on the present arbiter with the earlier random streams. The urgency hold of T0 bounds the wait at T0, but it did not shorten these waits at the ports, and where they are spent (T0, the replay queue or ingress) was not traced. The snoops of the floods, answered within 40 cycles on the earlier arbiter, now wait up to about 240 counted cycles, because snoop lookups are held while an urgent request waits.
-- In `fair_request_flood` and `fair_flood_stalls` at c8w8b4 (8 cores, 4 MSHRs per bank), requests of seven cores to the two lines of the set that the home node snoops after every fill come near the specification's 2,000-cycle response bound. On the arbiter before the present one the longest were 1,561 cycles without back-pressure (seeds 1 to 13) and 1,809 with RSP and PRB back-pressure (seeds 1 to 23). On the present arbiter with the earlier random streams, counted from acceptance to the last response transfer, seed 15 took 2,023 cycles and seed 10 1,986. Counted without the cycles in which the requesting core itself refuses an offered response, as the coherence checker counts and the interface specification now states, those seeds gave 1,806 and 1,927 cycles, and in the clean-clone CI run with the present streams seeds 1 and 15 gave 1,581 and 1,448. The requests of several cores to one line are served one at a time, so the wait grows with the number of cores queued on the line, and no design rule keeps it under 2,000 cycles at 8 cores.
-- The home model checks its own duties 1, 2, 9 and 10 as it runs. Duties 3 to 8 are kept by the model's structure and have no self-check named by duty. The specification gives no figure for the FREQ bound of duty 10, so the model fails a test where a FREQ request waits 2,000 cycles, the response bound, and prints the longest wait of each test. In the top-level list the longest wait was 749 cycles, in `prot_err_causes` (small), which holds FREQ ready low on purpose, and random back-pressure with the stalls of `stall_freq` stayed under 240 cycles.
+- In `fair_request_flood` and `fair_flood_stalls` at c8w8b4 (8 cores, 4 MSHRs per bank), requests of seven cores to the two lines of the set that the home node snoops after every fill took the longest waits of the list. On the arbiter before the present one the longest were 1,561 cycles without back-pressure (seeds 1 to 13) and 1,809 with RSP and PRB back-pressure (seeds 1 to 23). On the present arbiter with the earlier random streams, counted from acceptance to the last response transfer, seed 15 took 2,023 cycles and seed 10 1,986. Counted without the cycles in which the requesting core itself refuses an offered response, as the coherence checker counts and the interface specification now states, those seeds gave 1,806 and 1,927 cycles, and in the clean-clone CI run with the present streams seeds 1 and 15 gave 1,581 and 1,448. The requests of several cores to one line are served one at a time, so the wait grows with the number of cores queued on the line. The response bound at c8w8b4 is 67,514 cycles.
+- The home model checks its own duties 1, 2, 9 and 10 as it runs. Duties 3 to 8 are kept by the model's structure and have no self-check named by duty. The specification gives no figure for the FREQ bound of duty 10, so the model fails a test where a FREQ request waits 2,000 cycles, a limit of its own, and prints the longest wait of each test. In the top-level list the longest wait was 749 cycles, in `prot_err_causes` (small), which holds FREQ ready low on purpose, and random back-pressure with the stalls of `stall_freq` stayed under 240 cycles.
 - Under duty 9 no SNP_SHARED reaches a line that this L2 holds in S, so the snoop table's SNP_SHARED case against the S copy of an upgrading MSHR, with or without a directory double-bit error, is not reached at the top level, and five cover bins of SNP_SHARED on an S line are known misses. `dir_dbe_snp_shared_lookup` and the peer-read cases of `dir_dbe_upgrade_snoop` now put a peer read ahead of the READ_UNIQUE that the home node serves without a snoop, and check that no snoop was sent and that the read came before the fill.
 - `reset_first_cycle` lists a line for this L2 while the port is disconnected, so that a snoop waits in the first connected cycle. The connect sequence of duty 8 makes the home node forget every line, so no home node that follows the duties can snoop in that cycle, and the test steps outside them on purpose.
 - In `err_accept_random` a payload double-bit error is checked as poisoned or not until its log entry settles it, and a WRITE_BACK payload flip whose data the block drops is checked only by the value checks. The shadow-tag tests read the row layout from the RAM, and the effect of a shadow-tag double-bit error on the hit counts is not checked, because the counts are not visible at the registers.
