@@ -861,8 +861,9 @@ Runs
    * - ``state_j``
      - as ``bmc`` with 3 MSHRs per bank (``MSHRS_PER_BANK``), from start
        state ``j``
-     - every property but ``p_alloc_mask``, over a fill MSHR whose read
-       waits to be loaded for FREQ
+     - every property but ``p_alloc_mask``, over a fill MSHR allocated
+       beside another MSHR, and over a fill MSHR that a store joins, which
+       no cover shows
    * - ``state_k``
      - as ``bmc``, from start state ``k``
      - every property but ``p_alloc_mask``, over an urgent request and a
@@ -1090,17 +1091,14 @@ Results
 Every result is a bounded model check unless the table says it was proved.
 The figures were measured on the RTL of this revision, with the stash path,
 and with the present harness, models and start states, on a machine that
-also ran other jobs, so the run times vary between runs. ``make formal-ci``
-ran with three prover runs at once (``FORMAL_JOBS=3``) and passed in 383 s
-at a load of 2 to 6 on 8 cores. ``make formal`` ran after it with
-``FORMAL_JOBS=3`` and ``FORMAL_TIMEOUT=3000`` and passed in 994 s at a
-load of 2 to 41. On the RTL of the first landing of the stash path, before later changes to the
-bank's fill queue and arbiter, the MSHRs and the register block, a first run
-of ``make formal`` failed only because ``state_alloc_cover`` did not reach
-``c_free_fill_masked`` from state ``f`` (see `Covers`_), and state ``i`` was
-added for it. The start states were the same on both RTL versions. The abc
-pdr and k-induction results are those of `Unbounded attempts`_, which were
-not run again on this revision.
+also ran other jobs at a load of 10 to 18 on 8 cores, so the run times vary
+between runs. ``make formal-ci`` ran with three prover runs at once
+(``FORMAL_JOBS=3``) and passed in 930 s. ``make formal`` ran after it
+with ``FORMAL_JOBS=3`` and ``FORMAL_TIMEOUT=3000`` and passed in 2,572 s. On the
+harness before the link properties, the three-MSHR state and the bounds of
+the formulas, ``make formal-ci`` had passed in 383 s and ``make formal`` in
+994 s at a load of 2 to 41. The abc pdr and k-induction results are those
+of `Unbounded attempts`_, which were not run again on this revision.
 
 .. list-table:: Tasks of ``make formal-ci`` and ``make formal`` on this revision
    :header-rows: 1
@@ -1120,16 +1118,16 @@ not run again on this revision.
      - Bitwuzla
      - every property bounded
      - every property bounded
-     - 101 s
-     - 262 s
+     - 210 s
+     - 418 s
    * - ``progress``
      - 59
      - 52
      - Yices
      - every property bounded
      - every property bounded
-     - 120 s
-     - 362 s
+     - 245 s
+     - 1020 s
    * - ``r3_copy``
      - 58
      - none
@@ -1137,23 +1135,23 @@ not run again on this revision.
      - not run
      - ``p_progress`` failed as required
      - not run
-     - 154 s
+     - 477 s
    * - ``alloc``
      - 31
      - 20
      - Bitwuzla
      - every property bounded
      - every property bounded
-     - 95 s
-     - 464 s
+     - 198 s
+     - 1078 s
    * - ``stray``
      - 28
      - 20
      - Bitwuzla
      - every property bounded
      - every property bounded
-     - 88 s
-     - 185 s
+     - 182 s
+     - 201 s
    * - ``stray_evict``
      - 62
      - none
@@ -1161,63 +1159,79 @@ not run again on this revision.
      - not run
      - every property bounded
      - not run
-     - 191 s
+     - 248 s
    * - ``state_a_cover``
      - 15
      - 15
      - Yices
      - every listed cover reached
      - every listed cover reached
-     - 51 s
-     - 58 s
+     - 85 s
+     - 68 s
    * - ``state_b_cover``
      - 16
      - 16
      - Yices
      - every listed cover reached
      - every listed cover reached
-     - 43 s
-     - 54 s
+     - 85 s
+     - 73 s
    * - ``state_c_cover``
      - 10
      - 10
      - Yices
      - every listed cover reached
      - every listed cover reached
-     - 30 s
-     - 41 s
+     - 77 s
+     - 44 s
    * - ``state_d_cover``
      - 12
      - 12
      - Yices
      - every listed cover reached
      - every listed cover reached
-     - 30 s
-     - 38 s
+     - 99 s
+     - 63 s
    * - ``state_e_cover``
      - 15
      - 15
      - Yices
      - every listed cover reached
      - every listed cover reached
-     - 49 s
-     - 62 s
+     - 104 s
+     - 106 s
    * - ``state_g_cover``
      - 12
      - 12
      - Yices
      - every listed cover reached
      - every listed cover reached
-     - 41 s
-     - 50 s
+     - 97 s
+     - 101 s
    * - ``state_h_cover``
      - 12
      - 12
      - Yices
      - every listed cover reached but ``c_fill_joined_by_store``, a known miss
      - every listed cover reached but ``c_fill_joined_by_store``, a known miss
-     - 30 s
-     - 39 s
+     - 49 s
+     - 68 s
+   * - ``state_j_cover``
+     - 16
+     - 16
+     - Yices
+     - every listed cover reached but ``c_fill_read_held`` and ``c_fill_joined_by_store``, known misses
+     - every listed cover reached but ``c_fill_read_held`` and ``c_fill_joined_by_store``, known misses
+     - 86 s
+     - 94 s
+   * - ``state_k_cover``
+     - 12
+     - 12
+     - Yices
+     - every listed cover reached
+     - every listed cover reached
+     - 46 s
+     - 66 s
    * - ``state_alloc_cover``
      - 20
      - none
@@ -1225,71 +1239,87 @@ not run again on this revision.
      - not run
      - every listed cover reached
      - not run
-     - 232 s
+     - 778 s
    * - ``state_alloc_fill_cover``
      - 12
      - 12
      - Yices
      - every listed cover reached
      - every listed cover reached
-     - 35 s
-     - 45 s
+     - 49 s
+     - 68 s
    * - ``state_a``
      - 18
      - 16
      - Yices
      - every property bounded
      - every property bounded
-     - 33 s
-     - 62 s
+     - 109 s
+     - 124 s
    * - ``state_b``
      - 18
      - 16
      - Yices
      - every property bounded
      - every property bounded
-     - 36 s
-     - 80 s
+     - 116 s
+     - 153 s
    * - ``state_c``
      - 16
      - 12
      - Yices
      - every property bounded
      - every property bounded
-     - 23 s
-     - 44 s
+     - 70 s
+     - 68 s
    * - ``state_d``
      - 16
      - 14
      - Yices
      - every property bounded
      - every property bounded
-     - 26 s
-     - 48 s
+     - 54 s
+     - 137 s
    * - ``state_e``
      - 18
      - 16
      - Yices
      - every property bounded
      - every property bounded
-     - 35 s
-     - 76 s
+     - 98 s
+     - 305 s
    * - ``state_g``
      - 16
      - 14
      - Yices
      - every property bounded
      - every property bounded
-     - 30 s
-     - 64 s
+     - 98 s
+     - 284 s
    * - ``state_h``
      - 16
      - 14
      - Yices
      - every property bounded
      - every property bounded
-     - 28 s
-     - 53 s
+     - 111 s
+     - 203 s
+   * - ``state_j``
+     - 16
+     - 14
+     - Yices
+     - every property bounded
+     - every property bounded
+     - 100 s
+     - 211 s
+   * - ``state_k``
+     - 16
+     - 14
+     - Yices
+     - every property bounded
+     - every property bounded
+     - 81 s
+     - 123 s
    * - ``state_alloc``
      - 20
      - none
@@ -1297,19 +1327,19 @@ not run again on this revision.
      - not run
      - every property bounded
      - not run
-     - 47 s
+     - 138 s
    * - ``state_alloc_fill``
      - 16
      - 14
      - Yices
      - every property bounded
      - every property bounded
-     - 23 s
-     - 33 s
+     - 46 s
+     - 54 s
 
 Every task of ``make formal-ci`` passed at its CI depth and every task of
-``make formal`` at its full depth, with no time-out. The only cover that a
-task did not reach is the known miss of `Known failures`_. The table below
+``make formal`` at its full depth, with no time-out. The only covers that
+a task did not reach are the known misses of `Known failures`_. The table below
 gives, per property, the deepest check of the full depths and the SVA twin
 that runs in the top-level tests.
 

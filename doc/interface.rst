@@ -2202,9 +2202,9 @@ Progress bounds
 Every request's response must have fully transferred within the response
 bound of the configuration, counted from the request's acceptance, and every
 snoop must be answered within the snoop bound, counted from its FSNP
-transfer. The bounds are formulas of the configuration, derived in Formal
-verification, Progress bounds, from the rank, hold and urgency rules of the
-T0 arbiter, and they hold for L1s and a home node that follow their duties
+transfer. The bounds are formulas of the configuration, derived by hand in
+Formal verification, Progress bounds, from the rank, hold and urgency rules
+of the T0 arbiter, and they hold for L1s and a home node that follow their duties
 and keep to the figures of the reference environment below. The checkers of
 the testbench compute both bounds from the configuration and check them in
 every top-level test.

@@ -153,7 +153,7 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | message model, two runs | no error, under 5 minutes each | without the stash 2,044,756 states and 7,878,058 rules fired in 161 s; with the stash and fill MSHR and without the double-bit error, the peer's unique reads and the clean, 1,750,486 states and 7,813,738 rules fired in 157 s; no error, every cover reached. At a load of 12 to 25 the run without the stash passed the 300 s limit and `make model` failed by its time limit (see Known issues) | `make model` |
 | pipeline model, clean run (2 ways) | no error, under 5 minutes | 1,381,194 states, 3,658,969 rules fired in 61 s, no error | `make model` |
 | pipeline model, snoop run (2 ways, 3 lines, per-line snoop hold) | no error, under 5 minutes | 1,544,590 states, 4,331,160 rules fired in 180 s, no error | `make model` |
-| proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank | bounded, with the depth stated and every cover reached | on the RTL of this revision, with SNP_STASH among the home node's choices: `make formal-ci` passed (383 s alone with three prover runs at once, 1,373 s in the clean-clone CI run), and `make formal` passed (994 s with three prover runs at once): bmc 28, progress 59, alloc 31, stray 28 and stray_evict 62 bounded, r3_copy fails at step 58 as required, the state tasks bounded at their full depths (among them state_h for stashes and fills and state_alloc_fill for a fill under a cut mask), and every listed cover reached but `c_fill_joined_by_store`, a known miss (see Known issues). `p_progress` and `p_txn_bound` are checked against a reachable bound (48 and 96 cycles) only in the progress task, where core 0 reads alone; elsewhere these and `p_snoop_progress` are vacuous (see Known issues). abc pdr proved `p_fill_ready`, `p_config_write` and `p_connect` on the RTL of Release 1.0 before its last T0 arbiter change, and was not run again | `make formal`, `make formal-ci` |
+| proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank, and one state task pair at 3 MSHRs per bank | bounded, with the depth stated and every cover reached | on the RTL of this revision, with SNP_STASH among the home node's choices: `make formal-ci` passed (930 s with three prover runs at once, at a load of 10 to 18 from other jobs), and `make formal` passed (2,572 s, same conditions): bmc 28, progress 59, alloc 31, stray 28 and stray_evict 62 bounded, r3_copy fails at step 57 as required, the state tasks bounded at their full depths (among them state_h for stashes and fills, state_j with 3 MSHRs per bank, state_k for the links of the progress chains and state_alloc_fill for a fill under a cut mask), and every listed cover reached but `c_fill_joined_by_store` (state_h and state_j) and `c_fill_read_held` (state_j), known misses (see Known issues). `p_progress` and `p_txn_bound` are checked against a reachable bound (48 and 96 cycles) only in the progress task, where core 0 reads alone. Elsewhere these and `p_snoop_progress` check the specification's formulas at the proof configuration (1,672, 11,400 and 1,693 cycles) and are vacuous, and `bmc` and the state tasks check the links `p_urgent_first` and `p_lookup_bound`, covered from state k, and `p_completion_bound`, vacuous (see Known issues). abc pdr proved `p_fill_ready`, `p_config_write` and `p_connect` on the RTL of Release 1.0 before its last T0 arbiter change, and was not run again | `make formal`, `make formal-ci` |
 | deliberate test bugs (mutants) | every row killed, at most two waived | 42 of 43 killed, M23 waived (see Known issues). M36 to M45 were drawn on the lines of internal fills and stashing, and M33 is killed by a directed test. M30 left the table because its line is gone | `make mutants` (all 43 rows) |
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with two checker threads. With two threads the count of states before an error changes from run to run.
@@ -182,7 +182,7 @@ Each line is a missed or unmeasured target, a waiver, a check that fails, or a w
 Checks that fail or are not met:
 
 - The later work of the requirements other than stashing is not built: a per-partition stride prefetcher throttled by the utility counters, way power-down with retention, per-partition bandwidth regulators on the fabric port, and lending of spare capacity to the peer cluster's L2. The prefetcher comes next and reuses the internal fill path, whose queue is indexed by source so that a prefetch entry per partition is one more source.
-- The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`) on the RTL before the T0 arbiter change of this revision, and not again since. pdr on the other ten, on all of them at once and in five groups with the registers that stay constant removed, and k-induction with Yices at depth 20 gave no answer within 20 minutes each and found no counterexample (Formal verification, Unbounded attempts). From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from start states, which is sound as a bounded check of the traces through those states and says nothing of other traces. The proof script now finds each start state by simulating the harness until the covers of that state are reached (Formal verification, Start states), so the states follow RTL changes, but a change that makes a cover rarer than its state's search can find fails the proof step until the state's options are chosen again. The progress bounds of the free environment (550, 3,613 and 588 cycles for `p_progress`, `p_txn_bound` and `p_snoop_progress`, from the chains of the T0 arbiter) lie far past every start state's waits plus its depth, where the covers reach 36 cycles without a finished request, a request 95 cycles old and a snoop 80 cycles old, so these three properties are vacuous in `bmc` and in the state tasks. A progress bound that the depth reaches is checked only in the `progress` task, where core 0 reads alone (48 and 96 cycles, to depth 59). In simulations of the harness from reset (seeds 1 to 30 at the default chances and at a snoop chance of 0.3, 1,000 steps) the longest request wait was 341 cycles, the longest snoop wait 133 cycles and the longest stretch without a finished request 76 cycles, and no harness assertion failed. The request wait is longer than the 297 cycles seen before the present arbiter, and why was not traced. Start state b is now found at a WRITE_BACK that the home node stalls on FREQ while it may snoop the line, so `c_snoop_on_write_back` is reached from it. `r3_copy`, `stray_evict` and the allocation state run only in `make formal`, to keep `make formal-ci` short.
+- The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`) on the RTL before the T0 arbiter change of this revision, and not again since. pdr on the other ten, on all of them at once and in five groups with the registers that stay constant removed, and k-induction with Yices at depth 20 gave no answer within 20 minutes each and found no counterexample (Formal verification, Unbounded attempts). From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from start states, which is sound as a bounded check of the traces through those states and says nothing of other traces. The proof script now finds each start state by simulating the harness until the covers of that state are reached (Formal verification, Start states), so the states follow RTL changes, but a change that makes a cover rarer than its state's search can find fails the proof step until the state's options are chosen again. The progress bounds of the free environment (1,672, 11,400 and 1,693 cycles for `p_progress`, `p_txn_bound` and `p_snoop_progress`, the specification's formulas at the proof configuration with the harness's figures) lie far past every start state's waits plus its depth, where the covers reach 36 cycles without a finished request, a request 95 cycles old and a snoop 80 cycles old, so these three properties are vacuous in `bmc` and in the state tasks. A request-age bound that these depths reach would not be a property of the design, because legal waits are far longer. `bmc` and every state task check instead three links of the chains with short bounds (`p_urgent_first`, `p_lookup_bound`, `p_completion_bound`), and the covers of state k reach an urgent request taken and a snoop lookup passed by a completion pass, but no state reaches a completion pass passed by another, so `p_completion_bound` is vacuous. The chains that combine the links are a hand derivation. A progress bound on whole requests that the depth reaches is checked only in the `progress` task, where core 0 reads alone (48 and 96 cycles, to depth 59). In simulations of the harness from reset (seeds 1 to 30 at the default chances and at a snoop chance of 0.3, 1,000 steps) the longest request wait was 341 cycles, the longest snoop wait 133 cycles and the longest stretch without a finished request 76 cycles, and no harness assertion failed. The request wait is longer than the 297 cycles seen before the present arbiter, and why was not traced. Start state b is now found at a WRITE_BACK that the home node stalls on FREQ while it may snoop the line, so `c_snoop_on_write_back` is reached from it. `r3_copy`, `stray_evict` and the allocation state run only in `make formal`, to keep `make formal-ci` short.
 - The response and snoop bounds of the specification (Performance, Progress bounds) are the worst-case chains of the T0 arbiter, summed link by link: 53,370 and 4,432 cycles at the default configuration and up to 123,866 and 5,304 at 8 cores with 16 MSHRs per bank. They lie 25 to 80 times above the longest measured waits, so the testbench's bound check catches only a starvation of that length, and a change that makes waits several times longer is seen only in the figures that the fairness tests print. The chains are a hand derivation that no tool has checked, they assume the reference figures of the L1s and the home node (every L1 model refuses probes at random, and the stall tests exceed the figures for long), and they leave out maintenance, scrub and error-recovery passes, although the testbench checks the bounds in those tests too. No design rule keeps a request's wait near its measured values: requests of every core to one set are served one turn at a time, so the bound grows with the number of cores times the four request-buffer slots of each.
 - While an urgent turn request or wake holds snoop lookups, a held lookup stays in the snoop tracker's offer register of its bank, so the other snoops of that bank, completions included, cannot be offered until the hold ends. The hold is suspended whenever the urgent request waits for anything but its set, so this delays snoops but cannot deadlock them.
 - Maintenance, scrub and internal passes are still checked against the busy sets of the cycle itself, so such a pass can take the first free cycle of a set ahead of a waiting completion pass, snoop or urgent request of higher rank. Each such pass delays them by one set hold, and none arise at the proof configuration.
@@ -194,7 +194,7 @@ Checks that fail or are not met:
 
 Known failures of the test list: none. No line of `dv/tests/tests.list` is marked `known`.
 
-- The proofs say nothing about a store that joins a fill MSHR: `c_fill_joined_by_store` is not reached, and it cannot be at the proof configuration. With 2 MSHRs per bank a fill allocates only while both are free, so the bank's read register is free and the fill's READ_SHARED is loaded in the next cycle, before a store of the set can pass the same-set interlock. The join is covered in simulation only (`fill_join_store_before`, `fill_join_read`). `c_fill_present` is reached at step 17, past the depth of state_h, fills are checked against a cut mask only from state i, the start states a to g hold no fill, and bmc and alloc at their CI depth of 20 see no fill from reset. The stash counters, the 256-cycle age drop, the share rule and the data of stashed lines are not in the proofs.
+- The proofs say nothing about a store that joins a fill MSHR: `c_fill_joined_by_store` is not reached, and it cannot be at the proof configuration. The attempt with 3 MSHRs per bank (`state_j` and `state_j_cover`, in `make formal` and `make formal-ci`) missed it too: a fill there allocates beside one busy MSHR, but its read waits to be loaded only while the bank's read register holds that MSHR's read behind a WRITE_BACK that the home node stalls on FREQ for a snoop, and neither simulations of the harness nor the prover (to depth 16 from state j, and in single runs to depth 24 and 16 from two other states) met a fill read that waited three cycles (`c_fill_read_held`). With 2 MSHRs per bank a fill allocates only while both are free, so the bank's read register is free and the fill's READ_SHARED is loaded in the next cycle, before a store of the set can pass the same-set interlock. The join is covered in simulation only (`fill_join_store_before`, `fill_join_read`). `c_fill_present` is reached at step 17, past the depth of state_h, fills are checked against a cut mask only from state i, the start states a to g hold no fill, and bmc and alloc at their CI depth of 20 see no fill from reset. The stash counters, the 256-cycle age drop, the share rule and the data of stashed lines are not in the proofs.
 - `make model` runs the message model twice, without the stash and with it, because the model with every feature had not finished after 7.9 million states. The run with the stash leaves out the double-bit error, the peer's unique reads and the clean. At a load of 12 to 25 the run without the stash passed the 300 s limit, so one `make model` call failed by its time limit, and the run times in the table are from a load of about 10. The pipeline model has no fill pass.
 
 Weaknesses found by reading or by runs:
