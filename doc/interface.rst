@@ -1442,7 +1442,8 @@ Mode changes, errors and reset
    * - Event
      - Effect on the prefetcher
    * - ``PREF_CTRL.EN`` of p cleared
-     - banks stop reporting for p, the prefetcher discards p's queued reports
+     - within four cycles of the write, banks stop reporting for p, the
+       prefetcher discards p's queued reports
        as it takes them (they are not counted), invalidates p's streams and
        requests nothing more for p. Prefetches already pushed go on and are
        counted. When EN is set again p's streams start empty

@@ -47,7 +47,7 @@ This revision is Release 1.1, which adds stashing of I/O writes into a named par
 | Document | Contents |
 | --- | --- |
 | `doc/interface.rst` | the specification: ports, channels, encodings, duties of the L1s and the home node, ordering, errors, partitioning, maintenance, reset, register map, targets |
-| `doc/units.rst` | the signals between the cluster units and the banks for errors, scrubbing, maintenance, partitioning, internal fills and the registers, and the bank's fill path |
+| `doc/units.rst` | the signals between the cluster units and the banks for errors, scrubbing, maintenance, partitioning, internal fills, the prefetcher and the registers, and the bank's fill path |
 | `doc/design_review.rst` | the faults found in the plan, their fixes and the tests that cover them, and the top-level test of every row of the error table |
 | `doc/protocol_models.rst`, `doc/pipeline_model.rst` | the two Murphi models of the protocol and of one bank's pipeline |
 | `doc/formal.rst` | the proof harness, its start states and covers, and the proof results |
@@ -73,6 +73,7 @@ This revision is Release 1.1, which adds stashing of I/O writes into a named par
 - lt_maint: clean and clean-invalidate by address and by set/way, partition flush swept over every bank in parallel, and way disable by `WAY_ENABLE` or by the error threshold (the way leaves allocation, is swept, then leaves lookup). Cleans probe an exclusive L1, send WRITE_CLEAN and keep the line locked until the COMP.
 - The register block with the full register map, per-core partition IDs and the APB port.
 - Stashing of I/O writes into a named partition (`SNP_STASH` on FSNP with a partition field). The snoop tracker answers a stash I at once without a bank lookup and pushes an internal fill into the line's bank when `STASH_CTRL` enables the partition. Each bank keeps one fill entry per partition with a 256-cycle age drop, selects fills at the lowest T0 rank, and at T4 finds the line present, drops the fill (MSHR reserve of a quarter of the bank, a per-partition share of fill MSHRs, a victim way in the partition's mask, a WBB entry) or allocates a fill MSHR that sends READ_SHARED and installs the line in the named partition. Core requests that meet a fill MSHR merge or park as with any miss, and its completion acks the merged stores. Per-partition counters of stashes filled, present and dropped, and a protocol error for a stash to a partition the configuration lacks.
+- A stride prefetcher per partition (lt_prefetch). Each bank reports the misses and the first hits of prefetched lines of partitions whose prefetcher is on, through a two-entry queue, and marks prefetched lines with a bit in the tag entry that the first demand hit clears. Four streams per partition, each inside one 4 KiB page with a stride of -8 to +8 lines, become confident after one stride seen twice, tolerate reports that arrive out of order, and request up to 31 strides ahead as internal fills of source prefetch, one per cycle over the block, into a prefetch entry of the fill queue behind the partition's stash entry. At every epoch end a throttle in lt_part scales each partition's distance by its shadow-tag hits at the tail of its smallest effective mask, so a partition whose last ways still earn hits stops prefetching. `PREF_CTRL`, `PREF_DISTANCE` and five counters per partition (filled, present, dropped, first hits, reports dropped).
 
 ## Build and test
 
@@ -186,7 +187,7 @@ Each line is a missed or unmeasured target, a waiver, a check that fails, or a w
 
 Checks that fail or are not met:
 
-- The later work of the requirements other than stashing is not built: a per-partition stride prefetcher throttled by the utility counters, way power-down with retention, per-partition bandwidth regulators on the fabric port, and lending of spare capacity to the peer cluster's L2. The prefetcher comes next and reuses the internal fill path, whose queue is indexed by source so that a prefetch entry per partition is one more source.
+- The later work of the requirements other than stashing and the stride prefetcher is not built: way power-down with retention, per-partition bandwidth regulators on the fabric port, and lending of spare capacity to the peer cluster's L2.
 - The proofs are bounded, apart from three safety properties that abc pdr proved (`p_fill_ready`, `p_config_write`, `p_connect`) on the RTL before the T0 arbiter change of this revision, and not again since. pdr on the other ten, on all of them at once and in five groups with the registers that stay constant removed, and k-induction with Yices at depth 20 gave no answer within 20 minutes each and found no counterexample (Formal verification, Unbounded attempts). From reset the proofs end before the first owned line, so owned lines, evictions of valid lines, snoop races and long waits are checked only from start states, which is sound as a bounded check of the traces through those states and says nothing of other traces. The proof script now finds each start state by simulating the harness until the covers of that state are reached (Formal verification, Start states), so the states follow RTL changes, but a change that makes a cover rarer than its state's search can find fails the proof step until the state's options are chosen again. The progress bounds of the free environment (1,672, 11,400 and 1,693 cycles for `p_progress`, `p_txn_bound` and `p_snoop_progress`, the specification's formulas at the proof configuration with the harness's figures) lie far past every start state's waits plus its depth, where the covers reach 36 cycles without a finished request, a request 95 cycles old and a snoop 80 cycles old, so these three properties are vacuous in `bmc` and in the state tasks. A request-age bound that these depths reach would not be a property of the design, because legal waits are far longer. `bmc` and every state task check instead three links of the chains with short bounds (`p_urgent_first`, `p_lookup_bound`, `p_completion_bound`), and the covers of state k reach an urgent request taken and a snoop lookup passed by a completion pass, but no state reaches a completion pass passed by another, so `p_completion_bound` is vacuous. The chains that combine the links are a hand derivation. A progress bound on whole requests that the depth reaches is checked only in the `progress` task, where core 0 reads alone (48 and 96 cycles, to depth 59). In simulations of the harness from reset (seeds 1 to 30 at the default chances and at a snoop chance of 0.3, 1,000 steps) the longest request wait was 341 cycles, the longest snoop wait 133 cycles and the longest stretch without a finished request 76 cycles, and no harness assertion failed. The request wait is longer than the 297 cycles seen before the present arbiter, and why was not traced. Start state b is now found at a WRITE_BACK that the home node stalls on FREQ while it may snoop the line, so `c_snoop_on_write_back` is reached from it. `r3_copy`, `stray_evict` and the allocation state run only in `make formal`, to keep `make formal-ci` short.
 - The response and snoop bounds of the specification (Performance, Progress bounds) are the worst-case chains of the T0 arbiter, summed link by link: 53,370 and 4,432 cycles at the default configuration and up to 123,866 and 5,304 at 8 cores with 16 MSHRs per bank. They lie 25 to 80 times above the longest measured waits, so the testbench's bound check catches only a starvation of that length, and a change that makes waits several times longer is seen only in the figures that the fairness tests print. The chains are a hand derivation that no tool has checked, they assume the reference figures of the L1s and the home node (every L1 model refuses probes at random, and the stall tests exceed the figures for long), and they leave out maintenance, scrub and error-recovery passes, although the testbench checks the bounds in those tests too. No design rule keeps a request's wait near its measured values: requests of every core to one set are served one turn at a time, so the bound grows with the number of cores times the four request-buffer slots of each.
 - While an urgent turn request or wake holds snoop lookups, a held lookup stays in the snoop tracker's offer register of its bank, so the other snoops of that bank, completions included, cannot be offered until the hold ends. The hold is suspended whenever the urgent request waits for anything but its set, so this delays snoops but cannot deadlock them.
@@ -205,12 +206,12 @@ Known failures of the test list: none. No line of `dv/tests/tests.list` is marke
 Weaknesses found by reading or by runs:
 
 - A WRITE_PARTIAL merges into a fill MSHR until the fill's READ_SHARED is loaded into the bank's read register, one cycle after allocation when the register is free, not until the FREQ transfer. The specification allows either outcome while the read waits inside the block, so a store that comes a few cycles after a stash usually waits and runs as a hit with a READ_UNIQUE of its own.
-- The queue drop report of a bank (`bk_ifill_qdrop`) is one bit per partition, which counts every drop while the stash is the only source. With a prefetch source, two drops of one partition in one cycle would need a count or a bit per source.
+- The queue drop reports of a bank are one bit per partition and source (`bk_ifill_qdrop` for stashes, `bk_pfill_qdrop` for prefetches), which counts every drop, because an entry drops at most one fill per cycle.
 - The bound within which a stash's tracker entry is freed (49 cycles of `fab_srsp_ready` at four banks, `doc/units.rst`) rests on the round-robin argument and simulation. No proof covers it. The coherence checker takes a fill's partition from bank signals by hierarchical reference, so it must follow a rename of them.
 - `fill_age_drop` saturates T0 with scrub passes at interval 1, because requests held by RSP back-pressure wait for response slots and leave T0 idle. A store that merges before the fill's read is sent needs the other reads of the bank held on FREQ (`fill_join_store_before`), because holding FREQ alone leaves the read in the register. The WBB case of `fill_present_cases` meets a clean-invalidate's WRITE_BACK held on FREQ, because with a victim's COMP held the home model queues the I/O write behind the WRITE_BACK. The flood part of `fill_share` cannot see the queue and checks the share rule only through the one freed MSHR of each role (the checker `a_fill_share` checks it in every test). A clean victim with a data double-bit error is never read by a fill, as for a miss, so `fill_victim_error` accepts no log entry for it.
 - The testbench's install check judges a stashed line's way against `EFF_MASK` only when no mask-changing register write came within 500 cycles, no epoch runs, the way is enabled and its tag entry has no open injected error. It needs the RAM models, so it judges nothing on the gate-level netlist. The I/O agent writes full lines only, and the random tests stash only into partitions the configuration has. No stash variant resets in mid-traffic, and `perf_stash_latency` measures unloaded reads only.
 - The cover group of fills that requests join counts a read as sent at its FREQ transfer, so a store that meets a fill whose read waits inside the block counts as meeting an unsent read whether it merged or waited. Of the error bins with a fill as finder, only a tag double-bit error in a dirty way is listed.
-- The change since Release 1.0 repeats some code that the design already had. In lt_csr_counters, `stash_add` is `saturating_add` with a wider step, and one function with the wider step input would serve both. The snoop tracker's indexed selections of its entries and the reset loops of the fill queue repeat patterns of other units. The fill pass is pipeline kind code 0, which was the idle kind, so the testbench's error coverage files errors found by a fill pass under recovery. These were left as they are, because the RTL was frozen for the release check and a change would have needed `make synth` and `make pnr` again.
+- The snoop tracker's indexed selections of its entries and the reset loops of the fill queue repeat patterns of other units. The two saturating adds of the counters are now one function, a fill pass has a pipeline kind code of its own (an empty stage carries `OPK_IDLE`), and one partition is carried down the pipe for requests and fills alike.
 - The layout passes `make pnr` with two workarounds at the shadow-tag macros (`fakeregfile_128x64`), whose M4 supply rails begin 0.024 um past their pins. V4 is kept off the signal pins of every macro before detailed routing, although only this macro needs it, and each shadow-tag macro is moved after macro placement so that its pins stand at least 1 um from the M5 supply stripes. The move follows the eleventh attempt, whose 97 router DRC violations lay at the pins of two shadow-tag macros 0.204 um from a stripe pair, but the thirteenth attempt routed clean without it with four such macros 0.258 um from a pair, so the runs do not show that it is needed. Nearly every hold buffer that remains stands on an input path, because the input delays count from the reset synchronizer's clock leaf, so those paths carry that leaf's skew to the capture flop. With the raised margin set before the clock tree is built, the tree gives the macros an earlier clock (27 ps on average at BC), which keeps hold buffers off their pins, but that is the tree builder's choice and no constraint holds it. The worst hold slack at BC (+9.5 ps) lies 0.5 ps below the margin of repair. The hooks repeat the SDC's hold uncertainty (10 ps) and minimum input delay (20 ps), so a change of either in the SDC must be made in the hooks too. The hold-buffer count changed between nearly identical runs (17,899, 10,074 and 9,844 with their clock trees), which was not traced. Each `make pnr` writes about 13 GB. The router's check is the only DRC check of the layout, and neither LVS nor an analysis of the power grid has been run. The fake macros have one timing view, which the flow reads at both corners. The layout covers one bank, so wires between four banks and the cluster units are measured nowhere. The hold uncertainty of the layout is 10 ps, against 50 ps for setup, because hold compares launch and capture on the same edge.
 - A directory recovery keeps an MSHR of its bank from the cycle one frees until its pass, also for a double-bit error that the pass of the line itself found and probes for, in which case the recovery pass then finds nothing to do. The bank runs with one MSHR fewer for that time. The recovery queue holds eight entries per bank, and only new requests, request-buffer recoveries, maintenance and scrub passes are held while it is short of room, so a burst of errors found by completions, snoops and wakes alone could still fill it. `a_rec_never_lost` checks that this never happens, and no run has hit it. `a_rec_bound` (64 cycles) counts only cycles in which the recovery holds its MSHR or an unreserved one is free, so the wait for the first free MSHR is bounded by the MSHR lifetimes and not by this assertion. A recovery whose read of a clean line finds a data double-bit error refetches the line with READ_SHARED, like an EVICT on a rebuilt entry, as the specification's error section now states. Whether any test makes that double fault has not been checked.
 - Ten of the bins of requests that meet a directory entry rebuilt after a double-bit error are reached only by `dir_dbe_rebuilt_requests`, which sends each request after a miss on another line of the set has found the error and holds core 3's probe acks meanwhile, so that a directory recovery of the entry cannot end before the request arrives. Each request goes out only once core 3 has the fill of its miss and the directory recovery's probe of the line, whose ack it holds. All ten were hit by it in the `make coverage` run on this revision with the directory recovery, which ran the test before it waited for that probe, and again in a Verilator run of the test with coverage after that change. The eleventh, a RD_UNIQUE on an M line, is reached in the same way by `dir_dbe_rebuilt_unique_m`.
