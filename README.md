@@ -86,7 +86,7 @@ You need Verilator 5.052, slang, Verible, GNU make, a C++ compiler, Python 3, Sy
 | `make test` | the four unit testbenches and the top-level test list in the team's simulator, and a list of tests of every group but the timed one in Verilator |
 | `make coverage` | line and branch coverage of the shipped RTL in Verilator (the unit testbenches and `dv/coverage/coverage.list`), checked against 90% of lines and 90% of branches and against the test plan's cover points (`doc/coverage.rst`) |
 | `make formal-ci` | every proof task and cover of `make formal` at the shorter depths that CI runs |
-| `make mutants` | runs the deliberate test bugs of every unit on the table's CI line, all 43 rows |
+| `make mutants` | runs the deliberate test bugs of every unit on the table's CI line, all 56 rows |
 | `make synth` | synthesizes the default configuration at the slow corner against the 320 MHz clock, with the RAM macros, and prints area and the worst slack of each path group (outside CI) |
 | `make pnr` | the release check (outside CI): synthesis, placement and routing of the layout block on ASAP7 at the slow and fast corners, its sign-off figures, the proofs that each unit of the synthesized netlist equals its RTL and that the routed netlist equals the synthesized one (`make pnr-eq`), and top-level tests on the routed netlist from unknown start values (`make pnr-gate`), see `doc/layout.rst` |
 | `make model` | checks the message model in five runs and the pipeline model in three with rumur, each run cut down to stay well inside its 300 s limit (outside CI) |
@@ -144,10 +144,15 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | the same with dirty victims | reported | 0.912 | `make test` (`perf_all_miss_dirty`) |
 | longest request wait and longest snoop wait with one set under a flood of snoops, of requests, and of both with RSP and PRB back-pressure, requests counted without their own core's RSP refusals and snoops as the snoop bound counts them | at most the specification's bounds: 53,370 and 4,432 cycles (default), 67,514 and 2,688 (c8w8b4) | snoop flood 575 and 205 (default), 529 and 133 (c8w8b4). Request flood 741 and 177 (default), 1,348 and 107 (c8w8b4). Both with back-pressure 678 and 200 (default), 1,581 and 133 (c8w8b4, seed 1) and 1,448 and 132 (c8w8b4, seed 15) | `make test` (`fair_snoop_flood`, `fair_request_flood`, `fair_flood_stalls`) |
 | isolation, victim hit rate shared over alone (Equation 4.1 of Understanding Cache Interference, Section 4.7.2), streaming aggressor on core 3 | at least 0.98 | 0.9965 (default), 0.9965 (8 cores, 16 ways) | `make test` (`part_isolation`) |
+| one core streaming loads through many pages with 16 loads in flight, average read latency with the prefetcher at distance 31 over that without it (design review L4) | at most 0.5 | missed: 0.639 at stride +1 (55.5 against 86.8 cycles) and 0.805 at stride -2 (69.5 against 86.3), see Known issues | `make test` (`perf_pref_stream_up`, `perf_pref_stream_down`) |
+| throttle: a partition whose hits spread over its mask and a streaming one (design review L3) | zero step for the first, full step for the second | met with computed masks (default and c8w8b4), an override of two ways and `CTRL.PART_EN` clear, and in the throttle unit bench against the formula | `make test` (`part_pref_throttle`, `part_pref_throttle_override`, `part_pref_throttle_off`), `make test-unit` |
+| isolation with the aggressor's prefetcher at distance 31, and the share of its reports dropped | at least 0.98, share reported | 1.0000 with the aggressor of `part_isolation` and 1.0000 with a streaming one; no report dropped in either (0 of 3,955 misses and 2,919 first hits of the streaming aggressor) | `make test` (`part_isolation_pref`) |
+| stashes of partition 0 filled beside another partition's prefetches at distance 31 in one bank (design review L2) | none dropped for want of a shared resource | missed: 62 of 64 filled at the default configuration (seed 1), against 64 of 64 beside the same stream without prefetching; 14 dropped against 5 at c2w8b1 (see Known issues) | `make test` (`fill_pref_stash_share`) |
+| Release 1.1 figures with the prefetcher off | unchanged | hit latency 13 cycles, random hits 0.881, all-miss 0.978, isolation 0.9965 (default and 8 cores, 16 ways) | `make test` |
 | line coverage of the shipped RTL | at least 90% | 99.7% (4,574 of 4,590 lines, 30 excluded with their reasons) | `make coverage` |
 | branch coverage of the shipped RTL | at least 90% | 98.7% (1,739 of 1,762 branch points, 12 excluded) | `make coverage` |
 | cover points of the test plan | every listed bin hit | 304 of the 304 listed bins hit, 22 of them for internal fills and stashing | `make coverage` |
-| clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | met: worst setup slack 19 ps, no failing endpoint | `make synth` |
+| clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | met: worst setup slack 84 ps, no failing endpoint | `make synth` |
 | layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met on the RTL of this revision (twentieth attempt, one `make pnr` from scratch): every net routed, no router DRC violation, worst setup slack 571.6 ps (WC) and 701.4 ps (BC), worst hold slack 24.2 ps (WC) and 9.5 ps (BC), with 9,844 hold buffers inserted (68,928 on Release 1.0) | `make pnr` |
 | layout netlist equal to its RTL | a proof | twentieth attempt: each of the 15 units of the synthesized netlist proved equal to its RTL (`make pnr-eq-units`, up to 12 s each), and the routed netlist proved equal to the synthesized one, 155,737 points, in 15 s (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
 | routed layout netlist from unknown start values | one top-level test passes, every control output known out of reset | twentieth attempt: `smoke_read_miss` (187 cycles) and `rand_shared` (25,767 cycles, layout configuration) pass on the routed netlist with its clock tree and hold buffers, zero delay, with no unknown control output | `make pnr-gate` |
@@ -160,20 +165,20 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | pipeline model, `lt_pipe_snoop` (2 ways, 3 lines, one request per L1, no clean) | no error, under 5 minutes | 530,841 states, 1,445,397 rules fired in 39 s, no error, every cover reached | `make model` |
 | pipeline model, `lt_pipe_snoop_one_way` (1 way, 2 lines, two requests per L1, no clean) | no error, under 5 minutes | 842,612 states, 2,227,684 rules fired in 50 s, no error, every cover reached | `make model` |
 | proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank, and one state task pair at 3 MSHRs per bank | bounded, with the depth stated and every cover reached | on the RTL of this revision, with SNP_STASH among the home node's choices: `make formal-ci` passed (930 s with three prover runs at once, at a load of 10 to 18 from other jobs), and `make formal` passed (2,572 s, same conditions): bmc 28, progress 59, alloc 31, stray 28 and stray_evict 62 bounded, r3_copy fails at step 57 as required, the state tasks bounded at their full depths (among them state_h for stashes and fills, state_j with 3 MSHRs per bank, state_k for the links of the progress chains and state_alloc_fill for a fill under a cut mask), and every listed cover reached but `c_fill_joined_by_store` (state_h and state_j) and `c_fill_read_held` (state_j), known misses (see Known issues). `p_progress` and `p_txn_bound` are checked against a reachable bound (48 and 96 cycles) only in the progress task, where core 0 reads alone. Elsewhere these and `p_snoop_progress` check the specification's formulas at the proof configuration (1,672, 11,400 and 1,693 cycles) and are vacuous, and `bmc` and the state tasks check the links `p_urgent_first` and `p_lookup_bound`, covered from state k, and `p_completion_bound`, vacuous (see Known issues). abc pdr proved `p_fill_ready`, `p_config_write` and `p_connect` on the RTL of Release 1.0 before its last T0 arbiter change, and was not run again | `make formal`, `make formal-ci` |
-| deliberate test bugs (mutants) | every row killed, at most two waived | 42 of 43 killed, M23 waived (see Known issues). M36 to M45 were drawn on the lines of internal fills and stashing, and M33 is killed by a directed test. M30 left the table because its line is gone | `make mutants` (all 43 rows) |
+| deliberate test bugs (mutants) | every row killed, at most two waived | 54 of 56 killed, M23 and M58 waived (see Known issues). M46 to M59 were drawn on lt_prefetch and on the lines that the prefetcher changed in the bank, the MSHR unit and lt_part; M54 left the table with its line. M47 is killed by the prefetcher bench with bank flags that show a push a cycle late | `make mutants` (all 56 rows) |
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with one checker thread, 13 minutes in all with the translations and compiles, while other jobs kept the load of the 8-core machine (one-minute average) between 12 and 31. With one thread the counts of states are the same in every run.
 
-`make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output, counted from the clock at the reset synchronizer, and no timing of the asynchronous reset pins before placement). The last run, on the design of this revision with stashing, gave 1,069,870 um2 in 1,090,727 cells, of which 721 are RAM macros, with 190,220 flip-flops, and this worst setup slack per path group:
+`make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output, counted from the clock at the reset synchronizer, and no timing of the asynchronous reset pins before placement). The last run, on the design of this revision with the stride prefetcher, gave 1,073,679 um2 in 1,115,640 cells, of which 721 are RAM macros, with 194,451 flip-flops, and this worst setup slack per path group:
 
 | Path group | Worst slack | Make target |
 | --- | --- | --- |
-| input to register | 394 ps | `make synth` |
-| register to register | 19 ps | `make synth` |
-| register to output | 1,324 ps | `make synth` |
-| input to output | 765 ps | `make synth` |
+| input to register | 206 ps | `make synth` |
+| register to register | 84 ps | `make synth` |
+| register to output | 1,208 ps | `make synth` |
+| input to output | 756 ps | `make synth` |
 
-The clock is met with 19 ps and no failing endpoint among the 2,000 listed. The worst path runs from a request buffer's line address through the response-slot count of the T0 arbiter. Release 1.0 met the clock with 156 ps. Two runs on the way to this one missed it. The first gave -481 ps from the APB address into the register read data, because the read multiplexer of lt_csr was a priority chain of overrides that the stash registers lengthened, and it is now an OR of each register's word under its exclusive select. The second gave -18.6 ps at one endpoint, from the T4 hit way through the push of the data unit's operation queue into the read row of its RAM. A read of that RAM while the queue is empty is never used, so its read enable no longer includes the push. The slack of a path moves by tens of picoseconds between nearly identical runs, because the estimate leaves high-fanout nets unbuffered.
+The clock is met with 84 ps and no failing endpoint among the 2,000 listed. The worst path runs from the T3 valid flag of a bank's pipeline into the response-slot count of the T0 arbiter, and no endpoint of lt_prefetch, lt_part or the register block is among the 2,000 listed. The prefetcher's report and issue paths are registered at every step (Unit interfaces, Prefetcher), and the tag array word grew by the prefetched bit of each way. Two runs on the design while it was being built gave 95 ps and 18 ps, the second with a fill selection rule at T0 that was later taken out again. Release 1.1 met the clock with 19 ps and Release 1.0 with 156 ps. Two runs on the way to Release 1.1 missed it. The first gave -481 ps from the APB address into the register read data, because the read multiplexer of lt_csr was a priority chain of overrides that the stash registers lengthened, and it is now an OR of each register's word under its exclusive select. The second gave -18.6 ps at one endpoint, from the T4 hit way through the push of the data unit's operation queue into the read row of its RAM. A read of that RAM while the queue is empty is never used, so its read enable no longer includes the push. The slack of a path moves by tens of picoseconds between nearly identical runs, because the estimate leaves high-fanout nets unbuffered.
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
@@ -197,14 +202,24 @@ Checks that fail or are not met:
 - The isolation ratio moves with the random streams of the models. At 8 cores and 16 ways it was 0.9823, only just above the 0.98 target, while every L1 model drew the same stream, and it is 0.9965 with a stream per model. At the default configuration it went from 1.0000 to 0.9965. Before the pipeline timing changes it was 0.9947 at 8 cores.
 - Mutant M23 in lt_csr, which drops the banks' protocol error reports, survives and is waived, the first of the two waivers allowed. No sequence at the ports reaches a bank's detector alone, because the fabric unit and the ingress pass a fill beat, COMP or probe ack on to a bank only when it matches their own open transactions, which open no earlier and close no later than the bank's. The bank reports are therefore always zero at the top level, and the fault changes no port. The assertion `a_bank_prot_quiet` checks this in every top-level test, and the proof tasks `stray` and `stray_evict` bound it (to depth 28 with every choice free and to depth 62 around one scripted dirty eviction), with no unbounded proof. It also survives `prot_edge_fabric`, `prot_edge_pack`, `prot_same_cycle` and `prot_comp_before_data`. The bank detectors are kept as a second check.
 - The partition counters stop at 2^32 - 1 and the monitors' hit counters at 65,535, but no test reaches either limit: the first needs over four billion counted requests and the second 65,536 sampled hits at one stack position within about one epoch. Their saturation lines are excluded from coverage with that reason.
+- The stream target of the prefetcher (Performance, design review L4) is missed after two attempts: with the prefetcher at distance 31 the average read latency is 0.639 of that without it at stride +1 and 0.805 at stride -2, against at most 0.5 (`perf_pref_stream_up`, `perf_pref_stream_down`). Streams never leave their 4 KiB page, so the core's 16 outstanding loads enter each new page before its stream has a report, and the first 16 loads of a page wait about 90 cycles. The later loads of a page wait 44.0 and 49.1 cycles, because a fill takes an MSHR only while more than `FILL_RESERVE` are free, which holds about 36 lines in flight against the 47 that 16 loads and a distance of 31 ask for. The review's figure left out both page edges and the reserve. The second attempt handed a stream that had requested up to its page's edge on to the next page in its direction, with its stride and confidence, and gave 0.630 and 0.804, so it was taken out again. Requests past the page's edge were not tried, because in a physically addressed cache the next page is unrelated memory.
+- Design review L2 is not closed: beside another partition's prefetches at distance 31 in one bank, 2 of 64 stashes of partition 0 are dropped at the default configuration (seed 1) and 14 at c2w8b1, against 0 and 5 beside the same stream without prefetching (`fill_pref_stash_share`). A stash that reaches T4 while the prefetches and the stream keep the bank at its MSHR reserve is dropped, because fills never wait at T4. A rule that selected a fill at T0 only while an MSHR above the reserve was left met the default case (0 dropped at seeds 1 to 3) but let a partition at its share take the MSHR freed for another partition's waiting fill, which `fill_share` caught, and it was taken out.
+- Mutant M58 in lt_part, which counts the throttle's multiplier steps down instead of up, survives and is waived, the second of the two waivers allowed. The wrapped counter runs the multiply for 28 steps instead of 5, but the multiplier is empty after 5 shifts, so the product and the step are the same, and the step is decided 23 cycles later, inside the 64 cycles that the specification gives a new step.
 
-Known failures of the test list: none. No line of `dv/tests/tests.list` is marked `known`.
+Known failures of the test list: `perf_pref_stream_up` and `perf_pref_stream_down` (default), and `fill_pref_stash_share` (default and c2w8b1), for the reasons above. Each row is marked `known` in `dv/tests/tests.list` with its reason, and the runner reports it as skipped rather than failed.
 
 - The proofs say nothing about a store that joins a fill MSHR: `c_fill_joined_by_store` is not reached, and it cannot be at the proof configuration. The attempt with 3 MSHRs per bank (`state_j` and `state_j_cover`, in `make formal` and `make formal-ci`) missed it too: a fill there allocates beside one busy MSHR, but its read waits to be loaded only while the bank's read register holds that MSHR's read behind a WRITE_BACK that the home node stalls on FREQ for a snoop, and neither simulations of the harness nor the prover (to depth 16 from state j, and in single runs to depth 24 and 16 from two other states) met a fill read that waited three cycles (`c_fill_read_held`). With 2 MSHRs per bank a fill allocates only while both are free, so the bank's read register is free and the fill's READ_SHARED is loaded in the next cycle, before a store of the set can pass the same-set interlock. The join is covered in simulation only (`fill_join_store_before`, `fill_join_read`). `c_fill_present` is reached at step 17, past the depth of state_h, fills are checked against a cut mask only from state i, the start states a to g hold no fill, and bmc and alloc at their CI depth of 20 see no fill from reset. The stash counters, the 256-cycle age drop, the share rule and the data of stashed lines are not in the proofs.
 - `make model` runs the message model five times, because the model with every feature had not finished after 7.9 million states. No run holds the stash together with the double-bit error, the clean, the peer's unique reads or a peer copy in E or M, and the stash meets the peer's shared reads only in a run without silent drops and RD_UNIQUE (Protocol models, Results). Before this cut the model ran twice, and at a load of 12 to 25 the run without the stash ran past the 300 s limit, so one `make model` call failed by its time limit. The pipeline model has no fill pass.
 
 Weaknesses found by reading or by runs:
 
+- The lag rule of the prefetcher leaves a stream alone for a report up to eight lines behind its last one, which covers the eight reports that four banks' queues can hold only at stride +1 or -1. At stride 2 or more, a report that arrives behind four later ones of its stream falls to rule 5 and resets the stream. The unit bench keeps its out-of-order rounds inside the window for that reason.
+- Two streams of one partition in one page share one stream entry and become confident only where their reports form one stride. A report of a page that a partition's four streams do not hold replaces the least recently used stream, so five interleaved pages can keep every stream from becoming confident.
+- The isolation runs with the aggressor's prefetcher drop no report, because the victim loads once every 24 cycles, so the load of design review L5 (three cores hitting at about 1.7 lookups per cycle) is not reproduced at the top level and the printed share is a lower bound. The out-of-order delivery of L5 is checked in the prefetcher's unit bench.
+- A probe with the L1 models enlarged to 64 sets and 8 ways, with every prefetcher off, gave `part_isolation` ratios of 0.7946 (default) and 0.9567 (8 cores, 16 ways), against 0.9965 with the testbench's L1 of 16 sets and 2 ways. The target is met only with the smaller L1 model. The cause was not traced, and the run is not in the list.
+- `err_accept_random_pref_stash`, `err_accept_multi_pref_stash` and `maint_reconfig_traffic_pref` turn the prefetchers off when their random traffic ends, so the closing scrub, flush and reads run without prefetching, and the stride walks they add are loads only. `rand_shared_pref_stash` requires a prefetch to have filled a line only at 8 MSHRs per bank or more, because at 4 every prefetch can end present or dropped. The install check of stashed lines cannot tell a stash fill from a prefetch fill of a partition whose prefetcher has been on, so such installs are judged only against that partition's mask. Most directed prefetcher tests read one line at a time, so that the expected counts follow from the rules, and only `pref_report_drop` and `pref_out_of_order` send reads together.
+- The throttle reads each stack position's hit counts in the cycles after the epoch end, as the allocation does, so a hit counted in those cycles can be included. lt_prefetch registers `PREF_CTRL`, so a push can still leave in the cycle after the enable falls, within the four cycles that the specification gives.
+- Verilator 5.052 gives `$past` inside a generate loop the history of another instance, which made `a_distance_max` of the prefetcher's checker fire falsely there until the checker used explicit flops, and it shares a string local of an automatic task between forked threads. The other checkers' uses of `$past` (about 40) were not searched for the first case.
 - A WRITE_PARTIAL merges into a fill MSHR until the fill's READ_SHARED is loaded into the bank's read register, one cycle after allocation when the register is free, not until the FREQ transfer. The specification allows either outcome while the read waits inside the block, so a store that comes a few cycles after a stash usually waits and runs as a hit with a READ_UNIQUE of its own.
 - The queue drop reports of a bank are one bit per partition and source (`bk_ifill_qdrop` for stashes, `bk_pfill_qdrop` for prefetches), which counts every drop, because an entry drops at most one fill per cycle.
 - The bound within which a stash's tracker entry is freed (49 cycles of `fab_srsp_ready` at four banks, `doc/units.rst`) rests on the round-robin argument and simulation. No proof covers it. The coherence checker takes a fill's partition from bank signals by hierarchical reference, so it must follow a rename of them.
