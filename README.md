@@ -40,7 +40,7 @@ active-low asynchronous reset.
 
 ## Release
 
-This revision is Release 1.1, which adds stashing of I/O writes into a named partition on a new internal fill path. A clean-clone run of `bash .ci/run` on its design passed every step, `make coverage` (every listed cover point hit) and the proof run of CI (`make formal-ci`) included, `make pnr` passed every step as one run from scratch on the same RTL, constraints and layout settings, and `make synth` and `make formal` at the full depths also passed on that RTL. Each run of `make model` passed within its limit at a moderate load (Measured results). With stashing idle, the figures of Release 1.0 hold. The response and snoop bounds of the specification then became formulas of the configuration, and the proof harness gained the links of the progress chains and a start state with 3 MSHRs per bank. On that testbench and harness, with the RTL unchanged, `make formal-ci`, `make formal`, `make mutants` (42 killed, M23 waived) and slang on the testbench in every configuration passed, and 14 top-level runs of the tests that time waits passed (`fair_*`, `fill_reserve`, `dir_dbe_random` and `snoop_hold_line` at the default and c8w8b4 configurations, `stall_prb` at the default configuration and `smoke_read_miss` at the small one). The rest of the top-level list, `make coverage` and the clean-clone run were not run again. No known issue below is a data corruption or a hang. The stride prefetcher, way power-down, the bandwidth regulators and capacity lending are not built yet (see Known issues).
+This revision is Release 1.1, which adds stashing of I/O writes into a named partition on a new internal fill path. A clean-clone run of `bash .ci/run` on its design passed every step, `make coverage` (every listed cover point hit) and the proof run of CI (`make formal-ci`) included, `make pnr` passed every step as one run from scratch on the same RTL, constraints and layout settings, and `make synth` and `make formal` at the full depths also passed on that RTL. Each run of `make model` passed within its limit at a moderate load (Measured results). With stashing idle, the figures of Release 1.0 hold. The response and snoop bounds of the specification then became formulas of the configuration, and the proof harness gained the links of the progress chains and a start state with 3 MSHRs per bank. On that testbench and harness, with the RTL unchanged, `make formal-ci`, `make formal`, `make mutants` (42 killed, M23 waived) and slang on the testbench in every configuration passed, and 14 top-level runs of the tests that time waits passed (`fair_*`, `fill_reserve`, `dir_dbe_random` and `snoop_hold_line` at the default and c8w8b4 configurations, `stall_prb` at the default configuration and `smoke_read_miss` at the small one). A run of the whole top-level list in the team's simulator passed 243 of its 388 runs, every configuration among them, with none failed, and stopped there without a result for the other 145, which, with `make coverage` and the clean-clone run, were not run again. No known issue below is a data corruption or a hang. The stride prefetcher, way power-down, the bandwidth regulators and capacity lending are not built yet (see Known issues).
 
 ## Documents
 
