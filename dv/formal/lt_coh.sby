@@ -35,6 +35,10 @@ state_p state start_p bmc_state
 state_p_cover state start_p cover_state
 state_q state start_q bmc_state
 state_q_cover state start_q cover_state
+state_j state start_j bmc_state
+state_j_cover state start_j cover_state
+state_k state start_k bmc_state
+state_k_cover state start_k cover_state
 pdr
 kind
 pdr_coh pdr_group
@@ -91,6 +95,10 @@ state_alloc: depth 20
 state_alloc_cover: depth 20
 state_alloc_fill: depth 16
 state_alloc_fill_cover: depth 12
+state_j: depth 16
+state_j_cover: depth 16
+state_k: depth 16
+state_k_cover: depth 12
 kind: depth 20
 pref: depth 28
 pref_cover: depth 20
@@ -152,6 +160,8 @@ start_f: read_rtlil start_f.il
 start_i: read_rtlil start_i.il
 start_p: read_rtlil start_p.il
 start_q: read_rtlil start_q.il
+start_j: read_rtlil start_j.il
+start_k: read_rtlil start_k.il
 start_f: cutpoint lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 lt_fv_top/t:* %i
 start_i: cutpoint lt_fv_top/w:u_l2.u_part.part_eff_mask_q %ci1 lt_fv_top/t:* %i
 start_p: cutpoint lt_fv_top/w:u_l2.pf_fill_valid lt_fv_top/w:u_l2.pf_fill_part lt_fv_top/w:u_l2.pf_fill_addr
@@ -201,3 +211,5 @@ state: start_f.il
 state: start_i.il
 state: start_p.il
 state: start_q.il
+state: start_j.il
+state: start_k.il
