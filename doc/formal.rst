@@ -1918,30 +1918,33 @@ pushes drawn by the search.
    * - ``p``
      - prefetch pushes at 0.3 (``--prefetch``), snoops at 0.02. A tag row
        with a prefetched line written and a first hit within 10 steps.
-       Found with seed 40, prefix of 29 steps
-     - Both L1s hold nothing. Each has two requests open (ages 15 and 3,
-       and 15 and 7). The home node lists the L2 as S on line 0. No snoop is
-       open and the WBB is empty. 14 cycles without a finished request, mask
-       window 46, override on partition 0 with mask 1101
+       Found with seed 40, prefix of 27 steps
+     - Both L1s hold nothing. Each has two requests open (ages 13 and 1,
+       and 13 and 5). The home node lists the L2 as S on line 0. No snoop is
+       open and the WBB is empty. 12 cycles without a finished request, mask
+       window 48, override on partition 0 with mask 1101, so ``p_way_mask``
+       checks no allocation within the depth of ``state_p``
    * - ``q``
      - prefetch pushes at 0.5, requests at 0.08, snoops at 0.02. A prefetch
-       that finds its line present and one that fills within 10 steps.
-       Found with seed 43, prefix of 163 steps
-     - Both L1s hold line 3 in S. L1 1 has one request open (age 5). The
-       home node lists the L2 as E on lines 0, 1 and 3. No snoop is open and
-       the WBB is empty. 3 cycles without a finished request, mask window 0,
-       override on partition 0 with an empty mask, so every way is allowed
+       that fills and one that finds its line present within 10 steps.
+       Found with seed 41, prefix of 11 steps
+     - Both L1s hold nothing and have no request open. The home node lists
+       the L2 as holding no line. No snoop is open and the WBB is empty. Mask
+       window 64, override on partition 0 with mask 1011, so ``p_way_mask``
+       checks no allocation within the depth of ``state_q``
 
 Prefetch results
 ~~~~~~~~~~~~~~~~
 
-The prefetch tasks ran on the RTL of this revision, on a machine at a load
-of 12 to 45, with ``FORMAL_TASKS`` naming them, two prover runs at once at
-the CI depths (``make formal-ci``) and three at the full depths (``make
-formal``, ``FORMAL_TIMEOUT=3000``). The other tasks were not run in these
-runs. Every property of the prefetch tasks was bounded, with no failure, and
-every listed cover was reached. ``pref_alloc`` and ``pref_alloc_cover`` were
-run at depth 16 at the CI depths too, in 136 s and 527 s.
+The CI depths ran on the RTL of this revision with ``FORMAL_TASKS`` naming
+the five prefetch tasks of ``make formal-ci`` and one prover run at once, on
+a machine at a load of about 45. The other tasks were not run in that run.
+Every property of these tasks was bounded, with no failure, and every listed
+cover was reached. The full depths ran earlier, with three prover runs at
+once and ``FORMAL_TIMEOUT=3000``, on an RTL of this release whose T0 took a
+fill only while an MSHR above the reserve was spare (a change that was later
+taken out) and on the harness before ``a_pref_push`` waited for the units to
+leave reset. They were not run again on this revision.
 
 .. list-table:: Prefetch tasks
    :header-rows: 1
@@ -1953,33 +1956,33 @@ run at depth 16 at the CI depths too, in 136 s and 527 s.
      - Engine
      - Covers reached, with their steps
      - CI run time
-     - Run time
+     - Earlier full run
    * - ``pref``
      - 28
      - 20
      - Bitwuzla
      - none of its own (see ``pref_cover``)
-     - 187 s
-     - 385 s
+     - 146 s
+     - 385 s, bounded
    * - ``pref_cover``
      - 20
      - none
      - Bitwuzla
-     - ``c_pref_filled`` (12), ``c_pref_dropped`` (18)
+     - ``c_pref_filled`` (12), ``c_pref_dropped`` (18), on the earlier RTL
      - not run
-     - both covers within 388 s, the run to depth 20 not yet ended after 20 minutes
+     - both covers within 388 s, stopped before its depth
    * - ``pref_alloc``
      - 24
      - none
      - Bitwuzla
      - none of its own (see ``pref_alloc_cover``)
      - not run
-     - 241 s
+     - 241 s, bounded
    * - ``pref_alloc_cover``
      - 13
      - none
      - Bitwuzla
-     - ``c_pref_filled`` and ``c_free_pref_masked`` (12)
+     - ``c_pref_filled`` and ``c_free_pref_masked`` (12), on the earlier RTL
      - not run
      - 189 s
    * - ``state_p``
@@ -1987,43 +1990,44 @@ run at depth 16 at the CI depths too, in 136 s and 527 s.
      - 12
      - Yices
      - none of its own (see ``state_p_cover``)
-     - 42 s
-     - 286 s
+     - 31 s
+     - 286 s, bounded
    * - ``state_p_cover``
      - 14
      - 14
      - Yices
      - ``c_pref_bit_set`` (2), ``c_pref_first_hit`` (9)
-     - 90 s
+     - 64 s
      - 94 s
    * - ``state_q``
      - 16
-     - 10
+     - 12
      - Yices
      - none of its own (see ``state_q_cover``)
-     - 31 s
-     - 59 s
+     - 29 s
+     - 59 s, bounded, from an earlier state ``q``
    * - ``state_q_cover``
      - 13
      - 13
      - Yices
-     - ``c_pref_present`` (2), ``c_pref_filled`` (6)
-     - 62 s
-     - 63 s
+     - ``c_pref_filled`` (2), ``c_pref_present`` (10)
+     - 60 s
+     - 63 s, from an earlier state ``q``
 
-From reset a prefetch fill takes an MSHR at step 12 and is dropped at step 18
-at the earliest, so ``pref`` at its CI depth of 20 checks both, and its full
-depth of 28 goes 10 steps past the drop. It reaches no prefetched bit and no
-first hit, so ``p_pref_bit`` is vacuous in ``pref`` and is checked over a
-prefetched line only from state ``p``. The drop comes late because T0
-selects a fill only while an MSHR above the reserve is spare. A prefetch is
-then dropped at T4 only when a demand miss selected just before it takes
-that MSHR first. ``pref_cover`` reached it at step 18 in 8 minutes, and the
-simulation that searched states ``p`` and ``q`` (five seeds of 200 steps)
-never dropped one, so neither state lists it. ``pref_cover``,
-``pref_alloc`` and ``pref_alloc_cover`` run only in ``make formal``, because
-``pref_cover`` needs 18 steps from reset and ``pref_alloc_cover`` took 527 s
-at depth 16.
+From reset a prefetch fill takes an MSHR at step 12. On the RTL before the
+fill-selection change, a first cover run from reset reached a prefetch
+dropped at T4 at step 14 and one that found its line present at step 20.
+With the change the drop came at step 18. Either way ``pref`` checks both
+within its CI depth of 20, and its full depth of 28 goes past them. It
+reaches no prefetched bit and no first hit, so ``p_pref_bit`` is vacuous in
+``pref`` and is checked over a prefetched line only from state ``p``. The
+mask windows of states ``p`` and ``q`` are still open at their depths, and
+``pref`` from reset checks a prefetch allocation only against every way or
+inside a mask window, so ``p_way_mask`` is vacuous for prefetch fills.
+Allocation inside the mask is checked for them only by ``p_alloc_mask`` in
+``pref_alloc``. ``pref_cover``, ``pref_alloc`` and ``pref_alloc_cover`` run
+only in ``make formal``, because ``pref_cover`` needs 14 to 18 steps from
+reset and ``pref_alloc_cover`` took 527 s at depth 16.
 
 What the prefetch tasks leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -92,7 +92,7 @@ state_q_cover product 13 cover:c_pref_filled,c_pref_present
 pref product 20 pass
 pref_alloc product - pass
 state_p product 12 pass
-state_q product 10 pass
+state_q product 12 pass
 "
 
 # Failures of the present design that stay in as known issues, as task:property. None at present:
