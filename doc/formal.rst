@@ -2017,8 +2017,8 @@ leave reset. They were not run again on this revision.
 From reset a prefetch fill takes an MSHR at step 12. On the RTL before the
 fill-selection change, a first cover run from reset reached a prefetch
 dropped at T4 at step 14 and one that found its line present at step 20.
-With the change the drop came at step 18. Either way ``pref`` checks both
-within its CI depth of 20, and its full depth of 28 goes past them. It
+With the change the drop came at step 18. ``pref`` checks the drop within
+its CI depth of 20, and its full depth of 28 goes past all three. It
 reaches no prefetched bit and no first hit, so ``p_pref_bit`` is vacuous in
 ``pref`` and is checked over a prefetched line only from state ``p``. The
 mask windows of states ``p`` and ``q`` are still open at their depths, and
