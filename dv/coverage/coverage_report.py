@@ -25,6 +25,7 @@ UNITS = [
     ("lt_fabric", r"lt_fabric\.v$"),
     ("lt_snoop_tracker", r"lt_snoop_tracker\.v$"),
     ("lt_umon", r"lt_umon\.v$"),
+    ("lt_prefetch", r"lt_prefetch\w*\.v$"),
     ("lt_part", r"lt_part\w*\.v$"),
     ("lt_ras", r"lt_ras\w*\.v$"),
     ("lt_maint", r"lt_maint\w*\.v$"),
