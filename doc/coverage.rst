@@ -172,10 +172,13 @@ that it can be taken off.
 Results
 -------
 
-The figures below come from one ``make coverage`` run on the design with
-internal fills and stashing, in a working tree rather than a clean clone: the
-four unit testbenches and the 67 tests of ``dv/coverage/coverage.list`` in the
-small configuration, every one of them passing, merged from 71 data files.
+The figures below come from the ``make coverage`` step of one clean-clone
+run of ``bash .ci/run`` on the design with the stride prefetcher: the six
+unit testbenches and the 71 tests of ``dv/coverage/coverage.list`` in the
+small configuration, every one of them passing, merged from 77 data files.
+That step failed on the report, because the report script had no unit for
+the prefetcher's files. The script then gained the unit ``lt_prefetch``, and
+the figures are those of the same merged data under the corrected script.
 
 .. list-table:: Coverage per unit (``make coverage``)
    :header-rows: 1
@@ -191,8 +194,8 @@ small configuration, every one of them passing, merged from 71 data files.
      - 189/189 (100%)
      - 83/83 (100%)
    * - ``lt_tagpipe``
-     - 1488/1501 (99.1%)
-     - 457/465 (98.3%)
+     - 1570/1583 (99.2%)
+     - 488/496 (98.4%)
    * - ``lt_dir``
      - 108/108 (100%)
      - 47/47 (100%)
@@ -226,9 +229,12 @@ small configuration, every one of them passing, merged from 71 data files.
    * - ``lt_umon``
      - 126/126 (100%)
      - 59/60 (98.3%)
+   * - ``lt_prefetch``
+     - 263/263 (100%)
+     - 86/86 (100%)
    * - ``lt_part``
-     - 250/250 (100%)
-     - 90/92 (97.8%)
+     - 351/351 (100%)
+     - 132/134 (98.5%)
    * - ``lt_ras``
      - 145/145 (100%)
      - 71/74 (95.9%)
@@ -236,38 +242,37 @@ small configuration, every one of them passing, merged from 71 data files.
      - 168/168 (100%)
      - 70/70 (100%)
    * - ``lt_csr``
-     - 365/365 (100%)
-     - 99/99 (100%)
+     - 432/432 (100%)
+     - 103/103 (100%)
    * - common
-     - 56/57 (98.2%)
-     - 34/36 (94.4%)
+     - 57/57 (100%)
+     - 35/36 (97.2%)
    * - ``lt_l2``
      - no points
      - no points
    * - Total (target 90% and 90%)
-     - 4574/4590 (99.7%)
-     - 1739/1762 (98.7%)
+     - 5088/5103 (99.7%)
+     - 1903/1925 (98.9%)
 
-The eight entries of the exclusions file remove 30 lines and 12 branch points:
-the constant functions of the SECDED include file, which the encoder and the
-decoder share, and of the parameter include file, the saturation of the 32-bit
-event counters and of the stash counters, and the saturation of
-``MAINT_STATUS.WRITEBACKS``. All 304 listed cover points were hit in that run,
-and no known miss is left. Against Release 1.0, the five bins of a
+The seven entries of the exclusions file remove 29 lines and 10 branch
+points: the constant functions of the SECDED include file, which the encoder
+and the decoder share, and of the parameter include file, the saturation of
+the 32-bit event counters, now one function for the partition, stash and
+prefetch counters, and the saturation of ``MAINT_STATUS.WRITEBACKS``. Of the
+317 listed cover points, 316 were hit in that run. The one known miss is
+``cg_pref_outcome::cp_outcome::dropped_queue``, a prefetch dropped in the fill
+queue, because the prefetcher never pushes into an occupied entry and an age
+drop needs T0 held by higher ranks for 256 cycles while a prefetch waits,
+which only ``fill_age_drop`` arranges, for stashes. Against Release 1.1, 13
+bins of the prefetcher were added. Against Release 1.0, the five bins of a
 SNP_SHARED on a line that this L2 holds in S have left the list, and the
-Test plan gives the reason under Bins left out. The three bins
-that random traffic hit only before the present T0 arbiter and the
-per-instance random streams of the testbench models (a SNP_INV that meets the
-L2's own read of a line held in I, a SNP_SHARED that meets the WBB entry of a
-dirty victim, and a full replay queue) are aimed at by timed tests, and 22
-bins of internal fills and stashing were added. The document Coverage holes,
+Test plan gives the reason under Bins left out. The document Coverage holes,
 beside the list files, describes behaviour that an earlier, shorter list did
 not reach.
 
 The one-bank branches of the bank hash are not reached, because the list has
-no one-bank configuration. In that run, on eight cores shared with other
-simulation runs, the C++ of the testbench with coverage compiled at ``-O0`` in
-127 s and ``make coverage`` took 664 s in all. Verilator reported 1 s for the
-translation, after a build of the same sources in the same folder had stopped
-in the C++ compile for want of disk space. The run before it, on the register block before its last
-changes, translated in 94 s and took 870 s, with every listed bin hit as well.
+no one-bank configuration. In that run, on eight cores shared with the other
+steps of the run, a layout run and proof runs (a load of 30 to 60), the
+testbench with coverage translated in 1,221 s and compiled in 365 s, and
+``make coverage`` took 2,280 s in all. Alone on the machine the translation
+took 94 s to 136 s in earlier runs.
