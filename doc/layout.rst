@@ -363,7 +363,29 @@ units.
 Results
 -------
 
-The layout block passes the release check on the RTL with the stash. The
+The layout block passes the release check on the RTL with the stride
+prefetcher. The twenty-first attempt ran ``make pnr`` from scratch, as one
+run, on the RTL of this revision with the setting of the twentieth, and
+every step passed. Synthesis kept 16 units, ``lt_prefetch`` among them, and
+gave 353,762 cells with 72 RAM macros, 93,519 um2 and a worst setup slack of
++226 ps before placement. The die is 523.72 um by 523.72 um, with 410,613
+standard cells at a core utilization of 36.8%. Every net was routed with no
+router DRC violation. The worst setup slack is +584.9 ps at WC and +707.5 ps
+at BC, and the worst hold slack +35.2 ps at WC and +11.1 ps at BC, after
+5,837 hold buffers inserted after the clock tree and 4,196 after global
+routing, of which 3,637 stand in the routed layout. Each of the 16 units of
+the synthesized netlist was proved equal to its RTL in up to 25 s, the routed
+netlist was proved equal to the synthesized one (166,551 compare points) in
+19 s, and ``smoke_read_miss`` (187 cycles) and ``rand_shared`` (25,767
+cycles, 5,807 value checks) passed on the routed netlist from unknown start
+values with every control output known. The run took 3,176 s (247 s of
+synthesis and 2,717 s of flow), about five times the twentieth attempt's,
+because it shared the machine with a clean-clone CI run and proof runs at a
+load of 15 to 60. A first run on the RTL with a fill selection rule at T0
+that was later taken out again was stopped during its flow and gave no
+figures. The tables below keep the figures of Release 1.1.
+
+On the RTL with the stash, the layout block passed as follows. The
 twentieth attempt ran ``make pnr`` on the RTL frozen for the check from
 scratch, as one run, with the hold margin of 10 ps and 50 ps at the macros
 and inputs (Hold margin), and every step passed with 9,844 hold buffers
@@ -520,6 +542,14 @@ hold margin to 50 ps, and the thirteenth ran beside it without the move.
        at WC and +9.5 ps at BC, setup met by +571.6 ps and +701.4 ps,
        5,177 and 4,667 hold buffers inserted and 4,524 left (``make pnr``,
        656 s). The figures are in the tables below
+   * - twenty-first
+     - the RTL with the stride prefetcher, one ``make pnr`` from scratch
+       with the seventeenth attempt's setting, ``lt_prefetch`` added to the
+       units that synthesis keeps and the proofs check
+     - every step passed: no router DRC violation, worst hold slack +35.2 ps
+       at WC and +11.1 ps at BC, setup met by +584.9 ps and +707.5 ps,
+       5,837 and 4,196 hold buffers inserted and 3,637 left (``make pnr``,
+       3,176 s on a heavily loaded machine)
 
 In the sixth and seventh attempts the router's count fell from about 41,000
 after the first routing pass to 122 and 27, and rose again to 425 and 81 in
