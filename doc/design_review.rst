@@ -247,7 +247,11 @@ stride prefetcher.
        fill waits.
      - ``fill_pref_stash_share`` (stashes into partition 0 of one bank
        alone, beside a stream without prefetching and beside it with its
-       prefetcher at distance 31), ``fill_share``
+       prefetcher at distance 31), ``fill_share``. Not closed: 2 of 64
+       stashes are dropped beside the prefetches at the default
+       configuration and 14 against 5 at c2w8b1, because a fill that reaches
+       T4 while the bank is at its MSHR reserve is dropped (README, Known
+       issues)
    * - L3
      - A partition of 12 ways whose hits spread evenly has H_tail = H_all /
        12, and the unscaled throttle gave half the maximum degree instead of
@@ -266,7 +270,10 @@ stride prefetcher.
      - medium (performance)
      - A distance of up to 31 strides ahead, set per partition, replaces
        the degree, and the acceptance test states its load pattern.
-     - ``perf_pref_stream_up``, ``perf_pref_stream_down``
+     - ``perf_pref_stream_up``, ``perf_pref_stream_down``. The target is
+       missed: 0.639 at stride +1 and 0.805 at stride -2, because streams
+       stop at every page edge and the fill reserve holds about 36 lines in
+       flight, which the case left out (README, Known issues)
    * - L5
      - In the isolation run cores 0 to 2 hit at about 1.7 lookups per
        cycle, so a prefetcher trained by every demand access at one per
