@@ -14,7 +14,7 @@ Running it
 
 ``make coverage`` runs ``bash dv/coverage/run_coverage.sh``. The script
 
-#. builds and runs the four unit testbenches through ``dv/unit/run_units.sh``,
+#. builds and runs the six unit testbenches through ``dv/unit/run_units.sh``,
 #. builds and runs the tests of ``dv/coverage/coverage.list`` through
    ``dv/run_tests.sh``, one configuration at a time,
 #. merges the data files with ``verilator_coverage --write`` and writes the

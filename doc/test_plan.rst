@@ -2,7 +2,7 @@ Test plan
 =========
 
 Latur-L2 is verified at the top level by one SystemVerilog testbench
-(``lt_tb``) and, for the hardest units, by four unit testbenches. The
+(``lt_tb``) and, for the hardest units, by six unit testbenches. The
 top-level testbench drives every port from behavioral models of the L1s, the
 home node with its DRAM and a peer agent, and checks every read value, every
 poison bit and exactly one response per request against a transaction-level

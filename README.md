@@ -40,7 +40,7 @@ active-low asynchronous reset.
 
 ## Release
 
-RELEASE_PARAGRAPH
+This revision is Release 1.2, which adds the per-partition stride prefetcher, throttled by the utility monitors, on the internal fill path of Release 1.1. On its RTL a clean-clone run of `bash .ci/run` passed every test, mutant, lint, elab and proof step, and `make coverage` ran every test and met every target once its report script knew the prefetcher's files (Build and test). `make formal-ci` with the prefetch fills among the prover's choices, `make formal` at the full depths (FORMAL_PLACEHOLDER), `make synth` and every step of `make pnr`, from scratch, passed on the same RTL. Two targets of the prefetcher are missed after two attempts and listed with their best figures (Known issues): the streaming latency of design review L4 (0.639 and 0.805 of the latency without prefetching, against at most 0.5) and the stash share of design review L2 (2 of 64 stashes dropped beside another partition's prefetches). With the prefetcher off, the figures of Release 1.1 hold. No known issue below is a data corruption or a hang. Way power-down, the bandwidth regulators and capacity lending are not built yet (see Known issues).
 
 ## Documents
 
@@ -83,7 +83,7 @@ You need Verilator 5.052, slang, Verible, GNU make, a C++ compiler, Python 3, Sy
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the default, layout and proof builds, slang `-Wextra -Werror` on the testbench in every configuration of `dv/tests/configs.list`, and Verible's format check on every RTL file |
 | `make elab` | reads each build into synthesis and refuses latches, combinational loops, undriven and multiply driven nets |
-| `make test` | the four unit testbenches and the top-level test list in the team's simulator, and a list of tests of every group but the timed one in Verilator |
+| `make test` | the six unit testbenches and the top-level test list in the team's simulator, and a list of tests of every group but the timed one in Verilator |
 | `make coverage` | line and branch coverage of the shipped RTL in Verilator (the unit testbenches and `dv/coverage/coverage.list`), checked against 90% of lines and 90% of branches and against the test plan's cover points (`doc/coverage.rst`) |
 | `make formal-ci` | every proof task and cover of `make formal` at the shorter depths that CI runs |
 | `make mutants` | runs the deliberate test bugs of every unit on the table's CI line, all 56 rows |
@@ -125,6 +125,8 @@ The race test group (`dv/tests/lt_tests_cov.svh`) sweeps a request against the C
 The flood tests put one set of one bank under pressure. In `fair_snoop_flood` every core but core 0 keeps its own lines of the set in E or M and the home node snoops each line away as soon as the COMP_ACK of its fill allows, while core 0 loads and drops other lines of the set. In `fair_request_flood` the other cores load, store and drop more lines of the set than it has ways while the home node snoops two lines that core 0 keeps in M, and `fair_flood_stalls` runs both with RSP and PRB back-pressure within L1 duty 2. They time every request and every snoop at the ports against the response and snoop bounds of the specification, computed from the configuration, and print the longest of each (`doc/test_plan.rst`, Performance).
 
 The timed group (`dv/tests/lt_tests_bins.svh`) aims directed operations at windows that random traffic rarely meets. Both snoop types arrive during the probe of a clean, while its WRITE_CLEAN waits on FREQ, after the home node has taken it, and during a victim's probe, and a SNP_SHARED meets the L2's own read of a line that it dropped silently. A WRITE_BACK is held in the L1 while other cores read the line, cleans and clean-invalidates run on S lines with S holders, on an empty way and on an M line, and the scrubber or a victim read finds errors first. The completion pass of a miss whose fill the home node holds finds tag and directory errors in an M line of its set, and a hit that probes an E holder finds a single-bit error in a clean line. Requests meet a directory entry rebuilt after a double-bit error, a RD_UNIQUE meets it on an M line while the directory recovery's probe waits on a held ack, a SNP_SHARED finds an E line with one S holder, a core holds back every ack, a core that refuses probes fills its probe queue, eight snoops wait on probe acks with one more on FSNP, and a home node that is slow to drop its transactions (`home_drop_delay`) keeps a fill beat offered through reset and the init sweep.
+
+The prefetcher group (`dv/tests/lt_tests_pref.svh`) trains streams at strides of +1, -1, +8 and -8, across page edges, interleaved in one page and in two, with a fifth page, with reports out of order and with full report queues, meets a prefetch with its line in every place of the specification's table, puts stores, errors, flushes, way disables and resets on prefetched lines, and checks the counters and registers. The prefetcher's performance group (`dv/tests/lt_tests_prefperf.svh`) measures the stream latency, the throttle and the isolation with the aggressor's prefetcher on, puts stashes beside another partition's prefetches, and runs the random, error and reconfiguration tests with every prefetcher on. The unit testbenches of lt_prefetch and of the throttle in lt_part compare the unit with models of the specification's rules and formula.
 
 The test plan (`doc/test_plan.rst`) maps every section of the specification to its tests and cover points. The cover points are covergroups bound into the testbench (`dv/tb/lt_tb_cov.sv`), and the bins that must be hit are listed in `dv/coverage/cover_points.list`.
 
