@@ -215,6 +215,7 @@ Known failures of the test list: `perf_pref_stream_up` and `perf_pref_stream_dow
 
 Weaknesses found by reading or by runs:
 
+- The proofs check the bank side of the prefetcher only: the prover chooses the pushes of lt_prefetch, so lt_prefetch itself, the report queues, the `PREF_*` registers, counters and throttle are checked by the unit testbenches, the checkers and the top-level tests alone. From reset no prefetched bit is written within the depths, so `p_pref_bit` covers a prefetched line only from state p, and allocation inside the mask is checked for prefetch fills only by `p_alloc_mask` in `pref_alloc`, which runs in `make formal` only. A queue drop of a prefetch, a store merging into a prefetch MSHR, a prefetched line first hit by a store, and errors on a prefetched line are not reached in the proofs, and the clearing of the bit and the outcome of every push are checked in simulation only. The harness reads five internal signals of the bank by name.
 - The lag rule of the prefetcher leaves a stream alone for a report up to eight lines behind its last one, which covers the eight reports that four banks' queues can hold only at stride +1 or -1. At stride 2 or more, a report that arrives behind four later ones of its stream falls to rule 5 and resets the stream. The unit bench keeps its out-of-order rounds inside the window for that reason.
 - Two streams of one partition in one page share one stream entry and become confident only where their reports form one stride. A report of a page that a partition's four streams do not hold replaces the least recently used stream, so five interleaved pages can keep every stream from becoming confident.
 - The isolation runs with the aggressor's prefetcher drop no report, because the victim loads once every 24 cycles, so the load of design review L5 (three cores hitting at about 1.7 lookups per cycle) is not reproduced at the top level and the printed share is a lower bound. The out-of-order delivery of L5 is checked in the prefetcher's unit bench.
