@@ -1944,7 +1944,16 @@ cover was reached. The full depths ran earlier, with three prover runs at
 once and ``FORMAL_TIMEOUT=3000``, on an RTL of this release whose T0 took a
 fill only while an MSHR above the reserve was spare (a change that was later
 taken out) and on the harness before ``a_pref_push`` waited for the units to
-leave reset. They were not run again on this revision.
+leave reset. On this revision the full depths then ran as part of one
+``make formal`` tree in two parts (a full disk stopped the first part after 22
+tasks, and the other 14 ran with ``FORMAL_TASKS``), with three prover runs at
+once: ``pref`` 28 bounded in 368 s, ``pref_alloc`` 24 in 170 s, ``state_p``
+18 in 193 s, ``state_q`` 16 in 36 s, ``pref_cover`` reached ``c_pref_filled``
+at step 12 and ``c_pref_dropped`` at step 14 in 402 s, ``pref_alloc_cover``
+reached both covers at step 12 in 103 s, ``state_p_cover`` reached
+``c_pref_bit_set`` at step 2 and ``c_pref_first_hit`` at step 9, and
+``state_q_cover`` reached ``c_pref_filled`` at step 2 and ``c_pref_present``
+at step 10. The table keeps the earlier full-depth times.
 
 .. list-table:: Prefetch tasks
    :header-rows: 1
