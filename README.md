@@ -112,7 +112,7 @@ CI runs `bash .ci/run` on a clean clone. It starts `make test-top-verilator`, `m
 | `make formal-ci` | 2,416 s |
 | `bash .ci/run` | 2,416 s |
 
-That run, on the RTL of this revision, ended with `ci: 595 passed, 1 failed`. Every test, benchmark, mutant, lint, elab and proof step passed, and the one failure was the report of `make coverage`, whose script had no unit for the prefetcher's files and stopped. The script then gained the unit, and the same merged data gives the coverage figures below and passes every check. After that run the proof harness gained the prefetch fills (`make formal-ci` was run on it separately, see Measured results) and the documents changed. The run shared the 8-core machine with `make pnr`, `make formal` and helper simulations at a load of 15 to 60, so its times are upper bounds, and at 2,416 s it is above the half hour that CI aims at. It was not repeated on an idle machine, so whether CI stays under half an hour there is not measured.
+That run, on the RTL of this revision, ended with `ci: 595 passed, 1 failed`. Every test, benchmark, mutant, lint, elab and proof step passed, and the one failure was the report of `make coverage`, whose script had no unit for the prefetcher's files and stopped. The script then gained the unit, and the same merged data gives the coverage figures below and passes every check. After that run the proof harness gained the prefetch fills (`make formal-ci` was run on it separately, see Measured results) and the documents changed. The run shared the 8-core machine with `make pnr`, `make formal` and other simulations at a load of 15 to 60, so its times are upper bounds, and at 2,416 s it is above the half hour that CI aims at. It was not repeated on an idle machine, so whether CI stays under half an hour there is not measured.
 
 ## Verification
 
