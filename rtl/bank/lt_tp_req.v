@@ -209,6 +209,10 @@ module lt_tp_req (
   wire [IDX_W-1:0] mshr_free_wake = {{(IDX_W - MSHR_W) {1'b0}}, mshr_free_idx};
   wire [IDX_W-1:0] wbb_free_wake = {{(IDX_W - WBB_IDX_W) {1'b0}}, ev_free_idx};
 
+  // A first pass that finds older requests of its line parked must not merge ahead of them. A
+  // replay is always the head of its line in the replay queue.
+  wire older_parked = parked_t4 && !replay_t4;
+
   // Classify the request
   reg go_park;
   reg [WAKE_W-1:0] park_wake;
@@ -231,14 +235,14 @@ module lt_tp_req (
         park_idx  = {{(IDX_W - WBB_IDX_W) {1'b0}}, wbb_idx_t4};
       end
     end else if (mshr_hit_t4) begin
-      if (is_write_partial && mshr_merge_ok_t4) begin
+      if (is_write_partial && mshr_merge_ok_t4 && !older_parked) begin
         go_merge = 1'b1;
       end else begin
         go_park   = 1'b1;
         park_wake = WAKE_MSHR;
         park_idx  = {{(IDX_W - MSHR_W) {1'b0}}, mshr_idx_t4};
       end
-    end else if (parked_t4 && !replay_t4) begin
+    end else if (older_parked) begin
       go_park   = 1'b1;
       park_wake = WAKE_LINE;
     end else if (hit_t4) begin
