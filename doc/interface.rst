@@ -432,7 +432,12 @@ FSNP channel (home node to L2)
      - out
      - 1
      - high only while the port is connected and one of the 8 snoop tracker
-       entries is free
+       entries is free. An entry is free once its answer has moved to the
+       tracker's response register and its last data beat to the FDAT_DN
+       output register (for a stash, once its answer has transferred), so up
+       to 11 snoops can be open: 8 in entries and one each in the tracker's
+       response register, the FSRSP output register and the FDAT_DN output
+       register
    * - ``fab_snp_type``
      - in
      - 2
@@ -821,8 +826,10 @@ on it.
 7. An L1 that sends a WRITE_BACK puts the line in I at once and keeps the
    data until the ack. The first probe of that line before the ack is
    answered with prior state M and the data, whether it is a downgrade or an
-   invalidate. Any later probe before the ack is answered I. An L1 that has
-   sent an EVICT answers I.
+   invalidate. Any later probe before the ack is answered I. Once a later
+   read of the line has been granted, the WRITE_BACK has taken effect, and a
+   probe of the line is answered from the granted state. An L1 that has sent
+   an EVICT answers I.
 8. An L1 that has an UPGRADE outstanding and receives an invalidate probe
    for that line answers with prior state S, goes to I, and then takes the
    UPGRADE's response, which is then two data beats with ``GRANT_E``. A
@@ -919,10 +926,14 @@ with the outcome you must check, or the statement that the order is free.
        longer listed, so it gets two beats with ``GRANT_E``. When the
        requester is still listed at completion, it gets an ack
    * - a store meeting a miss in flight to the same line
-     - it merges into the MSHR when every earlier request of that miss is a
-       WRITE_PARTIAL and the MSHR holds fewer than four stores. Fill bytes
-       never overwrite stored bytes. Every merged store is acked after the
-       fill, never before the line is owned. Otherwise the store waits for
+     - it merges into the MSHR when every request in the MSHR is a
+       WRITE_PARTIAL, the MSHR holds fewer than four stores and has not begun
+       its completion pass, and no request of the line whose first lookup
+       came before the store's still waits in the bank. A request of another
+       core that was accepted earlier but has not had its first lookup does
+       not prevent the merge, because the order between cores is free. Fill
+       bytes never overwrite stored bytes. Every merged store is acked after
+       the fill, never before the line is owned. Otherwise the store waits for
        the MSHR to complete and then runs as a hit
    * - a read, WRITE_BACK or EVICT meeting a miss in flight to the same line
      - it waits for the MSHR to complete and then runs as a hit
@@ -1124,13 +1135,13 @@ At T4 the pass decides in this order:
 
 An MSHR allocated by a fill (a fill MSHR) is an ordinary MSHR with no primary
 target, and it is never dropped. Core requests that meet it merge or wait as
-they would with a miss in flight (see `Ordering and meeting requests`_). A
-WRITE_PARTIAL merges while the MSHR still holds its READ_SHARED, which turns
-the read into READ_UNIQUE, and is acked at completion. Once the READ_SHARED
-has transferred on FREQ, a store waits for the completion and then runs as a
-hit on the line as the fill left it. While the read waits inside the block
-for FREQ, either outcome is allowed, and the data are the same. Reads, UPGRADEs, WRITE_BACKs and EVICTs wait
-and replay after the completion pass.
+they would with a miss in flight (see `Ordering and meeting requests`_). In
+addition, a store merges only while the MSHR still holds its READ_SHARED,
+which the store turns into READ_UNIQUE, or after an earlier store has done
+so. Once the READ_SHARED has transferred on FREQ, a store waits for the
+completion and then runs as a hit on the line as the fill left it. While the
+read waits inside the block for FREQ, either outcome is allowed, and the data
+are the same.
 
 The completion pass of a fill MSHR works as for a miss, for whatever
 targets the MSHR gained. It writes the tag entry with the named partition's
@@ -1426,8 +1437,8 @@ with its outcome counted in the ``PREF_*`` counters. These cases add to it:
      - the read waits on the fill MSHR, replays after the completion pass
        as a hit, clears the prefetched bit and counts a first hit
    * - a WRITE_PARTIAL after the pass, while the read is READ_SHARED
-     - merges as into any fill MSHR. The line is installed M with the
-       prefetched bit clear, and the store counts as a miss
+     - merges or waits as with any fill MSHR, and counts as a miss. After a
+       merge the line is installed M with the prefetched bit clear
    * - a flush of the named partition or a way disable in flight
      - as for a stash. A prefetch still in the fill queue when the command is
        accepted is not being filled, so it can fill after the command
@@ -2392,12 +2403,14 @@ Register fields
      - LA_LO
      - 31:0
      - RW, 0
-     - line address bits 31:0
+     - line address bits 31:0. Bits at and above ``LA_W`` read zero and
+       ignore writes
    * - ``MAINT_ADDR_HI``
      - LA_HI
      - 15:0
      - RW, 0
-     - line address bits above 31, as far as ``LA_W``
+     - line address bits above 31, as far as ``LA_W``. Bits at and above
+       ``LA_W`` read zero and ignore writes
    * - ``MAINT_SETWAY``
      - SET
      - 8:0

@@ -1166,12 +1166,12 @@ waiting, and the partition at its share yields to it. The share rule drops the
 fill when both are set. Both flags are computed from the next state, so at T4
 they describe the cycle of the decision.
 
-A fill MSHR has no primary target. It answers no core, and a WRITE_PARTIAL
-merges into it while its READ_SHARED has not been loaded into the read
-register, which turns the read into READ_UNIQUE. A store that merges in the
-cycle in which the read is loaded changes the loaded read to READ_UNIQUE as
-well. Later stores merge only into a fill whose read is already READ_UNIQUE,
-as into a miss of a store. Every other request that meets a fill MSHR parks on
+A fill MSHR has no primary target and answers no core. A WRITE_PARTIAL
+merges into it as into a miss in flight (the specification's Ordering and
+meeting requests section), and only while its READ_SHARED has not been loaded
+into the read register or its read is already READ_UNIQUE. The first merged
+store turns the read into READ_UNIQUE, also when it merges in the cycle in
+which the read is loaded. Every other request that meets a fill MSHR parks on
 it and replays after the completion pass. The completion pass writes the tag
 with the named partition and the install state (M after a merged store,
 otherwise the grant), writes the directory with no L1 holder, updates the
