@@ -332,8 +332,21 @@ package lt_tb_pkg;
   event_t events[$];
   bit log_events = 1;
 
+  // Last request transfer, kept with the log off too, because the reference model takes the core of an open
+  // WRITE_PARTIAL from it
+  int last_req_core = -1;
+  longint last_req_cycle = -1;
+  addr_t last_req_addr;
+  int last_req_opcode;
+
   function automatic void log_event(string kind, addr_t a, int core = -1, int value = 0);
     event_t entry;
+    if (kind == "REQ") begin
+      last_req_core = core;
+      last_req_cycle = cycle;
+      last_req_addr = a;
+      last_req_opcode = value;
+    end
     if (!log_events) return;
     entry.cycle = cycle;
     entry.kind = kind;
@@ -491,6 +504,13 @@ package lt_tb_pkg;
     int next_write;
     longint value_checks;
 
+    // Core of each WRITE_PARTIAL by record id, so that a copy made under a new id is ordered by time alone
+    int write_core[int];
+
+    // Per read: the cycle by which each write has taken effect, and whether it had before the line was read
+    longint effect_by[$];
+    bit effect_seen[$];
+
     // Start the history of a line at its memory value
     function void touch(addr_t a);
       wrec_t rec;
@@ -551,9 +571,51 @@ package lt_tb_pkg;
       rec.lo = lo;
       rec.hi = hi;
       rec.id = next_write++;
+      if (hi == OPEN && last_req_cycle == cycle && last_req_addr == a
+          && last_req_opcode == int'(OP_WRITE_PARTIAL)) begin
+        write_core[rec.id] = last_req_core;
+        last_req_cycle = -1;
+      end
       hist[a].push_back(rec);
       if (hist[a].size() > 12) prune(a);
       return rec.id;
+    endfunction
+
+    function int writer(addr_t a, int i);
+      return write_core.exists(hist[a][i].id) ? write_core[hist[a][i].id] : -1;
+    endfunction
+
+    // Tell whether write i is a store of the same core as write j, accepted before it
+    function bit core_before(addr_t a, int i, int j);
+      int core;
+      core = writer(a, i);
+      return core >= 0 && core == writer(a, j) && hist[a][i].id < hist[a][j].id;
+    endfunction
+
+    // Tell whether write i surely took effect before write j
+    function bit ordered(addr_t a, int i, int j);
+      return effect_by[i] < hist[a][j].lo || core_before(a, i, j);
+    endfunction
+
+    // Bound when each write took effect: by its own ack, or by the ack of a later store of its core
+    function void find_effect_bounds(addr_t a);
+      effect_by.delete();
+      foreach (hist[a][i]) begin
+        effect_by.push_back(hist[a][i].hi);
+        foreach (hist[a][j]) if (core_before(a, i, j) && hist[a][j].hi < effect_by[i]) effect_by[i] = hist[a][j].hi;
+      end
+    endfunction
+
+    // Mark a write as taken effect before the read, with every write ordered before it
+    function bit mark_seen(addr_t a, int k);
+      bit changed;
+      changed = 0;
+      foreach (hist[a][i])
+        if ((i == k || ordered(a, i, k)) && !effect_seen[i]) begin
+          effect_seen[i] = 1;
+          changed = 1;
+        end
+      return changed;
     endfunction
 
     // Poison whole words after a double-bit error, leaving their data unknown
@@ -594,40 +656,66 @@ package lt_tb_pkg;
     endfunction
 
     // Take the poison of a partly stored word as the OR with a write that may have gone before it, since
-    // writes from other cores whose windows overlap can be applied in either order
+    // writes from other cores whose windows overlap can be applied in either order. A later store of the same
+    // core never goes first.
     function bit merged_poison(addr_t a, int i, int w, logic p);
       foreach (hist[a][j])
         if (j != i && hist[a][j].mask[8*w +: 8] != '0 && hist[a][j].lo <= hist[a][i].hi
-            && hist[a][j].hi >= hist[a][i].lo && (hist[a][i].own_poison[w] | hist[a][j].poison[w]) == p)
+            && hist[a][j].hi >= hist[a][i].lo && !core_before(a, i, j)
+            && (hist[a][i].own_poison[w] | hist[a][j].poison[w]) == p)
           return 1;
       return 0;
     endfunction
 
+    // Tell whether byte b of a read can come from write i
+    function bit byte_from(addr_t a, int i, int b, line_t data, lpoison_t poison);
+      return (hist[a][i].data[8*b +: 8] == data[8*b +: 8] || hist[a][i].any_data[b])
+          && (hist[a][i].poison[b/8] == poison[b/8]
+              || (hist[a][i].part_words[b/8] && merged_poison(a, i, b / 8, poison[b/8])));
+    endfunction
+
     // Check each byte of a read seen between t0 and t1 against the writes current then
+    // A write is hidden on the bytes of a later write that took effect before the read. A write has taken effect
+    // once it or a later store of its core is acked before t0, or once the read shows a byte that only it can give,
+    // since the line is read at one time and every write ordered before it has taken effect too.
     virtual function bit check(addr_t a, line_t data, lpoison_t poison, longint t0, longint t1, string who);
       bmask_t live[$];
       bmask_t later;
       line_t want;
       lpoison_t want_poison;
-      bit ok;
+      bit changed;
+      int count;
+      int only;
       int bad;
       touch(a);
       value_checks++;
-      foreach (hist[a][i]) begin
-        later = '0;
-        foreach (hist[a][j])
-          if (j != i && hist[a][i].hi < hist[a][j].lo && hist[a][j].hi < t0) later |= hist[a][j].mask;
-        live.push_back((hist[a][i].lo <= t1) ? (hist[a][i].mask & ~later) : '0);
-      end
-      bad = -1;
-      for (int b = 0; b < LINE_BYTES && bad < 0; b++) begin
-        ok = 0;
-        foreach (hist[a][i])
-          if (live[i][b] && (hist[a][i].data[8*b +: 8] == data[8*b +: 8] || hist[a][i].any_data[b])
-              && (hist[a][i].poison[b/8] == poison[b/8]
-                  || (hist[a][i].part_words[b/8] && merged_poison(a, i, b / 8, poison[b/8])))) ok = 1;
-        if (!ok) bad = b;
-      end
+      find_effect_bounds(a);
+      effect_seen.delete();
+      foreach (hist[a][i]) effect_seen.push_back(effect_by[i] < t0);
+
+      // Repeat until no byte shows another store that must have taken effect
+      do begin
+        changed = 0;
+        live.delete();
+        foreach (hist[a][i]) begin
+          later = '0;
+          foreach (hist[a][j]) if (j != i && effect_seen[j] && ordered(a, i, j)) later |= hist[a][j].mask;
+          live.push_back((hist[a][i].lo <= t1) ? (hist[a][i].mask & ~later) : '0);
+        end
+        bad = -1;
+        for (int b = 0; b < LINE_BYTES && bad < 0; b++) begin
+          count = 0;
+          only = -1;
+          foreach (hist[a][i])
+            if (live[i][b] && byte_from(a, i, b, data, poison)) begin
+              count++;
+              only = i;
+            end
+          if (count == 0) bad = b;
+          else if (count == 1 && writer(a, only) >= 0 && !hist[a][only].any_data[b] && !effect_seen[only])
+            changed |= mark_seen(a, only);
+        end
+      end while (changed && bad < 0);
       if (bad >= 0) begin
         want = latest(a, want_poison);
         fail($sformatf("%s: line %h byte %0d read %h poison %b, expected %h poison %b (window %0d..%0d)",
@@ -635,8 +723,9 @@ package lt_tb_pkg;
         if (verbose > 0) begin
           $display("  read     %h / %b", data, poison);
           foreach (hist[a][i])
-            $display("  write %0d [%0d..%0d] mask %h poison %b data %h", hist[a][i].id, hist[a][i].lo, hist[a][i].hi,
-                     hist[a][i].mask, hist[a][i].poison, hist[a][i].data);
+            $display("  write %0d core %0d [%0d..%0d]%s mask %h poison %b data %h", hist[a][i].id, writer(a, i),
+                     hist[a][i].lo, hist[a][i].hi, effect_seen[i] ? " taken effect" : "", hist[a][i].mask,
+                     hist[a][i].poison, hist[a][i].data);
         end
         return 0;
       end
