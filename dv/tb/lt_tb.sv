@@ -463,6 +463,7 @@ module lt_tb;
 `include "lt_tests_fill.svh"
 `include "lt_tests_pref.svh"
 `include "lt_tests_prefperf.svh"
+`include "lt_tests_order.svh"
 
   // Run the test named by +TEST from the group that holds it
   task automatic run_test(string name);
@@ -479,6 +480,7 @@ module lt_tb;
     if (!found) run_test_fill(name, found);
     if (!found) run_test_pref(name, found);
     if (!found) run_test_prefperf(name, found);
+    if (!found) run_test_order(name, found);
     if (!found) fail($sformatf("unknown test %s", name));
   endtask
 
