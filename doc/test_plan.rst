@@ -56,6 +56,11 @@ named under `Bins left out`_ with the reason.
      - every core request pass at T4, replays included
      - opcode, L2 state of the line, other L1 holders (none, one, several
        in S, one exclusive, or a rebuilt "unknown" entry), and their cross
+   * - ``cg_store_merge``
+     - the first pass of a WRITE_PARTIAL at T4 that meets an MSHR of its line
+       with room for its merge (a miss of stores or a fill)
+     - an older request of the line parked or not, merged or parked, and
+       their cross
    * - ``cg_snoop_lookup``
      - the first lookup of every snoop at T4
      - snoop type, where the line is found (WBB eviction, clean in flight,
@@ -260,7 +265,12 @@ Ordering and meeting requests
    * - UPGRADE racing an invalidate probe or SNP_INV
      - ``review_r1_upgrade_snp_inv``, ``tb_bank/test_upgrade_snoop_race``
    * - store meeting a miss in flight
-     - ``store_merge_miss``, ``tb_lt_mshr/test_store_merge``
+     - ``store_merge_miss``, ``order_store_behind_parked``,
+       ``order_store_random``, ``tb_lt_mshr/test_store_merge``, assertions
+       ``a_merge_behind_waiting`` and ``a_replay_line_head`` of
+       ``lt_tagpipe_chk``, cover points
+       ``cg_store_merge::x_parked_outcome::older_parked_x_parks`` and
+       ``cg_store_merge::x_parked_outcome::none_x_merges``
    * - read, WRITE_BACK or EVICT meeting a miss
      - ``secondary_miss``, ``tb_lt_mshr/test_replay``
    * - request meeting a snoop in its probe phase, miss meeting a snoop on
@@ -278,6 +288,17 @@ Ordering and meeting requests
      - ``maint_flush_partition``, ``maint_reconfig_traffic``
    * - parked requests and response slots with every MSHR taken
      - ``review_r3_parked_slots``, ``tb_bank/test_parked_slots``
+
+``order_store_behind_parked`` fills every MSHR of bank 0 with reads whose
+fills the home node holds back, and answers every other read after 30 cycles.
+Core 0 then sends WRITE_PARTIALs A and B to line X around a read of X from
+core 1, and C and D about 150 cycles later, where D writes the bytes of B. A
+misses with no MSHR free, so the read and B park behind it. The first held
+fill is let go at 51 points, so that the READ_UNIQUE of X goes out from about
+35 cycles before C is accepted to 44 cycles after D. Every read of X must show
+the memory value with a prefix of A, B, C and D applied in that order, and the
+final line must show all four. The reference model checks the same reads with
+the stores of one core in the order they were accepted.
 
 ``wb_held_other_readers`` keeps core 0's WRITE_BACK of an M line in its L1
 while the line changes under it. Reads of one or two other cores take the
@@ -1109,6 +1130,9 @@ not in the list.
 
    * - Bins
      - Reason
+   * - ``cg_store_merge``: ``older_parked_x_merges``, ``none_x_parks``
+     - a store that finds an older request of its line parked parks on the
+       MSHR, and one that finds none merges
    * - ``cg_req_lookup``: state I with any holders but ``none``
      - a miss has no directory entry, so the cover point counts no holders
    * - ``cg_req_lookup``: state S with ``exclusive``

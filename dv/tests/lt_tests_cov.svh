@@ -155,6 +155,41 @@
     end
   end
 
+  // Read responses of one watched line, with the cycle each read was accepted
+  bit osp_on;
+  addr_t osp_line;
+  longint osp_issued[MAX_CORES][NUM_TXN];
+  addr_t osp_addr[MAX_CORES][NUM_TXN];
+  line_t osp_low[MAX_CORES];
+  line_t osp_data[$];
+  int osp_core[$];
+  longint osp_from[$];
+  longint osp_to[$];
+
+  always @(posedge clk) begin
+    if (rst_n && osp_on) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        int txn;
+        if (core_req_valid[c] && core_req_ready[c]) begin
+          txn = int'(core_req_txn_id[c*TXN_W +: TXN_W]);
+          osp_addr[c][txn] = core_req_addr[c*LA_W +: LA_W];
+          osp_issued[c][txn] = cycle;
+        end
+        if (core_rsp_valid[c] && core_rsp_ready[c] && core_rsp_data_valid[c]) begin
+          txn = int'(core_rsp_txn_id[c*TXN_W +: TXN_W]);
+          if (osp_addr[c][txn] == osp_line && !core_rsp_beat[c])
+            osp_low[c][255:0] = core_rsp_data[c*BEAT_W +: BEAT_W];
+          if (osp_addr[c][txn] == osp_line && core_rsp_beat[c]) begin
+            osp_data.push_back({core_rsp_data[c*BEAT_W +: BEAT_W], osp_low[c][255:0]});
+            osp_core.push_back(c);
+            osp_from.push_back(osp_issued[c][txn]);
+            osp_to.push_back(cycle);
+          end
+        end
+      end
+    end
+  end
+
   // Kinds of line that a directory error of the random test is placed in
   localparam int DBR_WRITE_BACK = 0;
   localparam int DBR_EVICT = 1;
@@ -2039,6 +2074,185 @@
       $display("[%0d] %0d cleans swept around the read that finds the error", cycle, index);
     endtask
 
+    // Send one WRITE_PARTIAL with known data
+    static function void osp_partial(int core, addr_t a, line_t data, bmask_t mask);
+      cmd_t cmd;
+      cmd = '{default: '0};
+      cmd.kind = CMD_PARTIAL;
+      cmd.addr = a;
+      cmd.data = data;
+      cmd.mask = mask;
+      cmd_q[core].push_back(cmd);
+    endfunction
+
+    // Tell which of the stores a line shows, latest first: a letter for a store whose bytes show, lower case where
+    // later stores that show cover every byte, and a dash where its bytes do not show
+    static function string osp_shown(line_t value, line_t data[4], bmask_t mask[4]);
+      string shown;
+      string letters;
+      string hidden;
+      bmask_t covered;
+      bmask_t open_bytes;
+      bit all;
+      shown = "";
+      letters = "ABCD";
+      hidden = "abcd";
+      covered = '0;
+      for (int k = 3; k >= 0; k--) begin
+        open_bytes = mask[k] & ~covered;
+        all = 1;
+        for (int b = 0; b < LINE_BYTES; b++) if (open_bytes[b] && value[8*b +: 8] != data[k][8*b +: 8]) all = 0;
+        if (open_bytes == '0) shown = {hidden.substr(k, k), shown};
+        else if (all) shown = {letters.substr(k, k), shown};
+        else shown = {"-", shown};
+        if (open_bytes != '0 && all) covered |= mask[k];
+      end
+      return shown;
+    endfunction
+
+    // Hold every MSHR of bank 0 with reads whose fills wait, then send core 0's stores A and B to line X around a
+    // read of X from core 1, and stores C and D once the reads have waited a while. A waits for an MSHR, so the read
+    // and B park behind it. The first held fill is let go let_go cycles after A, which frees the MSHR that A
+    // takes before, between or after the arrivals of C and D. Every read of X must show the memory value with a
+    // prefix of A, B, C and D applied in that order, and the final line all four.
+    static task order_store_case(int index, int let_go, output bit failed);
+      addr_t x;
+      addr_t blocking[$];
+      line_t base;
+      line_t data[4];
+      bmask_t mask[4];
+      line_t step_value[5];
+      longint start;
+      longint unique_at;
+      int x_set;
+      int matched;
+      int errors_before;
+      string what;
+      string acks;
+      string sent;
+      reset_dut();
+      errors_before = errors;
+      osp_on = 1;
+      osp_data.delete();
+      osp_core.delete();
+      osp_from.delete();
+      osp_to.delete();
+      x_set = (5 + 7 * index) % SETS_PER_BANK;
+      x = make_addr(0, x_set, 2000 + index);
+      osp_line = x;
+      what = $sformatf("case %0d, line X %h, first fill let go %0d cycles after A", index, x, let_go);
+
+      // Pick the stores and the line after each of them, in order
+      mask[0] = {32'h26e6_f46a, 32'h0};
+      mask[1] = {32'h0000_ff00, 32'h0};
+      mask[2] = {32'h0, 32'h6fc4_f216};
+      mask[3] = {32'h0000_ff00, 32'h0};
+      for (int k = 0; k < 4; k++) data[k] = rnd_line();
+      base = init_line(x);
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (mask[2][b] && data[2][8*b +: 8] == base[8*b +: 8]) data[2][8*b +: 8] = ~base[8*b +: 8];
+        if (mask[3][b] && data[3][8*b +: 8] == data[1][8*b +: 8]) data[3][8*b +: 8] = ~data[1][8*b +: 8];
+      end
+      step_value[0] = base;
+      for (int k = 0; k < 4; k++) begin
+        step_value[k+1] = step_value[k];
+        for (int b = 0; b < LINE_BYTES; b++) if (mask[k][b]) step_value[k+1][8*b +: 8] = data[k][8*b +: 8];
+      end
+
+      // Fill every MSHR of bank 0 with reads of other sets, whose fills are held
+      for (int m = 0; m < MSHRS_PER_BANK; m++) begin
+        blocking.push_back(make_addr(0, (x_set + 1 + m) % SETS_PER_BANK, 3000 + MSHRS_PER_BANK * index + m));
+        fill_hold[blocking[m]] = 1;
+        store(1 + m % (NUM_CORES - 1), blocking[m]);
+      end
+      foreach (blocking[m]) wait_event("READ_UNIQUE", blocking[m], -1, cycle - 100);
+
+      // Send A, the read and B, then C and D, and let the first held fill go
+      start = cycle;
+      fork
+        begin
+          osp_partial(0, x, data[0], mask[0]);
+          pause(0, 3);
+          osp_partial(0, x, data[1], mask[1]);
+          pause(0, 140);
+          osp_partial(0, x, data[2], mask[2]);
+          osp_partial(0, x, data[3], mask[3]);
+        end
+        begin
+          wait_cycles(2);
+          load(1, x);
+        end
+        begin
+          wait_cycles(let_go);
+          fill_hold.delete(blocking[0]);
+          wait_cycles(220 - let_go);
+          foreach (blocking[m]) fill_hold.delete(blocking[m]);
+        end
+      join
+      wait_idle();
+
+      // Read X once more from core 1
+      flush(1, x);
+      wait_idle();
+      load(1, x);
+      wait_idle();
+      osp_on = 0;
+
+      // Check every read of X against the stores in order
+      unique_at = event_cycle("READ_UNIQUE", x, -1, start);
+      acks = "";
+      for (longint at = event_cycle("RSP_ACK", x, 0, start); at >= 0; at = event_cycle("RSP_ACK", x, 0, at + 1))
+        acks = {acks, $sformatf(" %0d", at - start)};
+      foreach (osp_data[i]) begin
+        matched = -1;
+        for (int k = 0; k <= 4; k++) if (osp_data[i] == step_value[k]) matched = k;
+        if (i == osp_data.size() - 1) begin
+          if (matched != 4)
+            fail($sformatf("%s: final read of X by core %0d shows stores %s, expected ABCD (word 5 %h, expected %h)",
+                           what, osp_core[i], osp_shown(osp_data[i], data, mask), osp_data[i][64*5 +: 64],
+                           step_value[4][64*5 +: 64]));
+        end else if (matched < 0) begin
+          fail($sformatf("%s: read of X by core %0d, cycles %0d to %0d, shows stores %s, which is no prefix of ABCD",
+                         what, osp_core[i], osp_from[i] - start, osp_to[i] - start,
+                         osp_shown(osp_data[i], data, mask)));
+        end
+      end
+      expect_true(unique_at - start > let_go, {what, ": READ_UNIQUE of X after the first held fill is let go"});
+      if (osp_data.size() < 2) fail($sformatf("%s: %0d reads of X answered, expected 2", what, osp_data.size()));
+      expect_int(count_since("RSP_ACK", x, 0, start), 4, {what, ": store acks"});
+      sent = "";
+      for (longint at = event_cycle("REQ", x, 0, start); at >= 0; at = event_cycle("REQ", x, 0, at + 1))
+        sent = {sent, $sformatf(" %0d", at - start)};
+      $display("[%0d] %s: stores sent at%s, READ_UNIQUE of X at %0d, acks at%s, first read of X shows %s, final %s",
+               cycle, what, sent, unique_at - start, acks,
+               osp_data.size() > 0 ? osp_shown(osp_data[0], data, mask) : "nothing",
+               osp_data.size() > 0 ? osp_shown(osp_data[osp_data.size() - 1], data, mask) : "nothing");
+      failed = errors != errors_before;
+    endtask
+
+    static task test_order_store_behind_parked();
+      int cases;
+      int failures;
+      bit failed;
+      if (NUM_CORES < 2) begin
+        fail("order_store_behind_parked needs two cores");
+        return;
+      end
+      set_backpressure(100);
+      l1_sets = L1_MAX_SETS;
+      l1_ways = 4;
+      home_rt = 30;
+      cases = 0;
+      failures = 0;
+      // Step by one cycle where the free meets the arrivals of C and D, by two elsewhere
+      for (int let_go = 96; let_go <= 176; let_go += (let_go >= 124 && let_go < 144) ? 1 : 2) begin
+        order_store_case(cases, let_go, failed);
+        cases++;
+        if (failed) failures++;
+      end
+      home_rt = 64;
+      $display("[%0d] %0d cases swept over the first free MSHR, %0d failed", cycle, cases, failures);
+    endtask
 
     // Run a test of this group, or return 0 when the name is not one of them
     static task run(string name, output bit found);
@@ -2065,6 +2279,7 @@
         "dir_dbe_other_line": test_dir_dbe_other_line();
         "dir_dbe_scrub_probe": test_dir_dbe_scrub_probe();
         "dir_dbe_clean_rebuilt": test_dir_dbe_clean_rebuilt();
+        "order_store_behind_parked": test_order_store_behind_parked();
         default: found = 0;
       endcase
     endtask
