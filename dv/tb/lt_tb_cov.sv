@@ -19,6 +19,11 @@ module lt_tb_cov_bank
     input logic snp_type_t4,
     input logic mshr_hit,
     input logic [2:0] mshr_hit_state,
+    input logic replay_t4,
+    input logic parked_t4,
+    input logic mshr_merge_ok,
+    input logic req_wbb_hit,
+    input logic mshr_merge,
     input logic wbb_hit,
     input logic [WBB_IDX_W-1:0] wbb_idx,
     input logic wbb_probing,
@@ -387,7 +392,21 @@ module lt_tb_cov_bank
     x_op_holders: cross cp_op, cp_holders;
   endgroup
 
+  // First pass of a store that meets an MSHR of its line with room for its merge
+  covergroup cg_store_merge with function sample (logic sample_parked, logic sample_merged);
+    cp_parked: coverpoint sample_parked {
+      bins none = {1'b0};
+      bins older_parked = {1'b1};
+    }
+    cp_outcome: coverpoint sample_merged {
+      bins parks = {1'b0};
+      bins merges = {1'b1};
+    }
+    x_parked_outcome: cross cp_parked, cp_outcome;
+  endgroup
+
   cg_req_lookup req_lookup = new();
+  cg_store_merge store_merge = new();
   cg_snoop_lookup snoop_lookup = new();
   cg_snoop_tag snoop_tag = new();
   cg_snoop_wbb snoop_wbb = new();
@@ -400,6 +419,9 @@ module lt_tb_cov_bank
   always @(posedge clk) begin
     if (rst_n && valid_t4) begin
       if (kind_t4 == OPK_REQ) req_lookup.sample(opcode_t4, lookup_state, req_holders);
+      if (kind_t4 == OPK_REQ && !replay_t4 && opcode_t4 == OP_WRITE_PARTIAL && !req_wbb_hit &&
+          mshr_hit && mshr_merge_ok)
+        store_merge.sample(parked_t4, mshr_merge);
       if (kind_t4 == OPK_SNP_LOOKUP) begin
         snoop_lookup.sample(snp_type_t4, snp_where, lookup_state);
         if (snp_where == WHERE_TAG) snoop_tag.sample(snp_type_t4, lookup_state, snp_holders);
@@ -668,6 +690,11 @@ module lt_tb_cov
         .snp_type_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.snp_type_t4),
         .mshr_hit(dut.g_bank[b].u_bank.u_tagpipe.u_decide.mshr_hit),
         .mshr_hit_state(dut.g_bank[b].u_bank.u_tagpipe.u_decide.mshr_hit_state),
+        .replay_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.replay_t4),
+        .parked_t4(dut.g_bank[b].u_bank.u_tagpipe.u_decide.parked_t4),
+        .mshr_merge_ok(dut.g_bank[b].u_bank.u_tagpipe.u_decide.mshr_hit_merge_ok),
+        .req_wbb_hit(dut.g_bank[b].u_bank.u_tagpipe.u_decide.req_wbb_hit),
+        .mshr_merge(dut.g_bank[b].u_bank.u_tagpipe.u_decide.tp_mshr_merge_t4),
         .wbb_hit(dut.g_bank[b].u_bank.u_tagpipe.u_decide.wbb_hit),
         .wbb_idx(dut.g_bank[b].u_bank.u_tagpipe.u_decide.wbb_idx),
         .wbb_probing(dut.g_bank[b].u_bank.u_tagpipe.u_decide.wbb_probing),

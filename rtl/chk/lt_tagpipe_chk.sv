@@ -24,7 +24,11 @@ module lt_tagpipe_chk #(
     parameter int PART_W = 3,
     parameter int FILL_SOURCES = 1,
     parameter int FILL_SHARE = 2,
-    parameter int FILL_AGE_MAX = 256
+    parameter int FILL_AGE_MAX = 256,
+    parameter int RB_ST_W = 3,
+    parameter logic [RB_ST_W-1:0] SLOT_FREE = 3'd0,
+    parameter logic [RB_ST_W-1:0] SLOT_PARKED = 3'd3,
+    parameter logic [RB_ST_W-1:0] SLOT_RECOVER = 3'd5
 ) (
     input logic clk,
     input logic rst_n,
@@ -134,7 +138,12 @@ module lt_tagpipe_chk #(
     input logic bk_pref_rpt_valid,
     input logic bk_pref_hit_valid,
     input logic bk_pref_rdrop_valid,
-    input logic fill_present_t4
+    input logic fill_present_t4,
+    input logic [NUM_SLOTS*RB_ST_W-1:0] rb_state,
+    input logic [NUM_SLOTS*LA_W-1:0] rb_addr,
+    input logic [SLOT_W-1:0] slot_t4,
+    input logic park_t4,
+    input logic [SLOT_W-1:0] wake_slot
 );
 
   // Select nothing before the init sweep ends
@@ -415,6 +424,103 @@ module lt_tagpipe_chk #(
 
   c_snoop_probing :
   cover property (@(posedge clk) disable iff (!rst_n) snp_busy != '0);
+
+  // Request order on one line
+  logic [RB_ST_W-1:0] slot_state[NUM_SLOTS];
+  logic [LA_W-1:0] slot_line[NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] line_waiting_t4;
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      slot_state[slot] = rb_state[slot*RB_ST_W+:RB_ST_W];
+      slot_line[slot]  = rb_addr[slot*LA_W+:LA_W];
+    end
+  end
+
+  // Find other slots of the T4 line that wait in the replay queue or for a recovery
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      line_waiting_t4[slot] = slot != int'(slot_t4) && slot_line[slot] == addr_t4 &&
+          (slot_state[slot] == SLOT_PARKED || slot_state[slot] == SLOT_RECOVER);
+    end
+  end
+
+  // Merge no first pass of a store ahead of them
+  a_merge_behind_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_mshr_merge_t4 && first_lookup_t4 |-> line_waiting_t4 == '0)
+  else
+    $error(
+        "lt_tagpipe_chk: slot %0d merged into MSHR %0d ahead of slots %b of line %h in %m",
+        $sampled(
+            slot_t4
+        ),
+        $sampled(
+            tp_mshr_merge_idx_t4
+        ),
+        $sampled(
+            line_waiting_t4
+        ),
+        $sampled(
+            addr_t4
+        )
+    );
+
+  // Keep the order in which slots take their place in the replay queue
+  // A slot keeps its place from its first park until its request leaves the request buffer,
+  // through its replays, data check and recovery.
+  logic [NUM_SLOTS-1:0] placed_q;
+  logic [NUM_SLOTS-1:0] placed_before_q[NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] line_ahead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      placed_q <= '0;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) placed_before_q[slot] <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (slot_state[slot] == SLOT_FREE) placed_q[slot] <= 1'b0;
+      end
+      if (park_t4 && !placed_q[slot_t4]) begin
+        placed_q[slot_t4] <= 1'b1;
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          placed_before_q[slot_t4][slot] <= placed_q[slot] && slot_state[slot] != SLOT_FREE &&
+              slot != int'(slot_t4);
+          if (slot != int'(slot_t4)) placed_before_q[slot][slot_t4] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Find placed requests of the offered slot's line that took their place before it
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      line_ahead[slot] = placed_q[slot] && slot_state[slot] != SLOT_FREE &&
+          placed_before_q[wake_slot][slot] && slot_line[slot] == slot_line[wake_slot];
+    end
+  end
+
+  // Offer a replay only at the head of its line
+  a_replay_line_head :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_wake_valid |-> line_ahead == '0)
+  else
+    $error(
+        "lt_tagpipe_chk: slot %0d offered for replay behind slots %b of its line in %m",
+        $sampled(
+            wake_slot
+        ),
+        $sampled(
+            line_ahead
+        )
+    );
+
+  // Cover both outcomes of a first-pass store at an MSHR
+  c_merge_first_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_mshr_merge_t4 && first_lookup_t4);
+
+  c_store_parked_behind_line :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      park_on_mshr_t4 && park_store_t4 && first_lookup_t4 && line_waiting_t4 != '0);
 
   // Internal fills
   localparam int FillEntries = FILL_SOURCES * NUM_CORES;
@@ -703,7 +809,11 @@ bind lt_tagpipe lt_tagpipe_chk #(
     .PART_W(PART_W),
     .FILL_SOURCES(FILL_SOURCES),
     .FILL_SHARE(FILL_SHARE),
-    .FILL_AGE_MAX(FILL_AGE_MAX)
+    .FILL_AGE_MAX(FILL_AGE_MAX),
+    .RB_ST_W(RB_ST_W),
+    .SLOT_FREE(RB_FREE),
+    .SLOT_PARKED(RB_PARKED),
+    .SLOT_RECOVER(RB_RECOVER)
 ) u_lt_tagpipe_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -820,7 +930,12 @@ bind lt_tagpipe lt_tagpipe_chk #(
     .bk_pref_rpt_valid(bk_pref_rpt_valid),
     .bk_pref_hit_valid(bk_pref_hit_valid),
     .bk_pref_rdrop_valid(bk_pref_rdrop_valid),
-    .fill_present_t4(u_decide.fill_present)
+    .fill_present_t4(u_decide.fill_present),
+    .rb_state(rb_state),
+    .rb_addr(rb_addr),
+    .slot_t4(slot_t4),
+    .park_t4(tp_park_t4),
+    .wake_slot(mshr_wake_slot)
 );
 
 /* verilator lint_on SYNCASYNCNET */
