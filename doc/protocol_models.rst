@@ -382,7 +382,8 @@ states:
   while the fabric read is outstanding.
 * Every request, WRITE_BACK and EVICT included, waits while its line has an
   MSHR, a WBB entry or a snoop in its probe phase. Only a partial store that
-  merges into a miss is taken.
+  merges into a miss is taken, and only while no older request of its line is
+  parked, so that it never passes them.
 * A snoop answer carries data only when the line is dirty. A snoop that finds
   an eviction answers I, also for SNP_SHARED.
 * A clean downgrades only an exclusive L1 holder, writes L1 dirty data into

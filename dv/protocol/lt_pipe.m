@@ -837,7 +837,7 @@ begin
   -- MSHR on the line
   m := MshrOf(l);
   if m != -1 then
-    if rb[c][s].op = WRITE_PARTIAL & MergeOk(m) then
+    if rb[c][s].op = WRITE_PARTIAL & MergeOk(m) & (op.replay | !ParkedSameLine(c, s)) then
       MergeStore(m, c, rb[c][s].txn);
       TakeOver(c, s);
     else
