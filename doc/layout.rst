@@ -363,27 +363,69 @@ units.
 Results
 -------
 
-The layout block passes the release check on the RTL with the stride
-prefetcher. The twenty-first attempt ran ``make pnr`` from scratch, as one
-run, on the RTL of this revision with the setting of the twentieth, and
-every step passed. Synthesis kept 16 units, ``lt_prefetch`` among them, and
-gave 353,762 cells with 72 RAM macros, 93,519 um2 and a worst setup slack of
-+226 ps before placement. The die is 523.72 um by 523.72 um, with 410,613
-standard cells at a core utilization of 36.8%. Every net was routed with no
-router DRC violation. The worst setup slack is +584.9 ps at WC and +707.5 ps
-at BC, and the worst hold slack +35.2 ps at WC and +11.1 ps at BC, after
-5,837 hold buffers inserted after the clock tree and 4,196 after global
-routing, of which 3,637 stand in the routed layout. Each of the 16 units of
-the synthesized netlist was proved equal to its RTL in up to 25 s, the routed
-netlist was proved equal to the synthesized one (166,551 compare points) in
-19 s, and ``smoke_read_miss`` (187 cycles) and ``rand_shared`` (25,767
-cycles, 5,807 value checks) passed on the routed netlist from unknown start
-values with every control output known. The run took 3,176 s (247 s of
-synthesis and 2,717 s of flow), about five times the twentieth attempt's,
-because it shared the machine with a clean-clone CI run and proof runs at a
-load of 15 to 60. A first run on the RTL with a fill selection rule at T0
-that was later taken out again was stopped during its flow and gave no
-figures. The tables below keep the figures of Release 1.1.
+The layout block passes the release check on the RTL of this revision. The
+twenty-second attempt ran ``make pnr`` from scratch, as one run, on the RTL in
+which a store no longer merges into an MSHR while older requests of its line
+are parked, with the setting of the twenty-first, and every step passed. Its
+figures are in the tables below.
+
+Against the twenty-first attempt, synthesis gave 679 fewer cells (353,083 with
+72 RAM macros) and 93,459 um2, and its worst setup slack estimate fell to +194
+ps, on a path from the address-mode register of ``u_maint`` into the fill unit
+of the tag pipeline (``u_fill.other_wait_q``). The die shrank to 523.55 um by
+523.55 um with 337 more standard cells. The router's count fell from 42,645
+after its first pass to 8,374, 1,489, 620, 365 and 0. The worst setup path at
+WC now runs from the input ``fab_coh_ack`` to the output ``fab_snp_ready``,
+and the setup slack fell by 24.1 ps at WC and 13.0 ps at BC. The worst hold
+endpoints are the probe data register of the directory
+(``u_dir/u_probe.dir_pack_data[176]``) at WC and the tag pipeline's snoop data
+(``u_tagpipe/snp_data_t4[33]``), a register-to-register path, at BC, and the
+hold slack rose by 1.1 ps at WC and 1.3 ps at BC. Hold repair inserted 6,659
+buffers after the clock tree and 7,539 after global routing, against 5,837 and
+4,196, and 7,091 stand in the routed layout, about twice the 3,637 of the
+twenty-first attempt. A probe of the routed netlist traced 7,072 of them back,
+through buffers only, to an input port. What in the RTL change doubled the
+count was not traced.
+
+Each of the 16 unit proofs took 2 s to 26 s (``lt_tagpipe`` the longest), the
+routed netlist was proved equal to the synthesized one with the same 166,551
+compare points in 22 s, and ``smoke_read_miss`` passed in 187 cycles and
+``rand_shared`` in 25,456 cycles with 5,672 value checks on the routed
+netlist, every control output known. ``rand_shared`` took 25,767 cycles with
+5,807 checks in the twenty-first attempt, and the two netlists differ in
+function only by the RTL change. The whole ``make pnr`` took 2,137 s: 52 s of
+synthesis, 1,830 s of flow and 255 s of proofs and gate-level tests, on a
+machine shared with top-level simulations at a load of 10 to 30 on eight
+cores.
+
+The router's log of the twenty-second attempt also names 422 violations that
+it does not count, and ``make pnr-report`` does not read them.
+A check of the final layout with the router's own checker found them all on
+V4, cut shorts and cut spacing between vias of the VSS grid and the keep-outs
+of ``pin_access.tcl``. With the keep-outs removed, as the flow removes them
+before it writes the DEF and the GDS, the same check found no violation. The
+final database (``6_final.odb``) still holds the keep-outs.
+
+The twenty-first attempt ran ``make pnr`` from scratch, as one run, on the RTL
+with the stride prefetcher before that change of the store merge, with the
+setting of the twentieth, and every step passed. Synthesis kept 16 units,
+``lt_prefetch`` among them, and gave 353,762 cells with 72 RAM macros, 93,519
+um2 and a worst setup slack of +226 ps before placement. The die is 523.72 um
+by 523.72 um, with 410,613 standard cells at a core utilization of 36.8%.
+Every net was routed with no router DRC violation. The worst setup slack is
++584.9 ps at WC and +707.5 ps at BC, and the worst hold slack +35.2 ps at WC
+and +11.1 ps at BC, after 5,837 hold buffers inserted after the clock tree and
+4,196 after global routing, of which 3,637 stand in the routed layout. Each of
+the 16 units of the synthesized netlist was proved equal to its RTL in up to
+25 s, the routed netlist was proved equal to the synthesized one (166,551
+compare points) in 19 s, and ``smoke_read_miss`` (187 cycles) and
+``rand_shared`` (25,767 cycles, 5,807 value checks) passed on the routed
+netlist from unknown start values with every control output known. The run
+took 3,176 s (247 s of synthesis and 2,717 s of flow), about five times the
+twentieth attempt's, because it shared the machine with a clean-clone CI run
+and proof runs at a load of 15 to 60. A first run on the RTL with a fill
+selection rule at T0 that was later taken out again was stopped during its
+flow and gave no figures.
 
 On the RTL with the stash, the layout block passed as follows. The
 twentieth attempt ran ``make pnr`` on the RTL frozen for the check from
@@ -550,6 +592,13 @@ hold margin to 50 ps, and the thirteenth ran beside it without the move.
        at WC and +11.1 ps at BC, setup met by +584.9 ps and +707.5 ps,
        5,837 and 4,196 hold buffers inserted and 3,637 left (``make pnr``,
        3,176 s on a heavily loaded machine)
+   * - twenty-second
+     - the RTL of this revision, in which a store no longer merges into an
+       MSHR while older requests of its line are parked, one ``make pnr``
+       from scratch with the twenty-first attempt's setting
+     - every step passed: no router DRC violation, setup and hold met at
+       both corners, 6,659 and 7,539 hold buffers inserted and 7,091 left
+       (``make pnr``, 2,137 s). The figures are in the tables below
 
 In the sixth and seventh attempts the router's count fell from about 41,000
 after the first routing pass to 122 and 27, and rose again to 425 and 81 in
@@ -700,7 +749,7 @@ synthesized one in 20 s, and ``smoke_read_miss`` (187 cycles) and
 ``rand_shared`` (25,767 cycles, 5,807 value checks) passed on the routed
 netlist with every control output known.
 
-The twentieth attempt is the release check of this revision. It ran the
+The twentieth attempt was the release check of Release 1.1. It ran the
 same setting as one ``make pnr`` from scratch on the RTL frozen after the
 data unit's operation queue RAM took its read enable without the T4 push,
 the only change of the RTL from the nineteenth attempt's. Every step passed.
@@ -722,8 +771,9 @@ equal to the synthesized one in 15 s, and ``smoke_read_miss`` (187 cycles)
 and ``rand_shared`` (25,767 cycles, 5,807 value checks) passed on the routed
 netlist with every control output known.
 
-The table of the release check below gives the twentieth attempt's figures
-beside those of the fourteenth, on the release RTL, and the third. The rest of this section describes the third
+The table of the release check below gives the twenty-second attempt's
+figures beside those of the twentieth (Release 1.1), the fourteenth, on the
+release RTL, and the third. The rest of this section describes the third
 attempt, which ran on the RTL with the shadow tags of the utility monitors
 protected by SECDED (five ``fakeregfile_128x64`` macros of 304 bits a row,
 where there were four of 208 bits) and with the data unit's operation queue in
@@ -757,54 +807,64 @@ synthesis log, which it now reads, and was run again on the same log.
 
 .. list-table:: Release check of the layout block
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 24 16 16 16 14 14
 
    * - Figure
+     - Twenty-second attempt
      - Twentieth attempt
      - Fourteenth attempt
      - Third attempt
      - Make target
    * - cells after synthesis, of them RAM macros
+     - 353,083, 72
      - 337,471, 71
      - 332,973, 71
      - 327,029, 69
      - ``make pnr-syn``
    * - area after synthesis
+     - 93,459 um2
      - 90,906 um2
      - 90,243 um2
      - 88,955 um2
      - ``make pnr-syn``
    * - worst setup slack at WC, synthesis estimate before placement
+     - +194 ps, no failing endpoint
      - +159 ps, no failing endpoint
      - +204 ps, no failing endpoint
      - +337 ps, no failing endpoint
      - ``make pnr-syn``
    * - die
+     - 523.55 um by 523.55 um
      - 516.49 um by 516.49 um
      - 514.63 um by 514.63 um
      - 478.05 um by 478.05 um
      - ``make pnr-report``
    * - standard cells, macros, fill, decap and tap cells
+     - 410,950, 72, 571,623
      - 384,828, 71, 537,184
      - 440,054, 71, 539,786
      - 370,739, 69, 689,371
      - ``make pnr-report``
    * - area of standard cells and of macros
+     - 55,633 um2 and 43,837 um2
      - 52,295 um2 and 43,603 um2
      - 56,834 um2 and 43,603 um2
      - 50,280 um2 and 43,398 um2
      - ``make pnr-report``
    * - utilization of the core
+     - 36.9%
      - 36.5%
      - 38.5%
      - 41.7%
      - ``make pnr-report``
    * - hold buffers inserted after the clock tree and after global routing
+     - 6,659 and 7,539
      - 5,177 and 4,667
      - 67,187 and 1,741
      - 1,498 and 6,804
      - ``make pnr-flow`` (repair logs)
    * - hold buffers left in the routed layout
+     - 7,091
      - 4,524
      - not counted
      - not counted
@@ -813,38 +873,46 @@ synthesis log, which it now reads, and was run again on the same log.
      - 0
      - 0
      - 0
+     - 0
      - ``make pnr-report``
    * - signal nets, unrouted nets
+     - 420,101, none unrouted
      - 393,328, none unrouted
      - 448,540, none unrouted
      - 379,143, none unrouted
      - ``make pnr-report``
    * - worst setup slack at WC, total negative slack
+     - +560.8 ps, 0 ps
      - +571.6 ps, 0 ps
      - +605.8 ps, 0 ps
      - +584.3 ps, 0 ps
      - ``make pnr-report``
    * - worst hold slack at WC, total negative slack
+     - +36.3 ps, 0 ps
      - +24.2 ps, 0 ps
      - +31.5 ps, 0 ps
      - +18.2 ps, 0 ps
      - ``make pnr-report``
    * - worst setup slack at BC, total negative slack
+     - +694.5 ps, 0 ps
      - +701.4 ps, 0 ps
      - +717.7 ps, 0 ps
      - +708.5 ps, 0 ps
      - ``make pnr-report``
    * - worst hold slack at BC, total negative slack
+     - +12.4 ps, 0 ps
      - +9.5 ps, 0 ps
      - +19.2 ps, 0 ps
      - +5.8 ps, 0 ps
      - ``make pnr-report``
    * - units of the synthesized netlist proved equal to their RTL
+     - 16 of 16
      - 15 of 15
      - 15 of 15
      - 15 of 15
      - ``make pnr-eq-units``
    * - routed netlist proved equal to the synthesized netlist
+     - yes, 166,551 compare points in 22 s
      - yes, 155,737 compare points in 15 s
      - yes, 153,007 compare points in 56 s
      - yes, 148,909 compare points in 85 s
@@ -853,8 +921,10 @@ synthesis log, which it now reads, and was run again on the same log.
      - 2 of 2, every control output known
      - 2 of 2, every control output known
      - 2 of 2, every control output known
+     - 2 of 2, every control output known
      - ``make pnr-gate``
    * - run time of ``make pnr``
+     - 2,137 s
      - 656 s
      - 3,355 s
      - about 65 minutes, steps run apart
@@ -865,24 +935,32 @@ by the final report of the flow.
 
 .. list-table:: Run time of each stage
    :header-rows: 1
-   :widths: 36 16 16 16 16
+   :widths: 28 12 12 12 12 12 12
 
    * - Stage
+     - Twenty-second attempt
+     - Peak memory
      - Twentieth attempt
      - Peak memory
      - Fourteenth attempt
      - Peak memory
    * - netlist read-in (``1_synth``)
+     - 2 s
+     - 0.7 GB
      - 1 s
      - 0.7 GB
      - 7 s
      - 0.6 GB
    * - floorplan (``2_1_floorplan``)
+     - 13 s
+     - 1.9 GB
      - 14 s
      - 1.8 GB
      - 86 s
      - 1.8 GB
    * - macro placement (``2_2_floorplan_macro``)
+     - 7 s
+     - 1.4 GB
      - 11 s
      - 1.4 GB
      - 43 s
@@ -890,69 +968,97 @@ by the final report of the flow.
    * - tap cells (``2_3_floorplan_tapcell``)
      - 1 s
      - 0.6 GB
+     - 1 s
+     - 0.6 GB
      - 4 s
      - 0.6 GB
    * - power grid (``2_4_floorplan_pdn``)
+     - 3 s
+     - 0.6 GB
      - 2 s
      - 0.6 GB
      - 16 s
      - 0.8 GB
    * - global placement without pins (``3_1_place_gp_skip_io``)
+     - 7 s
+     - 0.8 GB
      - 8 s
      - 0.7 GB
      - 33 s
      - 0.7 GB
    * - pin placement (``3_2_place_iop``)
      - 2 s
+     - 0.7 GB
+     - 2 s
      - 0.6 GB
      - 6 s
      - 0.6 GB
    * - global placement (``3_3_place_gp``)
+     - 83 s
+     - 3.4 GB
      - 71 s
      - 3.2 GB
      - 455 s
      - 3.2 GB
    * - repair of the placed design (``3_4_place_resized``)
+     - 36 s
+     - 2.4 GB
      - 20 s
      - 2.3 GB
      - 103 s
      - 2.2 GB
    * - detailed placement (``3_5_place_dp``)
+     - 44 s
+     - 2.5 GB
      - 34 s
      - 2.4 GB
      - 168 s
      - 2.4 GB
    * - clock tree and timing repair (``4_1_cts``)
+     - 252 s
+     - 4.2 GB
      - 64 s
      - 4.2 GB
      - 445 s
      - 4.0 GB
    * - global routing and timing repair (``5_1_grt``)
+     - 223 s
+     - 4.4 GB
      - 58 s
      - 4.2 GB
      - 323 s
      - 4.4 GB
    * - detailed routing (``5_2_route``)
+     - 581 s
+     - 6.4 GB
      - 93 s
      - 6.0 GB
      - 414 s
      - 6.1 GB
    * - fill cells (``5_3_fillcell``)
+     - 15 s
+     - 2.3 GB
      - 3 s
      - 2.2 GB
      - 15 s
      - 2.3 GB
    * - fill check (``6_1_fill``)
+     - 9 s
+     - 2.6 GB
      - 3 s
      - 2.4 GB
      - 11 s
      - 2.5 GB
    * - final report (``6_report``)
+     - 222 s
+     - 4.2 GB
      - 29 s
      - 4.0 GB
      - 218 s
      - 4.2 GB
    * - GDS merge (``6_1_merge``)
+     - 246 s
+     - 2.7 GB
      - 43 s
      - 2.6 GB
      - 141 s
@@ -1052,12 +1158,18 @@ Known limits
   slack of an input path carries the skew between the reset synchronizer's
   clock leaf, from which the input delays count, and the capture register's
   leaf, and the estimate of global routing does not foretell it. In the
-  seventeenth and eighteenth attempts nearly all hold buffers left in the
-  layout stood on these paths.
-- The margin of 10 ps for register-to-register paths leaves little room. In
-  the twentieth attempt the routed hold slack at BC was +9.5 ps, 0.5 ps below
-  the margin, so a path that loses more than the margin after routing would
-  fail the check, and the margin would then have to be raised for it.
+  seventeenth, eighteenth and twenty-second attempts nearly all hold buffers
+  left in the layout stood on these paths.
+- The margin of 10 ps for register-to-register paths leaves little room. The
+  worst routed hold slack of the release check is +12.4 ps at BC, at a
+  register-to-register path of the tag pipeline, 2.4 ps above the margin, and
+  on Release 1.1 it fell 0.5 ps below the margin. A path that loses more than
+  the margin after routing would fail the check, and the margin would then
+  have to be raised for it.
+- ``make pnr-report`` reads only the violations that the router counts, and
+  the router leaves out those between cells, supplies, fill and blockages.
+  No step of ``make pnr`` fails on such a violation, and those of the release
+  check were looked up by hand (Results).
 - The macros get their clock early only because the clock tree step weighs
   the raised hold margin at their clock pins. No constraint asks for it, so
   a change of the tree's builder can take it away, and the macros' input

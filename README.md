@@ -154,10 +154,10 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | line coverage of the shipped RTL | at least 90% | 99.7% (5,088 of 5,103 lines, 29 excluded with their reasons), lt_prefetch 263 of 263 | `make coverage` |
 | branch coverage of the shipped RTL | at least 90% | 98.9% (1,903 of 1,925 branch points, 10 excluded), lt_prefetch 86 of 86 | `make coverage` |
 | cover points of the test plan | every listed bin hit | 316 of the 317 listed bins hit, 13 of them for the prefetcher; the prefetch dropped in the fill queue is a known miss (see Known issues) | `make coverage` |
-| clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | met: worst setup slack 84 ps, no failing endpoint | `make synth` |
-| layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met on the RTL of this revision (twenty-first attempt, one `make pnr` from scratch): every net routed, no router DRC violation, worst setup slack 584.9 ps (WC) and 707.5 ps (BC), worst hold slack 35.2 ps (WC) and 11.1 ps (BC), with 10,033 hold buffers inserted | `make pnr` |
-| layout netlist equal to its RTL | a proof | twenty-first attempt: each of the 16 units of the synthesized netlist, lt_prefetch among them, proved equal to its RTL (`make pnr-eq-units`, up to 25 s each), and the routed netlist proved equal to the synthesized one, 166,551 points, in 19 s (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
-| routed layout netlist from unknown start values | one top-level test passes, every control output known out of reset | twenty-first attempt: `smoke_read_miss` (187 cycles) and `rand_shared` (25,767 cycles, layout configuration) pass on the routed netlist with its clock tree and hold buffers, zero delay, with no unknown control output | `make pnr-gate` |
+| clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | met: worst setup slack 36 ps, total negative slack 0 ps, no failing endpoint among the 2,000 listed (1,116,590 cells with 721 macros, 1,073,629 um2, 194,451 flip-flops) | `make synth` |
+| layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met on the RTL of this revision (twenty-second attempt, one `make pnr` from scratch): every net routed, no router DRC violation, worst setup slack 560.8 ps (WC) and 694.5 ps (BC), worst hold slack 36.3 ps (WC) and 12.4 ps (BC), with 14,198 hold buffers inserted and 7,091 left in the routed layout | `make pnr` |
+| layout netlist equal to its RTL | a proof | twenty-second attempt: each of the 16 units of the synthesized netlist, lt_prefetch among them, proved equal to its RTL (`make pnr-eq-units`, up to 26 s each), and the routed netlist proved equal to the synthesized one, 166,551 points, in 22 s (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
+| routed layout netlist from unknown start values | one top-level test passes, every control output known out of reset | twenty-second attempt: `smoke_read_miss` (187 cycles) and `rand_shared` (25,456 cycles, layout configuration) pass on the routed netlist with its clock tree and hold buffers, zero delay, with no unknown control output | `make pnr-gate` |
 | message model, `lt_msg` (no stash, no double-bit error) | no error, under 5 minutes | 986,392 states, 3,801,112 rules fired in 94 s, no error, every cover reached | `make model` |
 | message model, `lt_msg_dbe` (no stash, no SNP_SHARED, no silent drops) | no error, under 5 minutes | 1,002,174 states, 3,829,578 rules fired in 82 s, no error, every cover reached | `make model` |
 | message model, `lt_msg_dbe_shared` (no stash, no clean, no SNP_INV) | no error, under 5 minutes | 848,740 states, 3,306,142 rules fired in 73 s, no error, every cover reached | `make model` |
@@ -171,20 +171,20 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with one checker thread, 13 minutes in all with the translations and compiles, while other jobs kept the load of the 8-core machine (one-minute average) between 12 and 31. With one thread the counts of states are the same in every run.
 
-`make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output, counted from the clock at the reset synchronizer, and no timing of the asynchronous reset pins before placement). The last run, on the design of this revision with the stride prefetcher, gave 1,073,679 um2 in 1,115,640 cells, of which 721 are RAM macros, with 194,451 flip-flops, and this worst setup slack per path group:
+`make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output, counted from the clock at the reset synchronizer, and no timing of the asynchronous reset pins before placement). The last run, on the RTL of this revision, gave 1,073,629 um2 in 1,116,590 cells, of which 721 are RAM macros, with 194,451 flip-flops, and this worst setup slack per path group:
 
 | Path group | Worst slack | Make target |
 | --- | --- | --- |
-| input to register | 206 ps | `make synth` |
-| register to register | 84 ps | `make synth` |
-| register to output | 1,208 ps | `make synth` |
-| input to output | 756 ps | `make synth` |
+| input to register | 175 ps | `make synth` |
+| register to register | 36 ps | `make synth` |
+| register to output | 1,175 ps | `make synth` |
+| input to output | 765 ps | `make synth` |
 
-The clock is met with 84 ps and no failing endpoint among the 2,000 listed. The worst path runs from the T3 valid flag of a bank's pipeline into the response-slot count of the T0 arbiter, and no endpoint of lt_prefetch, lt_part or the register block is among the 2,000 listed. The prefetcher's report and issue paths are registered at every step (Unit interfaces, Prefetcher), and the tag array word grew by the prefetched bit of each way. Two runs on the design while it was being built gave 95 ps and 18 ps, the second with a fill selection rule at T0 that was later taken out again. Release 1.1 met the clock with 19 ps and Release 1.0 with 156 ps. Two runs on the way to Release 1.1 missed it. The first gave -481 ps from the APB address into the register read data, because the read multiplexer of lt_csr was a priority chain of overrides that the stash registers lengthened, and it is now an OR of each register's word under its exclusive select. The second gave -18.6 ps at one endpoint, from the T4 hit way through the push of the data unit's operation queue into the read row of its RAM. A read of that RAM while the queue is empty is never used, so its read enable no longer includes the push. The slack of a path moves by tens of picoseconds between nearly identical runs, because the estimate leaves high-fanout nets unbuffered.
+The clock is met with 36 ps and no failing endpoint among the 2,000 listed. The worst path runs from the T4 valid flag of a bank's pipeline into the response-slot count of the T0 arbiter, and no endpoint of lt_prefetch, lt_part or the register block is among the 2,000 listed. The prefetcher's report and issue paths are registered at every step (Unit interfaces, Prefetcher), and the tag array word grew by the prefetched bit of each way. Earlier runs on the prefetcher design gave 84 ps, 95 ps and 18 ps, the last with a fill selection rule at T0 that was later taken out again. Release 1.1 met the clock with 19 ps and Release 1.0 with 156 ps. Two runs on the way to Release 1.1 missed it. The first gave -481 ps from the APB address into the register read data, because the read multiplexer of lt_csr was a priority chain of overrides that the stash registers lengthened, and it is now an OR of each register's word under its exclusive select. The second gave -18.6 ps at one endpoint, from the T4 hit way through the push of the data unit's operation queue into the read row of its RAM. A read of that RAM while the queue is empty is never used, so its read enable no longer includes the push. The slack of a path moves by tens of picoseconds between nearly identical runs, because the estimate leaves high-fanout nets unbuffered.
 
 The first synthesis run of the design gave -1,831 ps. The tag, directory and PLRU arrays are now read from the registered T0 selection and written one cycle after T4 from registered rows, the data array takes every operation from flops, T0 checks waiting requests against busy sets one cycle ahead, and lt_maint registers the command from the register block. These changes cost two cycles of hit latency (11 to 13) and random-hit throughput (0.918 to 0.879).
 
-The layout block and its attempts are described in `doc/layout.rst`. The twenty-first, on the RTL of this revision, ran as one `make pnr` from scratch with the setting of Release 1.1 and `lt_prefetch` among the units that synthesis keeps and the proofs check, with 410,613 standard cells and 72 macros. It took 3,176 s (247 s of synthesis and 2,717 s of flow), about five times the 656 s of Release 1.1, because it shared the machine with a clean-clone CI run and proof runs. The hold margin of repair is 10 ps, and 50 ps only at the macros' input pins and on paths from the inputs while the clock tree and global routing stages repair hold. The hooks that raise it restore the constraints before each stage writes them, so the layout is signed off against `syn/lt_l2.sdc` as written.
+The layout block and its attempts are described in `doc/layout.rst`. The twenty-second, on the RTL of this revision, ran as one `make pnr` from scratch with the setting of Release 1.1 and `lt_prefetch` among the units that synthesis keeps and the proofs check, with 410,950 standard cells and 72 macros. It took 2,137 s (52 s of synthesis, 1,830 s of flow and about 255 s of proofs and gate-level tests) on a machine shared with top-level simulations at a load of 10 to 30. The hold margin of repair is 10 ps, and 50 ps only at the macros' input pins and on paths from the inputs while the clock tree and global routing stages repair hold. The hooks that raise it restore the constraints before each stage writes them, so the layout is signed off against `syn/lt_l2.sdc` as written.
 
 In the last clean-clone run of `bash .ci/run`, on the RTL of this revision, the six unit testbenches passed, the top-level list gave 432 passed, 0 failed and 4 known failures skipped, the Verilator list passed its 26 tests, lint and elab passed, 54 mutants were killed and M23 and M58 waived, and `make formal-ci` passed. `make coverage` ran every test and passed its figures, but its report stopped on the prefetcher's files until the script gained their unit (see Build and test). The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on.
 
@@ -215,6 +215,9 @@ Known failures of the test list: `perf_pref_stream_up` and `perf_pref_stream_dow
 
 Weaknesses found by reading or by runs:
 
+- The order of one core's stores to a line is checked in simulation only: by `order_store_behind_parked`, `order_store_random`, the reference model, and the assertions `a_merge_behind_waiting` and `a_replay_line_head` in every top-level test. No proof property states it, and the pipeline model adds one to the line for every store, so it shows that the merge rule leaves no deadlock or lost request but cannot see the order of stores.
+- A store's first pass that meets a mergeable MSHR parks whenever any request of its line is parked, also one of another core that the free order between cores would let it pass, and it then waits for the completion and runs as a hit, even when the requests ahead of it merge or finish before the fill. Only its ack time and the fabric traffic change.
+- The recovery pass of a request whose data check found a double-bit error in a clean line does not look at an MSHR or WBB entry of its line, and a directory recovery pass is not held by the set of such a request. Reading the RTL suggests that a directory double-bit error found on the same way in that window could let the recovery pass drop the line's tag and probe through a WBB entry while a directory recovery MSHR probes the line. No test makes these two errors on one line together, and the case has not been shown to fail or shown safe.
 - The proofs check the bank side of the prefetcher only: the prover chooses the pushes of lt_prefetch, so lt_prefetch itself, the report queues, the `PREF_*` registers, counters and throttle are checked by the unit testbenches, the checkers and the top-level tests alone. From reset no prefetched bit is written within the depths, so `p_pref_bit` covers a prefetched line only from state p, and allocation inside the mask is checked for prefetch fills only by `p_alloc_mask` in `pref_alloc`, which runs in `make formal` only. A queue drop of a prefetch, a store merging into a prefetch MSHR, a prefetched line first hit by a store, and errors on a prefetched line are not reached in the proofs, and the clearing of the bit and the outcome of every push are checked in simulation only. The harness reads five internal signals of the bank by name.
 - The lag rule of the prefetcher leaves a stream alone for a report up to eight lines behind its last one, which covers the eight reports that four banks' queues can hold only at stride +1 or -1. At stride 2 or more, a report that arrives behind four later ones of its stream falls to rule 5 and resets the stream. The unit bench keeps its out-of-order rounds inside the window for that reason.
 - Two streams of one partition in one page share one stream entry and become confident only where their reports form one stride. A report of a page that a partition's four streams do not hold replaces the least recently used stream, so five interleaved pages can keep every stream from becoming confident.
@@ -230,7 +233,7 @@ Weaknesses found by reading or by runs:
 - The testbench's install check judges a stashed line's way against `EFF_MASK` only when no mask-changing register write came within 500 cycles, no epoch runs, the way is enabled and its tag entry has no open injected error. It needs the RAM models, so it judges nothing on the gate-level netlist. The I/O agent writes full lines only, and the random tests stash only into partitions the configuration has. No stash variant resets in mid-traffic, and `perf_stash_latency` measures unloaded reads only.
 - The cover group of fills that requests join counts a read as sent at its FREQ transfer, so a store that meets a fill whose read waits inside the block counts as meeting an unsent read whether it merged or waited. Of the error bins with a fill as finder, only a tag double-bit error in a dirty way is listed.
 - The snoop tracker's indexed selections of its entries and the reset loops of the fill queue repeat patterns of other units. The two saturating adds of the counters are now one function, a fill pass has a pipeline kind code of its own (an empty stage carries `OPK_IDLE`), and one partition is carried down the pipe for requests and fills alike.
-- The layout passes `make pnr` with two workarounds at the shadow-tag macros (`fakeregfile_128x64`), whose M4 supply rails begin 0.024 um past their pins. V4 is kept off the signal pins of every macro before detailed routing, although only this macro needs it, and each shadow-tag macro is moved after macro placement so that its pins stand at least 1 um from the M5 supply stripes. The move follows the eleventh attempt, whose 97 router DRC violations lay at the pins of two shadow-tag macros 0.204 um from a stripe pair, but the thirteenth attempt routed clean without it with four such macros 0.258 um from a pair, so the runs do not show that it is needed. Nearly every hold buffer that remains stands on an input path, because the input delays count from the reset synchronizer's clock leaf, so those paths carry that leaf's skew to the capture flop. With the raised margin set before the clock tree is built, the tree gives the macros an earlier clock (27 ps on average at BC), which keeps hold buffers off their pins, but that is the tree builder's choice and no constraint holds it. The worst hold slack at BC (+9.5 ps) lies 0.5 ps below the margin of repair. The hooks repeat the SDC's hold uncertainty (10 ps) and minimum input delay (20 ps), so a change of either in the SDC must be made in the hooks too. The hold-buffer count changed between nearly identical runs (17,899, 10,074 and 9,844 with their clock trees), which was not traced. Each `make pnr` writes about 13 GB. The router's check is the only DRC check of the layout, and neither LVS nor an analysis of the power grid has been run. The fake macros have one timing view, which the flow reads at both corners. The layout covers one bank, so wires between four banks and the cluster units are measured nowhere. The hold uncertainty of the layout is 10 ps, against 50 ps for setup, because hold compares launch and capture on the same edge.
+- The layout passes `make pnr` with two workarounds at the shadow-tag macros (`fakeregfile_128x64`), whose M4 supply rails begin 0.024 um past their pins. V4 is kept off the signal pins of every macro before detailed routing, although only this macro needs it, and each shadow-tag macro is moved after macro placement so that its pins stand at least 1 um from the M5 supply stripes. The move follows the eleventh attempt, whose 97 router DRC violations lay at the pins of two shadow-tag macros 0.204 um from a stripe pair, but the thirteenth attempt routed clean without it with four such macros 0.258 um from a pair, so the runs do not show that it is needed. Nearly every hold buffer that remains stands on an input path, because the input delays count from the reset synchronizer's clock leaf, so those paths carry that leaf's skew to the capture flop. With the raised margin set before the clock tree is built, the tree gives the macros an earlier clock (27 ps on average at BC), which keeps hold buffers off their pins, but that is the tree builder's choice and no constraint holds it. The worst hold slack at BC (+12.4 ps) lies only 2.4 ps above the margin of repair (10 ps). The hooks repeat the SDC's hold uncertainty (10 ps) and minimum input delay (20 ps), so a change of either in the SDC must be made in the hooks too. The hold-buffer count changed between nearly identical runs (17,899, 10,074 and 9,844 with their clock trees, and 14,198 against 10,033 after the last change of the bank), which was not traced. Each `make pnr` writes about 13 GB. `make pnr-report` reads only the violations that the router counts, and the router leaves out those between supplies, cells and blockages. The 422 that it left out in the twenty-second attempt were all vias of the VSS grid against the temporary V4 keep-outs, and a check of the final layout by hand, without the keep-outs, found none. The router's check is the only DRC check of the layout, and neither LVS nor an analysis of the power grid has been run. The fake macros have one timing view, which the flow reads at both corners. The layout covers one bank, so wires between four banks and the cluster units are measured nowhere. The hold uncertainty of the layout is 10 ps, against 50 ps for setup, because hold compares launch and capture on the same edge.
 - A directory recovery keeps an MSHR of its bank from the cycle one frees until its pass, also for a double-bit error that the pass of the line itself found and probes for, in which case the recovery pass then finds nothing to do. The bank runs with one MSHR fewer for that time. The recovery queue holds eight entries per bank, and only new requests, request-buffer recoveries, maintenance and scrub passes are held while it is short of room, so a burst of errors found by completions, snoops and wakes alone could still fill it. `a_rec_never_lost` checks that this never happens, and no run has hit it. `a_rec_bound` (64 cycles) counts only cycles in which the recovery holds its MSHR or an unreserved one is free, so the wait for the first free MSHR is bounded by the MSHR lifetimes and not by this assertion. A recovery whose read of a clean line finds a data double-bit error refetches the line with READ_SHARED, like an EVICT on a rebuilt entry, as the specification's error section now states. Whether any test makes that double fault has not been checked.
 - Ten of the bins of requests that meet a directory entry rebuilt after a double-bit error are reached only by `dir_dbe_rebuilt_requests`, which sends each request after a miss on another line of the set has found the error and holds core 3's probe acks meanwhile, so that a directory recovery of the entry cannot end before the request arrives. Each request goes out only once core 3 has the fill of its miss and the directory recovery's probe of the line, whose ack it holds. All ten were hit by it in the `make coverage` run on this revision with the directory recovery, which ran the test before it waited for that probe, and again in a Verilator run of the test with coverage after that change. The eleventh, a RD_UNIQUE on an M line, is reached in the same way by `dir_dbe_rebuilt_unique_m`.
 - The ack-queue bin of `cg_queue_full` counts a core as full when every transaction ID has an ack waiting in the ack queue or offered on RSP. `flow_ack_queue_full` found the oldest ack taken out of the queue's places while it waits on RSP, so with 32 IDs the queue itself held at most 31.
@@ -259,7 +262,7 @@ Weaknesses found by reading or by runs:
 - The allocation of an epoch sums the hit counters over 18 cycles while monitor events keep arriving, so a test that predicts the exact masks must stop traffic before the epoch ends. `part_umon_drops` needs the monitor queue to overflow under hits from four cores, which the specification does not require.
 - The count model of `part_counters` predicts hits only while every L2 line is E or M and every mask holds every way, so the counters are checked exactly only under those conditions.
 - `err_accept_random` learns the poison of a data double-bit error from the error log, because the testbench does not track whether the L2 copy is dirty. It accepts either outcome for a word that a store or an L1 copy may have replaced (reported as poison outcomes left open), does not check L1 hits, keeps at most one open error per set, and treats an error whose word changes and then stays unlogged for 2,000 cycles as rewritten. `err_accept_multi` runs the same traffic with up to three open errors per set, in different code words and never in the tag and directory entries of one way, and checks every L1 hit. It also requires a data double-bit error to be logged as recovered when the line's L2 copy is clean for sure, that is filled from the fabric before the injection and given no WRITE_BACK, M probe ack or WRITE_PARTIAL since. That holds for few errors (0 to 19 per run), and for every other line the poison is still learned from the log. Both tests keep the 2,000-cycle rule.
-- The error tests accept either poison outcome for a poisoned word once an L1 has sent M data without poison on that word (WRITE_BACK or probe ack), or while a WRITE_BACK of the line is open at any time from the injection to the testbench's poll of the error log, because the L1's copy may predate the poisoning. The poll can come several cycles after the block writes the entry. `err_accept_random` (c2w8b1, seed 25) failed on the present T0 arbiter before the per-instance random streams: a scrub pass poisoned word 4 of line 0x27 and logged it, the WRITE_BACK of the only holder then replaced the word with its unpoisoned data and was acked, and the model, which counted only a WRITE_BACK still open at its poll, expected poison in the later reads. The block was right by the specification, and the model now also counts a WRITE_BACK acked before the poll. An L1 granted E without data on such an older copy may also give back the value saved when the word was poisoned, unpoisoned, since its copy can predate a store still open at that grant. The unpoisoned outcome then takes the word's value from any write that was live without the poisoning, in either order of overlapping writes, so it is as loose as the check of a read at that time.
+- The error tests accept either poison outcome for a poisoned word once an L1 has sent M data without poison on that word (WRITE_BACK or probe ack), or while a WRITE_BACK of the line is open at any time from the injection to the testbench's poll of the error log, because the L1's copy may predate the poisoning. The poll can come several cycles after the block writes the entry. `err_accept_random` (c2w8b1, seed 25) failed on the present T0 arbiter before the per-instance random streams: a scrub pass poisoned word 4 of line 0x27 and logged it, the WRITE_BACK of the only holder then replaced the word with its unpoisoned data and was acked, and the model, which counted only a WRITE_BACK still open at its poll, expected poison in the later reads. The block was right by the specification, and the model now also counts a WRITE_BACK acked before the poll. An L1 granted E without data on such an older copy may also give back the value saved when the word was poisoned, unpoisoned, since its copy can predate a store still open at that grant. The unpoisoned outcome then takes the word's value from any write that was live without the poisoning, in either order of overlapping writes, two stores of one core included, because the copies that it restores are ordered by time alone. It is therefore looser than the check of a read, which applies the stores of one core in the order they were accepted.
 - `err_dbe_clean_scrub_probe` holds a probe ack while the scrubber sweeps the line's set and way, but the scrubber and the hit do not both log the word there, so only `err_dbe_clean_scrub_window`, which times the read against the scrub pass, reproduced the double entry before the data unit's fix. The hold is kept far under the response bound that the coherence checker allows a request.
 - The older helper `flip_data_word` flips the two bits of a double-bit error in separate cycles, so the hardware can see two single-bit errors instead. The newer error tests flip both bits at once.
 - The coherence checker takes the grant of a fill beat that the block drops as a protocol error, so `prot_err_causes` and `prot_edge_fabric` repeat the real grant in their injected beats, and inject beats only into reads whose grant they know, never into reads of the random traffic.
