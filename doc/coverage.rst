@@ -173,12 +173,9 @@ Results
 -------
 
 The figures below come from the ``make coverage`` step of one clean-clone
-run of ``bash .ci/run`` on the design with the stride prefetcher: the six
-unit testbenches and the 71 tests of ``dv/coverage/coverage.list`` in the
-small configuration, every one of them passing, merged from 77 data files.
-That step failed on the report, because the report script had no unit for
-the prefetcher's files. The script then gained the unit ``lt_prefetch``, and
-the figures are those of the same merged data under the corrected script.
+run of ``bash .ci/run`` on the RTL of this revision: the six unit testbenches
+and the 72 tests of ``dv/coverage/coverage.list`` in the small configuration,
+every one of them passing, merged from 78 data files.
 
 .. list-table:: Coverage per unit (``make coverage``)
    :header-rows: 1
@@ -194,8 +191,8 @@ the figures are those of the same merged data under the corrected script.
      - 189/189 (100%)
      - 83/83 (100%)
    * - ``lt_tagpipe``
-     - 1570/1583 (99.2%)
-     - 488/496 (98.4%)
+     - 1575/1583 (99.5%)
+     - 489/496 (98.6%)
    * - ``lt_dir``
      - 108/108 (100%)
      - 47/47 (100%)
@@ -251,28 +248,28 @@ the figures are those of the same merged data under the corrected script.
      - no points
      - no points
    * - Total (target 90% and 90%)
-     - 5088/5103 (99.7%)
-     - 1903/1925 (98.9%)
+     - 5093/5103 (99.8%)
+     - 1904/1925 (98.9%)
 
 The seven entries of the exclusions file remove 29 lines and 10 branch
 points: the constant functions of the SECDED include file, which the encoder
 and the decoder share, and of the parameter include file, the saturation of
 the 32-bit event counters, now one function for the partition, stash and
 prefetch counters, and the saturation of ``MAINT_STATUS.WRITEBACKS``. Of the
-317 listed cover points, 316 were hit in that run. The one known miss is
+319 listed cover points, 318 were hit in that run. The one known miss is
 ``cg_pref_outcome::cp_outcome::dropped_queue``, a prefetch dropped in the fill
 queue, because the prefetcher never pushes into an occupied entry and an age
 drop needs T0 held by higher ranks for 256 cycles while a prefetch waits,
 which only ``fill_age_drop`` arranges, for stashes. Against Release 1.1, 13
-bins of the prefetcher were added. Against Release 1.0, the five bins of a
-SNP_SHARED on a line that this L2 holds in S have left the list, and the
+bins of the prefetcher and the 2 bins of ``cg_store_merge`` were added.
+Against Release 1.0, the five bins of a SNP_SHARED on a line that this L2
+holds in S have left the list, and the
 Test plan gives the reason under Bins left out. The document Coverage holes,
 beside the list files, describes behaviour that an earlier, shorter list did
 not reach.
 
 The one-bank branches of the bank hash are not reached, because the list has
-no one-bank configuration. In that run, on eight cores shared with the other
-steps of the run, a layout run and proof runs (a load of 30 to 60), the
-testbench with coverage translated in 1,221 s and compiled in 365 s, and
-``make coverage`` took 2,280 s in all. Alone on the machine the translation
-took 94 s to 136 s in earlier runs.
+no one-bank configuration. In that run, on eight cores shared only with the
+other steps of the run, the testbench with coverage translated in 835 s and
+compiled in 292 s, and ``make coverage`` took 1,726 s in all. Alone on the
+machine the translation took 94 s to 136 s in earlier runs.

@@ -100,25 +100,25 @@ Each test group of the testbench (`dv/tests/lt_tests_<group>.svh`) is a class of
 
 CI runs `bash .ci/run` on a clean clone. It starts `make test-top-verilator`, `make coverage`, `make lint` and `make formal-ci` in the background, runs `make elab` and `make test-unit`, and then runs `make mutants` beside `make test-top`. Every log is printed. The last line, `ci: N passed, N failed`, adds up the unit testbenches, the top-level list, the mutants, the Verilator list and the coverage runs, and a step that stops without its count line (a missing tool, a failed build, a crash or a time-out) counts as one failure. Lint, elab and the proofs count through their exit status. CI aims at half an hour. These are the times of each step in the last clean-clone run, each from the start of the run to the end of the step, because the steps overlap:
 
-| Step | Clean-clone run, 8 cores shared with other runs |
+| Step | Clean-clone run, 8 cores, no other jobs |
 | --- | --- |
-| `make elab` | 20 s |
-| `make test-unit` (6 benches) | 36 s |
-| `make lint` | 766 s |
-| `make mutants` (56 rows) | 988 s |
-| `make test-top` (436 lines) | 1,585 s |
-| `make test-top-verilator` (26 tests in two configurations) | 1,904 s |
-| `make coverage` (6 unit testbenches and 71 top-level tests) | 2,280 s |
-| `make formal-ci` | 2,416 s |
-| `bash .ci/run` | 2,416 s |
+| `make elab` | 6 s |
+| `make test-unit` (6 benches) | 15 s |
+| `make lint` | 444 s |
+| `make mutants` (56 rows) | 871 s |
+| `make test-top-verilator` (27 tests in two configurations) | 1,550 s |
+| `make test-top` (446 lines) | 1,558 s |
+| `make coverage` (6 unit testbenches and 72 top-level tests) | 1,726 s |
+| `make formal-ci` | 1,995 s |
+| `bash .ci/run` | 1,995 s |
 
-That run, on the RTL of this revision, ended with `ci: 595 passed, 1 failed`. Every test, benchmark, mutant, lint, elab and proof step passed, and the one failure was the report of `make coverage`, whose script had no unit for the prefetcher's files and stopped. The script then gained the unit, and the same merged data gives the coverage figures below and passes every check. After that run the proof harness gained the prefetch fills (`make formal-ci` was run on it separately, see Measured results) and the documents changed. The run shared the 8-core machine with `make pnr`, `make formal` and other simulations at a load of 15 to 60, so its times are upper bounds, and at 2,416 s it is above the half hour that CI aims at. It was not repeated on an idle machine, so whether CI stays under half an hour there is not measured.
+That run, on the RTL and testbench of this revision, ended with `ci: 608 passed, 0 failed`: every test, benchmark, mutant, lint, elab, coverage and proof step passed. Only the documents changed after it. No other job ran on the 8-core machine, and at 1,995 s the run is about three minutes above the half hour that CI aims at. `make formal-ci` ends last, and the simulations keep every core busy until about 1,700 s.
 
 ## Verification
 
 The testbench in `dv/` has an L1 model per core, a home node with DRAM and a peer agent whose traffic snoops the block, and one transaction-level reference model written from the specification, with a partition model (shadow tags, allocation, counters) beside it. The home node follows the specification's home-node duties: it snoops only lines it lists this L2 as holding and only to take a permission away, and starts nothing on a line whose read waits on FREQ. Its I/O agent writes full lines, invalidating this L2's copy first, and then stashes them into a partition under duty 11. It checks itself against duties 1, 2, 9, 10 and 11 before every snoop and peer transaction and fails the test, naming the duty, where it would break one, and it fails on a snoop answer or snoop data that it does not expect. A scoreboard checks every read value and its poison, exactly one response per request, and single writer or many readers across the L1 models. Error tests flip bits in the behavioral RAM models of the tag, directory, PLRU and data arrays and check the error log against what was injected. Every handshake, FIFO and invariant has a bound checker in `rtl/chk/`, including an allocation-inside-the-mask check at every miss, and `lt_coh_chk` runs the proof properties as SVA in every top-level test. From the second reset edge on, the testbench checks every control output of the block for unknown bits.
 
-The race test group (`dv/tests/lt_tests_cov.svh`) sweeps a request against the COMP that frees its line's WBB entry, races UPGRADE, RD_UNIQUE and WRITE_PARTIAL against a peer store's SNP_INV and a peer read on a directory entry with a double-bit error at 4 and 8 cores, holds a probe ack while a clean, a set/way clean or the scrubber works on the same set, asserts reset in every phase of a miss and of a dirty eviction, puts an error in every array in front of a snoop or a clean, and holds each ready of the block's outputs low for long stretches under four-core traffic. Its models gained a probe-ack delay, a COMP delay and long ready stalls.
+The race test group (`dv/tests/lt_tests_cov.svh`) sweeps a request against the COMP that frees its line's WBB entry, races UPGRADE, RD_UNIQUE and WRITE_PARTIAL against a peer store's SNP_INV and a peer read on a directory entry with a double-bit error at 4 and 8 cores, holds a probe ack while a clean, a set/way clean or the scrubber works on the same set, asserts reset in every phase of a miss and of a dirty eviction, puts an error in every array in front of a snoop or a clean, and holds each ready of the block's outputs low for long stretches under four-core traffic. Its models gained a probe-ack delay, a COMP delay and long ready stalls. `order_store_behind_parked` parks one core's stores to a line behind a miss that waits for an MSHR and sweeps the cycle at which the MSHR frees across them. The ordering group (`dv/tests/lt_tests_order.svh`) gives each hot line one writer core with several overlapping stores outstanding, under reads, peer snoops and misses that keep every MSHR of a bank busy, and checks every read against the prefixes of the writer's stores that the acks allow. The reference model applies the stores of one core in the order they were accepted.
 
 `dir_dbe_random` injects presence-vector double-bit errors under random traffic of every core with EVICTs, WRITE_BACKs, WRITE_PARTIALs and peer snoops at 4 and 8 cores, and checks from the ports that every core is probed for the line before it is granted again. `snoop_hold_line` holds a probe ack for 300 cycles while the other cores hit and miss other lines of the snooped set, times them against their unloaded latencies, and checks that a miss whose mask allows only the snooped way waits for the snoop. The error group flips bits in the request payload RAM (timed by the request's own data) and in the shadow-tag RAM, single and double, and the random error tests draw those arrays too.
 
@@ -151,9 +151,9 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | isolation with the aggressor's prefetcher at distance 31, and the share of its reports dropped | at least 0.98, share reported | 1.0000 with the aggressor of `part_isolation` and 1.0000 with a streaming one; no report dropped in either (0 of 3,955 misses and 2,919 first hits of the streaming aggressor) | `make test` (`part_isolation_pref`) |
 | stashes of partition 0 filled beside another partition's prefetches at distance 31 in one bank (design review L2) | none dropped for want of a shared resource | missed: 62 of 64 filled at the default configuration (seed 1), against 64 of 64 beside the same stream without prefetching; 14 dropped against 5 at c2w8b1 (see Known issues) | `make test` (`fill_pref_stash_share`) |
 | Release 1.1 figures with the prefetcher off | unchanged | hit latency 13 cycles, random hits 0.881, all-miss 0.978, isolation 0.9965 (default and 8 cores, 16 ways) | `make test` |
-| line coverage of the shipped RTL | at least 90% | 99.7% (5,088 of 5,103 lines, 29 excluded with their reasons), lt_prefetch 263 of 263 | `make coverage` |
-| branch coverage of the shipped RTL | at least 90% | 98.9% (1,903 of 1,925 branch points, 10 excluded), lt_prefetch 86 of 86 | `make coverage` |
-| cover points of the test plan | every listed bin hit | 316 of the 317 listed bins hit, 13 of them for the prefetcher; the prefetch dropped in the fill queue is a known miss (see Known issues) | `make coverage` |
+| line coverage of the shipped RTL | at least 90% | 99.8% (5,093 of 5,103 lines, 29 excluded with their reasons), lt_prefetch 263 of 263 | `make coverage` |
+| branch coverage of the shipped RTL | at least 90% | 98.9% (1,904 of 1,925 branch points, 10 excluded), lt_prefetch 86 of 86 | `make coverage` |
+| cover points of the test plan | every listed bin hit | 318 of the 319 listed bins hit, 13 of them for the prefetcher and 2 for stores meeting an MSHR; the prefetch dropped in the fill queue is a known miss (see Known issues) | `make coverage` |
 | clock at the slow corner, default configuration with RAM macros, synthesis estimate before placement | 320 MHz, no negative slack | met: worst setup slack 36 ps, total negative slack 0 ps, no failing endpoint among the 2,000 listed (1,116,590 cells with 721 macros, 1,073,629 um2, 194,451 flip-flops) | `make synth` |
 | layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met on the RTL of this revision (twenty-second attempt, one `make pnr` from scratch): every net routed, no router DRC violation, worst setup slack 560.8 ps (WC) and 694.5 ps (BC), worst hold slack 36.3 ps (WC) and 12.4 ps (BC), with 14,198 hold buffers inserted and 7,091 left in the routed layout | `make pnr` |
 | layout netlist equal to its RTL | a proof | twenty-second attempt: each of the 16 units of the synthesized netlist, lt_prefetch among them, proved equal to its RTL (`make pnr-eq-units`, up to 26 s each), and the routed netlist proved equal to the synthesized one, 166,551 points, in 22 s (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
@@ -186,7 +186,7 @@ The first synthesis run of the design gave -1,831 ps. The tag, directory and PLR
 
 The layout block and its attempts are described in `doc/layout.rst`. The twenty-second, on the RTL of this revision, ran as one `make pnr` from scratch with the setting of Release 1.1 and `lt_prefetch` among the units that synthesis keeps and the proofs check, with 410,950 standard cells and 72 macros. It took 2,137 s (52 s of synthesis, 1,830 s of flow and about 255 s of proofs and gate-level tests) on a machine shared with top-level simulations at a load of 10 to 30. The hold margin of repair is 10 ps, and 50 ps only at the macros' input pins and on paths from the inputs while the clock tree and global routing stages repair hold. The hooks that raise it restore the constraints before each stage writes them, so the layout is signed off against `syn/lt_l2.sdc` as written.
 
-In the last clean-clone run of `bash .ci/run`, on the RTL of this revision, the six unit testbenches passed, the top-level list gave 432 passed, 0 failed and 4 known failures skipped, the Verilator list passed its 26 tests, lint and elab passed, 54 mutants were killed and M23 and M58 waived, and `make formal-ci` passed. `make coverage` ran every test and passed its figures, but its report stopped on the prefetcher's files until the script gained their unit (see Build and test). The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on.
+In the last clean-clone run of `bash .ci/run`, on the RTL of this revision, the six unit testbenches passed, the top-level list gave 442 passed, 0 failed and 4 known failures skipped, the Verilator list passed its 27 tests, lint and elab passed, 54 mutants were killed and M23 and M58 waived, `make coverage` passed its figures and `make formal-ci` passed. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on.
 
 ## Known issues
 
