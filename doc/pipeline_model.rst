@@ -243,23 +243,22 @@ L1 only with one way.
      - Time
    * - ``lt_pipe`` (clean run)
      - no error, every cover reached
-     - 1,381,194
-     - 3,658,969
-     - 90 s
+     - 1,383,778
+     - 3,664,521
+     - 75 s
    * - ``lt_pipe_snoop``
      - no error, every cover reached
      - 530,841
      - 1,445,397
-     - 39 s
+     - 41 s
    * - ``lt_pipe_snoop_one_way``
      - no error, every cover reached
-     - 842,612
-     - 2,227,684
-     - 50 s
+     - 844,196
+     - 2,231,074
+     - 47 s
 
-The times are from the ``make model`` run given in the Protocol models
-document, at a load of 12 to 31 on the 8-core machine. In an earlier run at a
-load of 9 to 17 the three runs took 86 s, 38 s and 49 s.
+The figures are from the ``make model`` run given in the Protocol models
+document, at a load of about 4 to 10 on the 8-core machine.
 
 The snoop run was cut down twice. With three requests outstanding per L1 and
 both snoop types (``NLINE=3 SNP_BUDGET=1 CLEAN_BUDGET=0``) it found no error

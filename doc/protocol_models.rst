@@ -235,27 +235,27 @@ these ran past the 300 s limit once at a load of 12 to 25, and at a load of
    * - ``lt_msg``
      - 986,392
      - 3,801,112
-     - 94 s
+     - 77 s
      - pass, every cover reached
    * - ``lt_msg_dbe``
      - 1,002,174
      - 3,829,578
-     - 82 s
+     - 74 s
      - pass, every cover reached
    * - ``lt_msg_dbe_shared``
      - 848,740
      - 3,306,142
-     - 73 s
+     - 62 s
      - pass, every cover reached
    * - ``lt_msg_stash``
      - 480,046
      - 1,913,209
-     - 41 s
+     - 37 s
      - pass, every cover reached
    * - ``lt_msg_stash_peer``
      - 1,050,237
      - 4,464,140
-     - 96 s
+     - 81 s
      - pass, every cover reached
    * - every feature (the file's constants), two threads
      - 7,902,462
@@ -268,12 +268,11 @@ these ran past the 300 s limit once at a load of 12 to 25, and at a load of
      - 12 s
      - error: UPGRADE acknowledged without data for a line no longer held
 
-The times are from one ``make model`` with one checker thread, which took 13
-minutes in all with the translations and compiles, while other jobs kept the
-load of the 8-core machine (one-minute average) between 12 and 31. Every run
-took under 100 s there, a third of the limit. In an earlier run at a load of 9
-to 17, before ``lt_msg_dbe_shared`` was added, the other four runs took 86 s,
-85 s, 40 s and 91 s. The run time of a full run includes the liveness proof,
+The times are from one ``make model`` with one checker thread, which took 12
+minutes in all with the translations and compiles, beside proof runs that
+kept the load of the 8-core machine (one-minute average) at about 4 to 10.
+Every run took under 100 s there, a third of the limit. In an earlier run at
+a load of 12 to 31 they took 94 s, 82 s, 73 s, 41 s and 96 s. The run time of a full run includes the liveness proof,
 which takes nearly as long as the search. The run with every feature was made
 on the first version of the model with the stash. ``lt_msg`` has the same
 states as the model before the stash and the refetch were added.

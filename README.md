@@ -158,18 +158,18 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | layout block placed and routed at the slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | met on the RTL of this revision (twenty-second attempt, one `make pnr` from scratch): every net routed, no router DRC violation, worst setup slack 560.8 ps (WC) and 694.5 ps (BC), worst hold slack 36.3 ps (WC) and 12.4 ps (BC), with 14,198 hold buffers inserted and 7,091 left in the routed layout | `make pnr` |
 | layout netlist equal to its RTL | a proof | twenty-second attempt: each of the 16 units of the synthesized netlist, lt_prefetch among them, proved equal to its RTL (`make pnr-eq-units`, up to 26 s each), and the routed netlist proved equal to the synthesized one, 166,551 points, in 22 s (`make pnr-eq-routed`) | `make pnr-eq-units`, `make pnr-eq-routed` |
 | routed layout netlist from unknown start values | one top-level test passes, every control output known out of reset | twenty-second attempt: `smoke_read_miss` (187 cycles) and `rand_shared` (25,456 cycles, layout configuration) pass on the routed netlist with its clock tree and hold buffers, zero delay, with no unknown control output | `make pnr-gate` |
-| message model, `lt_msg` (no stash, no double-bit error) | no error, under 5 minutes | 986,392 states, 3,801,112 rules fired in 94 s, no error, every cover reached | `make model` |
-| message model, `lt_msg_dbe` (no stash, no SNP_SHARED, no silent drops) | no error, under 5 minutes | 1,002,174 states, 3,829,578 rules fired in 82 s, no error, every cover reached | `make model` |
-| message model, `lt_msg_dbe_shared` (no stash, no clean, no SNP_INV) | no error, under 5 minutes | 848,740 states, 3,306,142 rules fired in 73 s, no error, every cover reached | `make model` |
-| message model, `lt_msg_stash` (no double-bit error, no clean, no peer) | no error, under 5 minutes | 480,046 states, 1,913,209 rules fired in 41 s, no error, every cover reached | `make model` |
-| message model, `lt_msg_stash_peer` (no double-bit error, no clean, peer reads shared and granted S only, no silent drops, no RD_UNIQUE) | no error, under 5 minutes | 1,050,237 states, 4,464,140 rules fired in 96 s, no error, every cover reached | `make model` |
-| pipeline model, `lt_pipe` (clean run, 2 ways, 2 lines, no snoop) | no error, under 5 minutes | 1,381,194 states, 3,658,969 rules fired in 90 s, no error, every cover reached | `make model` |
-| pipeline model, `lt_pipe_snoop` (2 ways, 3 lines, one request per L1, no clean) | no error, under 5 minutes | 530,841 states, 1,445,397 rules fired in 39 s, no error, every cover reached | `make model` |
-| pipeline model, `lt_pipe_snoop_one_way` (1 way, 2 lines, two requests per L1, no clean) | no error, under 5 minutes | 842,612 states, 2,227,684 rules fired in 50 s, no error, every cover reached | `make model` |
+| message model, `lt_msg` (no stash, no double-bit error) | no error, under 5 minutes | 986,392 states, 3,801,112 rules fired in 77 s, no error, every cover reached | `make model` |
+| message model, `lt_msg_dbe` (no stash, no SNP_SHARED, no silent drops) | no error, under 5 minutes | 1,002,174 states, 3,829,578 rules fired in 74 s, no error, every cover reached | `make model` |
+| message model, `lt_msg_dbe_shared` (no stash, no clean, no SNP_INV) | no error, under 5 minutes | 848,740 states, 3,306,142 rules fired in 62 s, no error, every cover reached | `make model` |
+| message model, `lt_msg_stash` (no double-bit error, no clean, no peer) | no error, under 5 minutes | 480,046 states, 1,913,209 rules fired in 37 s, no error, every cover reached | `make model` |
+| message model, `lt_msg_stash_peer` (no double-bit error, no clean, peer reads shared and granted S only, no silent drops, no RD_UNIQUE) | no error, under 5 minutes | 1,050,237 states, 4,464,140 rules fired in 81 s, no error, every cover reached | `make model` |
+| pipeline model, `lt_pipe` (clean run, 2 ways, 2 lines, no snoop) | no error, under 5 minutes | 1,383,778 states, 3,664,521 rules fired in 75 s, no error, every cover reached | `make model` |
+| pipeline model, `lt_pipe_snoop` (2 ways, 3 lines, one request per L1, no clean) | no error, under 5 minutes | 530,841 states, 1,445,397 rules fired in 41 s, no error, every cover reached | `make model` |
+| pipeline model, `lt_pipe_snoop_one_way` (1 way, 2 lines, two requests per L1, no clean) | no error, under 5 minutes | 844,196 states, 2,231,074 rules fired in 47 s, no error, every cover reached | `make model` |
 | proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank, one state task pair at 3 MSHRs per bank, and prefetch fills as free choices of the prover | bounded, with the depth stated and every cover reached | on the RTL of this revision: `make formal-ci` passed in the clean-clone CI run before the prefetch tasks joined it (2,416 s at a load of 15 to 60) and again with them (803 s). `make formal` (`FORMAL_TIMEOUT=3000`) passed in two parts on one tree: 22 tasks before a full disk stopped the run, and the other 14, named by `FORMAL_TASKS`, after space was freed. bmc 28, progress 59, alloc 31, stray 28, stray_evict 62, pref 28 and pref_alloc 24 bounded, r3_copy fails at step 57 as required, the state tasks bounded at their full depths (among them state_h for stashes and fills, state_j with 3 MSHRs per bank, state_k for the links of the progress chains, state_p for a prefetched line and its first hit and state_q for prefetch outcomes), and every listed cover reached (c_pref_filled at step 12, c_pref_dropped 14, c_pref_bit_set 2, c_pref_first_hit 9, c_pref_present 10 from their states) but `c_fill_joined_by_store` (state_h and state_j) and `c_fill_read_held` (state_j), known misses (see Known issues). `p_progress` and `p_txn_bound` are checked against a reachable bound (48 and 96 cycles) only in the progress task, where core 0 reads alone. Elsewhere these and `p_snoop_progress` check the specification's formulas at the proof configuration (1,672, 11,400 and 1,693 cycles) and are vacuous, and `bmc` and the state tasks check the links `p_urgent_first` and `p_lookup_bound`, covered from state k, and `p_completion_bound`, vacuous (see Known issues). abc pdr proved `p_fill_ready`, `p_config_write` and `p_connect` on the RTL of Release 1.0 before its last T0 arbiter change, and was not run again | `make formal`, `make formal-ci` |
 | deliberate test bugs (mutants) | every row killed, at most two waived | 54 of 56 killed, M23 and M58 waived (see Known issues). M46 to M59 were drawn on lt_prefetch and on the lines that the prefetcher changed in the bank, the MSHR unit and lt_part; M54 left the table with its line. M47 is killed by the prefetcher bench with bank flags that show a push a cycle late | `make mutants` (all 56 rows) |
 
-The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run with one checker thread, 13 minutes in all with the translations and compiles, while other jobs kept the load of the 8-core machine (one-minute average) between 12 and 31. With one thread the counts of states are the same in every run.
+The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run on the RTL's rules of this revision with one checker thread, 12 minutes in all with the translations and compiles, beside `make formal` at a load of the 8-core machine (one-minute average) of about 4 to 10. With one thread the counts of states are the same in every run.
 
 `make synth` reads the default configuration with the RAM wrappers mapped to the platform's macros, against `syn/lt_l2.sdc` (a 3,125 ps clock, 35% of the cycle on every input and output, counted from the clock at the reset synchronizer, and no timing of the asynchronous reset pins before placement). The last run, on the RTL of this revision, gave 1,073,629 um2 in 1,116,590 cells, of which 721 are RAM macros, with 194,451 flip-flops, and this worst setup slack per path group:
 
