@@ -1089,6 +1089,18 @@ Results
 -------
 
 Every result is a bounded model check unless the table says it was proved.
+
+The last runs on the RTL of this revision were the ``make formal-ci`` step of
+one clean-clone run of ``bash .ci/run``, which passed, and one ``make formal``
+with three prover runs at once and ``FORMAL_TIMEOUT=3000``, which passed in
+1,859 s beside ``make model`` at a load of about 4 to 10 on 8 cores. Every
+task reached the depth and result that the tables below give, ``r3_copy``
+failed at step 57 as required, every prefetch cover was reached at the step
+given under `Prefetch results`_, and every listed cover but the known misses
+``c_fill_joined_by_store`` and ``c_fill_read_held`` was reached. The run
+times in the tables and the text below come from the earlier runs that the
+text describes, on earlier RTL.
+
 The figures were measured on the RTL of this revision, with the stash path,
 and with the present harness, models and start states, on a machine that
 also ran other jobs at a load of 10 to 18 on 8 cores, so the run times vary
