@@ -102,17 +102,17 @@ CI runs `bash .ci/run` on a clean clone. It starts `make test-top-verilator`, `m
 
 | Step | Clean-clone run, 8 cores, no other jobs |
 | --- | --- |
-| `make elab` | 6 s |
-| `make test-unit` (6 benches) | 15 s |
-| `make lint` | 444 s |
-| `make mutants` (56 rows) | 871 s |
-| `make test-top-verilator` (27 tests in two configurations) | 1,550 s |
-| `make test-top` (446 lines) | 1,558 s |
-| `make coverage` (6 unit testbenches and 72 top-level tests) | 1,726 s |
-| `make formal-ci` | 1,995 s |
-| `bash .ci/run` | 1,995 s |
+| `make elab` | 4 s |
+| `make test-unit` (6 benches) | 10 s |
+| `make lint` | 332 s |
+| `make mutants` (56 rows) | 598 s |
+| `make test-top` (446 lines) | 1,140 s |
+| `make test-top-verilator` (27 tests in two configurations) | 1,159 s |
+| `make coverage` (6 unit testbenches and 72 top-level tests) | 1,352 s |
+| `make formal-ci` | 1,631 s |
+| `bash .ci/run` | 1,631 s |
 
-That run, on the RTL and testbench of this revision, ended with `ci: 608 passed, 0 failed`: every test, benchmark, mutant, lint, elab, coverage and proof step passed. Only the documents changed after it. No other job ran on the 8-core machine, and at 1,995 s the run is about three minutes above the half hour that CI aims at. `make formal-ci` ends last, and the simulations keep every core busy until about 1,700 s.
+That run, on this revision with every document but this README, ended with `ci: 608 passed, 0 failed`: every test, benchmark, mutant, lint, elab, coverage and proof step passed. No other job ran on the 8-core machine, and at 1,631 s the run stays inside the half hour that CI aims at. An earlier clean-clone run on the same RTL and testbench, also alone on the machine, gave the same counts in 1,995 s, so the time varies by about a fifth between runs. `make formal-ci` ends last.
 
 ## Verification
 
@@ -166,7 +166,7 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | pipeline model, `lt_pipe` (clean run, 2 ways, 2 lines, no snoop) | no error, under 5 minutes | 1,383,778 states, 3,664,521 rules fired in 75 s, no error, every cover reached | `make model` |
 | pipeline model, `lt_pipe_snoop` (2 ways, 3 lines, one request per L1, no clean) | no error, under 5 minutes | 530,841 states, 1,445,397 rules fired in 41 s, no error, every cover reached | `make model` |
 | pipeline model, `lt_pipe_snoop_one_way` (1 way, 2 lines, two requests per L1, no clean) | no error, under 5 minutes | 844,196 states, 2,231,074 rules fired in 47 s, no error, every cover reached | `make model` |
-| proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank, one state task pair at 3 MSHRs per bank, and prefetch fills as free choices of the prover | bounded, with the depth stated and every cover reached | on the RTL of this revision: `make formal-ci` passed in the clean-clone CI run (1,995 s, the last step of the run), and `make formal` (`FORMAL_TIMEOUT=3000`, three prover runs at once) passed in 1,859 s. bmc 28, progress 59, alloc 31, stray 28, stray_evict 62, pref 28 and pref_alloc 24 bounded, r3_copy fails at step 57 as required, the state tasks bounded at their full depths (among them state_h for stashes and fills, state_j with 3 MSHRs per bank, state_k for the links of the progress chains, state_p for a prefetched line and its first hit and state_q for prefetch outcomes), and every listed cover reached (c_pref_filled at step 12, c_pref_dropped 14, c_pref_bit_set 2, c_pref_first_hit 9, c_pref_present 10 from their states) but `c_fill_joined_by_store` (state_h and state_j) and `c_fill_read_held` (state_j), known misses (see Known issues). `p_progress` and `p_txn_bound` are checked against a reachable bound (48 and 96 cycles) only in the progress task, where core 0 reads alone. Elsewhere these and `p_snoop_progress` check the specification's formulas at the proof configuration (1,672, 11,400 and 1,693 cycles) and are vacuous, and `bmc` and the state tasks check the links `p_urgent_first` and `p_lookup_bound`, covered from state k, and `p_completion_bound`, vacuous (see Known issues). abc pdr proved `p_fill_ready`, `p_config_write` and `p_connect` on the RTL of Release 1.0 before its last T0 arbiter change, and was not run again | `make formal`, `make formal-ci` |
+| proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank, one state task pair at 3 MSHRs per bank, and prefetch fills as free choices of the prover | bounded, with the depth stated and every cover reached | on the RTL of this revision: `make formal-ci` passed in the clean-clone CI run (1,631 s, the last step of the run), and `make formal` (`FORMAL_TIMEOUT=3000`, three prover runs at once) passed in 1,859 s. bmc 28, progress 59, alloc 31, stray 28, stray_evict 62, pref 28 and pref_alloc 24 bounded, r3_copy fails at step 57 as required, the state tasks bounded at their full depths (among them state_h for stashes and fills, state_j with 3 MSHRs per bank, state_k for the links of the progress chains, state_p for a prefetched line and its first hit and state_q for prefetch outcomes), and every listed cover reached (c_pref_filled at step 12, c_pref_dropped 14, c_pref_bit_set 2, c_pref_first_hit 9, c_pref_present 10 from their states) but `c_fill_joined_by_store` (state_h and state_j) and `c_fill_read_held` (state_j), known misses (see Known issues). `p_progress` and `p_txn_bound` are checked against a reachable bound (48 and 96 cycles) only in the progress task, where core 0 reads alone. Elsewhere these and `p_snoop_progress` check the specification's formulas at the proof configuration (1,672, 11,400 and 1,693 cycles) and are vacuous, and `bmc` and the state tasks check the links `p_urgent_first` and `p_lookup_bound`, covered from state k, and `p_completion_bound`, vacuous (see Known issues). abc pdr proved `p_fill_ready`, `p_config_write` and `p_connect` on the RTL of Release 1.0 before its last T0 arbiter change, and was not run again | `make formal`, `make formal-ci` |
 | deliberate test bugs (mutants) | every row killed, at most two waived | 54 of 56 killed, M23 and M58 waived (see Known issues). M46 to M59 were drawn on lt_prefetch and on the lines that the prefetcher changed in the bank, the MSHR unit and lt_part; M54 left the table with its line. M47 is killed by the prefetcher bench with bank flags that show a push a cycle late | `make mutants` (all 56 rows) |
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run on the RTL's rules of this revision with one checker thread, 12 minutes in all with the translations and compiles, beside `make formal` at a load of the 8-core machine (one-minute average) of about 4 to 10. With one thread the counts of states are the same in every run.
