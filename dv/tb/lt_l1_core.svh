@@ -517,7 +517,8 @@ class lt_l1_core;
     end
     if (x.opcode == OP_WRITE_PARTIAL) begin
       ref_model.l2_store(x.addr, 1);
-      txns[t].write_id = ref_model.write(x.addr, txns[t].store_data, txns[t].store_mask, txns[t].poison, cycle, OPEN);
+      txns[t].write_id = ref_model.write(x.addr, txns[t].store_data, txns[t].store_mask, txns[t].poison, cycle, OPEN,
+                                         core);
     end
     note($sformatf("core %0d sent %s txn %0d line %h", core, opname(x.opcode), t, x.addr));
   endfunction

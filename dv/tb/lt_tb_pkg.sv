@@ -332,21 +332,8 @@ package lt_tb_pkg;
   event_t events[$];
   bit log_events = 1;
 
-  // Last request transfer, kept with the log off too, because the reference model takes the core of an open
-  // WRITE_PARTIAL from it
-  int last_req_core = -1;
-  longint last_req_cycle = -1;
-  addr_t last_req_addr;
-  int last_req_opcode;
-
   function automatic void log_event(string kind, addr_t a, int core = -1, int value = 0);
     event_t entry;
-    if (kind == "REQ") begin
-      last_req_core = core;
-      last_req_cycle = cycle;
-      last_req_addr = a;
-      last_req_opcode = value;
-    end
     if (!log_events) return;
     entry.cycle = cycle;
     entry.kind = kind;
@@ -553,7 +540,9 @@ package lt_tb_pkg;
     endfunction
 
     // Record a write, ORing the poison of partly covered words into the latest value
-    function int write(addr_t a, line_t data, bmask_t mask, lpoison_t poison, longint lo, longint hi);
+    // A core's WRITE_PARTIAL names its core, so that it keeps its place among that core's stores.
+    function int write(addr_t a, line_t data, bmask_t mask, lpoison_t poison, longint lo, longint hi,
+                       int core = -1);
       wrec_t rec;
       line_t old_value;
       lpoison_t old_poison;
@@ -571,11 +560,7 @@ package lt_tb_pkg;
       rec.lo = lo;
       rec.hi = hi;
       rec.id = next_write++;
-      if (hi == OPEN && last_req_cycle == cycle && last_req_addr == a
-          && last_req_opcode == int'(OP_WRITE_PARTIAL)) begin
-        write_core[rec.id] = last_req_core;
-        last_req_cycle = -1;
-      end
+      if (core >= 0) write_core[rec.id] = core;
       hist[a].push_back(rec);
       if (hist[a].size() > 12) prune(a);
       return rec.id;
