@@ -100,6 +100,187 @@
       if (!slverr) fail("unaligned register address read without PSLVERR");
     endtask
 
+    // Compare a register with its reset value, naming it on a mismatch
+    static task expect_reset(string name, int addr, logic [31:0] expected);
+      int earlier;
+      earlier = errors;
+      reg_expect(addr, expected);
+      if (errors != earlier) fail($sformatf("%s at offset %h does not read its reset value %h", name, addr, expected));
+    endtask
+
+    // Read every register of the map and compare it with its reset value
+    static task check_reset_values(string when);
+      logic [31:0] all_ways;
+      logic [31:0] config_value;
+      all_ways = (32'h1 << NUM_WAYS) - 1;
+      config_value = (NUM_CORES << CONFIG_CORES_LSB) | (NUM_WAYS << CONFIG_WAYS_LSB) | (NUM_BANKS << CONFIG_BANKS_LSB)
+                     | ($clog2(SETS_PER_BANK) << CONFIG_SETS_LOG2_LSB) | (MSHRS_PER_BANK << CONFIG_MSHRS_LSB)
+                     | (PA_WIDTH << CONFIG_PA_WIDTH_LSB);
+
+      // Check identification, control and status
+      $display("[%0d] %s: identification, control and status", cycle, when);
+      expect_reset("ID", REG_ID, 32'h4C54_4C32);
+      expect_reset("VERSION", REG_VERSION, 32'h0001_0002);
+      expect_reset("CONFIG", REG_CONFIG, config_value);
+      expect_reset("CTRL", REG_CTRL, 0);
+
+      // The sweep has ended and the fabric port is connected when reset_dut returns, so INIT_DONE,
+      // FCOH_REQ and FCOH_ACK read 1. Nothing starts a command, sweep or epoch allocation.
+      expect_reset("STATUS", REG_STATUS, (1 << STATUS_INIT_DONE) | (1 << STATUS_FCOH_REQ) | (1 << STATUS_FCOH_ACK));
+
+      // Check interrupts and protocol errors
+      $display("[%0d] %s: interrupts and protocol errors", cycle, when);
+      expect_reset("IRQ_STATUS", REG_IRQ_STATUS, 0);
+      expect_reset("IRQ_ENABLE", REG_IRQ_ENABLE, 0);
+      expect_reset("PROT_ERR_STATUS", REG_PROT_ERR_STATUS, 0);
+      expect_reset("PROT_ERR_INFO", REG_PROT_ERR_INFO, 0);
+
+      // Check partitioning, where entries past NUM_CORES read zero
+      $display("[%0d] %s: partitioning, %0d cores of 8", cycle, when, NUM_CORES);
+      for (int c = 0; c < MAX_CORES; c++)
+        expect_reset($sformatf("CORE_PART[%0d]", c), REG_CORE_PART_BASE + CORE_PART_STRIDE * c, c < NUM_CORES ? c : 0);
+      for (int p = 0; p < MAX_CORES; p++) begin
+        expect_reset($sformatf("PART_OVERRIDE[%0d]", p), REG_PART_OVERRIDE_BASE + PART_OVERRIDE_STRIDE * p, 0);
+        expect_reset($sformatf("PART_FLOOR[%0d]", p), REG_PART_FLOOR_BASE + PART_FLOOR_STRIDE * p,
+                     p < NUM_CORES ? 1 : 0);
+      end
+      expect_reset("PART_EPOCH", REG_PART_EPOCH, 32'h0010_0000);
+      expect_reset("PART_STATUS", REG_PART_STATUS, 0);
+      expect_reset("UMON_DROPS", REG_UMON_DROPS, 0);
+
+      // Check stash and prefetch control
+      $display("[%0d] %s: stash and prefetch control", cycle, when);
+      expect_reset("STASH_CTRL", REG_STASH_CTRL, 0);
+      for (int p = 0; p < MAX_CORES; p++) begin
+        expect_reset($sformatf("PREF_CTRL[%0d]", p), REG_PREF_CTRL_BASE + PREF_CTRL_STRIDE * p, 0);
+        expect_reset($sformatf("PREF_DISTANCE[%0d]", p), REG_PREF_DISTANCE_BASE + PREF_DISTANCE_STRIDE * p, 0);
+      end
+
+      // Check effective masks, every present way of a present bank and partition
+      $display("[%0d] %s: effective way masks, %0d banks of 4", cycle, when, NUM_BANKS);
+      for (int b = 0; b < MAX_BANKS; b++)
+        for (int p = 0; p < MAX_CORES; p++)
+          expect_reset($sformatf("EFF_MASK[%0d][%0d]", b, p),
+                       REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * b + EFF_MASK_STRIDE * p,
+                       b < NUM_BANKS && p < NUM_CORES ? all_ways : 0);
+
+      // Check scrubber, threshold and way enables
+      $display("[%0d] %s: scrubber, CE_THRESHOLD and way enables", cycle, when);
+      expect_reset("SCRUB_CTRL", REG_SCRUB_CTRL, 32'h0100 << SCRUB_INTERVAL_LSB);
+      expect_reset("CE_THRESHOLD", REG_CE_THRESHOLD, 0);
+      for (int b = 0; b < MAX_BANKS; b++)
+        expect_reset($sformatf("WAY_ENABLE[%0d]", b), REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * b,
+                     b < NUM_BANKS ? all_ways : 0);
+
+      // Check the error log, status ahead of the entry and the write-only POP
+      $display("[%0d] %s: error log", cycle, when);
+      expect_reset("ERRLOG_STATUS", REG_ERRLOG_STATUS, 0);
+      expect_reset("ERRLOG_DATA0", REG_ERRLOG_DATA0, 0);
+      expect_reset("ERRLOG_DATA1", REG_ERRLOG_DATA1, 0);
+      expect_reset("ERRLOG_POP", REG_ERRLOG_POP, 0);
+
+      // Check maintenance
+      $display("[%0d] %s: maintenance", cycle, when);
+      expect_reset("MAINT_CMD", REG_MAINT_CMD, 0);
+      expect_reset("MAINT_ADDR_LO", REG_MAINT_ADDR_LO, 0);
+      expect_reset("MAINT_ADDR_HI", REG_MAINT_ADDR_HI, 0);
+      expect_reset("MAINT_SETWAY", REG_MAINT_SETWAY, 0);
+      expect_reset("MAINT_STATUS", REG_MAINT_STATUS, 0);
+
+      // Check partition and correctable-error counters
+      $display("[%0d] %s: partition counters and correctable counts", cycle, when);
+      for (int p = 0; p < MAX_CORES; p++)
+        for (int k = 0; k < 4; k++)
+          expect_reset($sformatf("PART_COUNTER[%0d][%0d]", p, k),
+                       REG_PART_COUNTER_BASE + PART_COUNTER_STRIDE * p + 4 * k, 0);
+      expect_reset("COUNTER_CTRL", REG_COUNTER_CTRL, 0);
+      for (int b = 0; b < MAX_BANKS; b++)
+        for (int g = 0; g < MAX_WAYS / 4; g++)
+          expect_reset($sformatf("CE_COUNT[%0d][%0d]", b, g),
+                       REG_CE_COUNT_BASE + CE_COUNT_BANK_STRIDE * b + 4 * g, 0);
+
+      // Check stash and prefetch counters with the unused offsets of each block
+      $display("[%0d] %s: stash and prefetch counters", cycle, when);
+      for (int p = 0; p < MAX_CORES; p++)
+        for (int k = 0; k < 4; k++)
+          expect_reset($sformatf("STASH_COUNTER[%0d][%0d]", p, k),
+                       REG_STASH_COUNTER_BASE + STASH_COUNTER_STRIDE * p + 4 * k, 0);
+      for (int p = 0; p < MAX_CORES; p++)
+        for (int k = 0; k < 8; k++)
+          expect_reset($sformatf("PREF_COUNTER[%0d][%0d]", p, k),
+                       REG_PREF_COUNTER_BASE + PREF_COUNTER_STRIDE * p + 4 * k, 0);
+    endtask
+
+    // Write a register and read back what the specification says it holds
+    static task write_expect(string name, int addr, logic [31:0] data, logic [31:0] expected);
+      int earlier;
+      reg_write(addr, data);
+      earlier = errors;
+      reg_expect(addr, expected);
+      if (errors != earlier) fail($sformatf("%s at offset %h does not read back %h after a write", name, addr, expected));
+    endtask
+
+    // Check every register after reset, then again after a reset from written values
+    static task test_regs_reset();
+      logic [31:0] all_ways;
+      logic [31:0] lo_mask;
+      logic [31:0] hi_mask;
+      logic [31:0] setway;
+      logic [31:0] status;
+      int waited;
+      reset_dut();
+      check_reset_values("first reset");
+
+      // Clear the top way of every bank, one sweep at a time
+      $display("[%0d] moving every writable field off its reset value", cycle);
+      all_ways = (32'h1 << NUM_WAYS) - 1;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        reg_write(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * b, all_ways >> 1);
+        waited = 0;
+        status = 32'h1 << STATUS_MAINT_BUSY;
+        while (status[STATUS_MAINT_BUSY] && waited < 20000) begin
+          wait_cycles(16);
+          waited += 20;
+          reg_read(REG_STATUS, status);
+        end
+        if (status[STATUS_MAINT_BUSY]) fail($sformatf("way-disable sweep of bank %0d still running", b));
+        reg_expect(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * b, all_ways >> 1);
+      end
+
+      // Write the other control fields
+      lo_mask = PA_WIDTH - 6 >= 32 ? 32'hffff_ffff : (32'h1 << (PA_WIDTH - 6)) - 1;
+      hi_mask = PA_WIDTH - 6 > 32 ? (32'h1 << (PA_WIDTH - 6 - 32)) - 1 : 0;
+      write_expect("CTRL", REG_CTRL, 32'h3, 32'h3);
+      write_expect("IRQ_ENABLE", REG_IRQ_ENABLE, 32'hff, 32'hff);
+      for (int c = 0; c < NUM_CORES; c++)
+        write_expect($sformatf("CORE_PART[%0d]", c), REG_CORE_PART_BASE + CORE_PART_STRIDE * c, (c + 1) % NUM_CORES,
+                     (c + 1) % NUM_CORES);
+      for (int p = 0; p < NUM_CORES; p++) begin
+        write_expect($sformatf("PART_OVERRIDE[%0d]", p), REG_PART_OVERRIDE_BASE + PART_OVERRIDE_STRIDE * p,
+                     (32'h1 << OVERRIDE_EN_BIT) | 32'hffff, (32'h1 << OVERRIDE_EN_BIT) | all_ways);
+        write_expect($sformatf("PART_FLOOR[%0d]", p), REG_PART_FLOOR_BASE + PART_FLOOR_STRIDE * p, 2, 2);
+        write_expect($sformatf("PREF_CTRL[%0d]", p), REG_PREF_CTRL_BASE + PREF_CTRL_STRIDE * p,
+                     (32'h1 << PREF_EN_BIT) | (32'h1f << PREF_MAX_LSB), (32'h1 << PREF_EN_BIT) | (32'h1f << PREF_MAX_LSB));
+      end
+      write_expect("PART_EPOCH", REG_PART_EPOCH, 32'h0020_0000, 32'h0020_0000);
+      write_expect("STASH_CTRL", REG_STASH_CTRL, 32'hff, (32'h1 << NUM_CORES) - 1);
+      write_expect("SCRUB_CTRL", REG_SCRUB_CTRL, (32'h0040 << SCRUB_INTERVAL_LSB) | (32'h1 << SCRUB_EN_BIT),
+                   (32'h0040 << SCRUB_INTERVAL_LSB) | (32'h1 << SCRUB_EN_BIT));
+      write_expect("CE_THRESHOLD", REG_CE_THRESHOLD, 32'ha5, 32'ha5);
+      write_expect("MAINT_ADDR_LO", REG_MAINT_ADDR_LO, 32'hffff_ffff, lo_mask);
+      write_expect("MAINT_ADDR_HI", REG_MAINT_ADDR_HI, 32'hffff_ffff, hi_mask);
+      setway = ((SETS_PER_BANK - 1) << MAINT_SET_LSB) | ((NUM_WAYS - 1) << MAINT_WAY_LSB)
+               | ((NUM_BANKS - 1) << MAINT_BANK_LSB);
+      write_expect("MAINT_SETWAY", REG_MAINT_SETWAY, setway, setway);
+      write_expect("MAINT_CMD", REG_MAINT_CMD, MAINT_CLEAN_INV_SETWAY | ((NUM_CORES - 1) << MAINT_PART_LSB),
+                   MAINT_CLEAN_INV_SETWAY | ((NUM_CORES - 1) << MAINT_PART_LSB));
+      write_expect("COUNTER_CTRL", REG_COUNTER_CTRL, 32'h1 << COUNTER_FREEZE_BIT, 32'h1 << COUNTER_FREEZE_BIT);
+      wait_cycles(200);
+
+      reset_dut();
+      check_reset_values("reset from written values");
+    endtask
+
     // Run every core on a shared pool of lines, with peer traffic and back-pressure
     static task test_rand_shared();
       reset_dut();
@@ -1015,6 +1196,7 @@
         "smoke_hit": test_smoke_hit();
         "smoke_write_back": test_smoke_write_back();
         "smoke_regs": test_smoke_regs();
+        "regs_reset": test_regs_reset();
         "rand_shared": test_rand_shared();
         "rand_shared_stash": begin
           stash_variant = 1;
