@@ -423,6 +423,166 @@
       wait_idle();
     endtask
 
+    // Make correctable errors in one line of a way and read it back as a hit, then pop the log. Extra 1 adds a
+    // tag entry error and extra 2 a directory entry error to the data words.
+    static task correctable_burst(addr_t a, int way, int core, int words, int extra, int salt);
+      int bank;
+      int set;
+      longint start;
+      bank = bank_of(a);
+      set = set_of(a);
+      for (int w = 0; w < words; w++) flip_code(ARR_DATA, bank, set, way, w, (5 * salt + 9 * w) % DATA_WORD_CODE_W);
+      if (extra == 1) flip_code(ARR_TAG, bank, set, way, 0, TAG_TAG_LSB + salt % 3);
+      if (extra == 2) flip_code(ARR_DIR, bank, set, way, 0, DIR_PRES_LSB + salt % NUM_CORES);
+      start = cycle;
+      load(core, a);
+      flush(core, a);
+      wait_idle();
+      errlog_collect(words + (extra > 0 ? 1 : 0));
+      for (int w = 0; w < words; w++) expect_log(ERR_CORRECTABLE, ARR_DATA, bank, set, way, w);
+      if (extra == 1) expect_log(ERR_CORRECTABLE, ARR_TAG, bank, set, way, 0);
+      if (extra == 2) expect_log(ERR_CORRECTABLE, ARR_DIR, bank, set, way, 0);
+      expect_log_empty();
+      expect_int(count_since("READ_SHARED", a, -1, start) + count_since("READ_UNIQUE", a, -1, start), 0,
+                 $sformatf("fabric reads of line %h, which must hit in way %0d", a, way));
+    endtask
+
+    // Saturate the correctable count of a way with CE_THRESHOLD at its reset value, which never disables it
+    static task test_err_ce_threshold_reset();
+      addr_t lines[4];
+      int bank;
+      int way;
+      int found;
+      int count_reg;
+      int present;
+      int total;
+      int budget;
+      int extra;
+      int step;
+      int waited;
+      longint start;
+      logic [31:0] value;
+      reset_dut();
+      evict_mode = 1;
+      bank = 2 % NUM_BANKS;
+      way = 5;
+      present = (1 << NUM_WAYS) - 1;
+      count_reg = REG_CE_COUNT_BASE + CE_COUNT_BANK_STRIDE * bank + 4 * (way / 4);
+
+      // Install four clean lines in the way through a one-way override of partition 0
+      reg_write(REG_CTRL, 1 << CTRL_PART_EN);
+      reg_write(REG_PART_OVERRIDE_BASE + PART_OVERRIDE_STRIDE * 0, (1 << OVERRIDE_EN_BIT) | (1 << way));
+      wait_cycles(100);
+      for (int i = 0; i < 4; i++) begin
+        lines[i] = make_addr(bank, set_index(20 + 3 * i), 7 + i);
+        load(0, lines[i]);
+        flush(0, lines[i]);
+      end
+      wait_idle();
+      reg_write(REG_PART_OVERRIDE_BASE + PART_OVERRIDE_STRIDE * 0, 32'h0);
+      reg_write(REG_CTRL, 32'h0);
+      wait_cycles(100);
+      for (int i = 0; i < 4; i++) begin
+        must_find_way(lines[i], found);
+        expect_int(found, way, $sformatf("way of line %h", lines[i]));
+      end
+      if (errors > 0) begin
+        $display("[%0d] the lines did not land in way %0d, stopping", cycle, way);
+        end_test();
+      end
+      $display("[%0d] lines installed in bank %0d way %0d, CE_THRESHOLD left at its reset value", cycle, bank, way);
+
+      // Count up to the maximum in steps of at most eight events, then past it
+      start = cycle;
+      total = 0;
+      step = 0;
+      while (total < 255 + 17) begin
+        if (total < 255) budget = (255 - total < 8) ? 255 - total : 8;
+        else if (total == 255) budget = 1;
+        else budget = 8;
+        extra = (budget < 2) ? 0 : (step % 4 == 1) ? 1 : (step % 4 == 3) ? 2 : 0;
+        correctable_burst(lines[step % 4], way, step % NUM_CORES, budget - (extra > 0 ? 1 : 0), extra, step);
+        total += budget;
+        wait_cycles(16);
+        reg_read(count_reg, value);
+        expect_int(value[8*(way%4) +: 8], (total < 255) ? total : 255,
+                   $sformatf("CE_COUNT of bank %0d way %0d after %0d events", bank, way, total));
+        expect_int(value & ~(32'hff << (8 * (way % 4))), 0, "CE_COUNT of the other ways of the group");
+        reg_expect(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * bank, present);
+        reg_expect(REG_IRQ_STATUS, 0, (1 << IRQ_WAY_DISABLED) | (1 << IRQ_LOG_OVERFLOW));
+        $display("[%0d] step %0d: %0d correctable events after line %h, CE_COUNT %0d", cycle, step, total,
+                 lines[step % 4], value[8*(way%4) +: 8]);
+        if (errors > 0) begin
+          $display("[%0d] way %0d of bank %0d changed state with CE_THRESHOLD never written, stopping", cycle, way, bank);
+          end_test();
+        end
+        step++;
+      end
+
+      // Nothing disables the way late, and every line of it still hits
+      wait_cycles(2 * SETS_PER_BANK * NUM_WAYS + 1000);
+      reg_expect(REG_STATUS, 0, 1 << STATUS_MAINT_BUSY);
+      for (int b = 0; b < NUM_BANKS; b++) reg_expect(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * b, present);
+      reg_expect(REG_IRQ_STATUS, 1 << IRQ_CORRECTABLE,
+                 (1 << IRQ_CORRECTABLE) | (1 << IRQ_WAY_DISABLED) | (1 << IRQ_LOG_OVERFLOW));
+      reg_expect(count_reg, 32'hff << (8 * (way % 4)));
+      errlog_poll();
+      expect_log_empty();
+      expect_int(log_overflows, 0, "error log overflows");
+      for (int i = 0; i < 4; i++) begin
+        load((i + 1) % NUM_CORES, lines[i]);
+        flush((i + 1) % NUM_CORES, lines[i]);
+      end
+      wait_idle();
+      for (int i = 0; i < 4; i++) begin
+        expect_int(count_since("READ_SHARED", lines[i], -1, start) + count_since("READ_UNIQUE", lines[i], -1, start), 0,
+                   $sformatf("fabric reads of line %h while its way took errors", lines[i]));
+        must_find_way(lines[i], found);
+        expect_int(found, way, $sformatf("way of line %h after the count saturated", lines[i]));
+      end
+      $display("[%0d] way %0d still enabled and hit with CE_COUNT at 255 after %0d events", cycle, way, total);
+
+      // Arm a threshold one above a fresh count, so the next error disables the way
+      reg_write(count_reg, 32'h0);
+      reg_expect(count_reg, 32'h0);
+      correctable_burst(lines[0], way, 1 % NUM_CORES, 1, 0, step);
+      wait_cycles(16);
+      reg_expect(count_reg, 1 << (8 * (way % 4)));
+      reg_expect(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * bank, present);
+      reg_write(REG_CE_THRESHOLD, 2);
+      reg_expect(REG_CE_THRESHOLD, 2);
+      flip_code(ARR_DATA, bank, set_of(lines[1]), way, 3, 11);
+      load(2 % NUM_CORES, lines[1]);
+      flush(2 % NUM_CORES, lines[1]);
+      wait_idle();
+      $display("[%0d] CE_THRESHOLD 2 written and a second error made, waiting for the disable", cycle);
+      waited = 0;
+      value = '1;
+      while (value[way] && waited < 20000) begin
+        progress();
+        reg_read(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * bank, value);
+        waited += 3;
+      end
+      expect_int(value, present & ~(1 << way), $sformatf("WAY_ENABLE[%0d] after the count reached CE_THRESHOLD", bank));
+      wait_irq(IRQ_WAY_DISABLED);
+      errlog_collect(2);
+      expect_log(ERR_CORRECTABLE, ARR_DATA, bank, set_of(lines[1]), way, 3);
+      expect_log(ERR_WAY_DISABLED, -1, bank, -1, way, 0);
+      expect_log_empty();
+
+      // The swept lines refetch into other ways
+      start = cycle;
+      for (int i = 0; i < 4; i++) load(i % NUM_CORES, lines[i]);
+      wait_idle();
+      for (int i = 0; i < 4; i++) begin
+        expect_int(count_since("READ_SHARED", lines[i], -1, start) + count_since("READ_UNIQUE", lines[i], -1, start), 1,
+                   $sformatf("fabric reads of line %h after its way was disabled", lines[i]));
+        must_find_way(lines[i], found);
+        expect_true(found != way, $sformatf("line %h refetched outside the disabled way %0d", lines[i], way));
+      end
+      $display("[%0d] way %0d of bank %0d disabled by the threshold and its lines refetched", cycle, way, bank);
+    endtask
+
     // Raise irq_err from IRQ_STATUS AND IRQ_ENABLE and drop it on a write of 1
     static task test_err_irq();
       addr_t x;
@@ -1308,6 +1468,7 @@
         "err_plru_dbe": test_err_plru_dbe();
         "err_log_overflow": test_err_log_overflow();
         "err_ce_threshold": test_err_ce_threshold();
+        "err_ce_threshold_reset": test_err_ce_threshold_reset();
         "err_irq": test_err_irq();
         "err_multi_pass": test_err_multi_pass();
         "err_sbe_dir_plru": test_err_sbe_dir_plru();
