@@ -213,8 +213,16 @@ register map, including an unmapped address with PSLVERR.
 ``reset_wait_ready`` and ``maint_reset_cmd`` access the APB port during reset
 and the init sweep. ``err_irq`` raises and clears ``irq_err`` through
 ``IRQ_ENABLE`` and ``IRQ_STATUS``. The cover point is
-``cg_backpressure::cp_apb``. No test checks every read-write field of every
-register for its width and reset value.
+``cg_backpressure::cp_apb``.
+
+``regs_reset`` reads every offset of the register map after reset and
+compares it with the reset value of the register field table. Entries of
+every core, partition and bank up to 8 cores and 4 banks are read, and those
+the configuration lacks must read zero. The test then writes a value other
+than its reset value to every read-write register, resets the block again and
+repeats the check, which finds a register that keeps its value through reset.
+It runs in all seven configurations. No test checks every read-write field of
+every register for its width.
 
 Line states and grants
 ----------------------
@@ -909,6 +917,16 @@ by ``prot_err_causes``, ``prot_err_first``, ``prot_edge_fabric``,
 ``prot_edge_pack``, ``prot_comp_before_data`` and ``prot_same_cycle``, and
 random payloads on idle channels by ``prot_idle_fields``. They have no cover
 points, because each test checks its own status bits.
+
+``err_ce_threshold_reset`` leaves ``CE_THRESHOLD`` at its reset value and
+makes correctable data, tag and directory errors on clean lines held in one
+way, until that way's count has reached 255 and gone 17 errors past it. After
+every step ``CE_COUNT`` must equal the errors made so far, capped at 255,
+``WAY_ENABLE`` must keep every way, ``WAY_DISABLED`` and ``LOG_OVERFLOW`` must
+stay clear, the log must hold only the correctable entries and the lines must
+keep hitting. The count is then cleared and ``CE_THRESHOLD`` written one above
+it, so the next error must disable the way, log a way-disabled entry and make
+its lines refetch into other ways.
 
 Partitioning and counters
 -------------------------
