@@ -1922,8 +1922,9 @@ Register map
 Registers are 32 bits wide at 32-bit aligned byte addresses. Access types: RO
 read only, RW read and write, W1C write 1 to clear, W1S write 1 to start
 (reads 0), WO write only (reads 0). Indexed registers exist for every core,
-partition and bank up to 8 cores and 4 banks. Entries for indices the
-configuration lacks read zero and ignore writes.
+partition and bank up to 8 cores and 4 banks, and for every group of four
+ways up to 16 ways. Entries for indices the configuration lacks read zero and
+ignore writes.
 
 .. list-table:: Register summary
    :header-rows: 1
