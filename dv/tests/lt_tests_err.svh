@@ -447,6 +447,40 @@
                  $sformatf("fabric reads of line %h, which must hit in way %0d", a, way));
     endtask
 
+    // Poll one way's correctable count until it reads a value, failing after the limit
+    static task ce_count_poll(int bank, int way, int want, string what, input int limit = 64);
+      logic [31:0] value;
+      longint start;
+      start = cycle;
+      reg_read(REG_CE_COUNT_BASE + CE_COUNT_BANK_STRIDE * bank + 4 * (way / 4), value);
+      while (int'(value[8*(way%4) +: 8]) != want && cycle - start < limit)
+        reg_read(REG_CE_COUNT_BASE + CE_COUNT_BANK_STRIDE * bank + 4 * (way / 4), value);
+      if (int'(value[8*(way%4) +: 8]) != want)
+        fail($sformatf("CE_COUNT of bank %0d way %0d reads %0d %s, expected %0d within %0d cycles", bank, way,
+                       value[8*(way%4) +: 8], what, want, limit));
+    endtask
+
+    // Read every CE_COUNT register of every bank, expecting zero outside one way's count
+    static task ce_counts_expect(int bank, int way, int want, string what);
+      logic [31:0] value;
+      logic [31:0] expected;
+      for (int b = 0; b < NUM_BANKS; b++)
+        for (int g = 0; g < (NUM_WAYS + 3) / 4; g++) begin
+          reg_read(REG_CE_COUNT_BASE + CE_COUNT_BANK_STRIDE * b + 4 * g, value);
+          expected = (b == bank && g == way / 4) ? 32'(want) << (8 * (way % 4)) : 32'h0;
+          if (value != expected)
+            fail($sformatf("CE_COUNT[%0d][%0d] reads %h %s, expected %h with only way %0d of bank %0d counting", b, g,
+                           value, what, expected, way, bank));
+        end
+    endtask
+
+    // Compare the whole of IRQ_STATUS
+    static task irq_expect(logic [31:0] want, string what);
+      logic [31:0] value;
+      reg_read(REG_IRQ_STATUS, value);
+      if (value != want) fail($sformatf("IRQ_STATUS reads %h %s, expected exactly %h", value, what, want));
+    endtask
+
     // Saturate the correctable count of a way with CE_THRESHOLD at its reset value, which never disables it
     static task test_err_ce_threshold_reset();
       addr_t lines[4];
@@ -456,10 +490,12 @@
       int count_reg;
       int present;
       int total;
+      int want;
       int budget;
       int extra;
       int step;
       int waited;
+      int reset_errors;
       longint start;
       logic [31:0] value;
       reset_dut();
@@ -468,6 +504,11 @@
       way = 5;
       present = (1 << NUM_WAYS) - 1;
       count_reg = REG_CE_COUNT_BASE + CE_COUNT_BANK_STRIDE * bank + 4 * (way / 4);
+
+      // Check the threshold reset value the test relies on
+      reg_read(REG_CE_THRESHOLD, value);
+      if (value != 0) fail($sformatf("CE_THRESHOLD reads %h after reset, expected 0, which never disables a way", value));
+      reset_errors = errors;
 
       // Install four clean lines in the way through a one-way override of partition 0
       reg_write(REG_CTRL, 1 << CTRL_PART_EN);
@@ -486,10 +527,12 @@
         must_find_way(lines[i], found);
         expect_int(found, way, $sformatf("way of line %h", lines[i]));
       end
-      if (errors > 0) begin
+      if (errors > reset_errors) begin
         $display("[%0d] the lines did not land in way %0d, stopping", cycle, way);
         end_test();
       end
+      ce_counts_expect(bank, way, 0, "before any error");
+      irq_expect(32'h0, "before any error");
       $display("[%0d] lines installed in bank %0d way %0d, CE_THRESHOLD left at its reset value", cycle, bank, way);
 
       // Count up to the maximum in steps of at most eight events, then past it
@@ -503,16 +546,19 @@
         extra = (budget < 2) ? 0 : (step % 4 == 1) ? 1 : (step % 4 == 3) ? 2 : 0;
         correctable_burst(lines[step % 4], way, step % NUM_CORES, budget - (extra > 0 ? 1 : 0), extra, step);
         total += budget;
-        wait_cycles(16);
-        reg_read(count_reg, value);
-        expect_int(value[8*(way%4) +: 8], (total < 255) ? total : 255,
-                   $sformatf("CE_COUNT of bank %0d way %0d after %0d events", bank, way, total));
-        expect_int(value & ~(32'hff << (8 * (way % 4))), 0, "CE_COUNT of the other ways of the group");
+        want = (total < 255) ? total : 255;
+        ce_count_poll(bank, way, want, $sformatf("after %0d events", total));
         reg_expect(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * bank, present);
-        reg_expect(REG_IRQ_STATUS, 0, (1 << IRQ_WAY_DISABLED) | (1 << IRQ_LOG_OVERFLOW));
+        irq_expect(1 << IRQ_CORRECTABLE, $sformatf("after %0d correctable events", total));
+
+        // Read the count again, and every bank's counts on every eighth step
+        if (step % 8 == 0) ce_counts_expect(bank, way, want, $sformatf("after %0d events", total));
+        reg_read(count_reg, value);
+        expect_int(value, longint'(want) << (8 * (way % 4)),
+                   $sformatf("CE_COUNT group of way %0d read again after %0d events", way, total));
         $display("[%0d] step %0d: %0d correctable events after line %h, CE_COUNT %0d", cycle, step, total,
                  lines[step % 4], value[8*(way%4) +: 8]);
-        if (errors > 0) begin
+        if (errors > reset_errors) begin
           $display("[%0d] way %0d of bank %0d changed state with CE_THRESHOLD never written, stopping", cycle, way, bank);
           end_test();
         end
@@ -523,9 +569,8 @@
       wait_cycles(2 * SETS_PER_BANK * NUM_WAYS + 1000);
       reg_expect(REG_STATUS, 0, 1 << STATUS_MAINT_BUSY);
       for (int b = 0; b < NUM_BANKS; b++) reg_expect(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * b, present);
-      reg_expect(REG_IRQ_STATUS, 1 << IRQ_CORRECTABLE,
-                 (1 << IRQ_CORRECTABLE) | (1 << IRQ_WAY_DISABLED) | (1 << IRQ_LOG_OVERFLOW));
-      reg_expect(count_reg, 32'hff << (8 * (way % 4)));
+      irq_expect(1 << IRQ_CORRECTABLE, "after the count saturated");
+      ce_counts_expect(bank, way, 255, "after the count saturated");
       errlog_poll();
       expect_log_empty();
       expect_int(log_overflows, 0, "error log overflows");
@@ -546,9 +591,13 @@
       reg_write(count_reg, 32'h0);
       reg_expect(count_reg, 32'h0);
       correctable_burst(lines[0], way, 1 % NUM_CORES, 1, 0, step);
-      wait_cycles(16);
-      reg_expect(count_reg, 1 << (8 * (way % 4)));
+      ce_count_poll(bank, way, 1, "after one event on a cleared count");
       reg_expect(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * bank, present);
+      irq_expect(1 << IRQ_CORRECTABLE, "after one event on a cleared count");
+
+      // Read the counts again later, because a late count would reach the threshold early
+      wait_cycles(64);
+      ce_counts_expect(bank, way, 1, "64 cycles after the count reached 1");
       reg_write(REG_CE_THRESHOLD, 2);
       reg_expect(REG_CE_THRESHOLD, 2);
       flip_code(ARR_DATA, bank, set_of(lines[1]), way, 3, 11);
@@ -565,6 +614,22 @@
       end
       expect_int(value, present & ~(1 << way), $sformatf("WAY_ENABLE[%0d] after the count reached CE_THRESHOLD", bank));
       wait_irq(IRQ_WAY_DISABLED);
+
+      // Wait for the sweep to end
+      waited = 0;
+      reg_read(REG_STATUS, value);
+      while (value[STATUS_MAINT_BUSY] && waited < 20000) begin
+        progress();
+        reg_read(REG_STATUS, value);
+        waited += 3;
+      end
+      expect_true(!value[STATUS_MAINT_BUSY], "STATUS.MAINT_BUSY clear within 20000 cycles of the disable");
+
+      // Expect no maintenance flags from a sweep of clean lines
+      reg_read(REG_MAINT_STATUS, value);
+      expect_int(value, 0, "MAINT_STATUS after a threshold sweep of clean lines");
+      irq_expect((1 << IRQ_CORRECTABLE) | (1 << IRQ_WAY_DISABLED), "after the threshold sweep");
+      ce_counts_expect(bank, way, 2, "after the threshold sweep");
       errlog_collect(2);
       expect_log(ERR_CORRECTABLE, ARR_DATA, bank, set_of(lines[1]), way, 3);
       expect_log(ERR_WAY_DISABLED, -1, bank, -1, way, 0);
@@ -580,6 +645,8 @@
         must_find_way(lines[i], found);
         expect_true(found != way, $sformatf("line %h refetched outside the disabled way %0d", lines[i], way));
       end
+      irq_expect((1 << IRQ_CORRECTABLE) | (1 << IRQ_WAY_DISABLED), "after the refetches");
+      ce_counts_expect(bank, way, 2, "after the refetches");
       $display("[%0d] way %0d of bank %0d disabled by the threshold and its lines refetched", cycle, way, bank);
     endtask
 
