@@ -918,15 +918,21 @@ by ``prot_err_causes``, ``prot_err_first``, ``prot_edge_fabric``,
 random payloads on idle channels by ``prot_idle_fields``. They have no cover
 points, because each test checks its own status bits.
 
-``err_ce_threshold_reset`` leaves ``CE_THRESHOLD`` at its reset value and
-makes correctable data, tag and directory errors on clean lines held in one
-way, until that way's count has reached 255 and gone 17 errors past it. After
-every step ``CE_COUNT`` must equal the errors made so far, capped at 255,
-``WAY_ENABLE`` must keep every way, ``WAY_DISABLED`` and ``LOG_OVERFLOW`` must
-stay clear, the log must hold only the correctable entries and the lines must
-keep hitting. The count is then cleared and ``CE_THRESHOLD`` written one above
-it, so the next error must disable the way, log a way-disabled entry and make
-its lines refetch into other ways.
+``err_ce_threshold_reset`` first checks that ``CE_THRESHOLD`` reads 0 after
+reset. It then leaves it there and makes correctable data, tag and directory
+errors on clean lines held in one way, until that way's count has reached 255
+and gone 17 errors past it. After every step the way's ``CE_COUNT`` must reach
+the errors made so far, capped at 255, within 64 cycles of the log showing
+them and must not move on, ``WAY_ENABLE`` must keep every way, and
+``IRQ_STATUS`` must read exactly ``CORRECTABLE``. Every ``CE_COUNT`` register
+of every bank is read on every eighth step and at the end, and every count but
+that way's must be zero. The log must hold only the correctable entries, and
+the lines must keep hitting. The count is then cleared, one error makes it 1,
+and ``CE_THRESHOLD`` is written to 2, so the next error must disable the way
+and log a way-disabled entry. After the sweep ``IRQ_STATUS`` must read exactly
+``CORRECTABLE`` and ``WAY_DISABLED`` and ``MAINT_STATUS`` must read 0, because
+a sweep is no maintenance command and its lines are clean. The way's count
+stays at 2, and its lines must refetch into other ways.
 
 Partitioning and counters
 -------------------------
