@@ -41,6 +41,11 @@
     end
   endtask
 
+  // Register map extent of the specification, independent of the build
+  localparam int MAP_CORES = 8;
+  localparam int MAP_BANKS = 4;
+  localparam int MAP_WAYS = 16;
+
   // Tests are static methods, so that Verilator builds each as a function of its own instead of
   // inlining every test into the one process that calls run_test
   class lt_tests_base extends lt_tb_steps;
@@ -136,10 +141,10 @@
       expect_reset("PROT_ERR_INFO", REG_PROT_ERR_INFO, 0);
 
       // Check partitioning, where entries past NUM_CORES read zero
-      $display("[%0d] %s: partitioning, %0d cores of 8", cycle, when, NUM_CORES);
-      for (int c = 0; c < MAX_CORES; c++)
+      $display("[%0d] %s: partitioning, %0d cores of %0d", cycle, when, NUM_CORES, MAP_CORES);
+      for (int c = 0; c < MAP_CORES; c++)
         expect_reset($sformatf("CORE_PART[%0d]", c), REG_CORE_PART_BASE + CORE_PART_STRIDE * c, c < NUM_CORES ? c : 0);
-      for (int p = 0; p < MAX_CORES; p++) begin
+      for (int p = 0; p < MAP_CORES; p++) begin
         expect_reset($sformatf("PART_OVERRIDE[%0d]", p), REG_PART_OVERRIDE_BASE + PART_OVERRIDE_STRIDE * p, 0);
         expect_reset($sformatf("PART_FLOOR[%0d]", p), REG_PART_FLOOR_BASE + PART_FLOOR_STRIDE * p,
                      p < NUM_CORES ? 1 : 0);
@@ -151,15 +156,15 @@
       // Check stash and prefetch control
       $display("[%0d] %s: stash and prefetch control", cycle, when);
       expect_reset("STASH_CTRL", REG_STASH_CTRL, 0);
-      for (int p = 0; p < MAX_CORES; p++) begin
+      for (int p = 0; p < MAP_CORES; p++) begin
         expect_reset($sformatf("PREF_CTRL[%0d]", p), REG_PREF_CTRL_BASE + PREF_CTRL_STRIDE * p, 0);
         expect_reset($sformatf("PREF_DISTANCE[%0d]", p), REG_PREF_DISTANCE_BASE + PREF_DISTANCE_STRIDE * p, 0);
       end
 
       // Check effective masks, every present way of a present bank and partition
-      $display("[%0d] %s: effective way masks, %0d banks of 4", cycle, when, NUM_BANKS);
-      for (int b = 0; b < MAX_BANKS; b++)
-        for (int p = 0; p < MAX_CORES; p++)
+      $display("[%0d] %s: effective way masks, %0d banks of %0d", cycle, when, NUM_BANKS, MAP_BANKS);
+      for (int b = 0; b < MAP_BANKS; b++)
+        for (int p = 0; p < MAP_CORES; p++)
           expect_reset($sformatf("EFF_MASK[%0d][%0d]", b, p),
                        REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * b + EFF_MASK_STRIDE * p,
                        b < NUM_BANKS && p < NUM_CORES ? all_ways : 0);
@@ -168,7 +173,7 @@
       $display("[%0d] %s: scrubber, CE_THRESHOLD and way enables", cycle, when);
       expect_reset("SCRUB_CTRL", REG_SCRUB_CTRL, 32'h0100 << SCRUB_INTERVAL_LSB);
       expect_reset("CE_THRESHOLD", REG_CE_THRESHOLD, 0);
-      for (int b = 0; b < MAX_BANKS; b++)
+      for (int b = 0; b < MAP_BANKS; b++)
         expect_reset($sformatf("WAY_ENABLE[%0d]", b), REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * b,
                      b < NUM_BANKS ? all_ways : 0);
 
@@ -189,95 +194,250 @@
 
       // Check partition and correctable-error counters
       $display("[%0d] %s: partition counters and correctable counts", cycle, when);
-      for (int p = 0; p < MAX_CORES; p++)
+      for (int p = 0; p < MAP_CORES; p++)
         for (int k = 0; k < 4; k++)
           expect_reset($sformatf("PART_COUNTER[%0d][%0d]", p, k),
                        REG_PART_COUNTER_BASE + PART_COUNTER_STRIDE * p + 4 * k, 0);
       expect_reset("COUNTER_CTRL", REG_COUNTER_CTRL, 0);
-      for (int b = 0; b < MAX_BANKS; b++)
-        for (int g = 0; g < MAX_WAYS / 4; g++)
+      for (int b = 0; b < MAP_BANKS; b++)
+        for (int g = 0; g < MAP_WAYS / 4; g++)
           expect_reset($sformatf("CE_COUNT[%0d][%0d]", b, g),
                        REG_CE_COUNT_BASE + CE_COUNT_BANK_STRIDE * b + 4 * g, 0);
 
       // Check stash and prefetch counters with the unused offsets of each block
       $display("[%0d] %s: stash and prefetch counters", cycle, when);
-      for (int p = 0; p < MAX_CORES; p++)
+      for (int p = 0; p < MAP_CORES; p++)
         for (int k = 0; k < 4; k++)
           expect_reset($sformatf("STASH_COUNTER[%0d][%0d]", p, k),
                        REG_STASH_COUNTER_BASE + STASH_COUNTER_STRIDE * p + 4 * k, 0);
-      for (int p = 0; p < MAX_CORES; p++)
+      for (int p = 0; p < MAP_CORES; p++)
         for (int k = 0; k < 8; k++)
           expect_reset($sformatf("PREF_COUNTER[%0d][%0d]", p, k),
                        REG_PREF_COUNTER_BASE + PREF_COUNTER_STRIDE * p + 4 * k, 0);
     endtask
 
-    // Write a register and read back what the specification says it holds
-    static task write_expect(string name, int addr, logic [31:0] data, logic [31:0] expected);
+    // Compare a register with a value under a mask, naming it on a mismatch
+    static task expect_value(string name, int addr, logic [31:0] expected, string when, logic [31:0] mask = '1);
       int earlier;
-      reg_write(addr, data);
       earlier = errors;
-      reg_expect(addr, expected);
-      if (errors != earlier) fail($sformatf("%s at offset %h does not read back %h after a write", name, addr, expected));
+      reg_expect(addr, expected, mask);
+      if (errors != earlier)
+        fail($sformatf("%s at offset %h does not read %h under mask %h %s", name, addr, expected, mask, when));
     endtask
 
-    // Check every register after reset, then again after a reset from written values
+    // Write a register and read back what the specification says it holds
+    static task write_expect(string name, int addr, logic [31:0] data, logic [31:0] expected,
+                             logic [31:0] mask = '1);
+      reg_write(addr, data);
+      expect_value(name, addr, expected, $sformatf("after a write of %h", data), mask);
+    endtask
+
+    // Wait until no command or way-disable sweep runs
+    static task wait_not_busy(string what);
+      logic [31:0] status;
+      int waited;
+      wait_cycles(80);
+      waited = 80;
+      reg_read(REG_STATUS, status);
+      while (status[STATUS_MAINT_BUSY] && waited < 20000) begin
+        wait_cycles(16);
+        waited += 20;
+        reg_read(REG_STATUS, status);
+      end
+      if (status[STATUS_MAINT_BUSY]) fail($sformatf("%s still running after %0d cycles", what, waited));
+    endtask
+
+    // Check every register after reset, then again after a reset from written values and from
+    // a logged error, a finished and a rejected command, a protocol error and an epoch
     static task test_regs_reset();
       logic [31:0] all_ways;
       logic [31:0] lo_mask;
       logic [31:0] hi_mask;
-      logic [31:0] setway;
-      logic [31:0] status;
+      logic [31:0] kept_way[MAP_BANKS];
+      logic [31:0] setway_mask;
+      logic [31:0] value;
+      addr_t logged;
+      addr_t cleaned;
+      int log_bank;
+      int log_way;
+      int log_set;
+      int part;
       int waited;
+      int prot_id;
+      logic [31:0] irq_expected;
       reset_dut();
       check_reset_values("first reset");
-
-      // Clear the top way of every bank, one sweep at a time
-      $display("[%0d] moving every writable field off its reset value", cycle);
       all_ways = (32'h1 << NUM_WAYS) - 1;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        reg_write(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * b, all_ways >> 1);
-        waited = 0;
-        status = 32'h1 << STATUS_MAINT_BUSY;
-        while (status[STATUS_MAINT_BUSY] && waited < 20000) begin
-          wait_cycles(16);
-          waited += 20;
-          reg_read(REG_STATUS, status);
+
+      // Leave one way in every bank. A write of zero keeps the lowest enabled way, and in bank 0 a second
+      // write moves that way to the top, so way 0 leaves its reset value where the bank is the only one.
+      $display("[%0d] leaving one enabled way in every bank", cycle);
+      for (int b = 0; b < MAP_BANKS; b++) begin
+        if (b >= NUM_BANKS) begin
+          write_expect($sformatf("WAY_ENABLE[%0d]", b), REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * b, 32'hffff, 0);
+          continue;
         end
-        if (status[STATUS_MAINT_BUSY]) fail($sformatf("way-disable sweep of bank %0d still running", b));
-        reg_expect(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * b, all_ways >> 1);
+        reg_write(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * b, 0);
+        wait_not_busy($sformatf("way-disable sweep of bank %0d", b));
+        expect_value($sformatf("WAY_ENABLE[%0d]", b), REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * b, 32'h1,
+                     "after a write of zero");
+        kept_way[b] = 32'h1;
+        if (b == 0) begin
+          reg_write(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * b, 32'hffff & ~(all_ways >> 1));
+          wait_not_busy("way-disable sweep of way 0");
+          kept_way[b] = 32'h1 << (NUM_WAYS - 1);
+          expect_value("WAY_ENABLE[0]", REG_WAY_ENABLE_BASE, kept_way[b], "with only the top way written");
+        end
       end
 
-      // Write the other control fields
+      // Log one correctable tag error in the enabled way of a bank
+      log_bank = 1 % NUM_BANKS;
+      log_way = (log_bank == 0) ? NUM_WAYS - 1 : 0;
+      log_set = 10 % SETS_PER_BANK;
+      logged = make_addr(log_bank, log_set, 1);
+      $display("[%0d] correctable tag error in bank %0d set %0d way %0d, found by a load of core 0", cycle, log_bank,
+               log_set, log_way);
+      flip_code(ARR_TAG, log_bank, log_set, log_way, 0, 3);
+      load(0, logged);
+      wait_idle();
+      waited = 0;
+      value = '0;
+      while (value[ERRLOG_COUNT_LSB +: ERRLOG_COUNT_W] == 0 && waited < 6000) begin
+        wait_cycles(28);
+        waited += 32;
+        reg_read(REG_ERRLOG_STATUS, value);
+      end
+      expect_value("ERRLOG_STATUS", REG_ERRLOG_STATUS, 1, "after one correctable error");
+      expect_value("ERRLOG_DATA0", REG_ERRLOG_DATA0,
+                   (32'h1 << ERRLOG_VALID_BIT) | (ERR_CORRECTABLE << ERRLOG_CLASS_LSB) | (ARR_TAG << ERRLOG_ARRAY_LSB)
+                   | (log_bank << ERRLOG_BANK_LSB) | (log_way << ERRLOG_WAY_LSB), "for the tag error");
+      expect_value("ERRLOG_DATA1", REG_ERRLOG_DATA1, log_set << ERRLOG_SET_LSB, "for the tag error",
+                   32'hff00_ffff);
+      reg_read(REG_ERRLOG_DATA1, value);
+      expect_true(value[ERRLOG_SYNDROME_LSB +: ERRLOG_SYNDROME_W] != 0, "a non-zero syndrome in ERRLOG_DATA1");
+      expect_value($sformatf("CE_COUNT[%0d][%0d]", log_bank, log_way / 4),
+                   REG_CE_COUNT_BASE + CE_COUNT_BANK_STRIDE * log_bank + 4 * (log_way / 4),
+                   32'h1 << (8 * (log_way % 4)), "after one correctable error");
+      expect_value("IRQ_STATUS", REG_IRQ_STATUS, 1 << IRQ_CORRECTABLE, "after one correctable error");
+
+      // Clean a line that core 1 holds dirty, which sends one WRITE_CLEAN
+      cleaned = make_addr(log_bank, 12 % SETS_PER_BANK, 2);
+      $display("[%0d] clean by address of line %h, dirty in core 1", cycle, cleaned);
+      store(1, cleaned);
+      wait_idle();
+      maint_line(MAINT_CLEAN_ADDR, cleaned, 0);
+      waited = 0;
+      value = '0;
+      while (!value[MAINT_STATUS_DONE_BIT] && waited < 20000) begin
+        reg_read(REG_MAINT_STATUS, value);
+        waited += 4;
+      end
+      expect_value("MAINT_STATUS", REG_MAINT_STATUS,
+                   (32'h1 << MAINT_STATUS_WRITEBACKS_LSB) | (32'h1 << MAINT_STATUS_DONE_BIT), "after the clean");
+
+      // Start an unknown operation, which is rejected and leaves the clean's outcome
+      reg_write(REG_MAINT_CMD, 32'h5 | (32'h1 << MAINT_START_BIT));
+      wait_cycles(20);
+      expect_value("MAINT_STATUS", REG_MAINT_STATUS,
+                   (32'h1 << MAINT_STATUS_WRITEBACKS_LSB) | (32'h1 << MAINT_STATUS_REJECTED_BIT)
+                   | (32'h1 << MAINT_STATUS_DONE_BIT), "after a start with OP 5");
+
+      // Send a COMP that no write waits for
+      prot_id = 7'h5a;
+      $display("[%0d] COMP for fabric transaction %h, which no write waits for", cycle, prot_id);
+      mnt_take_inputs();
+      mnt_arm_up(0, 0, 0, 1, prot_id);
+      mnt_fire(1, '0);
+      wait_cycles(20);
+      expect_value("PROT_ERR_STATUS", REG_PROT_ERR_STATUS, 1 << PROT_COMP_NO_ENTRY, "after a stray COMP");
+      expect_value("PROT_ERR_INFO", REG_PROT_ERR_INFO,
+                   (32'h1 << PROT_INFO_VALID_BIT) | (PROT_COMP_NO_ENTRY << PROT_INFO_CAUSE_LSB) | prot_id,
+                   "after a stray COMP");
+      irq_expected = (1 << IRQ_CORRECTABLE) | (1 << IRQ_PROTOCOL) | (1 << IRQ_MAINT_DONE);
+      expect_value("IRQ_STATUS", REG_IRQ_STATUS, irq_expected, "after the error, the clean and the COMP");
+
+      // End one short epoch, then restart it with the complement of the reset length
+      $display("[%0d] one epoch of %0d cycles with partitioning and the monitors on", cycle, EPOCH_MIN);
+      write_expect("CTRL", REG_CTRL, 32'h3, 32'h3);
+      write_expect("PART_EPOCH", REG_PART_EPOCH, EPOCH_MIN, EPOCH_MIN);
+      waited = 0;
+      value = '0;
+      while (value[PART_STATUS_EPOCHS_LSB +: PART_STATUS_EPOCHS_W] == 0 && waited < 20000) begin
+        reg_read(REG_PART_STATUS, value);
+        waited += 4;
+      end
+      write_expect("PART_EPOCH", REG_PART_EPOCH, ~EPOCH_RESET, ~EPOCH_RESET);
+      expect_value("PART_STATUS", REG_PART_STATUS, 32'h1 << PART_STATUS_EPOCHS_LSB, "after one epoch");
+
+      // Write the complement of every other read-write field, or the value the field takes from it
+      $display("[%0d] moving every writable field off its reset value", cycle);
       lo_mask = PA_WIDTH - 6 >= 32 ? 32'hffff_ffff : (32'h1 << (PA_WIDTH - 6)) - 1;
       hi_mask = PA_WIDTH - 6 > 32 ? (32'h1 << (PA_WIDTH - 6 - 32)) - 1 : 0;
-      write_expect("CTRL", REG_CTRL, 32'h3, 32'h3);
       write_expect("IRQ_ENABLE", REG_IRQ_ENABLE, 32'hff, 32'hff);
-      for (int c = 0; c < NUM_CORES; c++)
-        write_expect($sformatf("CORE_PART[%0d]", c), REG_CORE_PART_BASE + CORE_PART_STRIDE * c, (c + 1) % NUM_CORES,
-                     (c + 1) % NUM_CORES);
-      for (int p = 0; p < NUM_CORES; p++) begin
-        write_expect($sformatf("PART_OVERRIDE[%0d]", p), REG_PART_OVERRIDE_BASE + PART_OVERRIDE_STRIDE * p,
-                     (32'h1 << OVERRIDE_EN_BIT) | 32'hffff, (32'h1 << OVERRIDE_EN_BIT) | all_ways);
-        write_expect($sformatf("PART_FLOOR[%0d]", p), REG_PART_FLOOR_BASE + PART_FLOOR_STRIDE * p, 2, 2);
-        write_expect($sformatf("PREF_CTRL[%0d]", p), REG_PREF_CTRL_BASE + PREF_CTRL_STRIDE * p,
-                     (32'h1 << PREF_EN_BIT) | (32'h1f << PREF_MAX_LSB), (32'h1 << PREF_EN_BIT) | (32'h1f << PREF_MAX_LSB));
+      for (int c = 0; c < MAP_CORES; c++) begin
+        if (c >= NUM_CORES) begin
+          write_expect($sformatf("CORE_PART[%0d]", c), REG_CORE_PART_BASE + CORE_PART_STRIDE * c, 32'h7, 0);
+          continue;
+        end
+        part = 7 - c;
+        write_expect($sformatf("CORE_PART[%0d]", c), REG_CORE_PART_BASE + CORE_PART_STRIDE * c, part,
+                     part < NUM_CORES ? part : c);
+        if (part >= NUM_CORES)
+          write_expect($sformatf("CORE_PART[%0d]", c), REG_CORE_PART_BASE + CORE_PART_STRIDE * c,
+                       c ^ (NUM_CORES - 1), c ^ (NUM_CORES - 1));
       end
-      write_expect("PART_EPOCH", REG_PART_EPOCH, 32'h0020_0000, 32'h0020_0000);
+      for (int p = 0; p < MAP_CORES; p++) begin
+        write_expect($sformatf("PART_OVERRIDE[%0d]", p), REG_PART_OVERRIDE_BASE + PART_OVERRIDE_STRIDE * p,
+                     (32'h1 << OVERRIDE_EN_BIT) | 32'hffff, p < NUM_CORES ? (32'h1 << OVERRIDE_EN_BIT) | all_ways : 0);
+        write_expect($sformatf("PART_FLOOR[%0d]", p), REG_PART_FLOOR_BASE + PART_FLOOR_STRIDE * p,
+                     p < NUM_CORES ? 32'h1e : 32'h1f, p < NUM_CORES ? 32'h1e : 0);
+        write_expect($sformatf("PREF_CTRL[%0d]", p), REG_PREF_CTRL_BASE + PREF_CTRL_STRIDE * p,
+                     (32'h1 << PREF_EN_BIT) | (32'h1f << PREF_MAX_LSB),
+                     p < NUM_CORES ? (32'h1 << PREF_EN_BIT) | (32'h1f << PREF_MAX_LSB) : 0);
+      end
       write_expect("STASH_CTRL", REG_STASH_CTRL, 32'hff, (32'h1 << NUM_CORES) - 1);
-      write_expect("SCRUB_CTRL", REG_SCRUB_CTRL, (32'h0040 << SCRUB_INTERVAL_LSB) | (32'h1 << SCRUB_EN_BIT),
-                   (32'h0040 << SCRUB_INTERVAL_LSB) | (32'h1 << SCRUB_EN_BIT));
-      write_expect("CE_THRESHOLD", REG_CE_THRESHOLD, 32'ha5, 32'ha5);
+      write_expect("SCRUB_CTRL", REG_SCRUB_CTRL, (32'hfeff << SCRUB_INTERVAL_LSB) | (32'h1 << SCRUB_EN_BIT),
+                   (32'hfeff << SCRUB_INTERVAL_LSB) | (32'h1 << SCRUB_EN_BIT));
+      write_expect("CE_THRESHOLD", REG_CE_THRESHOLD, 32'hff, 32'hff);
       write_expect("MAINT_ADDR_LO", REG_MAINT_ADDR_LO, 32'hffff_ffff, lo_mask);
       write_expect("MAINT_ADDR_HI", REG_MAINT_ADDR_HI, 32'hffff_ffff, hi_mask);
-      setway = ((SETS_PER_BANK - 1) << MAINT_SET_LSB) | ((NUM_WAYS - 1) << MAINT_WAY_LSB)
-               | ((NUM_BANKS - 1) << MAINT_BANK_LSB);
-      write_expect("MAINT_SETWAY", REG_MAINT_SETWAY, setway, setway);
-      write_expect("MAINT_CMD", REG_MAINT_CMD, MAINT_CLEAN_INV_SETWAY | ((NUM_CORES - 1) << MAINT_PART_LSB),
-                   MAINT_CLEAN_INV_SETWAY | ((NUM_CORES - 1) << MAINT_PART_LSB));
+
+      // Set, way, bank and partition values past the configuration have no defined read value, so only
+      // the bits that values inside it can set are compared. The reset check reads the whole register.
+      setway_mask = ((SETS_PER_BANK - 1) << MAINT_SET_LSB) | ((NUM_WAYS - 1) << MAINT_WAY_LSB)
+                    | ((NUM_BANKS - 1) << MAINT_BANK_LSB);
+      write_expect("MAINT_SETWAY", REG_MAINT_SETWAY, 32'h030f_01ff, 32'h030f_01ff, setway_mask);
+      write_expect("MAINT_CMD", REG_MAINT_CMD, 32'h77, 32'h77, 32'h7 | ((NUM_CORES - 1) << MAINT_PART_LSB));
       write_expect("COUNTER_CTRL", REG_COUNTER_CTRL, 32'h1 << COUNTER_FREEZE_BIT, 32'h1 << COUNTER_FREEZE_BIT);
-      wait_cycles(200);
+      wait_cycles(100);
+
+      // Check that the state made above is still there
+      $display("[%0d] state before the second reset", cycle);
+      expect_value("IRQ_STATUS", REG_IRQ_STATUS, irq_expected, "before the second reset");
+      expect_true(irq_err == 1'b1, "irq_err high before the second reset");
+      expect_value("ERRLOG_STATUS", REG_ERRLOG_STATUS, 1, "before the second reset");
+      expect_value($sformatf("CE_COUNT[%0d][%0d]", log_bank, log_way / 4),
+                   REG_CE_COUNT_BASE + CE_COUNT_BANK_STRIDE * log_bank + 4 * (log_way / 4),
+                   32'h1 << (8 * (log_way % 4)), "before the second reset");
+      expect_value("MAINT_STATUS", REG_MAINT_STATUS,
+                   (32'h1 << MAINT_STATUS_WRITEBACKS_LSB) | (32'h1 << MAINT_STATUS_REJECTED_BIT)
+                   | (32'h1 << MAINT_STATUS_DONE_BIT), "before the second reset");
+      expect_value("PROT_ERR_STATUS", REG_PROT_ERR_STATUS, 1 << PROT_COMP_NO_ENTRY, "before the second reset");
+      expect_value("PART_STATUS", REG_PART_STATUS, 32'h1 << PART_STATUS_EPOCHS_LSB, "before the second reset");
+      for (int p = 0; p < NUM_CORES; p++) begin
+        expect_value($sformatf("PART_COUNTER[%0d][MISSES]", p), REG_PART_COUNTER_BASE + PART_COUNTER_STRIDE * p + 4,
+                     p < 2 ? 1 : 0, "before the second reset");
+        expect_value($sformatf("PREF_DISTANCE[%0d]", p), REG_PREF_DISTANCE_BASE + PREF_DISTANCE_STRIDE * p, 32'h1f,
+                     "with MAX 31 at the full step");
+      end
+      for (int b = 0; b < NUM_BANKS; b++)
+        for (int p = 0; p < NUM_CORES; p++)
+          expect_value($sformatf("EFF_MASK[%0d][%0d]", b, p),
+                       REG_EFF_MASK_BASE + EFF_MASK_BANK_STRIDE * b + EFF_MASK_STRIDE * p, kept_way[b],
+                       "with one enabled way");
 
       reset_dut();
+      expect_true(irq_err == 1'b0, "irq_err low after the second reset");
       check_reset_values("reset from written values");
     endtask
 

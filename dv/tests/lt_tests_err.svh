@@ -467,7 +467,7 @@
       for (int b = 0; b < NUM_BANKS; b++)
         for (int g = 0; g < (NUM_WAYS + 3) / 4; g++) begin
           reg_read(REG_CE_COUNT_BASE + CE_COUNT_BANK_STRIDE * b + 4 * g, value);
-          expected = (b == bank && g == way / 4) ? 32'(want) << (8 * (way % 4)) : 32'h0;
+          expected = (b == bank && g == way / 4) ? want << (8 * (way % 4)) : 32'h0;
           if (value != expected)
             fail($sformatf("CE_COUNT[%0d][%0d] reads %h %s, expected %h with only way %0d of bank %0d counting", b, g,
                            value, what, expected, way, bank));
