@@ -216,13 +216,20 @@ and the init sweep. ``err_irq`` raises and clears ``irq_err`` through
 ``cg_backpressure::cp_apb``.
 
 ``regs_reset`` reads every offset of the register map after reset and
-compares it with the reset value of the register field table. Entries of
-every core, partition and bank up to 8 cores and 4 banks are read, and those
-the configuration lacks must read zero. The test then writes a value other
-than its reset value to every read-write register, resets the block again and
-repeats the check, which finds a register that keeps its value through reset.
-It runs in all seven configurations. No test checks every read-write field of
-every register for its width.
+compares it with the reset value of the register field table, for every
+core, partition, bank and way group up to 8 cores, 4 banks and 16 ways, where
+entries the configuration lacks must read zero. It then writes the complement
+of the reset value to every read-write field, or the value that the field
+table says such a write leaves, and reads each one back. It also logs one
+correctable tag error, finishes one clean with a write-back, has one start
+rejected, sends a COMP that no write waits for and lets one short epoch end,
+and checks each result in its registers. A second reset must return every
+register to its reset value and lower ``irq_err``, with the error log, the
+correctable counts, the counters and the status bits emptied. The test runs
+in all eight configurations. Fields whose read value the specification does
+not give for a write past the configuration (``MAINT_SETWAY`` and
+``MAINT_CMD.PART``) are compared only on the bits that values inside it set,
+and no test checks every read-write field for its width.
 
 Line states and grants
 ----------------------
