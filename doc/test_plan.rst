@@ -228,8 +228,8 @@ register to its reset value and lower ``irq_err``, with the error log, the
 correctable counts, the counters and the status bits emptied. The test runs
 in all eight configurations. Fields whose read value the specification does
 not give for a write past the configuration (``MAINT_SETWAY`` and
-``MAINT_CMD.PART``) are compared only on the bits that values inside it set,
-and no test checks every read-write field for its width.
+``MAINT_CMD.PART``) are compared only on the bits that values inside it
+set.
 
 Line states and grants
 ----------------------
