@@ -86,7 +86,7 @@ You need Verilator 5.052, slang, Verible, GNU make, a C++ compiler, Python 3, Sy
 | `make test` | the six unit testbenches and the top-level test list in the team's simulator, and a list of tests of every group but the timed one in Verilator |
 | `make coverage` | line and branch coverage of the shipped RTL in Verilator (the unit testbenches and `dv/coverage/coverage.list`), checked against 90% of lines and 90% of branches and against the test plan's cover points (`doc/coverage.rst`) |
 | `make formal-ci` | every proof task and cover of `make formal` at the shorter depths that CI runs |
-| `make mutants` | runs the deliberate test bugs of every unit on the table's CI line, all 56 rows |
+| `make mutants` | runs the deliberate test bugs of every unit on the table's CI line, all 57 rows |
 | `make synth` | synthesizes the default configuration at the slow corner against the 320 MHz clock, with the RAM macros, and prints area and the worst slack of each path group (outside CI) |
 | `make pnr` | the release check (outside CI): synthesis, placement and routing of the layout block on ASAP7 at the slow and fast corners, its sign-off figures, the proofs that each unit of the synthesized netlist equals its RTL and that the routed netlist equals the synthesized one (`make pnr-eq`), and top-level tests on the routed netlist from unknown start values (`make pnr-gate`), see `doc/layout.rst` |
 | `make model` | checks the message model in five runs and the pipeline model in three with rumur, each run cut down to stay well inside its 300 s limit (outside CI) |
@@ -102,17 +102,17 @@ CI runs `bash .ci/run` on a clean clone. It starts `make test-top-verilator`, `m
 
 | Step | Clean-clone run, 8 cores, no other jobs |
 | --- | --- |
-| `make elab` | 4 s |
-| `make test-unit` (6 benches) | 10 s |
-| `make lint` | 332 s |
-| `make mutants` (56 rows) | 598 s |
-| `make test-top` (446 lines) | 1,140 s |
-| `make test-top-verilator` (27 tests in two configurations) | 1,159 s |
-| `make coverage` (6 unit testbenches and 72 top-level tests) | 1,352 s |
-| `make formal-ci` | 1,631 s |
-| `bash .ci/run` | 1,631 s |
+| `make elab` | 9 s |
+| `make test-unit` (6 benches) | 24 s |
+| `make lint` | 701 s |
+| `make mutants` (57 rows) | 1,270 s |
+| `make test-top` (460 lines) | 2,375 s |
+| `make test-top-verilator` (28 tests in two configurations) | 2,216 s |
+| `make coverage` (6 unit testbenches and 72 top-level tests) | 2,501 s |
+| `make formal-ci` | 3,080 s |
+| `bash .ci/run` | 3,080 s |
 
-That run, on this revision with every document but this README, ended with `ci: 608 passed, 0 failed`: every test, benchmark, mutant, lint, elab, coverage and proof step passed. No other job ran on the 8-core machine, and at 1,631 s the run stays inside the half hour that CI aims at. An earlier clean-clone run on the same RTL and testbench, also alone on the machine, gave the same counts in 1,995 s, so the time varies by about a fifth between runs. `make formal-ci` ends last.
+That run, on this revision with every document but this README, ended with `ci: 624 passed, 0 failed`: every test, benchmark, mutant, lint, elab, coverage and proof step passed. No other job ran on the 8-core machine. At 3,080 s it misses the half hour that CI aims at (see Known issues). `make formal-ci` ends last.
 
 ## Verification
 
@@ -167,7 +167,7 @@ The protocol models (`make model`) were checked with rumur while the coherence R
 | pipeline model, `lt_pipe_snoop` (2 ways, 3 lines, one request per L1, no clean) | no error, under 5 minutes | 530,841 states, 1,445,397 rules fired in 41 s, no error, every cover reached | `make model` |
 | pipeline model, `lt_pipe_snoop_one_way` (1 way, 2 lines, two requests per L1, no clean) | no error, under 5 minutes | 844,196 states, 2,231,074 rules fired in 47 s, no error, every cover reached | `make model` |
 | proofs at 2 cores, 1 bank, 4 sets, 4 ways and 2 MSHRs per bank, one state task pair at 3 MSHRs per bank, and prefetch fills as free choices of the prover | bounded, with the depth stated and every cover reached | on the RTL of this revision: `make formal-ci` passed in the clean-clone CI run (1,631 s, the last step of the run), and `make formal` (`FORMAL_TIMEOUT=3000`, three prover runs at once) passed in 1,859 s. bmc 28, progress 59, alloc 31, stray 28, stray_evict 62, pref 28 and pref_alloc 24 bounded, r3_copy fails at step 57 as required, the state tasks bounded at their full depths (among them state_h for stashes and fills, state_j with 3 MSHRs per bank, state_k for the links of the progress chains, state_p for a prefetched line and its first hit and state_q for prefetch outcomes), and every listed cover reached (c_pref_filled at step 12, c_pref_dropped 14, c_pref_bit_set 2, c_pref_first_hit 9, c_pref_present 10 from their states) but `c_fill_joined_by_store` (state_h and state_j) and `c_fill_read_held` (state_j), known misses (see Known issues). `p_progress` and `p_txn_bound` are checked against a reachable bound (48 and 96 cycles) only in the progress task, where core 0 reads alone. Elsewhere these and `p_snoop_progress` check the specification's formulas at the proof configuration (1,672, 11,400 and 1,693 cycles) and are vacuous, and `bmc` and the state tasks check the links `p_urgent_first` and `p_lookup_bound`, covered from state k, and `p_completion_bound`, vacuous (see Known issues). abc pdr proved `p_fill_ready`, `p_config_write` and `p_connect` on the RTL of Release 1.0 before its last T0 arbiter change, and was not run again | `make formal`, `make formal-ci` |
-| deliberate test bugs (mutants) | every row killed, at most two waived | 54 of 56 killed, M23 and M58 waived (see Known issues). M46 to M59 were drawn on lt_prefetch and on the lines that the prefetcher changed in the bank, the MSHR unit and lt_part; M54 left the table with its line. M47 is killed by the prefetcher bench with bank flags that show a push a cycle late | `make mutants` (all 56 rows) |
+| deliberate test bugs (mutants) | every row killed, at most two waived | 55 of 57 killed, M23 and M58 waived (see Known issues). M46 to M59 were drawn on lt_prefetch and on the lines that the prefetcher changed in the bank, the MSHR unit and lt_part; M54 left the table with its line. M47 is killed by the prefetcher bench with bank flags that show a push a cycle late. M60, chosen by hand, sets the reset value of `CE_THRESHOLD` to all ones and is killed by `regs_reset` | `make mutants` (all 57 rows) |
 
 The figures are from the default configuration, seed 1, in the team's simulator, except where the row names another configuration. The model rows give one `make model` run on the RTL's rules of this revision with one checker thread, 12 minutes in all with the translations and compiles, beside `make formal` at a load of the 8-core machine (one-minute average) of about 4 to 10. With one thread the counts of states are the same in every run.
 
@@ -186,7 +186,7 @@ The first synthesis run of the design gave -1,831 ps. The tag, directory and PLR
 
 The layout block and its attempts are described in `doc/layout.rst`. The twenty-second, on the RTL of this revision, ran as one `make pnr` from scratch with the setting of Release 1.1 and `lt_prefetch` among the units that synthesis keeps and the proofs check, with 410,950 standard cells and 72 macros. It took 2,137 s (52 s of synthesis, 1,830 s of flow and about 255 s of proofs and gate-level tests) on a machine shared with top-level simulations at a load of 10 to 30. The hold margin of repair is 10 ps, and 50 ps only at the macros' input pins and on paths from the inputs while the clock tree and global routing stages repair hold. The hooks that raise it restore the constraints before each stage writes them, so the layout is signed off against `syn/lt_l2.sdc` as written.
 
-In the last clean-clone run of `bash .ci/run`, on the RTL of this revision, the six unit testbenches passed, the top-level list gave 442 passed, 0 failed and 4 known failures skipped, the Verilator list passed its 27 tests, lint and elab passed, 54 mutants were killed and M23 and M58 waived, `make coverage` passed its figures and `make formal-ci` passed. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on.
+In the last clean-clone run of `bash .ci/run`, on the RTL of this revision, the six unit testbenches passed, the top-level list gave 456 passed, 0 failed and 4 known failures skipped, the Verilator list passed its 28 tests, lint and elab passed, 55 mutants were killed and M23 and M58 waived, `make coverage` passed its figures and `make formal-ci` passed. The list covers 2, 4 and 8 cores, 8 and 16 ways, 1, 2 and 4 banks and 4, 12 and 16 MSHRs per bank, with every channel backpressured, random register start values and every bound checker on.
 
 ## Known issues
 
@@ -207,6 +207,7 @@ Checks that fail or are not met:
 - The stream target of the prefetcher (Performance, design review L4) is missed after two attempts: with the prefetcher at distance 31 the average read latency is 0.639 of that without it at stride +1 and 0.805 at stride -2, against at most 0.5 (`perf_pref_stream_up`, `perf_pref_stream_down`). Streams never leave their 4 KiB page, so the core's 16 outstanding loads enter each new page before its stream has a report, and the first 16 loads of a page wait about 90 cycles. The later loads of a page wait 44.0 and 49.1 cycles, because a fill takes an MSHR only while more than `FILL_RESERVE` are free, which holds about 36 lines in flight against the 47 that 16 loads and a distance of 31 ask for. The review's figure left out both page edges and the reserve. The second attempt handed a stream that had requested up to its page's edge on to the next page in its direction, with its stride and confidence, and gave 0.630 and 0.804, so it was taken out again. Requests past the page's edge were not tried, because in a physically addressed cache the next page is unrelated memory.
 - Design review L2 is not closed: beside another partition's prefetches at distance 31 in one bank, 2 of 64 stashes of partition 0 are dropped at the default configuration (seed 1) and 14 at c2w8b1, against 0 and 5 beside the same stream without prefetching (`fill_pref_stash_share`). A stash that reaches T4 while the prefetches and the stream keep the bank at its MSHR reserve is dropped, because fills never wait at T4. A rule that selected a fill at T0 only while an MSHR above the reserve was left met the default case (0 dropped at seeds 1 to 3) but let a partition at its share take the MSHR freed for another partition's waiting fill, which `fill_share` caught, and it was taken out.
 - Mutant M58 in lt_part, which counts the throttle's multiplier steps down instead of up, survives and is waived, the second of the two waivers allowed. The wrapped counter runs the multiply for 28 steps instead of 5, but the multiplier is empty after 5 shifts, so the product and the step are the same, and the step is decided 23 cycles later, inside the 64 cycles that the specification gives a new step.
+- The last clean-clone run of `bash .ci/run` took 3,080 s, over the half hour that CI aims at. Two clean-clone runs of the revision before the register reset tests, also alone on the machine, took 1,631 s and 1,995 s. The new tests add about 400 s to the 27,500 s that the top-level list's tests take one after another, and every step, the unchanged proofs included, took about twice as long as in those runs, so the new tests do not explain it. The cause was not traced.
 
 Known failures of the test list: `perf_pref_stream_up` and `perf_pref_stream_down` (default), and `fill_pref_stash_share` (default and c2w8b1), for the reasons above. Each row is marked `known` in `dv/tests/tests.list` with its reason, and the runner reports it as skipped rather than failed.
 
@@ -215,6 +216,7 @@ Known failures of the test list: `perf_pref_stream_up` and `perf_pref_stream_dow
 
 Weaknesses found by reading or by runs:
 
+- A probe changed the reset value of 55 flops behind the registers (`lt_csr`, the error log and correctable counts, lt_maint's status and way enables, lt_part, the monitor drop count, the counters, the prefetch distance, the fabric port's connect request and the ingress error pulse), each in a copy, and ran `smoke_regs` and `regs_reset` (small, seed 1) on it. 43 were caught and 12 were not. By reading the RTL, eleven of the twelve set a value that the logic overwrites in the first cycles after reset, before the APB port opens at the end of the init sweep, or a value that nothing reads: the ID, core and cause fields of `PROT_ERR_INFO`, which are cleared while `PROT_ERR_STATUS` is zero, `STATUS.MAINT_BUSY`, two flops behind `PART_STATUS.BUSY`, `PART_STATUS.FALLBACK`, the throttle step behind `PREF_DISTANCE`, the error log's head pointer, and the reset value and valid bit of a bank's computed mask. The twelfth starts the epoch timer at zero instead of one below the reset length, so every epoch ends one cycle later than with the specified reset value. No test times an epoch end to the cycle, and the specification allows 64 cycles for the masks to change after it. No equivalence proof was run for any of them.
 - The order of one core's stores to a line is checked in simulation only: by `order_store_behind_parked`, `order_store_random`, the reference model, and the assertions `a_merge_behind_waiting` and `a_replay_line_head` in every top-level test. No proof property states it, and the pipeline model adds one to the line for every store, so it shows that the merge rule leaves no deadlock or lost request but cannot see the order of stores.
 - A store's first pass that meets a mergeable MSHR parks whenever any request of its line is parked, also one of another core that the free order between cores would let it pass, and it then waits for the completion and runs as a hit, even when the requests ahead of it merge or finish before the fill. Only its ack time and the fabric traffic change.
 - The recovery pass of a request whose data check found a double-bit error in a clean line does not look at an MSHR or WBB entry of its line, and a directory recovery pass is not held by the set of such a request. Reading the RTL suggests that a directory double-bit error found on the same way in that window could let the recovery pass drop the line's tag and probe through a WBB entry while a directory recovery MSHR probes the line. No test makes these two errors on one line together, and the case has not been shown to fail or shown safe.
