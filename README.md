@@ -112,7 +112,7 @@ CI runs `bash .ci/run` on a clean clone. It starts `make test-top-verilator`, `m
 | `make formal-ci` | 3,080 s |
 | `bash .ci/run` | 3,080 s |
 
-That run, on this revision with every document but this README, ended with `ci: 624 passed, 0 failed`: every test, benchmark, mutant, lint, elab, coverage and proof step passed. No other job ran on the 8-core machine. At 3,080 s it misses the half hour that CI aims at (see Known issues). `make formal-ci` ends last.
+That run, on this revision with every document but this README, ended with `ci: 624 passed, 0 failed`: every test, benchmark, mutant, lint, elab, coverage and proof step passed. No other job ran on the 8-core machine. At 3,080 s it misses the half hour that CI aims at (see Known issues). A second clean-clone run, on the final tree with this README, gave the same counts in 3,268 s. `make formal-ci` ends last.
 
 ## Verification
 
@@ -207,7 +207,7 @@ Checks that fail or are not met:
 - The stream target of the prefetcher (Performance, design review L4) is missed after two attempts: with the prefetcher at distance 31 the average read latency is 0.639 of that without it at stride +1 and 0.805 at stride -2, against at most 0.5 (`perf_pref_stream_up`, `perf_pref_stream_down`). Streams never leave their 4 KiB page, so the core's 16 outstanding loads enter each new page before its stream has a report, and the first 16 loads of a page wait about 90 cycles. The later loads of a page wait 44.0 and 49.1 cycles, because a fill takes an MSHR only while more than `FILL_RESERVE` are free, which holds about 36 lines in flight against the 47 that 16 loads and a distance of 31 ask for. The review's figure left out both page edges and the reserve. The second attempt handed a stream that had requested up to its page's edge on to the next page in its direction, with its stride and confidence, and gave 0.630 and 0.804, so it was taken out again. Requests past the page's edge were not tried, because in a physically addressed cache the next page is unrelated memory.
 - Design review L2 is not closed: beside another partition's prefetches at distance 31 in one bank, 2 of 64 stashes of partition 0 are dropped at the default configuration (seed 1) and 14 at c2w8b1, against 0 and 5 beside the same stream without prefetching (`fill_pref_stash_share`). A stash that reaches T4 while the prefetches and the stream keep the bank at its MSHR reserve is dropped, because fills never wait at T4. A rule that selected a fill at T0 only while an MSHR above the reserve was left met the default case (0 dropped at seeds 1 to 3) but let a partition at its share take the MSHR freed for another partition's waiting fill, which `fill_share` caught, and it was taken out.
 - Mutant M58 in lt_part, which counts the throttle's multiplier steps down instead of up, survives and is waived, the second of the two waivers allowed. The wrapped counter runs the multiply for 28 steps instead of 5, but the multiplier is empty after 5 shifts, so the product and the step are the same, and the step is decided 23 cycles later, inside the 64 cycles that the specification gives a new step.
-- The last clean-clone run of `bash .ci/run` took 3,080 s, over the half hour that CI aims at. Two clean-clone runs of the revision before the register reset tests, also alone on the machine, took 1,631 s and 1,995 s. The new tests add about 400 s to the 27,500 s that the top-level list's tests take one after another, and every step, the unchanged proofs included, took about twice as long as in those runs, so the new tests do not explain it. The cause was not traced.
+- The last two clean-clone runs of `bash .ci/run` took 3,080 s and 3,268 s, over the half hour that CI aims at. Two clean-clone runs of the revision before the register reset tests, also alone on the machine, took 1,631 s and 1,995 s. The new tests add about 400 s to the 27,500 s that the top-level list's tests take one after another, and every step, the unchanged proofs included, took about twice as long as in those runs, so the new tests do not explain it. The cause was not traced.
 
 Known failures of the test list: `perf_pref_stream_up` and `perf_pref_stream_down` (default), and `fill_pref_stash_share` (default and c2w8b1), for the reasons above. Each row is marked `known` in `dv/tests/tests.list` with its reason, and the runner reports it as skipped rather than failed.
 
