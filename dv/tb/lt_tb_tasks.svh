@@ -278,6 +278,21 @@
       end
     endtask
 
+    // Wait until no maintenance command or way-disable sweep runs, giving a sweep just asked for time to start
+    static task wait_maint_idle(string what, int limit = 20000);
+      logic [31:0] status;
+      int waited;
+      wait_cycles(80);
+      waited = 80;
+      reg_read(REG_STATUS, status);
+      while (status[STATUS_MAINT_BUSY] && waited < limit) begin
+        wait_cycles(16);
+        waited += 20;
+        reg_read(REG_STATUS, status);
+      end
+      if (status[STATUS_MAINT_BUSY]) fail($sformatf("%s still running after %0d cycles", what, waited));
+    endtask
+
     // Start a maintenance command on one line and wait until it is done
     static task maint_line(int op, addr_t a, bit wait_done = 1, int limit = 20000);
       logic [63:0] wide;

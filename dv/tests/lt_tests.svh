@@ -105,12 +105,18 @@
       if (!slverr) fail("unaligned register address read without PSLVERR");
     endtask
 
-    // Compare a register with its reset value, naming it on a mismatch
-    static task expect_reset(string name, int addr, logic [31:0] expected);
+    // Compare a register with a value under a mask, naming it on a mismatch
+    static task expect_value(string name, int addr, logic [31:0] expected, string when, logic [31:0] mask = '1);
       int earlier;
       earlier = errors;
-      reg_expect(addr, expected);
-      if (errors != earlier) fail($sformatf("%s at offset %h does not read its reset value %h", name, addr, expected));
+      reg_expect(addr, expected, mask);
+      if (errors != earlier)
+        fail($sformatf("%s at offset %h does not read %h under mask %h %s", name, addr, expected, mask, when));
+    endtask
+
+    // Compare a register with its reset value, naming it on a mismatch
+    static task expect_reset(string name, int addr, logic [31:0] expected);
+      expect_value(name, addr, expected, "after reset");
     endtask
 
     // Read every register of the map and compare it with its reset value
@@ -216,35 +222,11 @@
                        REG_PREF_COUNTER_BASE + PREF_COUNTER_STRIDE * p + 4 * k, 0);
     endtask
 
-    // Compare a register with a value under a mask, naming it on a mismatch
-    static task expect_value(string name, int addr, logic [31:0] expected, string when, logic [31:0] mask = '1);
-      int earlier;
-      earlier = errors;
-      reg_expect(addr, expected, mask);
-      if (errors != earlier)
-        fail($sformatf("%s at offset %h does not read %h under mask %h %s", name, addr, expected, mask, when));
-    endtask
-
     // Write a register and read back what the specification says it holds
     static task write_expect(string name, int addr, logic [31:0] data, logic [31:0] expected,
                              logic [31:0] mask = '1);
       reg_write(addr, data);
       expect_value(name, addr, expected, $sformatf("after a write of %h", data), mask);
-    endtask
-
-    // Wait until no command or way-disable sweep runs
-    static task wait_not_busy(string what);
-      logic [31:0] status;
-      int waited;
-      wait_cycles(80);
-      waited = 80;
-      reg_read(REG_STATUS, status);
-      while (status[STATUS_MAINT_BUSY] && waited < 20000) begin
-        wait_cycles(16);
-        waited += 20;
-        reg_read(REG_STATUS, status);
-      end
-      if (status[STATUS_MAINT_BUSY]) fail($sformatf("%s still running after %0d cycles", what, waited));
     endtask
 
     // Check every register after reset, then again after a reset from written values and from
@@ -278,13 +260,13 @@
           continue;
         end
         reg_write(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * b, 0);
-        wait_not_busy($sformatf("way-disable sweep of bank %0d", b));
+        wait_maint_idle($sformatf("way-disable sweep of bank %0d", b));
         expect_value($sformatf("WAY_ENABLE[%0d]", b), REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * b, 32'h1,
                      "after a write of zero");
         kept_way[b] = 32'h1;
         if (b == 0) begin
           reg_write(REG_WAY_ENABLE_BASE + WAY_ENABLE_STRIDE * b, 32'hffff & ~(all_ways >> 1));
-          wait_not_busy("way-disable sweep of way 0");
+          wait_maint_idle("way-disable sweep of way 0");
           kept_way[b] = 32'h1 << (NUM_WAYS - 1);
           expect_value("WAY_ENABLE[0]", REG_WAY_ENABLE_BASE, kept_way[b], "with only the top way written");
         end

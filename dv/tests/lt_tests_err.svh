@@ -531,7 +531,7 @@
         $display("[%0d] the lines did not land in way %0d, stopping", cycle, way);
         end_test();
       end
-      ce_counts_expect(bank, way, 0, "before any error");
+      expect_no_ce();
       irq_expect(32'h0, "before any error");
       $display("[%0d] lines installed in bank %0d way %0d, CE_THRESHOLD left at its reset value", cycle, bank, way);
 
@@ -616,14 +616,7 @@
       wait_irq(IRQ_WAY_DISABLED);
 
       // Wait for the sweep to end
-      waited = 0;
-      reg_read(REG_STATUS, value);
-      while (value[STATUS_MAINT_BUSY] && waited < 20000) begin
-        progress();
-        reg_read(REG_STATUS, value);
-        waited += 3;
-      end
-      expect_true(!value[STATUS_MAINT_BUSY], "STATUS.MAINT_BUSY clear within 20000 cycles of the disable");
+      wait_maint_idle("threshold sweep");
 
       // Expect no maintenance flags from a sweep of clean lines
       reg_read(REG_MAINT_STATUS, value);
